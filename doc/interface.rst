@@ -1,0 +1,656 @@
+Saltpan-LSU interface
+=====================
+
+The LSU sits between the core's memory dispatch stage and the L2. The core
+dispatches memory micro-ops in program order, issues their operands in any
+order, and retires them through a retire pointer. The LSU executes loads out of
+order, forwards bytes from older stores, and writes committed stores into the
+L1 data cache, which it keeps coherent with the L2 as a MESI request node.
+Everything on this page is seen at the ports of ``sp_lsu``. Types and widths
+are in ``sp_lsu_pkg``.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. All ports are sampled and driven on the rising edge.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Legal range
+     - Meaning
+   * - ``LD_PIPES``
+     - 1 to 2
+     - Load pipes, each with its own issue and writeback port
+   * - ``LQ_ENTRIES``
+     - 16 to 96
+     - Load queue entries
+   * - ``SQ_ENTRIES``
+     - 12 to 64
+     - Store queue entries
+   * - ``FILL_BUFFERS``
+     - 4 to 16
+     - Outstanding line fills and ownership requests
+   * - ``L1_KIB``
+     - 16 to 64, power of two
+     - L1 data cache size in KiB
+   * - ``L1_WAYS``
+     - 2 to 8, power of two
+     - L1 associativity
+   * - ``WC_ENTRIES``
+     - 2 to 8
+     - Write-combine entries of the store drain
+   * - ``WB_ENTRIES``
+     - 2 to 4
+     - Write-back buffer entries
+
+The Makefile builds four parameter sets of the same top.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Build
+     - Load pipes
+     - LQ
+     - SQ
+     - Fill buffers
+     - L1
+     - Ways
+     - WC
+     - WB
+   * - large
+     - 2
+     - 72
+     - 56
+     - 16
+     - 64 KiB
+     - 4
+     - 8
+     - 4
+   * - small
+     - 1
+     - 24
+     - 16
+     - 8
+     - 32 KiB
+     - 4
+     - 4
+     - 2
+   * - min
+     - 1
+     - 16
+     - 12
+     - 4
+     - 16 KiB
+     - 2
+     - 2
+     - 2
+   * - max
+     - 2
+     - 96
+     - 64
+     - 16
+     - 64 KiB
+     - 8
+     - 8
+     - 4
+
+Fixed sizes: 64-byte lines in eight 8-byte banks, 39-bit virtual and 40-bit
+physical addresses, 64-bit data, a 48-entry DTLB, four walks in flight, and
+9-bit ages.
+
+Reset
+~~~~~
+
+Reset empties every queue, the DTLB, the fill buffers, the write-back buffer
+and the cache (every line invalid). No RAM content is read before it is
+written again, so the arrays are not cleared.
+
+``o_rst_status`` is high while ``i_rst_n`` is low and in the first cycle after
+it rises. While it is high, every ready output is low, every credit output
+reads zero, and no valid output is asserted. The first transfer on any inbound
+channel can therefore happen in the second cycle after ``i_rst_n`` rises.
+
+The LSU has one reset domain, so a reset of the LSU is a reset of the node
+alone while the L2, the walker and other nodes keep running. It forgets every
+outstanding L2 and walker transaction and every dirty line. The L2 and the
+walker must drop this node's transactions and directory state while they see
+``o_rst_status``. Software that needs the data of dirty lines must clean the
+L1 before it resets the LSU.
+
+Ages and queue positions
+------------------------
+
+Every micro-op carries a 9-bit age, an 8-bit ROB index and a wrap bit. Age
+``a`` is older than ``b`` when the wrap bits are equal and
+``a[7:0] < b[7:0]``, or when they differ and ``a[7:0] > b[7:0]``. At most 256
+micro-ops are unretired, so the compare is exact for everything the core can
+still flush or retire.
+
+Load and store queue positions are ``{wrap, index}``. The index runs from 0 to
+the queue size minus one, and the wrap bit flips when it passes the end. The
+LSU orders loads against stores by queue position, never by age, because a
+committed store can wait for its drain for longer than the ages take to wrap.
+
+Port summary
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Direction
+     - Handshake
+   * - Dispatch
+     - in
+     - valid per slot, bounded by credits
+   * - Queue credits
+     - out
+     - registered levels
+   * - Load issue, per load pipe
+     - in
+     - valid and registered ready
+   * - Store-address issue
+     - in
+     - valid and registered ready
+   * - Store data
+     - in
+     - valid and registered ready
+   * - Load writeback, per load pipe
+     - out
+     - valid, always accepted
+   * - Completion
+     - out
+     - valid, always accepted, two per cycle
+   * - Commit
+     - in
+     - level (retire pointer)
+   * - Flush
+     - in
+     - valid
+   * - Violation
+     - out
+     - valid, registered
+   * - Atomic busy
+     - out
+     - registered level
+   * - Translation control
+     - in
+     - level
+   * - TLB invalidate
+     - in
+     - valid and registered ready
+   * - Walker request and response
+     - out and in
+     - valid and ready each
+   * - L2 request, response, snoop, acknowledge
+     - out, in, in, out
+     - valid and ready each
+   * - Reset status
+     - out
+     - level
+
+Dispatch and credits
+--------------------
+
+.. list-table:: Dispatch
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_disp_valid``
+     - 4
+     - Slot valid. Valid slots are packed from slot 0.
+   * - ``i_disp_op[k].kind``
+     - 3
+     - LOAD, STORE, LR, SC, AMO or FENCE
+   * - ``i_disp_op[k].size``
+     - 2
+     - 1, 2, 4 or 8 bytes
+   * - ``i_disp_op[k].sign``
+     - 1
+     - Sign-extend the loaded value
+   * - ``i_disp_op[k].ord``
+     - 3
+     - Ordering class: none, acquire RCpc, acquire RCsc, release RCpc, release RCsc, or both
+   * - ``i_disp_op[k].pred``, ``.succ``
+     - 2 each
+     - Fence predecessor and successor sets (R, W)
+   * - ``i_disp_op[k].amo_op``
+     - 4
+     - AMO operation
+   * - ``i_disp_op[k].age``
+     - 9
+     - Age of the micro-op
+   * - ``i_disp_op[k].rd``
+     - 8
+     - Destination register tag, returned on writeback
+   * - ``i_disp_op[k].pc``
+     - 39
+     - Program counter, for the dependence predictor
+
+Slots are in program order and ages increase strictly across slots and cycles.
+A load takes one load queue entry and a store takes one store queue entry. The
+k-th load of a dispatch group (counting from 0) gets load queue index
+``o_lq_tail + k`` modulo ``LQ_ENTRIES``, and stores are numbered the same way
+from ``o_sq_tail``. The core uses these indices on the issue and data ports.
+
+This build accepts only LOAD and STORE. The atomics unit and the ordering unit
+are not built yet, so the core must not dispatch LR, SC, AMO or FENCE, and
+``o_bar_free`` reads zero. Once they are built, LR takes a load queue entry,
+SC and AMO take a store queue entry, and a fence takes a barrier entry counted
+by ``o_bar_free``.
+
+.. list-table:: Queue credits (all registered)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_lq_free``
+     - 7
+     - Free load queue entries
+   * - ``o_sq_free``
+     - 7
+     - Free store queue entries
+   * - ``o_lq_tail``
+     - 8
+     - Position the next load gets
+   * - ``o_sq_tail``
+     - 7
+     - Position the next store gets
+   * - ``o_bar_free``
+     - 4
+     - Free barrier entries (zero in this build)
+
+The core dispatches at most ``o_lq_free`` loads and ``o_sq_free`` stores in a
+cycle. It does not dispatch in a cycle in which it flushes. The credits read
+zero in reset, in the cycle after reset, and in the cycle after a flush.
+
+A micro-op dispatched in cycle T can be issued on the load issue, store-address
+or store data port from cycle T+1.
+
+Load issue and writeback
+------------------------
+
+.. list-table:: Load issue, one set per load pipe
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_ld_valid[p]``
+     - 1
+     - Issue request
+   * - ``o_ld_ready[p]``
+     - 1
+     - Registered. Low in reset, while the pipe replays a load from the load queue, and in the cycle the pipe handles the second half of a split access
+   * - ``i_ld_lq_idx[p]``
+     - 7
+     - Load queue index of the load
+   * - ``i_ld_base[p]``
+     - 64
+     - Base register value
+   * - ``i_ld_offset[p]``
+     - 12
+     - Signed offset
+
+A load is issued when valid and ready are high in the same cycle. Each
+dispatched load is issued exactly once, on either pipe. From then on the LSU
+owns it and writes it back exactly once, unless a flush removes it first.
+
+The address is ``base + sign-extended offset``. With translation on, bits 63
+to 39 of the address must all equal bit 38, or the load raises a load page
+fault. With translation off, bits 63 to 40 must be zero, or the load raises a
+load access fault, and the physical address is bits 39 to 0.
+
+An access that crosses an 8-byte boundary is split into two halves, each with
+its own translation and bank access.
+
+.. list-table:: Load writeback, one set per load pipe
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_wb_valid[p]``
+     - 1
+     - Writeback. The core always accepts it.
+   * - ``o_wb_lq_idx[p]``
+     - 7
+     - Load queue index
+   * - ``o_wb_age[p]``
+     - 9
+     - Age of the load
+   * - ``o_wb_rd[p]``
+     - 8
+     - Destination register tag
+   * - ``o_wb_data[p]``
+     - 64
+     - Loaded value, sign- or zero-extended
+   * - ``o_wb_fault[p]``
+     - 1
+     - The load faulted and made no access
+   * - ``o_wb_cause[p]``
+     - 4
+     - Load access fault (5) or load page fault (13)
+   * - ``o_wb_tval[p]``
+     - 39
+     - Virtual address of the first byte of the faulting half
+
+A load's writeback can come from either pipe's port, in any order with other
+loads.
+
+Load-to-use is counted from the cycle in which the load is accepted on the
+issue port to the cycle in which ``o_wb_valid`` is high for it. A load
+accepted in cycle N that is aligned within 8 bytes, hits the DTLB and the L1,
+and overlaps no older store in the store queue writes back in cycle N+4. When
+some of its bytes come from older stores, any number of them merged with cache
+bytes, it writes back in cycle N+5. A hit that meets an older forwarded load at
+the writeback register of its pipe writes back one cycle later. Split
+accesses, misses and replayed loads write back later.
+
+Each byte of a load's value is the byte of the youngest store of this core that
+is older than the load and writes that byte, or, when no such store is still in
+the store queue, a value the L1 coherently holds for it.
+
+Store-address issue and store data
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_sta_valid``, ``o_sta_ready``
+     - 1 each
+     - Store-address issue. Ready is registered.
+   * - ``i_sta_sq_idx``
+     - 6
+     - Store queue index
+   * - ``i_sta_base``, ``i_sta_offset``
+     - 64, 12
+     - Address operands, as for loads
+   * - ``i_std_valid``, ``o_std_ready``
+     - 1 each
+     - Store data. Ready is registered and high except in reset.
+   * - ``i_std_sq_idx``
+     - 6
+     - Store queue index
+   * - ``i_std_data``
+     - 64
+     - Store data in the low 1, 2, 4 or 8 bytes
+
+Each store gets exactly one address issue and one data transfer, in either
+order. The address checks and faults are those of loads, with store access
+fault (7) and store page fault (15).
+
+Completion, commit and flush
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_cmpl[j].valid``
+     - 1
+     - Completion, two slots per cycle, registered
+   * - ``o_cmpl[j].age``
+     - 9
+     - Age of the store
+   * - ``o_cmpl[j].fault``, ``.cause``, ``.tval``
+     - 1, 4, 39
+     - Fault report
+   * - ``i_retire_age``
+     - 9
+     - Age of the oldest unretired instruction
+   * - ``i_flush_valid``
+     - 1
+     - Flush
+   * - ``i_flush_age``
+     - 9
+     - Every uncommitted micro-op at or younger than this age is removed
+
+A store completes exactly once: when its address and data are known and the
+violation search for its address is done, or with a fault. A violation that a
+store's search finds is reported no later than the cycle in which that store
+completes, so a core that retires the store at once still flushes the load.
+Completions of different stores come in any order.
+
+The retire pointer only moves forward. Every micro-op older than it is
+retired. The core retires a store only after its completion, and a load only
+from the second cycle after its writeback. That gap leaves room for the
+same-address and acquire checks, which run when an older load writes back. A
+retired store is committed. It will be written to the L1 and is never flushed.
+
+A flush in cycle T removes every uncommitted load, store and pipe operation at
+or younger than the flush age. The flush age is never older than the retire
+pointer. From cycle T+1 there is no writeback, completion or violation for a
+removed micro-op. In cycle T itself the core ignores any writeback, completion
+or violation at or younger than the flush age.
+
+Violations
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_viol_valid``
+     - 1
+     - Registered. A load must re-execute.
+   * - ``o_viol_age``
+     - 9
+     - Age of the oldest such load
+
+When a store's address resolves, the LSU searches the load queue for younger
+loads that overlap it, have already executed, and took an overlapping byte from
+the cache or from a store older than this one. The oldest of them is reported.
+The core answers with a flush at that age before the load retires. The check is
+conservative, so a load that would have read the right value can still be
+reported, which costs only the flush. The same load can be reported more than
+once, and the core ignores a report for a load it has already flushed.
+
+Translation
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_xlate.en``
+     - 1
+     - Translation enable (Sv39)
+   * - ``i_xlate.asid``
+     - 16
+     - Current address space
+   * - ``i_xlate.priv``
+     - 2
+     - Privilege of the accesses (U, S or M)
+   * - ``i_xlate.sum``, ``i_xlate.mxr``
+     - 1 each
+     - Supervisor access to user pages, loads from executable pages
+   * - ``i_tlbi_valid``, ``o_tlbi_ready``
+     - 1 each
+     - TLB invalidate. Ready is registered.
+   * - ``i_tlbi_kind``
+     - 2
+     - ALL, ASID, ADDR or ADDR_ASID
+   * - ``i_tlbi_asid``, ``i_tlbi_va``
+     - 16, 39
+     - Address space and virtual address to match
+
+Translation is on when ``en`` is set and the privilege is not M. The
+translation control inputs change only while no memory micro-op is in flight
+in the LSU. Pages are 4 KiB, 2 MiB or 1 GiB, tagged with an ASID unless
+global.
+
+A load needs R, or X when MXR is set. A store needs W and D. Every access
+needs A. A user page needs privilege U, or privilege S with SUM set, and a
+supervisor page faults at privilege U. A PTE with V clear, or with W set and R
+clear, is a page fault.
+
+An invalidation removes every matching entry. ALL matches every entry, ASID
+matches the non-global entries of that ASID, ADDR matches every entry that
+maps the address, and ADDR_ASID matches the entries that map the address and
+are global or of that ASID. From the cycle after the invalidation is accepted,
+no lookup uses a removed entry. Every walk still in flight when an invalidation
+is accepted is discarded when its response returns, and the accesses that
+waited for it walk again, so a translation read before the invalidation is
+never used after it.
+
+.. list-table:: Walker
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_ptw_req_valid``, ``i_ptw_req_ready``
+     - 1 each
+     - Walk request
+   * - ``o_ptw_req_id``
+     - 2
+     - Walk slot, 0 to 3
+   * - ``o_ptw_req_vpn``
+     - 27
+     - Virtual page number
+   * - ``i_ptw_rsp_valid``, ``o_ptw_rsp_ready``
+     - 1 each
+     - Walk response. Ready is registered and high except in reset.
+   * - ``i_ptw_rsp_id``
+     - 2
+     - Slot of the request it answers
+   * - ``i_ptw_rsp_ppn``
+     - 28
+     - Physical page number. The low 9 or 18 bits are ignored for 2 MiB and 1 GiB pages.
+   * - ``i_ptw_rsp_size``
+     - 2
+     - 4 KiB, 2 MiB or 1 GiB
+   * - ``i_ptw_rsp_perm``
+     - 8
+     - PTE bits D, A, G, U, X, W, R, V
+   * - ``i_ptw_rsp_fault``
+     - 1
+     - Access fault during the walk
+
+The walker answers each request exactly once. A walk that ends in a fault, or
+in a PTE that faults, installs a 4 KiB fault entry, so the retried access
+raises the fault. An invalidation removes fault entries like any other.
+
+L2 channels
+-----------
+
+The L2 side is a MESI request node with four channels. The messages, the
+per-line rules and every race with its answer are in the L2 protocol
+document. The field widths are listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Meaning
+   * - Request (out)
+     - ``o_l2_req_valid``, ``i_l2_req_ready``, ``o_l2_req_op`` (2), ``o_l2_req_line`` (34), ``o_l2_req_id`` (5), ``o_l2_req_data`` (256), ``o_l2_req_last``
+     - GetS, GetM, Upgrade, PutM. PutM carries two beats, the others one beat with last set.
+   * - Response (in)
+     - ``i_l2_rsp_valid``, ``o_l2_rsp_ready``, ``i_l2_rsp_op`` (2), ``i_l2_rsp_id`` (5), ``i_l2_rsp_state`` (2), ``i_l2_rsp_data`` (256), ``i_l2_rsp_last``
+     - Data (two beats, low half first, granted S, E or M), UpgradeAck, PutAck
+   * - Snoop (in)
+     - ``i_l2_snp_valid``, ``o_l2_snp_ready``, ``i_l2_snp_op``, ``i_l2_snp_line`` (34), ``i_l2_snp_id`` (4)
+     - SnpShared, SnpUnique
+   * - Acknowledge (out)
+     - ``o_l2_ack_valid``, ``i_l2_ack_ready``, ``o_l2_ack_op`` (2), ``o_l2_ack_id`` (5), ``o_l2_ack_data`` (256), ``o_l2_ack_last``
+     - CompAck, SnoopAck, SnoopAckData (two beats)
+
+Transaction ids 0 to 15 name a fill buffer (GetS, GetM, Upgrade, their
+responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
+PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
+responses must never wait behind requests.
+
+This build does not accept snoops yet (``o_l2_snp_ready`` stays low), so it
+runs only as the single node of an L2 that never needs to snoop it.
+
+Reset status and atomic busy
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_rst_status``
+     - 1
+     - High in reset and in the cycle after it
+   * - ``o_amo_busy``
+     - 1
+     - Registered. High from the cycle after an SC or AMO passes its commit point until its writeback. Low in this build.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - Store data arrives in the cycle a load matches that store in the store queue
+     - The load waits for that store's data and is woken by it. The wait is a level, checked when the load goes to sleep and every cycle after, so the data written in that same cycle wakes it.
+   * - A fill is installed, or a walk answered, while a load that needs it is between stage 2 and its sleep
+     - As above: the load sees the installed line or the free walk slot and replays at once.
+   * - Two load pipes want the same bank in one cycle
+     - Pipe 1 replays, unless both read the same 8-byte word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
+   * - A store's address resolves after a younger load to the same bytes has executed
+     - The load is reported on the violation port if it took any overlapping byte from the cache or from a store older than the resolving one. A load that forwarded every overlapping byte from a store younger than the resolving one is left alone.
+   * - Two older stores and the cache supply different bytes of one load
+     - The load gets, per byte, the youngest older store with that byte, else the cache. It waits only for a store whose byte it needs and whose data is missing.
+   * - A committed store is still in the store queue while the retire pointer passes 256 or more younger micro-ops
+     - Order between it and later loads is by queue position, so it still forwards to younger loads and a flush never removes it.
+   * - A line-crossing store has drained one half and not the other
+     - Each half stops forwarding once its own bytes are readable from the cache. A younger store to the same bytes that has drained is seen through the cache, not hidden by the older half.
+   * - A TLB invalidation is accepted while a walk is in flight
+     - The walk's response is discarded, and the accesses that waited for it walk again.
+   * - Dispatch and flush in one cycle
+     - Not allowed. The core does not dispatch in a flush cycle.
+   * - A flush in the cycle of an SC or AMO commit point
+     - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. From the next cycle ``o_amo_busy`` is high and the core must not flush it. (Atomics are not built yet.)
+   * - A release store or a fence meets undrained older stores
+     - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met. (Release ordering and fences are not built yet.)
+   * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
+     - As the L2 protocol document gives it. (The snoop path is not built yet.)
+   * - Two committed stores to the same bytes
+     - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Page fault on a load or store
+     - Writeback or completion with the fault and the virtual address of the faulting half. No memory access. The core flushes when the op reaches retirement.
+   * - Walker access fault
+     - Load access fault (5) or store access fault (7), reported as above
+   * - Address bits out of range
+     - Page fault with translation on, access fault with translation off
+   * - Split access whose first half faults
+     - The op faults with the first half's address, and the second half makes no access
+   * - Split access whose second half faults
+     - The op faults with the second half's address (the next 8-byte boundary), and neither half writes back data
+   * - Split access whose second half misses the DTLB
+     - The whole access waits for the walk and replays both halves
+   * - Misaligned LR, SC or AMO
+     - Address-misaligned exception (not built yet)

@@ -1,0 +1,22 @@
+# Saltpan-LSU layout settings for OpenROAD-flow-scripts on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = sp_lsu
+export DESIGN_NICKNAME = sp_lsu
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(SYN_DIR)constraints.sdc
+
+# SRAM macros of the cache arrays
+SRAM_MACROS = fakeram7_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SRAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners. The macro libraries are in ns and the cell libraries
+# in ps, so the cell libraries come first.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

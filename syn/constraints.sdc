@@ -1,0 +1,15 @@
+# Saltpan-LSU timing constraints, in ps (the time unit of the ASAP7 cell libraries)
+
+set clock_period 2600
+
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+
+# Boundary budget
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -clock i_clk -max 780 $data_inputs
+set_input_delay -clock i_clk -min 50 $data_inputs
+
+# A negative minimum output delay holds outputs for 50 ps past the edge
+set_output_delay -clock i_clk -max 780 [all_outputs]
+set_output_delay -clock i_clk -min -50 [all_outputs]

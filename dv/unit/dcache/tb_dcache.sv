@@ -1,0 +1,946 @@
+// Random test of sp_dcache against a line-level model of the cache
+//
+// The testbench plays the load pipes, the miss unit and the store drain.
+// The model holds the lines the cache should contain, with their state and
+// data, and the line images from before each drain that is not yet done (a
+// load may see any of those values in the drain's bytes). The design picks victims; the model checks
+// each victim (present, in the install's set, not pinned, evicted only from
+// a full set, dirty data equal to the model) and then follows it.
+// Testbench integers index small arrays, so their upper bits go unused
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_dcache
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned L1_KIB   = 64,
+    parameter int unsigned L1_WAYS  = 4,
+    parameter int unsigned LD_PIPES = 2
+);
+
+  localparam int unsigned SETS = L1_KIB * 1024 / LINE_BYTES / L1_WAYS;
+  localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS;
+  localparam int unsigned WC_IDS = 8;
+  localparam int unsigned WATCHDOG = 2000;
+
+  typedef enum int {
+    JOB_FILL,
+    JOB_GETM,
+    JOB_UPGRADE
+  } job_kind_e;
+
+  typedef struct {
+    mesi_e      state;
+    line_data_t data;
+    int         way;
+  } model_line_t;
+
+  typedef struct {
+    job_kind_e    kind;
+    install_req_t req;
+    int           wc;
+    int           pin_delay;
+  } install_job_t;
+
+  typedef struct {
+    install_job_t job;
+    int           set_lines;
+    bit           evicted;
+    line_addr_t   victim;
+    int           accept_cycle;
+  } install_flight_t;
+
+  typedef enum int {
+    WC_IDLE,
+    WC_READY,
+    WC_SENT,
+    WC_WRITTEN,
+    WC_OWNERSHIP
+  } wc_phase_e;
+
+  typedef struct {
+    wc_phase_e     phase;
+    drain_req_t    req;
+    drain_result_e expected;
+    int            since;
+  } wc_slot_t;
+
+  typedef struct {
+    bit         valid;
+    line_addr_t line;
+    int         bank;
+    bit         present;
+    xdata_t     word;
+    xdata_t     earlier[4];
+    int         earlier_count;
+  } load_snap_t;
+
+  logic                        clk;
+  logic                        rst_n;
+
+  dc_ld_req_t   [LD_PIPES-1:0] ld_req;
+  logic         [LD_PIPES-1:0] ld_grant;
+  logic         [LD_PIPES-1:0] ld_s2_valid;
+  tag_t         [LD_PIPES-1:0] ld_s2_tag;
+  dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp;
+  install_req_t                install;
+  logic                        install_ready;
+  logic                        install_done_valid;
+  fb_id_t                      install_done_id;
+  evict_t                      evict;
+  pin_t         [  FB_MAX-1:0] pin;
+  drain_req_t                  drain;
+  logic                        drain_ready;
+  drain_rsp_t                  drain_rsp;
+  logic                        drain_done_valid;
+  wc_id_t                      drain_done_id;
+
+  sp_dcache #(
+      .L1_KIB  (L1_KIB),
+      .L1_WAYS (L1_WAYS),
+      .LD_PIPES(LD_PIPES)
+  ) dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_ld_req            (ld_req),
+      .o_ld_grant          (ld_grant),
+      .i_ld_s2_valid       (ld_s2_valid),
+      .i_ld_s2_tag         (ld_s2_tag),
+      .o_ld_rsp            (ld_rsp),
+      .i_install           (install),
+      .o_install_ready     (install_ready),
+      .o_install_done_valid(install_done_valid),
+      .o_install_done_id   (install_done_id),
+      .o_evict             (evict),
+      .i_pin               (pin),
+      .i_drain             (drain),
+      .o_drain_ready       (drain_ready),
+      .o_drain_rsp         (drain_rsp),
+      .o_drain_done_valid  (drain_done_valid),
+      .o_drain_done_id     (drain_done_id)
+  );
+
+  // Model and testbench state
+  model_line_t                  cache              [line_addr_t];
+  line_data_t                   memory             [line_addr_t];
+  bit                           line_busy          [line_addr_t];
+  int                           line_drains        [line_addr_t];
+  line_data_t                   line_before        [line_addr_t] [$];
+  line_addr_t                   pool               [          $];
+  install_job_t                 install_queue      [          $];
+  install_flight_t              install_flight     [     FB_MAX];
+  bit                           fb_used            [     FB_MAX];
+  bit                           install_presenting;
+  int                           install_wait;
+  int unsigned                  install_rotations;
+  wc_slot_t                     wc                 [     WC_IDS];
+  int                           wc_presenting;
+  load_snap_t                   snap               [   LD_PIPES];
+  int                           pin_wait           [     FB_MAX];
+
+  int unsigned                  cycle;
+  int unsigned                  errors;
+  int unsigned                  checks;
+  int unsigned                  last_progress;
+  int                           seed;
+
+  // Traffic knobs of the current phase
+  bit                           allow_fills;
+  bit                           allow_drains;
+  int                           load_percent;
+  int                           conflict_percent;
+  bit                           hot_banks;
+  bit                           run;
+  bit                           sweep_valid;
+  line_addr_t                   sweep_line;
+  logic            [BANK_W-1:0] sweep_bank;
+  bit                           sweep_granted;
+
+  // Counters
+  int unsigned                  load_requests;
+  int unsigned                  load_grants;
+  int unsigned                  drains_accepted;
+  int unsigned                  drains_written;
+  int unsigned                  upgrades;
+  int unsigned                  getms;
+  int unsigned                  evictions;
+  int unsigned                  dirty_evictions;
+  int unsigned                  resets;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic logic [SET_BITS-1:0] set_of(line_addr_t line);
+    return line[SET_BITS-1:0];
+  endfunction
+
+  function automatic line_data_t random_line();
+    /* verilator no_inline_task */
+    line_data_t data;
+    for (int i = 0; i < int'(LINE_W / 32); i++) begin
+      data[32*i+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
+  function automatic line_data_t memory_line(line_addr_t line);
+    if (!memory.exists(line)) begin
+      memory[line] = random_line();
+    end
+    return memory[line];
+  endfunction
+
+  function automatic line_data_t merge_line(line_data_t old_data, line_data_t new_data,
+                                            line_mask_t mask);
+    /* verilator no_inline_task */
+    line_data_t result;
+    for (int i = 0; i < int'(LINE_BYTES); i++) begin
+      result[8*i+:8] = mask[i] ? new_data[8*i+:8] : old_data[8*i+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic int lines_in_set(logic [SET_BITS-1:0] set);
+    int count = 0;
+    foreach (cache[line]) begin
+      if (set_of(line) == set) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit pinned_line(line_addr_t line);
+    foreach (install_flight[f]) begin
+      if (fb_used[f] && install_flight[f].job.kind == JOB_UPGRADE
+          && install_flight[f].job.req.line == line) begin
+        return 1'b1;
+      end
+    end
+    foreach (install_queue[i]) begin
+      if (install_queue[i].kind == JOB_UPGRADE && install_queue[i].req.line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // A random drain: one to three aligned stores in one line
+  function automatic drain_req_t random_drain(line_addr_t line, int id);
+    /* verilator no_inline_task */
+    drain_req_t req;
+    int stores = $urandom_range(1, 3);
+    req = '0;
+    req.valid = 1'b1;
+    req.wc_id = wc_id_t'(id);
+    req.line = line;
+    req.data = random_line();
+    for (int s = 0; s < stores; s++) begin
+      int size = $urandom_range(0, 3);
+      int bytes = 1 << size;
+      int offset = $urandom_range(0, LINE_BYTES / bytes - 1) * bytes;
+      for (int i = 0; i < bytes; i++) req.mask[offset+i] = 1'b1;
+    end
+    return req;
+  endfunction
+
+  function automatic int free_fb();
+    for (int f = 0; f < int'(FB_MAX); f++) begin
+      if (!fb_used[f]) return f;
+    end
+    return -1;
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Requests for this cycle
+  //--------------------------------------------------------------------
+
+  function automatic void drive();
+    // Loads
+    line_addr_t first_line;
+    int first_bank;
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      ld_req[p] = '0;
+      if (pool.size() != 0 && $urandom_range(0, 99) < load_percent) begin
+        line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+        int bank = $urandom_range(0, BANKS - 1);
+        if (hot_banks) begin
+          bank = p;
+        end else if (p == 0) begin
+          first_line = line;
+          first_bank = bank;
+        end else if (ld_req[0].valid) begin
+          // Same bank only at the chosen conflict rate
+          if ($urandom_range(0, 99) < conflict_percent) begin
+            bank = first_bank;
+            if (line == first_line && pool.size() > 1) begin
+              while (line == first_line) line = pool[$urandom_range(0, pool.size()-1)];
+            end
+          end else begin
+            while (bank == first_bank) bank = $urandom_range(0, BANKS - 1);
+          end
+        end
+        ld_req[p].valid   = 1'b1;
+        ld_req[p].set     = set_t'(set_of(line));
+        ld_req[p].bank    = BANK_W'(bank);
+        ld_req[p].va_word = (VA_W - 3)'({line, BANK_W'(bank)});
+      end
+    end
+
+    if (sweep_valid) begin
+      ld_req[0].valid   = 1'b1;
+      ld_req[0].set     = set_t'(set_of(sweep_line));
+      ld_req[0].bank    = BANK_W'(sweep_bank);
+      ld_req[0].va_word = (VA_W - 3)'({sweep_line, BANK_W'(sweep_bank)});
+    end
+
+    // Loads in stage 2
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      ld_s2_valid[p] = snap[p].valid;
+      ld_s2_tag[p]   = tag_t'(snap[p].line >> SET_BITS);
+    end
+
+    // Upgrade pins appear a few cycles after the drain heard NEED_UPGRADE
+    for (int f = 0; f < int'(FB_MAX); f++) begin
+      if (pin_wait[f] > 0) pin_wait[f]--;
+    end
+
+    // Miss unit: start a fill now and then
+    if (allow_fills && install_queue.size() < 2 && $urandom_range(0, 99) < 20) begin
+      line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+      if (!cache.exists(line) && !line_busy.exists(line)) begin
+        install_job_t job;
+        job.kind         = JOB_FILL;
+        job.req          = '0;
+        job.req.valid    = 1'b1;
+        job.req.line     = line;
+        job.req.state    = ($urandom_range(0, 1) != 0) ? MESI_E : MESI_S;
+        job.req.has_data = 1'b1;
+        job.req.data     = memory_line(line);
+        job.wc           = -1;
+        job.pin_delay    = 0;
+        line_busy[line]  = 1'b1;
+        install_queue.push_back(job);
+      end
+    end
+
+    if (!install_presenting && install_queue.size() != 0) begin
+      int f = free_fb();
+      if (f >= 0) begin
+        install_job_t job = install_queue[0];
+        if (job.kind != JOB_UPGRADE || job.pin_delay == 0) begin
+          install_presenting = 1'b1;
+          install_queue[0].req.fb_id = fb_id_t'(f);
+          fb_used[f] = 1'b1;
+          install_flight[f].job = install_queue[0];
+          install_flight[f].evicted = 1'b0;
+          install_flight[f].accept_cycle = -1;
+          if (job.kind == JOB_UPGRADE) begin
+            pin_wait[f] = 0;
+          end
+        end else begin
+          install_queue[0].pin_delay--;
+        end
+      end
+    end
+    install = install_presenting ? install_queue[0].req : '0;
+
+    // Upgrade pins of accepted and waiting upgrades
+    pin = '0;
+    for (int f = 0; f < int'(FB_MAX); f++) begin
+      if (fb_used[f] && install_flight[f].job.kind == JOB_UPGRADE) begin
+        pin[f].valid = 1'b1;
+        pin[f].set   = set_t'(set_of(install_flight[f].job.req.line));
+        pin[f].way   = install_flight[f].job.req.way;
+      end
+    end
+
+    // Store drain: new work into idle entries, then present one entry
+    if (allow_drains) begin
+      for (int id = 0; id < int'(WC_IDS); id++) begin
+        if (wc[id].phase == WC_IDLE && pool.size() != 0) begin
+          line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+          // A second drain of a line may follow one that will be written
+          if (!line_busy.exists(line) && (!line_drains.exists(line) || line_drains[line] < 2)) begin
+            wc[id].phase = WC_READY;
+            wc[id].req = random_drain(line, id);
+            line_busy[line] = 1'b1;
+            if (line_drains.exists(line)) line_drains[line]++;
+            else line_drains[line] = 1;
+          end
+        end
+      end
+    end
+    if (wc_presenting < 0) begin
+      int start = $urandom_range(0, WC_IDS - 1);
+      for (int k = 0; k < int'(WC_IDS); k++) begin
+        int id = (start + k) % WC_IDS;
+        if (wc_presenting < 0 && wc[id].phase == WC_READY) wc_presenting = id;
+      end
+    end
+    drain = (wc_presenting >= 0) ? wc[wc_presenting].req : '0;
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Outcomes of this cycle, in the order the cache makes them visible
+  //--------------------------------------------------------------------
+
+  function automatic void observe();
+    // Install done: the line, and the loss of its victim, are visible to
+    // loads whose stage 1 is in this cycle or later
+    if (install_done_valid) begin
+      int f = int'(install_done_id);
+      if (!fb_used[f]) begin
+        fail($sformatf("install done for idle fill buffer %0d", f));
+      end else begin
+        install_flight_t flight = install_flight[f];
+        line_addr_t line = flight.job.req.line;
+        if (flight.job.kind == JOB_UPGRADE) begin
+          if (!cache.exists(line)) fail("upgrade done for a line the model lost");
+          else begin
+            cache[line].state = MESI_M;
+            if (flight.job.req.has_data) cache[line].data = flight.job.req.data;
+          end
+          upgrades++;
+        end else begin
+          if (flight.evicted) begin
+            if (flight.set_lines < int'(L1_WAYS)) begin
+              fail($sformatf(
+                   "eviction from set %0h with %0d of %0d ways used",
+                   set_of(
+                       line
+                   ),
+                   flight.set_lines,
+                   L1_WAYS
+                   ));
+            end
+            if (cache.exists(flight.victim)) begin
+              if (cache[flight.victim].state == MESI_M) begin
+                memory[flight.victim] = cache[flight.victim].data;
+              end
+              cache.delete(flight.victim);
+            end
+          end else if (flight.set_lines >= int'(L1_WAYS)) begin
+            fail($sformatf("install into full set %0h without a victim", set_of(line)));
+          end
+          cache[line].state = flight.job.req.state;
+          cache[line].data  = flight.job.req.data;
+          cache[line].way   = -1;
+          line_before.delete(line);
+          if (flight.job.kind == JOB_GETM) getms++;
+        end
+        fb_used[f] = 1'b0;
+        if (flight.job.wc >= 0) begin
+          wc[flight.job.wc].phase = WC_READY;
+        end else begin
+          line_busy.delete(line);
+        end
+        last_progress = cycle;
+      end
+    end
+
+    // Drain done
+    if (drain_done_valid) begin
+      int id = int'(drain_done_id);
+      if (wc[id].phase != WC_WRITTEN) begin
+        fail($sformatf("drain done for entry %0d in phase %0d", id, wc[id].phase));
+      end else begin
+        line_addr_t line = wc[id].req.line;
+        line_drains[line]--;
+        if (line_drains[line] == 0) begin
+          line_drains.delete(line);
+          line_before.delete(line);
+        end
+        wc[id].phase = WC_IDLE;
+        drains_written++;
+        last_progress = cycle;
+      end
+    end
+
+    // Drain response
+    if (drain_rsp.valid) begin
+      int id = int'(drain_rsp.wc_id);
+      if (wc[id].phase != WC_SENT) begin
+        fail($sformatf("drain response for entry %0d in phase %0d", id, wc[id].phase));
+      end else if (drain_rsp.result != wc[id].expected) begin
+        fail($sformatf(
+             "drain %0d line %0h: result %s, expected %s",
+             id,
+             wc[id].req.line,
+             drain_rsp.result.name(),
+             wc[id].expected.name()
+             ));
+      end else begin
+        line_addr_t line = wc[id].req.line;
+        if (drain_rsp.result == DRAIN_WRITTEN) begin
+          cache[line].state = MESI_M;
+          wc[id].phase = WC_WRITTEN;
+        end else begin
+          install_job_t job;
+          job.req          = '0;
+          job.req.valid    = 1'b1;
+          job.req.line     = line;
+          job.req.state    = MESI_M;
+          job.req.has_data = 1'b1;
+          job.req.data     = memory_line(line);
+          job.wc           = id;
+          job.pin_delay    = 0;
+          if (drain_rsp.result == DRAIN_NEED_UPGRADE) begin
+            job.kind         = JOB_UPGRADE;
+            job.req.upgrade  = 1'b1;
+            job.req.way      = drain_rsp.way;
+            job.req.has_data = $urandom_range(0, 1) != 0;
+            job.req.data     = cache[line].data;
+            job.pin_delay    = $urandom_range(0, 4);
+            if (cache[line].way >= 0 && way_t'(cache[line].way) != drain_rsp.way) begin
+              fail($sformatf(
+                   "line %0h reported in way %0d, loads saw way %0d",
+                   line,
+                   drain_rsp.way,
+                   cache[line].way
+                   ));
+            end
+          end else begin
+            job.kind = JOB_GETM;
+          end
+          install_queue.push_back(job);
+          wc[id].phase = WC_OWNERSHIP;
+        end
+        last_progress = cycle;
+      end
+    end
+
+    // Victim
+    if (evict.valid) begin
+      int found = -1;
+      for (int f = 0; f < int'(FB_MAX); f++) begin
+        if (fb_used[f] && install_flight[f].job.kind != JOB_UPGRADE && set_of(
+                install_flight[f].job.req.line
+            ) == set_of(
+                evict.line
+            ) && !install_flight[f].evicted && install_flight[f].accept_cycle >= 0) begin
+          found = f;
+        end
+      end
+      evictions++;
+      if (evict.dirty) dirty_evictions++;
+      if (found < 0) begin
+        fail($sformatf("victim %0h matches no install in flight", evict.line));
+      end else if (!cache.exists(evict.line)) begin
+        fail($sformatf("victim %0h is not in the model", evict.line));
+      end else begin
+        install_flight[found].evicted = 1'b1;
+        install_flight[found].victim  = evict.line;
+        if (pinned_line(evict.line)) fail($sformatf("pinned line %0h evicted", evict.line));
+        if (evict.dirty != (cache[evict.line].state == MESI_M)) begin
+          fail($sformatf(
+               "victim %0h dirty %0b in state %s",
+               evict.line,
+               evict.dirty,
+               cache[evict.line].state.name()
+               ));
+        end
+        if (evict.dirty && evict.data != cache[evict.line].data) begin
+          fail($sformatf("victim %0h data differs from the model", evict.line));
+        end
+        checks++;
+      end
+    end
+
+    // Loads in stage 2
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      if (snap[p].valid) begin
+        checks++;
+        if (ld_rsp[p].hit != snap[p].present) begin
+          fail($sformatf(
+               "pipe %0d line %0h: hit %0b, model %0b",
+               p,
+               snap[p].line,
+               ld_rsp[p].hit,
+               snap[p].present
+               ));
+        end else if (ld_rsp[p].hit) begin
+          for (int i = 0; i < int'(WORD_BYTES); i++) begin
+            logic [7:0] got = ld_rsp[p].data[8*i+:8];
+            logic [7:0] now = snap[p].word[8*i+:8];
+            bit ok = got == now;
+            for (int k = 0; k < snap[p].earlier_count; k++) begin
+              if (got == snap[p].earlier[k][8*i+:8]) ok = 1'b1;
+            end
+            if (!ok) begin
+              fail($sformatf(
+                   "pipe %0d line %0h bank %0d byte %0d: %02h, model %02h (%0d earlier)",
+                   p,
+                   snap[p].line,
+                   snap[p].bank,
+                   i,
+                   got,
+                   now,
+                   snap[p].earlier_count
+                   ));
+            end
+          end
+          if (ld_rsp[p].state == MESI_I) fail("hit in state I");
+          if (cache.exists(snap[p].line)) begin
+            if (cache[snap[p].line].way < 0) cache[snap[p].line].way = int'(ld_rsp[p].way);
+            else if (cache[snap[p].line].way != int'(ld_rsp[p].way)) begin
+              fail($sformatf(
+                   "line %0h hit in way %0d, earlier in way %0d",
+                   snap[p].line,
+                   ld_rsp[p].way,
+                   cache[snap[p].line].way
+                   ));
+            end
+          end
+        end
+      end
+    end
+
+    // Loads granted in stage 1
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      snap[p].valid = 1'b0;
+      if (ld_req[p].valid) load_requests++;
+      if (ld_req[p].valid && ld_grant[p]) begin
+        if (p == 0 && sweep_valid) sweep_granted = 1'b1;
+      end
+      if (ld_req[p].valid && ld_grant[p]) begin
+        line_addr_t line = line_addr_t'(ld_req[p].va_word >> BANK_W);
+        int bank = int'(ld_req[p].bank);
+        load_grants++;
+        snap[p].valid   = 1'b1;
+        snap[p].line    = line;
+        snap[p].bank    = bank;
+        snap[p].present = cache.exists(line);
+        if (snap[p].present) begin
+          snap[p].word = cache[line].data[bank*XLEN+:XLEN];
+          snap[p].earlier_count = 0;
+          if (line_before.exists(line)) begin
+            foreach (line_before[line][k]) begin
+              snap[p].earlier[snap[p].earlier_count] = line_before[line][k][bank*XLEN+:XLEN];
+              snap[p].earlier_count++;
+            end
+          end
+        end
+      end
+    end
+
+    // Install accepted
+    if (install_presenting && install_ready) begin
+      install_job_t job = install_queue.pop_front();
+      int f = int'(job.req.fb_id);
+      install_flight[f].job          = job;
+      install_flight[f].set_lines    = lines_in_set(set_of(job.req.line));
+      install_flight[f].evicted      = 1'b0;
+      install_flight[f].accept_cycle = int'(cycle);
+      install_presenting             = 1'b0;
+      if (job.kind != JOB_UPGRADE && cache.exists(job.req.line)) begin
+        fail($sformatf("install of line %0h that is present", job.req.line));
+      end
+      install_wait = 0;
+    end else if (install_presenting) begin
+      install_flight[int'(install.fb_id)].accept_cycle = -1;
+      install_wait++;
+      // An install that waits, say on pins, goes to the back so that the
+      // installs behind it (the upgrades that release pins) can pass. The
+      // next one takes over its fill buffer, and valid stays high.
+      if (install_wait >= 4 && install_queue.size() > 1) begin
+        install_job_t job = install_queue.pop_front();
+        int f = int'(install.fb_id);
+        install_queue.push_back(job);
+        install_queue[0].req.fb_id = fb_id_t'(f);
+        install_queue[0].pin_delay = 0;
+        install_flight[f].job = install_queue[0];
+        install_flight[f].evicted = 1'b0;
+        install_flight[f].accept_cycle = -1;
+        install_wait = 0;
+        install_rotations++;
+      end
+    end
+
+    // Drain accepted: the model decides the result from the line's state,
+    // which nothing can change before the drain's tag compare
+    if (wc_presenting >= 0 && drain_ready) begin
+      int id = wc_presenting;
+      line_addr_t line = wc[id].req.line;
+      drains_accepted++;
+      if (!cache.exists(line)) begin
+        wc[id].expected = DRAIN_NEED_GETM;
+      end else if (cache[line].state == MESI_S) begin
+        wc[id].expected = DRAIN_NEED_UPGRADE;
+      end else begin
+        wc[id].expected = DRAIN_WRITTEN;
+        line_before[line].push_back(cache[line].data);
+        cache[line].data = merge_line(cache[line].data, wc[id].req.data, wc[id].req.mask);
+        line_busy.delete(line);
+      end
+      wc[id].phase  = WC_SENT;
+      wc[id].since  = int'(cycle);
+      wc_presenting = -1;
+    end
+  endfunction
+
+  // Outcomes are taken at the clock edge that ends the cycle, and requests
+  // for the next cycle go out at the falling edge
+  always @(posedge clk) begin
+    if (run) observe();
+  end
+
+  always @(negedge clk) begin
+    if (run) drive();
+  end
+
+  function automatic bit idle();
+    if (install_queue.size() != 0 || install_presenting) return 1'b0;
+    foreach (fb_used[f]) if (fb_used[f]) return 1'b0;
+    foreach (wc[id]) if (wc[id].phase != WC_IDLE) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // What is outstanding, for a hang report
+  function automatic void show_outstanding();
+    if (install_queue.size() != 0) begin
+      $display("  install queue head: kind %0d line %0h set %0h way %0d presented %0b ready %0b",
+               install_queue[0].kind, install_queue[0].req.line, set_of(install_queue[0].req.line),
+               install_queue[0].req.way, install_presenting, install_ready);
+    end
+    foreach (fb_used[f]) begin
+      if (fb_used[f]) begin
+        $display("  fill buffer %0d: kind %0d line %0h set %0h", f, install_flight[f].job.kind,
+                 install_flight[f].job.req.line, set_of(install_flight[f].job.req.line));
+      end
+    end
+    foreach (wc[id]) begin
+      if (wc[id].phase != WC_IDLE) begin
+        $display("  drain %0d: phase %0d line %0h set %0h", id, wc[id].phase, wc[id].req.line,
+                 set_of(wc[id].req.line));
+      end
+    end
+  endfunction
+
+  task automatic run_phase(string name, int unsigned cycles);
+    int unsigned start = cycle;
+    last_progress = cycle;
+    while (cycle - start < cycles) begin
+      @(posedge clk);
+      #2;
+      if (cycle - last_progress > WATCHDOG && !idle()) begin
+        fail($sformatf("%s: no progress for %0d cycles", name, WATCHDOG));
+        show_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  task automatic quiesce(string name);
+    allow_fills   = 1'b0;
+    allow_drains  = 1'b0;
+    last_progress = cycle;
+    while (!idle()) begin
+      @(posedge clk);
+      #2;
+      if (cycle - last_progress > WATCHDOG) begin
+        fail($sformatf("%s: no progress for %0d cycles while draining", name, WATCHDOG));
+        show_outstanding();
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+    #2;
+  endtask
+
+  // Read every word of every line the model holds, on pipe 0
+  task automatic sweep();
+    line_addr_t lines[$];
+    int saved = load_percent;
+    foreach (cache[line]) lines.push_back(line);
+    load_percent = 0;
+    foreach (lines[i]) begin
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        int tries = 0;
+        sweep_line = lines[i];
+        sweep_bank = BANK_W'(bank);
+        sweep_valid = 1'b1;
+        sweep_granted = 1'b0;
+        do begin
+          @(posedge clk);
+          #2;
+          tries++;
+        end while (!sweep_granted && tries < 100);
+        if (tries >= 100) fail("sweep load never granted");
+      end
+    end
+    sweep_valid = 1'b0;
+    repeat (2) @(posedge clk);
+    #2;
+    load_percent = saved;
+  endtask
+
+  // Reset in mid-traffic: the cache forgets everything, dirty lines too
+  task automatic reset_now();
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    run   = 1'b0;
+    cache.delete();
+    line_busy.delete();
+    line_drains.delete();
+    line_before.delete();
+    install_queue.delete();
+    install_presenting = 1'b0;
+    install_wait = 0;
+    wc_presenting = -1;
+    foreach (wc[id]) wc[id].phase = WC_IDLE;
+    foreach (snap[p]) snap[p].valid = 1'b0;
+    foreach (fb_used[f]) fb_used[f] = 1'b0;
+    ld_req = '0;
+    ld_s2_valid = '0;
+    install = '0;
+    drain = '0;
+    pin = '0;
+    // Loads go in from the first cycle after reset
+    repeat (2) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    run   = 1'b1;
+    resets++;
+  endtask
+
+  string phase_names[5] = '{"conflict", "hot banks", "reset", "spread", "throughput"};
+
+  task automatic make_pool(int sets_used, int tags_per_set);
+    pool.delete();
+    for (int s = 0; s < sets_used; s++) begin
+      logic [SET_BITS-1:0] set = SET_BITS'($urandom_range(0, SETS - 1));
+      for (int t = 0; t < tags_per_set; t++) begin
+        line_addr_t line;
+        line = {TAG_BITS'($urandom_range(0, 4095)), set};
+        line[LINE_ADDR_W-1] = 1'b0;
+        pool.push_back(line);
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned cycles;
+    int unsigned measure_cycles;
+    int unsigned t0;
+    int unsigned grants0;
+    int unsigned requests0;
+    int unsigned drains0;
+    real load_rate;
+    real drain_rate;
+    real offered;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("measure=%d", measure_cycles)) measure_cycles = 10000;
+    void'($urandom(seed));
+
+    cycle = 0;
+    resets = 0;
+    errors = 0;
+    checks = 0;
+    wc_presenting = -1;
+    install_presenting = 1'b0;
+    install_wait = 0;
+    install_rotations = 0;
+    foreach (wc[id]) wc[id].phase = WC_IDLE;
+    foreach (snap[p]) snap[p].valid = 1'b0;
+    foreach (fb_used[f]) fb_used[f] = 1'b0;
+    foreach (pin_wait[f]) pin_wait[f] = 0;
+    ld_req = '0;
+    ld_s2_valid = '0;
+    ld_s2_tag = '0;
+    install = '0;
+    drain = '0;
+    pin = '0;
+    allow_fills = 1'b0;
+    allow_drains = 1'b0;
+    load_percent = 0;
+    conflict_percent = 10;
+    hot_banks = 1'b0;
+
+    sweep_valid = 1'b0;
+    run = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    run   = 1'b1;
+
+    // Phases, in order:
+    //   conflict    few sets, more lines than ways: fills, victims, upgrades, GetM
+    //   hot banks   loads hold banks 0 and 1 every cycle, so writes there wait
+    //               in the bank queues until they are full, old, or in the way
+    //   reset       reset at a random point of busy traffic, then the same again
+    //   spread      many sets, mostly hits once warm
+    //   throughput  every pool line present and writable, two loads and one
+    //               drain offered every cycle, 10% same-bank pairs
+    // Each phase ends with the traffic drained and every held word read back.
+    // The phases share one loop so that the simulator builds each step once.
+    for (int phase = 0; phase < 5; phase++) begin
+      string name;
+      int unsigned length;
+      name = phase_names[phase];
+      length = (phase == 2) ? cycles / 4 : cycles / 2;
+      allow_fills  = phase != 4;
+      allow_drains = 1'b1;
+      hot_banks    = phase == 1;
+      load_percent = (phase == 0) ? 60 : (phase == 3) ? 70 : (phase == 2) ? 80 : 100;
+      if (phase == 4) begin
+        pool.delete();
+        foreach (cache[line]) if (cache[line].state != MESI_S) pool.push_back(line);
+        length = measure_cycles;
+      end else if (phase == 3) begin
+        make_pool(64, 2);
+      end else begin
+        make_pool(4, 3 * L1_WAYS);
+      end
+      if (phase == 2) begin
+        run_phase("before reset", 200 + $urandom_range(0, 300));
+        reset_now();
+      end
+      t0 = cycle;
+      grants0 = load_grants;
+      requests0 = load_requests;
+      drains0 = drains_accepted;
+      run_phase(name, length);
+      load_rate  = real'(load_grants - grants0) / real'(cycle - t0);
+      drain_rate = real'(drains_accepted - drains0) / real'(cycle - t0);
+      offered    = real'(load_requests - requests0) / real'(cycle - t0);
+      quiesce(name);
+      hot_banks = 1'b0;
+      sweep();
+    end
+
+    $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
+             seed);
+    $display("  checks %0d, drains written %0d, upgrades %0d, GetM installs %0d", checks,
+             drains_written, upgrades, getms);
+    $display("  evictions %0d (dirty %0d), resets in traffic %0d, installs sent back %0d",
+             evictions, dirty_evictions, resets, install_rotations);
+    $display("  throughput over %0d cycles: loads %0.3f of %0d a cycle, drains %0.3f a cycle",
+             measure_cycles, load_rate, LD_PIPES, drain_rate);
+    $display("  pool of %0d lines, %0.2f loads offered a cycle", pool.size(), offered);
+    if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
+        || resets == 0) begin
+      fail("the run missed a main case");
+    end
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

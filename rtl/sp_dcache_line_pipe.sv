@@ -1,0 +1,599 @@
+// Line pipe of the data cache, the only writer of tags, state and data
+//
+// P0 takes an install ahead of a drain and refuses an install whose set, or
+// a drain whose line, is still busy in P1 to P4 or in a bank queue. P1 reads
+// the tag copy and any dirty victim, P2 compares tags and resolves the
+// drain's bank queue entries, P3 answers the drain and presents the victim,
+// and P4 writes state, tags and install data. Drain data goes into the bank
+// queues at P0 and never travels down the pipe.
+module sp_dcache_line_pipe
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned SETS = 256,
+    parameter int unsigned WAYS = 4,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned WAY_BITS = $clog2(WAYS),
+    localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Installs from the miss unit
+    input  install_req_t              i_install,
+    output logic                      o_install_ready,
+    output logic                      o_install_done_valid,
+    output fb_id_t                    o_install_done_id,
+    output evict_t                    o_evict,
+    input  pin_t         [FB_MAX-1:0] i_pin,
+
+    // Drain writes from the write-combine buffer
+    input  drain_req_t i_drain,
+    output logic       o_drain_ready,
+    output drain_rsp_t o_drain_rsp,
+    output logic       o_drain_done_valid,
+    output wc_id_t     o_drain_done_id,
+
+    // State flops
+    output logic  [SET_BITS-1:0] o_p0_set,
+    input  mesi_e [    WAYS-1:0] i_p0_state,
+    input  logic  [    WAYS-2:0] i_p0_plru,
+    output logic  [SET_BITS-1:0] o_p2_set,
+    input  mesi_e [    WAYS-1:0] i_p2_state,
+    output logic                 o_state_wr_valid,
+    output logic  [SET_BITS-1:0] o_state_wr_set,
+    output logic  [WAY_BITS-1:0] o_state_wr_way,
+    output mesi_e                o_state_wr_state,
+
+    // Line-pipe tag copy read, and tag writes to every copy
+    output logic                              o_tag_rd_en,
+    output logic [SET_BITS-1:0]               o_tag_rd_set,
+    input  logic [    WAYS-1:0][TAG_BITS-1:0] i_tag_rdata,
+    output logic                              o_tag_wr_valid,
+    output logic [SET_BITS-1:0]               o_tag_wr_set,
+    output logic [WAY_BITS-1:0]               o_tag_wr_way,
+    output logic [TAG_BITS-1:0]               o_tag_wr_tag,
+
+    // Whole-line data access
+    output logic                                o_line_rd_valid,
+    output logic       [SET_BITS-1:0]           o_line_rd_set,
+    output logic       [WAY_BITS-1:0]           o_line_rd_way,
+    input  xdata_t     [   BANKS-1:0][WAYS-1:0] i_bank_rdata,
+    output logic                                o_line_wr_valid,
+    output logic       [SET_BITS-1:0]           o_line_wr_set,
+    output logic       [WAY_BITS-1:0]           o_line_wr_way,
+    output line_data_t                          o_line_wr_data,
+
+    // Bank queues
+    output logic       [   BANKS-1:0] o_bq_alloc_valid,
+    output line_addr_t                o_bq_alloc_line,
+    output wc_id_t                    o_bq_alloc_wc,
+    output line_mask_t                o_bq_alloc_mask,
+    output line_data_t                o_bq_alloc_data,
+    input  logic       [   BANKS-1:0] i_bq_free,
+    output logic       [SET_BITS-1:0] o_bq_install_set,
+    input  logic       [   BANKS-1:0] i_bq_install_match,
+    output line_addr_t                o_bq_drain_line,
+    input  logic       [   BANKS-1:0] i_bq_drain_match,
+    output logic                      o_bq_resolve_valid,
+    output wc_id_t                    o_bq_resolve_wc,
+    output logic                      o_bq_resolve_confirm,
+    output logic       [WAY_BITS-1:0] o_bq_resolve_way,
+    output logic       [   BANKS-1:0] o_bq_urgent,
+    input  logic       [   BANKS-1:0] i_bq_wrote_valid,
+    input  wc_id_t     [   BANKS-1:0] i_bq_wrote_wc,
+
+    // Replacement touch
+    output logic                o_touch_valid,
+    output logic [SET_BITS-1:0] o_touch_set,
+    output logic [WAY_BITS-1:0] o_touch_way
+);
+
+  localparam int unsigned SLOTS = 2;
+
+  typedef struct packed {
+    logic                valid;
+    logic                install;
+    logic [SET_BITS-1:0] set;
+    logic [TAG_BITS-1:0] tag;
+    logic [WAY_BITS-1:0] way;
+    logic                upgrade;
+    logic                victim_valid;
+    logic                victim_dirty;
+    logic                line_write;
+    mesi_e               new_state;
+    fb_id_t              fb_id;
+    logic                slot;
+    wc_id_t              wc;
+    drain_result_e       result;
+  } stage_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [SET_BITS-1:0] set;
+    logic [WAY_BITS-1:0] way;
+  } upgrade_pin_t;
+
+  stage_t                                    p1_r;
+  stage_t                                    p1_nxt;
+  stage_t                                    p2_r;
+  stage_t                                    p3_r;
+  stage_t                                    p3_nxt;
+  // The victim and drain fields are done with by P4
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t                                    p4_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic         [   SLOTS-1:0]               slot_busy_r;
+  logic         [   SLOTS-1:0]               slot_busy_nxt;
+  line_data_t   [   SLOTS-1:0]               slot_data_r;
+
+  upgrade_pin_t [  WC_MAX-1:0]               upin_r;
+  upgrade_pin_t [  WC_MAX-1:0]               upin_nxt;
+
+  logic         [  WC_MAX-1:0][   BANKS-1:0] pending_r;
+  logic         [  WC_MAX-1:0][   BANKS-1:0] pending_nxt;
+  logic         [  WC_MAX-1:0]               armed_r;
+  logic         [  WC_MAX-1:0]               armed_nxt;
+  logic         [  WC_MAX-1:0]               done_ready;
+  logic         [  WC_MAX-1:0]               done_pick;
+
+  logic         [   BANKS-1:0]               urgent_r;
+  logic         [   BANKS-1:0]               urgent_nxt;
+  evict_t                                    evict_r;
+  evict_t                                    evict_nxt;
+  logic                                      install_done_valid_r;
+  fb_id_t                                    install_done_id_r;
+
+  // P0 install
+  logic         [SET_BITS-1:0]               install_set;
+  logic         [TAG_BITS-1:0]               install_tag;
+  logic         [    WAYS-1:0]               pinned;
+  logic         [    WAYS-1:0]               invalid_ways;
+  logic         [    WAYS-1:0]               open_invalid;
+  logic         [    WAYS-1:0]               open_pick;
+  logic         [    WAYS-1:0]               invalid_pick;
+  logic         [WAY_BITS-1:0]               plru_way;
+  logic         [WAY_BITS-1:0]               victim_way;
+  logic                                      victim_found;
+  logic         [   SLOTS-1:0]               slot_pick;
+  logic                                      slot_free;
+  logic                                      install_set_busy;
+  logic                                      install_can;
+  logic                                      take_install;
+
+  // P0 drain
+  logic         [SET_BITS-1:0]               drain_set;
+  logic         [TAG_BITS-1:0]               drain_tag;
+  logic         [   BANKS-1:0]               drain_banks;
+  logic                                      drain_line_busy;
+  logic                                      drain_room;
+  logic                                      drain_behind_install;
+  logic                                      drain_can;
+  logic                                      take_drain;
+
+  logic                                      bubble;
+  logic         [         3:0]               stage_valid;
+  logic         [         3:0]               stage_install;
+  logic         [         3:0][SET_BITS-1:0] stage_set;
+  logic         [         3:0][TAG_BITS-1:0] stage_tag;
+
+  // P2 drain lookup
+  logic         [    WAYS-1:0]               p2_hit_ways;
+  logic                                      p2_hit;
+  logic         [WAY_BITS-1:0]               p2_hit_way;
+  mesi_e                                     p2_hit_state;
+
+  function automatic logic [WAY_BITS-1:0] plru_victim(logic [WAYS-2:0] bits);
+    int unsigned node;
+    node = 0;
+    for (int level = 0; level < int'(WAY_BITS); level++) begin
+      node = 2 * node + 1 + int'(bits[node]);
+    end
+    return WAY_BITS'(node - (WAYS - 1));
+  endfunction
+
+  function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
+    logic [WAY_BITS-1:0] result;
+    result = '0;
+    for (int w = 0; w < int'(WAYS); w++) begin
+      if (onehot[w]) begin
+        result = WAY_BITS'(w);
+      end
+    end
+    return result;
+  endfunction
+
+  // Ops in P1 read the line-pipe tag copy, which a line write in P4 also
+  // needs, so P0 takes nothing while P3 holds a line write.
+  assign bubble = p3_r.valid && p3_r.line_write;
+
+  // Install victim: an open invalid way, else the pseudo-LRU way if open,
+  // else the lowest open way. Pinned ways are never open.
+  assign install_set = i_install.line[SET_BITS-1:0];
+  assign install_tag = i_install.line[LINE_ADDR_W-1:SET_BITS];
+  assign o_p0_set    = install_set;
+
+  always_comb begin
+    pinned = '0;
+    for (int f = 0; f < int'(FB_MAX); f++) begin
+      if (i_pin[f].valid && i_pin[f].set[SET_BITS-1:0] == install_set) begin
+        pinned[i_pin[f].way[WAY_BITS-1:0]] = 1'b1;
+      end
+    end
+    for (int c = 0; c < int'(WC_MAX); c++) begin
+      if (upin_r[c].valid && upin_r[c].set == install_set) begin
+        pinned[upin_r[c].way] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_invalid
+    assign invalid_ways[w] = i_p0_state[w] == MESI_I;
+  end
+
+  assign open_invalid = invalid_ways & ~pinned;
+  assign plru_way     = plru_victim(i_p0_plru);
+
+  sp_prio_pick #(
+      .N(WAYS)
+  ) u_invalid_pick (
+      .i_req  (open_invalid),
+      .o_grant(invalid_pick),
+      .o_valid()
+  );
+
+  sp_prio_pick #(
+      .N(WAYS)
+  ) u_open_pick (
+      .i_req  (~pinned),
+      .o_grant(open_pick),
+      .o_valid(victim_found)
+  );
+
+  always_comb begin
+    if (i_install.upgrade) begin
+      victim_way = i_install.way[WAY_BITS-1:0];
+    end else if (open_invalid != '0) begin
+      victim_way = way_index(invalid_pick);
+    end else if (!pinned[plru_way]) begin
+      victim_way = plru_way;
+    end else begin
+      victim_way = way_index(open_pick);
+    end
+  end
+
+  sp_prio_pick #(
+      .N(SLOTS)
+  ) u_slot_pick (
+      .i_req  (~slot_busy_r),
+      .o_grant(slot_pick),
+      .o_valid(slot_free)
+  );
+
+  assign o_bq_install_set = install_set;
+  assign o_bq_drain_line  = i_drain.line;
+
+  // An install conflicts with anything in its set, because its victim can
+  // be any line there. Drains of different lines in one set do not meet.
+  assign stage_valid      = {p4_r.valid, p3_r.valid, p2_r.valid, p1_r.valid};
+  assign stage_install    = {p4_r.install, p3_r.install, p2_r.install, p1_r.install};
+  assign stage_set        = {p4_r.set, p3_r.set, p2_r.set, p1_r.set};
+  assign stage_tag        = {p4_r.tag, p3_r.tag, p2_r.tag, p1_r.tag};
+
+  always_comb begin
+    install_set_busy = i_bq_install_match != '0;
+    drain_line_busy  = i_bq_drain_match != '0;
+    for (int s = 0; s < 4; s++) begin
+      if (stage_valid[s] && stage_set[s] == install_set) begin
+        install_set_busy = 1'b1;
+      end
+      if (stage_valid[s] && stage_set[s] == drain_set
+          && (stage_install[s] || stage_tag[s] == drain_tag)) begin
+        drain_line_busy = 1'b1;
+      end
+    end
+  end
+
+  assign install_can = i_rst_n && !bubble && slot_free && !install_set_busy
+      && (i_install.upgrade || victim_found);
+  assign take_install = i_install.valid && install_can;
+  assign o_install_ready = install_can;
+
+  // P0 drain
+  assign drain_set = i_drain.line[SET_BITS-1:0];
+  assign drain_tag = i_drain.line[LINE_ADDR_W-1:SET_BITS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_drain_banks
+    assign drain_banks[b] = i_drain.mask[b*WORD_BYTES+:WORD_BYTES] != '0;
+  end
+
+  assign drain_room = (drain_banks & ~i_bq_free) == '0;
+
+  // A drain stays out of the set of an install that waits on that set, so
+  // that a stream of drains cannot keep the install out. An install that
+  // waits on pins does not hold drains back, because a drain retry can be
+  // what releases the pin.
+  assign drain_behind_install = i_install.valid && install_set == drain_set && install_set_busy;
+
+  assign drain_can = i_rst_n && !bubble && !drain_line_busy && drain_room && !drain_behind_install
+      && !take_install;
+  assign take_drain = i_drain.valid && drain_can;
+  assign o_drain_ready = drain_can;
+
+  // Bank queue allocation
+  assign o_bq_alloc_valid = take_drain ? drain_banks : '0;
+  assign o_bq_alloc_line = i_drain.line;
+  assign o_bq_alloc_wc = i_drain.wc_id;
+  assign o_bq_alloc_mask = i_drain.mask;
+  assign o_bq_alloc_data = i_drain.data;
+
+  // A refused op pushes the queues that hold its set, or that lack room
+  always_comb begin
+    for (int b = 0; b < int'(BANKS); b++) begin
+      urgent_nxt[b] = (i_install.valid && !take_install && i_bq_install_match[b])
+          || (i_drain.valid && !take_drain
+              && (i_bq_drain_match[b] || (drain_banks[b] && !i_bq_free[b])));
+    end
+  end
+
+  assign o_bq_urgent = urgent_r;
+
+  // P1 entry
+  always_comb begin
+    p1_nxt = '0;
+    if (take_install) begin
+      p1_nxt.valid        = 1'b1;
+      p1_nxt.install      = 1'b1;
+      p1_nxt.set          = install_set;
+      p1_nxt.tag          = install_tag;
+      p1_nxt.way          = victim_way;
+      p1_nxt.upgrade      = i_install.upgrade;
+      p1_nxt.victim_valid = !i_install.upgrade && i_p0_state[victim_way] != MESI_I;
+      p1_nxt.victim_dirty = !i_install.upgrade && i_p0_state[victim_way] == MESI_M;
+      p1_nxt.line_write   = !i_install.upgrade || i_install.has_data;
+      p1_nxt.new_state    = i_install.state;
+      p1_nxt.fb_id        = i_install.fb_id;
+      p1_nxt.slot         = slot_pick[1];
+    end else if (take_drain) begin
+      p1_nxt.valid = 1'b1;
+      p1_nxt.set   = drain_set;
+      p1_nxt.tag   = drain_tag;
+      p1_nxt.wc    = i_drain.wc_id;
+    end
+  end
+
+  // P1 reads
+  assign o_tag_rd_en     = p1_r.valid;
+  assign o_tag_rd_set    = p1_r.set;
+  assign o_line_rd_valid = p1_r.valid && p1_r.victim_dirty;
+  assign o_line_rd_set   = p1_r.set;
+  assign o_line_rd_way   = p1_r.way;
+
+  // P2 tag compare
+  assign o_p2_set        = p2_r.set;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_compare
+    assign p2_hit_ways[w] = i_p2_state[w] != MESI_I && i_tag_rdata[w] == p2_r.tag;
+  end
+
+  assign p2_hit       = p2_hit_ways != '0;
+  assign p2_hit_way   = way_index(p2_hit_ways);
+  assign p2_hit_state = i_p2_state[p2_hit_way];
+
+  always_comb begin
+    p3_nxt = p2_r;
+    if (p2_r.valid && !p2_r.install) begin
+      p3_nxt.way = p2_hit_way;
+      if (!p2_hit) begin
+        p3_nxt.result = DRAIN_NEED_GETM;
+      end else if (p2_hit_state == MESI_S) begin
+        p3_nxt.result = DRAIN_NEED_UPGRADE;
+      end else begin
+        p3_nxt.result = DRAIN_WRITTEN;
+      end
+    end
+  end
+
+  assign o_bq_resolve_valid   = p2_r.valid && !p2_r.install;
+  assign o_bq_resolve_wc      = p2_r.wc;
+  assign o_bq_resolve_confirm = p3_nxt.result == DRAIN_WRITTEN;
+  assign o_bq_resolve_way     = p2_hit_way;
+
+  // P2 victim capture, presented in P3
+  always_comb begin
+    evict_nxt = '0;
+    if (p2_r.valid && p2_r.victim_valid) begin
+      evict_nxt.valid = 1'b1;
+      evict_nxt.line  = {i_tag_rdata[p2_r.way], p2_r.set};
+      evict_nxt.dirty = p2_r.victim_dirty;
+      for (int b = 0; b < int'(BANKS); b++) begin
+        evict_nxt.data[b*XLEN+:XLEN] = p2_r.victim_dirty ? i_bank_rdata[b][p2_r.way] : '0;
+      end
+    end
+  end
+
+  assign o_evict              = evict_r;
+
+  // P4 writes
+  assign o_state_wr_valid     = p4_r.valid && (p4_r.install || p4_r.result == DRAIN_WRITTEN);
+  assign o_state_wr_set       = p4_r.set;
+  assign o_state_wr_way       = p4_r.way;
+  assign o_state_wr_state     = p4_r.install ? p4_r.new_state : MESI_M;
+
+  assign o_touch_valid        = o_state_wr_valid;
+  assign o_touch_set          = p4_r.set;
+  assign o_touch_way          = p4_r.way;
+
+  assign o_tag_wr_valid       = p4_r.valid && p4_r.line_write;
+  assign o_tag_wr_set         = p4_r.set;
+  assign o_tag_wr_way         = p4_r.way;
+  assign o_tag_wr_tag         = p4_r.tag;
+
+  assign o_line_wr_valid      = p4_r.valid && p4_r.line_write;
+  assign o_line_wr_set        = p4_r.set;
+  assign o_line_wr_way        = p4_r.way;
+  assign o_line_wr_data       = slot_data_r[p4_r.slot];
+
+  // Drains answer from P3, a cycle ahead of their state write, so that the
+  // write-combine entry frees early. Nothing can meet the line before P4.
+  assign o_drain_rsp.valid    = p3_r.valid && !p3_r.install;
+  assign o_drain_rsp.wc_id    = p3_r.wc;
+  assign o_drain_rsp.result   = p3_r.result;
+  assign o_drain_rsp.way      = way_t'(p3_r.way);
+
+  assign o_install_done_valid = install_done_valid_r;
+  assign o_install_done_id    = install_done_id_r;
+
+  // Install data slots
+  always_comb begin
+    slot_busy_nxt = slot_busy_r;
+    if (p4_r.valid && p4_r.install) begin
+      slot_busy_nxt[p4_r.slot] = 1'b0;
+    end
+    if (take_install) begin
+      slot_busy_nxt = slot_busy_nxt | slot_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (take_install && slot_pick[s]) begin
+        slot_data_r[s] <= i_install.data;
+      end
+    end
+  end
+
+  // Upgrade pins hold a line that a drain found in S until that drain comes
+  // back, because the miss unit pins it only from a later cycle.
+  always_comb begin
+    upin_nxt = upin_r;
+    if (take_drain) begin
+      upin_nxt[i_drain.wc_id].valid = 1'b0;
+    end
+    if (o_drain_rsp.valid && o_drain_rsp.result == DRAIN_NEED_UPGRADE) begin
+      upin_nxt[p3_r.wc].valid = 1'b1;
+      upin_nxt[p3_r.wc].set   = p3_r.set;
+      upin_nxt[p3_r.wc].way   = p3_r.way;
+    end
+  end
+
+  // Drain completion: every bank word written and the response sent
+  always_comb begin
+    pending_nxt = pending_r;
+    armed_nxt   = armed_r & ~done_pick;
+    for (int b = 0; b < int'(BANKS); b++) begin
+      if (i_bq_wrote_valid[b]) begin
+        pending_nxt[i_bq_wrote_wc[b]][b] = 1'b0;
+      end
+    end
+    if (o_bq_resolve_valid && !o_bq_resolve_confirm) begin
+      pending_nxt[p2_r.wc] = '0;
+    end
+    if (o_drain_rsp.valid && o_drain_rsp.result == DRAIN_WRITTEN) begin
+      armed_nxt[p3_r.wc] = 1'b1;
+    end
+    if (take_drain) begin
+      pending_nxt[i_drain.wc_id] = drain_banks;
+    end
+  end
+
+  for (genvar c = 0; c < WC_MAX; c++) begin : g_done_ready
+    assign done_ready[c] = armed_r[c] && pending_r[c] == '0;
+  end
+
+  sp_prio_pick #(
+      .N(WC_MAX)
+  ) u_done_pick (
+      .i_req  (done_ready),
+      .o_grant(done_pick),
+      .o_valid(o_drain_done_valid)
+  );
+
+  always_comb begin
+    o_drain_done_id = '0;
+    for (int c = 0; c < int'(WC_MAX); c++) begin
+      if (done_pick[c]) begin
+        o_drain_done_id = WC_ID_W'(c);
+      end
+    end
+  end
+
+  // Pipe registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_r                 <= '0;
+      p2_r                 <= '0;
+      p3_r                 <= '0;
+      p4_r                 <= '0;
+      slot_busy_r          <= '0;
+      upin_r               <= '0;
+      pending_r            <= '0;
+      armed_r              <= '0;
+      urgent_r             <= '0;
+      evict_r              <= '0;
+      install_done_valid_r <= 1'b0;
+      install_done_id_r    <= '0;
+    end else begin
+      p1_r                 <= p1_nxt;
+      p2_r                 <= p1_r;
+      p3_r                 <= p3_nxt;
+      p4_r                 <= p3_r;
+      slot_busy_r          <= slot_busy_nxt;
+      upin_r               <= upin_nxt;
+      pending_r            <= pending_nxt;
+      armed_r              <= armed_nxt;
+      urgent_r             <= urgent_nxt;
+      evict_r              <= evict_nxt;
+      install_done_valid_r <= p4_r.valid && p4_r.install;
+      install_done_id_r    <= p4_r.fb_id;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Handshakes
+  a_install_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_install.valid && !o_install_ready |=> i_install.valid);
+
+  a_drain_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain.valid && !o_drain_ready |=> i_drain.valid);
+
+  // One drain in flight per write-combine entry
+  a_drain_wc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_drain |-> pending_r[i_drain.wc_id] == '0 && !armed_r[i_drain.wc_id]
+          && !(p1_r.valid && !p1_r.install && p1_r.wc == i_drain.wc_id)
+          && !(p2_r.valid && !p2_r.install && p2_r.wc == i_drain.wc_id)
+          && !(p3_r.valid && !p3_r.install && p3_r.wc == i_drain.wc_id));
+
+  // An install victim is never pinned
+  a_victim_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_install && !i_install.upgrade |-> !pinned[victim_way]);
+
+  // An upgrade finds its own line still in the given way; without snoops
+  // nothing can take a pinned line away
+  a_upgrade_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_r.valid && p2_r.install && p2_r.upgrade
+      |-> i_p2_state[p2_r.way] != MESI_I && i_tag_rdata[p2_r.way] == p2_r.tag);
+
+  // A fill never brings in a line the cache already holds
+  a_install_absent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_r.valid && p2_r.install && !p2_r.upgrade |-> p2_hit_ways == '0);
+
+  // One line-pipe tag access and one whole-line access a cycle
+  a_tag_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_tag_rd_en && o_tag_wr_valid));
+
+  a_line_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_line_rd_valid && o_line_wr_valid));
+
+  // A line is in one way at most
+  a_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid |-> $onehot0(p2_hit_ways));
+`endif
+
+endmodule

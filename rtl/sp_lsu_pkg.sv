@@ -491,14 +491,17 @@ package sp_lsu_pkg;
     return a[AGE_W-2:0] > b[AGE_W-2:0];
   endfunction
 
+  // With the wrap bits different, an equal index means a is a whole lap
+  // behind b: a store at the head against a load that was dispatched while
+  // the queue was full.
   function automatic logic lq_older(lq_pos_t a, lq_pos_t b);
     if (a.wrap == b.wrap) return a.idx < b.idx;
-    return a.idx > b.idx;
+    return a.idx >= b.idx;
   endfunction
 
   function automatic logic sq_older(sq_pos_t a, sq_pos_t b);
     if (a.wrap == b.wrap) return a.idx < b.idx;
-    return a.idx > b.idx;
+    return a.idx >= b.idx;
   endfunction
 
   // Advance a queue position by n over a queue of size entries

@@ -1,0 +1,19 @@
+# DTLB unit tests: three lookup ports (two load pipes) and two (one load pipe)
+DTLB_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_dtlb.sv dv/unit/dtlb/tb_dtlb.sv
+
+TESTS += unit_dtlb unit_dtlb_two_ports
+TEST_PREREQS += build/unit_dtlb/Vtb_dtlb build/unit_dtlb_two_ports/Vtb_dtlb
+
+build/unit_dtlb/Vtb_dtlb: $(DTLB_UNIT_SOURCES) $(VLT_WAIVERS)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_dtlb --top-module tb_dtlb \
+	  -GPORTS=3 $(DTLB_UNIT_SOURCES)
+
+build/unit_dtlb_two_ports/Vtb_dtlb: $(DTLB_UNIT_SOURCES) $(VLT_WAIVERS)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_dtlb --top-module tb_dtlb \
+	  -GPORTS=2 $(DTLB_UNIT_SOURCES)
+
+run-unit_dtlb: build/unit_dtlb/Vtb_dtlb
+	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
+
+run-unit_dtlb_two_ports: build/unit_dtlb_two_ports/Vtb_dtlb
+	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)

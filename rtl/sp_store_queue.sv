@@ -1,0 +1,658 @@
+// Store queue: address and data halves of every store from dispatch to drain.
+//
+// Entries are written at the dispatch position, get up to two word addresses
+// from the store-address pipe and their data from the store-data port, and
+// complete once the violation search of their last half is done. Retired
+// entries are committed, handed in order to the store drain, and keep
+// forwarding per half until the write-combine entry holding that half reports
+// its bytes readable in the data array. Data is kept rotated into word lanes,
+// so the two halves of a crossing store share one 64-bit register.
+module sp_store_queue
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned SQ_ENTRIES = 56,
+    // verilator lint_off UNUSEDPARAM
+    // Unused here because the load queue keeps load positions, kept so that
+    // both queues take one parameter set
+    parameter int unsigned LQ_ENTRIES = 72,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned LD_PIPES   = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation, flush and commit
+    input  sq_alloc_t [DISP_SLOTS-1:0] i_alloc,
+    input  logic                       i_flush_valid,
+    input  age_t                       i_flush_age,
+    input  age_t                       i_retire_age,
+    output sq_pos_t                    o_head,
+    output logic                       o_flush_hit,
+    output sq_pos_t                    o_flush_tail,
+
+    // Store-address pipe
+    input  logic      [SQ_IDX_W-1:0] i_rd_idx,
+    output mem_size_e                o_rd_size,
+    output mem_kind_e                o_rd_kind,
+    output age_t                     o_rd_age,
+    input  sq_addr_t                 i_addr,
+    input  logic                     i_addr_done_valid,
+    input  logic      [SQ_IDX_W-1:0] i_addr_done_idx,
+
+    // Store data
+    input  logic                  i_std_valid,
+    output logic                  o_std_ready,
+    input  logic   [SQ_IDX_W-1:0] i_std_sq_idx,
+    input  xdata_t                i_std_data,
+
+    // Forwarding
+    input  fwd_req_t [LD_PIPES-1:0] i_fwd_req,
+    output logic     [LD_PIPES-1:0] o_fwd_hit,
+    output fwd_rsp_t [LD_PIPES-1:0] o_fwd_rsp,
+
+    // Completion
+    output cmpl_t [1:0] o_cmpl,
+
+    // Drain
+    output drain_store_t [       1:0] o_drain_store,
+    input  logic         [       1:0] i_drain_ready,
+    input  drain_slot_t  [       1:0] i_drain_slot,
+    input  logic         [WC_MAX-1:0] i_wc_done,
+
+    // Wake-up levels
+    output logic [SQ_MAX-1:0] o_data_valid,
+    output logic [SQ_MAX-1:0] o_addr_valid
+);
+
+  localparam int unsigned FREE_PER_CYCLE = 4;
+  localparam int unsigned IDX_W = $clog2(SQ_ENTRIES);
+
+  typedef logic [SQ_ENTRIES-1:0] entry_vec_t;
+
+  // Control state of an entry, reset
+  typedef struct packed {
+    logic valid;
+    logic committed;
+    logic addr0;
+    logic addr1;
+    logic split;
+    logic fault;
+    logic offset_known;
+    logic data_known;
+    logic addr_done;
+    logic cmpl_sent;
+    logic handed;
+    logic drained0;
+    logic drained1;
+  } entry_ctrl_t;
+
+  // Payload of an entry, meaningful only under its control bits
+  typedef struct packed {
+    logic       wrap;
+    age_t       age;
+    mem_kind_e  kind;
+    mem_size_e  size;
+    logic       release_store;
+    word_addr_t word0;
+    byte_mask_t mask0;
+    word_addr_t word1;
+    byte_mask_t mask1;
+    logic [2:0] offset;
+    cause_e     cause;
+    va_t        tval;
+    wc_id_t     wc0;
+    wc_id_t     wc1;
+  } entry_info_t;
+
+  function automatic logic [2:0] low_bit(byte_mask_t mask);
+    logic [2:0] index;
+    index = '0;
+    for (int i = WORD_BYTES - 1; i >= 0; i--) begin
+      if (mask[i]) index = 3'(i);
+    end
+    return index;
+  endfunction
+
+  // Move store bytes up to their lanes: lane L holds byte (L - offset) mod 8
+  function automatic xdata_t rotate_lanes(xdata_t data, logic [2:0] offset);
+    xdata_t rotated;
+    for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
+      rotated[8*lane+:8] = data[8*(3'(lane)-offset)+:8];
+    end
+    return rotated;
+  endfunction
+
+  // Queue indices are sized for the largest queue, their upper bits are zero
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [IDX_W-1:0] entry_index(logic [SQ_IDX_W-1:0] index);
+    return index[IDX_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Index n entries after a given one
+  function automatic logic [IDX_W-1:0] step(logic [IDX_W-1:0] entry, int unsigned n);
+    int unsigned sum;
+    sum = int'(entry) + n;
+    if (sum >= SQ_ENTRIES) sum = sum - SQ_ENTRIES;
+    return IDX_W'(sum);
+  endfunction
+
+  function automatic logic [SQ_IDX_W-1:0] queue_index(logic [IDX_W-1:0] entry);
+    logic [SQ_IDX_W-1:0] index;
+    index = '0;
+    index[IDX_W-1:0] = entry;
+    return index;
+  endfunction
+
+  entry_ctrl_t ctrl_r        [SQ_ENTRIES];
+  entry_info_t info_r        [SQ_ENTRIES];
+  xdata_t      data_r        [SQ_ENTRIES];
+
+  //--------------------------------------------------------------------
+  // Ready and pointers
+  //--------------------------------------------------------------------
+
+  logic        std_ready_r;
+  sq_pos_t     head_r;
+  sq_pos_t     head_nxt;
+  sq_pos_t     drain_pos_r;
+  sq_pos_t     drain_pos_nxt;
+
+  // Ready rises in the second cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      std_ready_r <= 1'b0;
+    end else begin
+      std_ready_r <= 1'b1;
+    end
+  end
+
+  assign o_std_ready = std_ready_r && i_rst_n;
+
+  //--------------------------------------------------------------------
+  // Entry events
+  //--------------------------------------------------------------------
+
+  entry_vec_t alloc_hit;
+  entry_vec_t kill;
+  entry_vec_t commit_now;
+  entry_vec_t addr_hit;
+  entry_vec_t std_hit;
+  entry_vec_t done_hit;
+  entry_vec_t cmpl_pick;
+  entry_vec_t hand_now;
+  entry_vec_t free_now;
+  wc_id_t [SQ_ENTRIES-1:0] hand_wc0;
+  wc_id_t [SQ_ENTRIES-1:0] hand_wc1;
+  sq_alloc_t alloc_sel[SQ_ENTRIES];
+
+  always_comb begin
+    alloc_hit = '0;
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      alloc_sel[i] = '0;
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_alloc[k].valid && i_alloc[k].pos.idx == SQ_IDX_W'(i)) begin
+          alloc_hit[i] = 1'b1;
+          alloc_sel[i] = i_alloc[k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      logic uncommitted;
+      uncommitted = ctrl_r[i].valid && !ctrl_r[i].committed;
+      kill[i] = i_flush_valid && uncommitted && !age_older(info_r[i].age, i_flush_age);
+      commit_now[i] = uncommitted && age_older(info_r[i].age, i_retire_age);
+      addr_hit[i] = i_addr.valid && i_addr.sq_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
+      std_hit[i] = i_std_valid && o_std_ready && i_std_sq_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
+      done_hit[i] = i_addr_done_valid && i_addr_done_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Data path: one rotator for the data port and one for a late offset
+  //--------------------------------------------------------------------
+
+  logic [2:0] addr_offset;
+  logic [2:0] std_offset;
+  logic std_offset_known;
+  xdata_t std_rotated;
+  xdata_t stored_rotated;
+  logic [IDX_W-1:0] addr_entry;
+  logic [IDX_W-1:0] std_entry;
+  logic addr_first_half;
+
+  assign addr_entry = entry_index(i_addr.sq_idx);
+  assign std_entry = entry_index(i_std_sq_idx);
+  assign addr_offset = low_bit(i_addr.mask);
+  assign addr_first_half = i_addr.valid && !i_addr.half && !i_addr.fault;
+
+  // The offset comes from the first half of the address, which may arrive in
+  // the same cycle as the data
+  always_comb begin
+    if (addr_first_half && addr_entry == std_entry) begin
+      std_offset = addr_offset;
+      std_offset_known = 1'b1;
+    end else begin
+      std_offset = info_r[std_entry].offset;
+      std_offset_known = ctrl_r[std_entry].offset_known;
+    end
+  end
+
+  assign std_rotated = rotate_lanes(i_std_data, std_offset);
+  assign stored_rotated = rotate_lanes(data_r[addr_entry], addr_offset);
+
+  //--------------------------------------------------------------------
+  // Commit, drain hand-over and head
+  //--------------------------------------------------------------------
+
+  sq_pos_t drain_pos1;
+  logic [IDX_W-1:0] drain_entry0;
+  logic [IDX_W-1:0] drain_entry1;
+  logic drain_cand0;
+  logic drain_cand1;
+  logic drain_take0;
+  logic drain_take1;
+
+  assign drain_pos1 = sq_add(drain_pos_r, 1, SQ_ENTRIES);
+  assign drain_entry0 = entry_index(drain_pos_r.idx);
+  assign drain_entry1 = entry_index(drain_pos1.idx);
+  assign drain_cand0 = ctrl_r[drain_entry0].valid && ctrl_r[drain_entry0].committed &&
+      !ctrl_r[drain_entry0].handed;
+  assign drain_cand1 = drain_cand0 && ctrl_r[drain_entry1].valid &&
+      ctrl_r[drain_entry1].committed && !ctrl_r[drain_entry1].handed;
+  assign drain_take0 = drain_cand0 && i_drain_ready[0];
+  assign drain_take1 = drain_take0 && drain_cand1 && i_drain_ready[1];
+
+  always_comb begin
+    hand_now = '0;
+    hand_wc0 = '0;
+    hand_wc1 = '0;
+    if (drain_take0) begin
+      hand_now[drain_entry0] = 1'b1;
+      hand_wc0[drain_entry0] = i_drain_slot[0].wc0;
+      hand_wc1[drain_entry0] = i_drain_slot[0].wc1;
+    end
+    if (drain_take1) begin
+      hand_now[drain_entry1] = 1'b1;
+      hand_wc0[drain_entry1] = i_drain_slot[1].wc0;
+      hand_wc1[drain_entry1] = i_drain_slot[1].wc1;
+    end
+  end
+
+  assign drain_pos_nxt = drain_take1 ? sq_add(
+      drain_pos_r, 2, SQ_ENTRIES
+  ) : drain_take0 ? drain_pos1 : drain_pos_r;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic [IDX_W-1:0] entry;
+      entry = (k == 0) ? drain_entry0 : drain_entry1;
+      o_drain_store[k].valid = (k == 0) ? drain_cand0 : drain_cand1;
+      o_drain_store[k].sq_idx = queue_index(entry);
+      o_drain_store[k].release_store = info_r[entry].release_store;
+      o_drain_store[k].split = ctrl_r[entry].split;
+      o_drain_store[k].word_addr0 = info_r[entry].word0;
+      o_drain_store[k].mask0 = info_r[entry].mask0;
+      o_drain_store[k].data0 = data_r[entry];
+      o_drain_store[k].word_addr1 = info_r[entry].word1;
+      o_drain_store[k].mask1 = ctrl_r[entry].split ? info_r[entry].mask1 : '0;
+      o_drain_store[k].data1 = data_r[entry];
+    end
+  end
+
+  // Free drained entries from the head, a few a cycle
+  logic [$clog2(FREE_PER_CYCLE+1)-1:0] free_count;
+
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    free_now = '0;
+    free_count = '0;
+    for (int unsigned k = 0; k < FREE_PER_CYCLE; k++) begin
+      logic [IDX_W-1:0] entry;
+      entry = step(entry_index(head_r.idx), k);
+      run = run && ctrl_r[entry].valid && ctrl_r[entry].handed && ctrl_r[entry].drained0 &&
+          (ctrl_r[entry].drained1 || !ctrl_r[entry].split);
+      if (run) begin
+        free_now[entry] = 1'b1;
+        free_count = free_count + 1'b1;
+      end
+    end
+  end
+
+  assign head_nxt = sq_add(head_r, int'(free_count), SQ_ENTRIES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r      <= '0;
+      drain_pos_r <= '0;
+    end else begin
+      head_r      <= head_nxt;
+      drain_pos_r <= drain_pos_nxt;
+    end
+  end
+
+  assign o_head = head_r;
+
+  //--------------------------------------------------------------------
+  // Completion, two a cycle
+  //--------------------------------------------------------------------
+
+  entry_vec_t cmpl_ready;
+  entry_vec_t cmpl_grant0;
+  entry_vec_t cmpl_grant1;
+  logic cmpl_any0;
+  logic cmpl_any1;
+  logic [IDX_W-1:0] cmpl_entry0;
+  logic [IDX_W-1:0] cmpl_entry1;
+  cmpl_t [1:0] cmpl_nxt;
+  cmpl_t [1:0] cmpl_r;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      cmpl_ready[i] = ctrl_r[i].valid && ctrl_r[i].addr_done && !ctrl_r[i].cmpl_sent &&
+          (ctrl_r[i].data_known || ctrl_r[i].fault) && !kill[i];
+    end
+  end
+
+  sp_prio_pick #(
+      .N(SQ_ENTRIES)
+  ) u_cmpl_pick0 (
+      .i_req  (cmpl_ready),
+      .o_grant(cmpl_grant0),
+      .o_valid(cmpl_any0)
+  );
+
+  sp_prio_pick #(
+      .N(SQ_ENTRIES)
+  ) u_cmpl_pick1 (
+      .i_req  (cmpl_ready & ~cmpl_grant0),
+      .o_grant(cmpl_grant1),
+      .o_valid(cmpl_any1)
+  );
+
+  sp_onehot_enc #(
+      .N(SQ_ENTRIES)
+  ) u_cmpl_enc0 (
+      .i_onehot(cmpl_grant0),
+      .o_index (cmpl_entry0)
+  );
+
+  sp_onehot_enc #(
+      .N(SQ_ENTRIES)
+  ) u_cmpl_enc1 (
+      .i_onehot(cmpl_grant1),
+      .o_index (cmpl_entry1)
+  );
+
+  assign cmpl_pick = cmpl_grant0 | cmpl_grant1;
+
+  always_comb begin
+    cmpl_nxt[0].valid = cmpl_any0;
+    cmpl_nxt[0].age   = info_r[cmpl_entry0].age;
+    cmpl_nxt[0].fault = ctrl_r[cmpl_entry0].fault;
+    cmpl_nxt[0].cause = info_r[cmpl_entry0].cause;
+    cmpl_nxt[0].tval  = info_r[cmpl_entry0].tval;
+    cmpl_nxt[1].valid = cmpl_any1;
+    cmpl_nxt[1].age   = info_r[cmpl_entry1].age;
+    cmpl_nxt[1].fault = ctrl_r[cmpl_entry1].fault;
+    cmpl_nxt[1].cause = info_r[cmpl_entry1].cause;
+    cmpl_nxt[1].tval  = info_r[cmpl_entry1].tval;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmpl_r <= '0;
+    end else begin
+      cmpl_r <= cmpl_nxt;
+    end
+  end
+
+  // Nothing is reported in the first cycle of a reset, before the registers clear
+  always_comb begin
+    o_cmpl = cmpl_r;
+    o_cmpl[0].valid = cmpl_r[0].valid && i_rst_n;
+    o_cmpl[1].valid = cmpl_r[1].valid && i_rst_n;
+  end
+
+  //--------------------------------------------------------------------
+  // Entry registers
+  //--------------------------------------------------------------------
+
+  for (genvar i = 0; i < SQ_ENTRIES; i++) begin : g_entry
+    entry_ctrl_t ctrl_nxt;
+    entry_info_t info_nxt;
+    xdata_t data_nxt;
+    logic first_half;
+    logic second_half;
+
+    assign first_half  = addr_hit[i] && !i_addr.half;
+    assign second_half = addr_hit[i] && i_addr.half;
+
+    always_comb begin
+      ctrl_nxt = ctrl_r[i];
+      info_nxt = info_r[i];
+      data_nxt = data_r[i];
+
+      // Allocation, where the bits of the old occupant must not leak through
+      if (alloc_hit[i]) begin
+        ctrl_nxt = '0;
+        ctrl_nxt.valid = 1'b1;
+        info_nxt.wrap = alloc_sel[i].pos.wrap;
+        info_nxt.age = alloc_sel[i].age;
+        info_nxt.kind = alloc_sel[i].kind;
+        info_nxt.size = alloc_sel[i].size;
+        info_nxt.release_store = alloc_sel[i].ord inside {ORD_REL_PC, ORD_REL_SC, ORD_ACQ_REL};
+      end else begin
+        // Address halves
+        if (addr_hit[i] && i_addr.fault) begin
+          ctrl_nxt.fault = 1'b1;
+          info_nxt.cause = i_addr.cause;
+          info_nxt.tval  = i_addr.va;
+        end else if (first_half) begin
+          ctrl_nxt.addr0 = 1'b1;
+          ctrl_nxt.split = i_addr.split;
+          ctrl_nxt.offset_known = 1'b1;
+          info_nxt.word0 = i_addr.word_addr;
+          info_nxt.mask0 = i_addr.mask;
+          info_nxt.offset = addr_offset;
+          if (ctrl_r[i].data_known && !ctrl_r[i].offset_known) data_nxt = stored_rotated;
+        end else if (second_half) begin
+          ctrl_nxt.addr1 = 1'b1;
+          ctrl_nxt.split = 1'b1;
+          info_nxt.word1 = i_addr.word_addr;
+          info_nxt.mask1 = i_addr.mask;
+        end
+
+        // Data
+        if (std_hit[i]) begin
+          ctrl_nxt.data_known = 1'b1;
+          data_nxt = std_offset_known ? std_rotated : i_std_data;
+        end
+
+        if (done_hit[i]) ctrl_nxt.addr_done = 1'b1;
+        if (cmpl_pick[i]) ctrl_nxt.cmpl_sent = 1'b1;
+        if (commit_now[i]) ctrl_nxt.committed = 1'b1;
+
+        // Hand-over and drain of each half
+        if (hand_now[i]) begin
+          ctrl_nxt.handed = 1'b1;
+          info_nxt.wc0 = hand_wc0[i];
+          info_nxt.wc1 = hand_wc1[i];
+        end
+        if (ctrl_r[i].handed && i_wc_done[info_r[i].wc0]) ctrl_nxt.drained0 = 1'b1;
+        if (ctrl_r[i].handed && ctrl_r[i].split && i_wc_done[info_r[i].wc1]) begin
+          ctrl_nxt.drained1 = 1'b1;
+        end
+      end
+
+      if (kill[i] || free_now[i]) ctrl_nxt.valid = 1'b0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctrl_r[i] <= '0;
+      end else begin
+        ctrl_r[i] <= ctrl_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      info_r[i] <= info_nxt;
+      data_r[i] <= data_nxt;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Flush roll-back: the oldest removed entry follows one that stays
+  //--------------------------------------------------------------------
+
+  entry_vec_t kill_first;
+  logic [IDX_W-1:0] kill_entry;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      kill_first[i] = kill[i] &&
+          (!kill[step(IDX_W'(i), SQ_ENTRIES-1)] || SQ_IDX_W'(i) == head_r.idx);
+    end
+  end
+
+  sp_onehot_enc #(
+      .N(SQ_ENTRIES)
+  ) u_kill_enc (
+      .i_onehot(kill_first),
+      .o_index (kill_entry)
+  );
+
+  assign o_flush_hit = |kill;
+  assign o_flush_tail.idx = queue_index(kill_entry);
+  assign o_flush_tail.wrap = info_r[kill_entry].wrap;
+
+  //--------------------------------------------------------------------
+  // Reads and levels
+  //--------------------------------------------------------------------
+
+  logic [IDX_W-1:0] rd_entry;
+
+  assign rd_entry  = entry_index(i_rd_idx);
+  assign o_rd_size = info_r[rd_entry].size;
+  assign o_rd_kind = info_r[rd_entry].kind;
+  assign o_rd_age  = info_r[rd_entry].age;
+
+  always_comb begin
+    o_data_valid = '1;
+    o_addr_valid = '1;
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      o_data_valid[i] = !ctrl_r[i].valid || ctrl_r[i].fault ||
+          (ctrl_r[i].data_known && ctrl_r[i].offset_known);
+      o_addr_valid[i] = !ctrl_r[i].valid || ctrl_r[i].fault ||
+          (ctrl_r[i].addr0 && (ctrl_r[i].addr1 || !ctrl_r[i].split));
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Forwarding
+  //--------------------------------------------------------------------
+
+  entry_vec_t fwd_valid;
+  entry_vec_t fwd_wrap;
+  entry_vec_t fwd_atomic;
+  entry_vec_t fwd_live0;
+  entry_vec_t fwd_live1;
+  entry_vec_t fwd_ready;
+  word_addr_t fwd_word0  [SQ_ENTRIES];
+  word_addr_t fwd_word1  [SQ_ENTRIES];
+  byte_mask_t fwd_mask0  [SQ_ENTRIES];
+  byte_mask_t fwd_mask1  [SQ_ENTRIES];
+
+  // A faulting store is flushed before it retires, so it never forwards
+  always_comb begin
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      fwd_valid[i]  = ctrl_r[i].valid && !ctrl_r[i].fault;
+      fwd_wrap[i]   = info_r[i].wrap;
+      fwd_atomic[i] = info_r[i].kind inside {KIND_SC, KIND_AMO};
+      fwd_live0[i]  = ctrl_r[i].addr0 && !ctrl_r[i].drained0;
+      fwd_live1[i]  = ctrl_r[i].addr1 && !ctrl_r[i].drained1;
+      fwd_ready[i]  = ctrl_r[i].data_known && ctrl_r[i].offset_known;
+      fwd_word0[i]  = info_r[i].word0;
+      fwd_word1[i]  = info_r[i].word1;
+      fwd_mask0[i]  = info_r[i].mask0;
+      fwd_mask1[i]  = info_r[i].mask1;
+    end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_fwd
+    sp_store_queue_fwd #(
+        .SQ_ENTRIES(SQ_ENTRIES)
+    ) u_fwd (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (fwd_valid),
+        .i_wrap      (fwd_wrap),
+        .i_atomic    (fwd_atomic),
+        .i_live0     (fwd_live0),
+        .i_word0     (fwd_word0),
+        .i_mask0     (fwd_mask0),
+        .i_live1     (fwd_live1),
+        .i_word1     (fwd_word1),
+        .i_mask1     (fwd_mask1),
+        .i_data_ready(fwd_ready),
+        .i_data      (data_r),
+        .i_req       (i_fwd_req[p]),
+        .o_hit       (o_fwd_hit[p]),
+        .o_rsp       (o_fwd_rsp[p])
+    );
+  end
+
+  //--------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  entry_vec_t valid_vec;
+  entry_vec_t data_known_vec;
+  entry_vec_t cmpl_sent_vec;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      valid_vec[i] = ctrl_r[i].valid;
+      data_known_vec[i] = ctrl_r[i].data_known;
+      cmpl_sent_vec[i] = ctrl_r[i].cmpl_sent;
+    end
+  end
+
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_vec) == '0);
+  a_no_alloc_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> alloc_hit == '0);
+  a_addr_to_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_addr.valid |-> int'(i_addr.sq_idx) < SQ_ENTRIES && valid_vec[addr_entry]);
+  a_addr_half_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_addr.valid && !i_addr.fault |->
+      !(i_addr.half ? ctrl_r[addr_entry].addr1 : ctrl_r[addr_entry].addr0));
+  a_data_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_std_valid && o_std_ready |->
+      int'(i_std_sq_idx) < SQ_ENTRIES && valid_vec[std_entry] && !data_known_vec[std_entry]);
+  a_done_to_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_addr_done_valid |-> (done_hit != '0));
+  a_commit_after_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit_now & ~cmpl_sent_vec) == '0);
+  a_drain_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain_ready[1] && o_drain_store[1].valid |-> i_drain_ready[0]);
+  a_flush_tail_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      kill_first
+  ) && (o_flush_hit == |kill_first));
+  a_cmpl_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl[1].valid |-> o_cmpl[0].valid && o_cmpl[0].age != o_cmpl[1].age);
+`endif
+
+endmodule

@@ -56,6 +56,9 @@ package sp_lsu_pkg;
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [VA_W-1:0] va_t;
   typedef logic [PA_W-1:0] pa_t;
+  // A load's address as the load queue keeps it for replays: the virtual
+  // address, or with translation off the 40-bit physical address
+  typedef logic [PA_W-1:0] ld_addr_t;
   typedef logic [XLEN-1:0] xdata_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
@@ -264,7 +267,7 @@ package sp_lsu_pkg;
   typedef struct packed {
     logic                valid;
     logic [LQ_IDX_W-1:0] lq_idx;
-    va_t                 va;
+    ld_addr_t            va;
     lq_static_t          info;
   } lq_replay_t;
 
@@ -274,7 +277,7 @@ package sp_lsu_pkg;
     logic [LQ_IDX_W-1:0] lq_idx;
     logic                half;
     logic                split;
-    va_t                 va;
+    ld_addr_t            va;
     word_addr_t          word_addr;
     byte_mask_t          mask;
   } lq_exec_t;

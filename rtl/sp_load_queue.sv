@@ -1,0 +1,677 @@
+// Load queue
+//
+// Every dispatched load holds an entry from dispatch until it retires. The
+// entry follows the load through its trips down a load pipe: it waits for the
+// core's issue, is in flight, and then either is done or sleeps until the
+// level it waits on clears and it becomes a replay candidate. A store-address
+// search each cycle compares the store's word and bytes with every executed
+// load and reports the oldest younger load that may have read stale bytes.
+module sp_load_queue
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned LQ_ENTRIES = 72,
+    parameter int unsigned SQ_ENTRIES = 56,
+    parameter int unsigned LD_PIPES   = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation, flush and retire
+    // verilator lint_off UNUSEDSIGNAL
+    // The PC field is only read once the dependence predictor is built.
+    input  lq_alloc_t [DISP_SLOTS-1:0] i_alloc,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                       i_flush_valid,
+    input  age_t                       i_flush_age,
+    input  age_t                       i_retire_age,
+    output lq_pos_t                    o_head,
+    output logic                       o_flush_hit,
+    output lq_pos_t                    o_flush_tail,
+
+    // Core issue and replay
+    input  logic       [LD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
+    output lq_static_t [LD_PIPES-1:0]               o_rd_info,
+    output lq_replay_t [LD_PIPES-1:0]               o_replay,
+    output logic       [LD_PIPES-1:0]               o_replay_nxt_valid,
+    input  logic       [LD_PIPES-1:0]               i_replay_take,
+    input  logic       [LD_PIPES-1:0]               i_issue_valid,
+    input  logic       [LD_PIPES-1:0][LQ_IDX_W-1:0] i_issue_idx,
+
+    // Load pipe stage 2 and stage 4
+    // verilator lint_off UNUSEDSIGNAL
+    // The split flag is not kept because the executed flag of each half says
+    // enough for the search.
+    input lq_exec_t   [LD_PIPES-1:0] i_exec,
+    // verilator lint_on UNUSEDSIGNAL
+    input lq_report_t [LD_PIPES-1:0] i_report,
+
+    // Violation search
+    // verilator lint_off UNUSEDSIGNAL
+    // Every half is searched alike, so the last-half flag is not needed here.
+    input  viol_search_t i_viol_search,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         o_viol_valid,
+    output age_t         o_viol_age,
+
+    // Wake-up levels
+    input logic [PTW_SLOTS-1:0] i_tlb_miss_busy,
+    input logic [   FB_MAX-1:0] i_fb_busy,
+    input logic                 i_fb_full,
+    input logic [   SQ_MAX-1:0] i_sq_data_valid,
+    input logic [   SQ_MAX-1:0] i_sq_addr_valid
+);
+
+  localparam int unsigned N = LQ_ENTRIES;
+  localparam int unsigned IDX_W = $clog2(N);
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned FREE_PER_CYCLE = 4;
+  localparam int unsigned FREE_CNT_W = $clog2(FREE_PER_CYCLE + 1);
+
+  // The replay address is as wide as the pipes make it. With translation off
+  // it must hold every physical address bit.
+  localparam int unsigned VA_KEEP_W = $bits(o_replay[0].va);
+
+  typedef enum logic [2:0] {
+    ST_FREE       = 3'd0,
+    ST_ISSUE_WAIT = 3'd1,
+    ST_IN_FLIGHT  = 3'd2,
+    ST_SLEEP      = 3'd3,
+    ST_READY      = 3'd4,
+    ST_DONE       = 3'd5
+  } entry_state_e;
+
+  // Entry control
+  entry_state_e [       N-1:0]                state_r;
+  entry_state_e [       N-1:0]                state_nxt;
+  logic         [       N-1:0][   HALVES-1:0] executed_r;
+  logic         [       N-1:0][   HALVES-1:0] executed_nxt;
+  logic         [       N-1:0]                retired_r;
+  logic         [       N-1:0]                retired_nxt;
+  logic         [       N-1:0]                src_cache_r;
+  logic         [       N-1:0]                src_cache_nxt;
+
+  // Entry contents, in flops
+  lq_static_t   [       N-1:0]                info_r;
+  logic         [       N-1:0]                wrap_r;
+  logic         [       N-1:0][VA_KEEP_W-1:0] va_r;
+  word_addr_t   [       N-1:0][   HALVES-1:0] word_addr_r;
+  byte_mask_t   [       N-1:0][   HALVES-1:0] mask_r;
+  sq_pos_t      [       N-1:0]                src_oldest_r;
+  wait_e        [       N-1:0]                reason_r;
+  logic         [       N-1:0][ SQ_IDX_W-1:0] wait_id_r;
+
+  // Head
+  lq_pos_t                                    head_r;
+  lq_pos_t                                    head_nxt;
+  logic         [       N-1:0]                from_head_r;
+  logic         [       N-1:0]                from_head_nxt;
+  logic         [       N-1:0]                at_head_r;
+  logic         [       N-1:0]                at_head_nxt;
+
+  // Replay candidates
+  lq_replay_t   [LD_PIPES-1:0]                cand_r;
+  lq_replay_t   [LD_PIPES-1:0]                cand_nxt;
+
+  // Violation report
+  logic                                       viol_valid_r;
+  logic                                       viol_valid_nxt;
+  age_t                                       viol_age_r;
+  age_t                                       viol_age_nxt;
+
+  // Per-entry events of this cycle
+  logic         [       N-1:0]                valid;
+  logic         [       N-1:0]                alloc_hit;
+  logic         [       N-1:0]                issue_hit;
+  logic         [       N-1:0]                take_hit;
+  logic         [       N-1:0]                kill;
+  logic         [       N-1:0]                free_mask;
+  logic         [       N-1:0]                wake;
+  logic         [       N-1:0]                report_wake;
+
+  // Levels a sleeping load waits on, true when it may replay
+  function automatic logic wait_over(
+      wait_e reason, logic [SQ_IDX_W-1:0] id, logic [PTW_SLOTS-1:0] tlb_miss_busy,
+      logic [FB_MAX-1:0] fb_busy, logic fb_full, logic [SQ_MAX-1:0] sq_data_valid,
+      logic [SQ_MAX-1:0] sq_addr_valid);
+    case (reason)
+      WAIT_TLB_MISS: return !tlb_miss_busy[id[PTW_ID_W-1:0]];
+      WAIT_TLB_FULL: return !(&tlb_miss_busy);
+      WAIT_FILL:     return !fb_busy[id[FB_ID_W-1:0]];
+      WAIT_FB_FULL:  return !fb_full;
+      WAIT_ST_DATA:  return sq_data_valid[id];
+      WAIT_ST_ADDR:  return sq_addr_valid[id];
+      // Nothing drives the atomic and release levels yet, so these and a
+      // plain replay go again at once.
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  // Store s is older than a load that saw store tail p at dispatch. The two
+  // can be a whole queue apart (the queue was full when the load came), so
+  // equal indices with different wrap bits count as older.
+  function automatic logic store_before_load(sq_pos_t s, sq_pos_t p);
+    if (s.wrap == p.wrap) return s.idx < p.idx;
+    return s.idx >= p.idx;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      valid[i] = state_r[i] != ST_FREE;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Event decode
+  //--------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      alloc_hit[i] = 1'b0;
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        alloc_hit[i] |= i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i;
+      end
+
+      issue_hit[i] = 1'b0;
+      take_hit[i]  = 1'b0;
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        issue_hit[i] |= i_issue_valid[p] && 32'(i_issue_idx[p]) == i;
+        take_hit[i] |= i_replay_take[p] && cand_r[p].valid && 32'(cand_r[p].lq_idx) == i;
+      end
+    end
+  end
+
+  // Flush: entries at or younger than the flush age that have not retired
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      kill[i] = i_flush_valid && valid[i] && !retired_r[i] &&
+          !age_older(info_r[i].age, i_flush_age);
+    end
+  end
+
+  // Wake-up, from levels every cycle and at the report itself
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      wake[i] = wait_over(
+        reason_r[i],
+        wait_id_r[i],
+        i_tlb_miss_busy,
+        i_fb_busy,
+        i_fb_full,
+        i_sq_data_valid,
+        i_sq_addr_valid
+      );
+      report_wake[i] = 1'b0;
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
+          report_wake[i] = wait_over(
+            i_report[p].reason,
+            i_report[p].wait_id,
+            i_tlb_miss_busy,
+            i_fb_busy,
+            i_fb_full,
+            i_sq_data_valid,
+            i_sq_addr_valid
+          );
+        end
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Head and retire
+  //--------------------------------------------------------------------
+
+  logic [FREE_CNT_W-1:0] free_count;
+
+  // Up to four retired entries leave from the head each cycle
+  always_comb begin
+    logic [N-1:0] at_offset;
+    logic run;
+    free_mask  = '0;
+    free_count = '0;
+    run        = 1'b1;
+    for (int unsigned k = 0; k < FREE_PER_CYCLE; k++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        at_offset[i] = at_head_r[(i+N-k)%N];
+      end
+      run = run && |(at_offset & valid & retired_r);
+      if (run) begin
+        free_mask |= at_offset;
+        free_count += 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    head_nxt = lq_add(head_r, int'(free_count), N);
+    for (int unsigned i = 0; i < N; i++) begin
+      from_head_nxt[i] = i >= 32'(head_nxt.idx);
+      at_head_nxt[i]   = i == 32'(head_nxt.idx);
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Entry state
+  //--------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      state_nxt[i]     = state_r[i];
+      executed_nxt[i]  = executed_r[i];
+      retired_nxt[i]   = retired_r[i];
+      src_cache_nxt[i] = src_cache_r[i];
+
+      if (state_r[i] == ST_SLEEP && wake[i]) begin
+        state_nxt[i] = ST_READY;
+      end
+
+      if (issue_hit[i] || take_hit[i]) begin
+        state_nxt[i] = ST_IN_FLIGHT;
+      end
+
+      // Until the report says otherwise the bytes count as read from the
+      // cache, the conservative source for the search.
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_exec[p].valid && 32'(i_exec[p].lq_idx) == i) begin
+          executed_nxt[i][i_exec[p].half] = 1'b1;
+          src_cache_nxt[i] = 1'b1;
+        end
+      end
+
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
+          case (i_report[p].outcome)
+            OUT_DONE: begin
+              state_nxt[i] = ST_DONE;
+              src_cache_nxt[i] = i_report[p].src_cache;
+            end
+            OUT_SLEEP: begin
+              state_nxt[i] = report_wake[i] ? ST_READY : ST_SLEEP;
+              executed_nxt[i] = '0;
+            end
+            default: begin
+              state_nxt[i] = ST_DONE;
+              executed_nxt[i] = '0;
+            end
+          endcase
+        end
+      end
+
+      if (valid[i] && age_older(info_r[i].age, i_retire_age)) begin
+        retired_nxt[i] = 1'b1;
+      end
+
+      if (alloc_hit[i]) begin
+        state_nxt[i]     = ST_ISSUE_WAIT;
+        executed_nxt[i]  = '0;
+        retired_nxt[i]   = 1'b0;
+        src_cache_nxt[i] = 1'b0;
+      end
+
+      if (kill[i] || free_mask[i]) begin
+        state_nxt[i]    = ST_FREE;
+        executed_nxt[i] = '0;
+        retired_nxt[i]  = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= {N{ST_FREE}};
+      executed_r  <= '0;
+      retired_r   <= '0;
+      src_cache_r <= '0;
+      head_r      <= '0;
+      from_head_r <= '1;
+      at_head_r   <= N'(1);
+    end else begin
+      state_r     <= state_nxt;
+      executed_r  <= executed_nxt;
+      retired_r   <= retired_nxt;
+      src_cache_r <= src_cache_nxt;
+      head_r      <= head_nxt;
+      from_head_r <= from_head_nxt;
+      at_head_r   <= at_head_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
+          info_r[i] <= i_alloc[k].info;
+          wrap_r[i] <= i_alloc[k].pos.wrap;
+        end
+      end
+
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_exec[p].valid && 32'(i_exec[p].lq_idx) == i) begin
+          // Replays start again from the address of the first half
+          if (!i_exec[p].half) begin
+            va_r[i] <= i_exec[p].va;
+          end
+          word_addr_r[i][i_exec[p].half] <= i_exec[p].word_addr;
+          mask_r[i][i_exec[p].half] <= i_exec[p].mask;
+        end
+
+        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
+          src_oldest_r[i] <= i_report[p].src_oldest;
+          reason_r[i] <= i_report[p].reason;
+          wait_id_r[i] <= i_report[p].wait_id;
+        end
+      end
+    end
+  end
+
+  assign o_head = head_r;
+
+  //--------------------------------------------------------------------
+  // Flush rollback
+  //--------------------------------------------------------------------
+
+  // Killed entries are a run that ends at the tail, so the oldest one is the
+  // only killed entry whose predecessor lives on or that sits at the head.
+  logic [N-1:0] kill_first;
+  logic [IDX_W-1:0] kill_first_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      kill_first[i] = kill[i] && (at_head_r[i] || !kill[(i+N-1)%N]);
+    end
+  end
+
+  sp_onehot_enc #(
+      .N(N)
+  ) u_kill_enc (
+      .i_onehot(kill_first),
+      .o_index (kill_first_idx)
+  );
+
+  always_comb begin
+    o_flush_hit                 = |kill;
+    o_flush_tail.wrap           = |(kill_first & wrap_r);
+    o_flush_tail.idx            = '0;
+    o_flush_tail.idx[IDX_W-1:0] = kill_first_idx;
+  end
+
+  //--------------------------------------------------------------------
+  // Replay pick
+  //--------------------------------------------------------------------
+
+  // Pipe p replays the entries whose index is p modulo the pipe count, so each
+  // pick covers only its own share of the queue.
+  logic [LD_PIPES-1:0][N-1:0] replay_req;
+  logic [LD_PIPES-1:0][N-1:0] replay_grant;
+  logic [LD_PIPES-1:0] replay_valid;
+  logic [LD_PIPES-1:0][IDX_W-1:0] replay_idx;
+
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        replay_req[p][i] = i % LD_PIPES == p && state_r[i] == ST_READY && !take_hit[i];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_replay
+    sp_load_queue_pick #(
+        .N(N)
+    ) u_pick (
+        .i_req      (replay_req[p]),
+        .i_from_head(from_head_r),
+        .o_grant    (replay_grant[p]),
+        .o_valid    (replay_valid[p])
+    );
+
+    sp_onehot_enc #(
+        .N(N)
+    ) u_enc (
+        .i_onehot(replay_grant[p]),
+        .o_index (replay_idx[p])
+    );
+  end
+
+  // A flush drops next cycle's candidates, picked before the flush was seen
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      cand_nxt[p].valid             = replay_valid[p] && !i_flush_valid;
+      cand_nxt[p].lq_idx            = '0;
+      cand_nxt[p].lq_idx[IDX_W-1:0] = replay_idx[p];
+      cand_nxt[p].va                = '0;
+      cand_nxt[p].info              = '0;
+      for (int unsigned i = 0; i < N; i++) begin
+        cand_nxt[p].va |= replay_grant[p][i] ? va_r[i] : '0;
+        cand_nxt[p].info |= replay_grant[p][i] ? info_r[i] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      cand_r[p] <= cand_nxt[p];
+      if (!i_rst_n) begin
+        cand_r[p].valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      o_replay[p] = cand_r[p];
+      o_replay_nxt_valid[p] = i_rst_n && cand_nxt[p].valid;
+    end
+  end
+
+  // Core issue read
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      o_rd_info[p] = '0;
+      for (int unsigned i = 0; i < N; i++) begin
+        o_rd_info[p] |= 32'(i_rd_idx[p]) == i ? info_r[i] : '0;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Violation search
+  //--------------------------------------------------------------------
+
+  logic [N-1:0] viol_hit;
+  logic [N-1:0] viol_grant;
+  logic viol_any;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      logic overlap;
+      logic younger;
+      logic stale_source;
+      overlap = 1'b0;
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        overlap |= executed_r[i][h] && word_addr_r[i][h] == i_viol_search.word_addr &&
+            |(mask_r[i][h] & i_viol_search.mask);
+      end
+      younger = store_before_load(i_viol_search.sq_pos, info_r[i].sq_pos);
+      stale_source = src_cache_r[i] || sq_older(src_oldest_r[i], i_viol_search.sq_pos);
+      viol_hit[i] = i_viol_search.valid && valid[i] && !retired_r[i] && !kill[i] && overlap &&
+          younger && stale_source;
+    end
+  end
+
+  sp_load_queue_pick #(
+      .N(N)
+  ) u_viol_pick (
+      .i_req      (viol_hit),
+      .i_from_head(from_head_r),
+      .o_grant    (viol_grant),
+      .o_valid    (viol_any)
+  );
+
+  always_comb begin
+    viol_valid_nxt = viol_any;
+    viol_age_nxt   = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      viol_age_nxt |= viol_grant[i] ? info_r[i].age : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      viol_valid_r <= 1'b0;
+    end else begin
+      viol_valid_r <= viol_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    viol_age_r <= viol_age_nxt;
+  end
+
+  assign o_viol_valid = viol_valid_r;
+  assign o_viol_age   = viol_age_r;
+
+  //--------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  if (LQ_ENTRIES < 16 || LQ_ENTRIES > LQ_MAX) begin : g_bad_lq_entries
+    $error("sp_load_queue: LQ_ENTRIES %0d is outside 16 to %0d", LQ_ENTRIES, LQ_MAX);
+  end
+  if (SQ_ENTRIES < 12 || SQ_ENTRIES > SQ_MAX) begin : g_bad_sq_entries
+    $error("sp_load_queue: SQ_ENTRIES %0d is outside 12 to %0d", SQ_ENTRIES, SQ_MAX);
+  end
+  if (LD_PIPES < 1 || LD_PIPES > LD_PIPES_MAX) begin : g_bad_pipes
+    $error("sp_load_queue: LD_PIPES %0d is outside 1 to %0d", LD_PIPES, LD_PIPES_MAX);
+  end
+
+  logic [N-1:0] alloc_into_busy;
+  logic [N-1:0] issue_not_waiting;
+  logic [N-1:0] exec_not_in_flight;
+  logic [N-1:0] report_not_in_flight;
+  logic [N-1:0] sleep_without_va;
+  logic [N-1:0] retired_not_done;
+  logic [DISP_SLOTS-1:0] alloc_out_of_order;
+  logic [LD_PIPES-1:0] cand_valid;
+  logic [LD_PIPES-1:0] cand_not_ready;
+  logic [N-1:0] replay_ready;
+  logic [LD_PIPES-1:0] take_without_cand;
+  logic [LD_PIPES-1:0] report_reason_unknown;
+  logic head_entry_ok;
+
+  function automatic logic [N-1:0] decode_lq(logic [LQ_IDX_W-1:0] idx);
+    logic [N-1:0] onehot;
+    for (int unsigned i = 0; i < N; i++) begin
+      onehot[i] = 32'(idx) == i;
+    end
+    return onehot;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      replay_ready[i] = state_r[i] == ST_READY;
+      alloc_into_busy[i] = alloc_hit[i] && valid[i];
+      issue_not_waiting[i] = issue_hit[i] && state_r[i] != ST_ISSUE_WAIT;
+      retired_not_done[i] = retired_r[i] && valid[i] && state_r[i] != ST_DONE;
+      exec_not_in_flight[i] = 1'b0;
+      report_not_in_flight[i] = 1'b0;
+      sleep_without_va[i] = 1'b0;
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        exec_not_in_flight[i] |= i_exec[p].valid && 32'(i_exec[p].lq_idx) == i &&
+            state_r[i] != ST_IN_FLIGHT;
+        report_not_in_flight[i] |= i_report[p].valid && 32'(i_report[p].lq_idx) == i &&
+            state_r[i] != ST_IN_FLIGHT;
+        sleep_without_va[i] |= i_report[p].valid && 32'(i_report[p].lq_idx) == i &&
+            i_report[p].outcome == OUT_SLEEP && !executed_r[i][0];
+      end
+    end
+
+    // Loads of one group take consecutive positions
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      alloc_out_of_order[k] = i_alloc[k].valid && 32'(i_alloc[k].pos.idx) >= N;
+      for (int unsigned j = 0; j < k; j++) begin
+        alloc_out_of_order[k] |= i_alloc[k].valid && i_alloc[j].valid &&
+            i_alloc[k].pos == i_alloc[j].pos;
+      end
+      if (k > 0 && i_alloc[k].valid && i_alloc[k-1].valid) begin
+        alloc_out_of_order[k] |= i_alloc[k].pos != lq_add(i_alloc[k-1].pos, 1, N);
+      end
+    end
+
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      cand_valid[p] = cand_r[p].valid;
+      cand_not_ready[p] = cand_r[p].valid && !(|(replay_ready & decode_lq(cand_r[p].lq_idx)));
+      take_without_cand[p] = i_replay_take[p] && !cand_r[p].valid;
+      report_reason_unknown[p] = i_report[p].valid && i_report[p].outcome == OUT_SLEEP &&
+          (i_report[p].reason == WAIT_ATOMIC || i_report[p].reason == WAIT_RELEASE);
+    end
+
+    // The head is the oldest live entry whenever the queue holds any
+    head_entry_ok = valid == '0 || (|(at_head_r & valid) && |(at_head_r & wrap_r) == head_r.wrap);
+  end
+
+  // Allocation
+  a_alloc_into_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_into_busy == '0);
+
+  a_alloc_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_out_of_order == '0);
+
+  // Head and tail
+  a_head_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_r.idx) < N);
+
+  a_head_is_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_entry_ok);
+
+  a_head_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(at_head_r));
+
+  a_flush_run_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(kill_first));
+
+  a_retired_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retired_not_done == '0);
+
+  // Pipe handshakes
+  a_issue_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_not_waiting == '0);
+
+  a_issue_pipes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      LD_PIPES < 2 || !(i_issue_valid == '1 && i_issue_idx[0] == i_issue_idx[LD_PIPES-1]));
+
+  a_exec_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_not_in_flight == '0);
+
+  a_report_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_not_in_flight == '0);
+
+  // A replay needs the address that the first half recorded on this trip
+  a_sleep_after_exec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_without_va == '0);
+
+  a_report_reason_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_reason_unknown == '0);
+
+  // Replay candidates are ready entries, never flushed or in flight
+  a_cand_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_not_ready == '0);
+
+  a_take_with_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_without_cand == '0);
+
+  a_cand_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      LD_PIPES < 2 || !(cand_r[0].valid && cand_r[LD_PIPES-1].valid &&
+                        cand_r[0].lq_idx == cand_r[LD_PIPES-1].lq_idx));
+
+  a_no_cand_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |=> cand_valid == '0);
+
+  // Violation output
+  a_viol_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_viol_valid));
+`endif
+
+endmodule

@@ -1,0 +1,666 @@
+// Load pipe from issue to writeback in five stages.
+//
+// Stage 0 picks a load-queue replay, the second half of a split access or the
+// core's issue, stage 1 translates and asks for a data bank, and stage 2 reads
+// the cache and searches the store queue. Plain hits write back from stage 3,
+// and stage 4 merges forwarded bytes, joins split halves and reports to the
+// load queue. The pipe never stalls, so an op that cannot finish goes back to
+// the load queue.
+module sp_load_pipe
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned PIPE_ID    = 0,
+    parameter int unsigned LQ_ENTRIES = 72,
+    parameter int unsigned L1_KIB     = 64,
+    parameter int unsigned L1_WAYS    = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Core issue
+    input  logic                  i_issue_valid,
+    output logic                  o_issue_ready,
+    input  logic   [LQ_IDX_W-1:0] i_issue_lq_idx,
+    input  xdata_t                i_issue_base,
+    input  logic   [        11:0] i_issue_offset,
+
+    // Load queue read and replay
+    output logic       [LQ_IDX_W-1:0] o_lq_rd_idx,
+    input  lq_static_t                i_lq_rd_info,
+    input  lq_replay_t                i_replay,
+    input  logic                      i_replay_nxt_valid,
+    output logic                      o_replay_take,
+    output logic                      o_issue_valid_s0,
+    output logic       [LQ_IDX_W-1:0] o_issue_idx_s0,
+
+    // Flush and translation control
+    input logic        i_flush_valid,
+    input age_t        i_flush_age,
+    // The TLB uses the rest of the translation control
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xlate_ctrl_t i_xlate,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Translation
+    output tlb_req_t o_tlb_req,
+    input  tlb_rsp_t i_tlb_rsp,
+
+    // Data cache
+    output dc_ld_req_t o_dc_req,
+    input  logic       i_dc_grant,
+    output logic       o_dc_s2_valid,
+    output tag_t       o_dc_s2_tag,
+    // Way and state of a hit matter only to the line pipe
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dc_ld_rsp_t i_dc_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Store-queue forwarding
+    output fwd_req_t o_fwd_req,
+    input  logic     i_fwd_hit,
+    input  fwd_rsp_t i_fwd_rsp,
+
+    // Misses
+    output ld_miss_req_t o_miss_req,
+    input  ld_miss_rsp_t i_miss_rsp,
+
+    // Load queue updates
+    output lq_exec_t   o_exec,
+    output lq_report_t o_report,
+
+    // Writeback
+    output logic                  o_wb_valid,
+    output logic   [LQ_IDX_W-1:0] o_wb_lq_idx,
+    output age_t                  o_wb_age,
+    output rd_t                   o_wb_rd,
+    output xdata_t                o_wb_data,
+    output logic                  o_wb_fault,
+    output cause_e                o_wb_cause,
+    output va_t                   o_wb_tval
+);
+
+  localparam int unsigned SETS = L1_KIB * 1024 / LINE_BYTES / L1_WAYS;
+  localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned TAG_LSB = LINE_OFF_W + SET_BITS;
+  localparam int unsigned LQ_VA_W = $bits(o_exec.va);
+
+  // One half of a load as it moves down the pipe
+  typedef struct packed {
+    logic [LQ_IDX_W-1:0] lq_idx;
+    lq_static_t          info;
+    xdata_t              addr;
+    pa_t                 load_addr;
+    logic                split;
+    logic                half;
+    byte_mask_t          mask;
+  } op_t;
+
+  // Translation and bank grant, from stage 1
+  typedef struct packed {
+    logic    ok;
+    logic    fault;
+    cause_e  cause;
+    logic    tlb_miss;
+    ptw_id_t miss_id;
+    logic    granted;
+  } status_t;
+
+  typedef struct packed {
+    status_t    status;
+    word_addr_t word_addr;
+  } xlate_t;
+
+  // Cache read, from stage 2
+  typedef struct packed {
+    logic   hit;
+    xdata_t data;
+  } cache_t;
+
+  // Forwarding and miss answers, from stage 3
+  typedef struct packed {
+    logic         fwd_hit;
+    logic         wrote;
+    ld_miss_rsp_t miss;
+  } late_t;
+
+  // Outcome of one half, and of the whole load
+  typedef struct packed {
+    ld_outcome_e         outcome;
+    wait_e               reason;
+    logic [SQ_IDX_W-1:0] wait_id;
+    logic                tlb_wait;
+    cause_e              cause;
+    va_t                 tval;
+    xdata_t              data;
+    logic                src_cache;
+    logic                any_store;
+    sq_pos_t             src_oldest;
+  } result_t;
+
+  function automatic logic flushed(logic flush_valid, age_t flush_age, age_t age);
+    return flush_valid && !age_older(age, flush_age);
+  endfunction
+
+  logic xlate_on;
+
+  assign xlate_on = i_xlate.en && (i_xlate.priv != PRIV_M);
+
+  //--------------------------------------------------------------------
+  // Stage 0
+  //--------------------------------------------------------------------
+
+  logic          ready_r;
+  logic          ready_nxt;
+  logic          half1_valid_r;
+  logic          half1_valid_nxt;
+  op_t           half1_r;
+
+  logic          s0_half1;
+  logic          s0_replay;
+  logic          s0_core;
+  logic          s0_valid;
+  logic          s0_kill;
+  op_t           s0_op;
+  xdata_t        core_addr;
+  xdata_t        replay_addr;
+  xdata_t        half1_addr;
+  logic   [15:0] s0_mask;
+
+  // Source select: second half, then replay, then the core
+  assign s0_half1 = half1_valid_r;
+  assign s0_replay = !half1_valid_r && i_replay.valid;
+  assign s0_core = i_issue_valid && ready_r;
+  assign s0_valid = s0_half1 || s0_replay || s0_core;
+
+  assign o_issue_ready = ready_r;
+  assign o_replay_take = s0_replay;
+  assign o_lq_rd_idx = i_issue_lq_idx;
+  assign o_issue_valid_s0 = s0_core;
+  assign o_issue_idx_s0 = i_issue_lq_idx;
+
+  // Addresses
+  assign core_addr = i_issue_base + {{(XLEN - 12) {i_issue_offset[11]}}, i_issue_offset};
+  assign half1_addr = {half1_r.addr[XLEN-1:3] + 1'b1, 3'b000};
+
+  // Without translation a replay takes the address as the load queue kept
+  // it. If the queue keeps only 39 bits, bit 39 reads as zero.
+  assign replay_addr = xlate_on ? {{(XLEN - VA_W) {i_replay.va[VA_W-1]}}, i_replay.va[VA_W-1:0]}
+                                : XLEN'(i_replay.va);
+
+  always_comb begin
+    s0_op = half1_r;
+    if (s0_half1) begin
+      s0_op.addr = half1_addr;
+      s0_op.half = 1'b1;
+    end else if (s0_replay) begin
+      s0_op.lq_idx  = i_replay.lq_idx;
+      s0_op.info    = i_replay.info;
+      s0_op.addr    = replay_addr;
+      s0_op.load_addr = PA_W'(replay_addr);
+      s0_op.half    = 1'b0;
+    end else begin
+      s0_op.lq_idx  = i_issue_lq_idx;
+      s0_op.info    = i_lq_rd_info;
+      s0_op.addr    = core_addr;
+      s0_op.load_addr = core_addr[PA_W-1:0];
+      s0_op.half    = 1'b0;
+    end
+
+    // Split at the 8-byte boundary
+    s0_mask     = access_mask(s0_op.load_addr[2:0], s0_op.info.size);
+    s0_op.split = |s0_mask[15:8];
+    s0_op.mask  = s0_op.half ? s0_mask[15:8] : s0_mask[7:0];
+  end
+
+  assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age);
+  assign half1_valid_nxt = s0_valid && !s0_kill && s0_op.split && !s0_op.half;
+  assign ready_nxt = !i_replay_nxt_valid && !half1_valid_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r       <= 1'b0;
+      half1_valid_r <= 1'b0;
+    end else begin
+      ready_r       <= ready_nxt;
+      half1_valid_r <= half1_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (half1_valid_nxt) begin
+      half1_r <= s0_op;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Stage 1
+  //--------------------------------------------------------------------
+
+  logic       s1_valid_r;
+  op_t        s1_r;
+  logic       s1_kill;
+  logic       s1_range_ok;
+  word_addr_t s1_word_addr;
+  xlate_t     s1_xlate;
+
+  assign s1_kill = flushed(i_flush_valid, i_flush_age, s1_r.info.age);
+
+  // Address range: canonical with translation, 40 bits without
+  assign s1_range_ok = xlate_on ? (&s1_r.addr[XLEN-1:VA_W-1] || ~|s1_r.addr[XLEN-1:VA_W-1])
+                                : ~|s1_r.addr[XLEN-1:PA_W];
+
+  // Translation
+  assign o_tlb_req.valid = s1_valid_r && !s1_kill && s1_range_ok;
+  assign o_tlb_req.va = s1_r.addr[VA_W-1:0];
+  assign o_tlb_req.store = 1'b0;
+
+  assign s1_word_addr = xlate_on ? {i_tlb_rsp.ppn, s1_r.addr[PAGE_OFF_W-1:3]} : s1_r.addr[PA_W-1:3];
+
+  // Bank request, set index from the translated address
+  assign o_dc_req.valid = s1_valid_r && s1_range_ok;
+  assign o_dc_req.set = SET_W'(s1_word_addr[LINE_OFF_W-3+:SET_BITS]);
+  assign o_dc_req.bank = s1_r.addr[LINE_OFF_W-1:3];
+  assign o_dc_req.va_word = s1_r.addr[VA_W-1:3];
+
+  always_comb begin
+    s1_xlate.status.fault = !s1_range_ok || i_tlb_rsp.fault;
+    if (!s1_range_ok) begin
+      s1_xlate.status.cause = xlate_on ? CAUSE_LD_PAGE : CAUSE_LD_ACCESS;
+    end else begin
+      s1_xlate.status.cause = i_tlb_rsp.cause;
+    end
+    s1_xlate.status.tlb_miss = !s1_xlate.status.fault && i_tlb_rsp.miss && !i_tlb_rsp.miss_full;
+    s1_xlate.status.ok = !s1_xlate.status.fault && i_tlb_rsp.hit && !i_tlb_rsp.miss &&
+                         !i_tlb_rsp.miss_full;
+    s1_xlate.status.miss_id = i_tlb_rsp.miss_id;
+    s1_xlate.status.granted = i_dc_grant;
+    s1_xlate.word_addr = s1_word_addr;
+  end
+
+  //--------------------------------------------------------------------
+  // Stage 2
+  //--------------------------------------------------------------------
+
+  logic   s2_valid_r;
+  op_t    s2_r;
+  xlate_t s2_xlate_r;
+  logic   s2_kill;
+  logic   s2_read;
+  cache_t s2_cache;
+
+  assign s2_kill = flushed(i_flush_valid, i_flush_age, s2_r.info.age);
+  assign s2_read = s2_xlate_r.status.ok && s2_xlate_r.status.granted;
+
+  // Tag compare in the cache
+  assign o_dc_s2_valid = s2_valid_r && s2_read;
+  assign o_dc_s2_tag = tag_t'(s2_xlate_r.word_addr[WORD_ADDR_W-1:TAG_LSB-3]);
+
+  assign s2_cache.hit = i_dc_rsp.hit && s2_read;
+  assign s2_cache.data = i_dc_rsp.data;
+
+  // Store-queue search
+  assign o_fwd_req.valid = s2_valid_r && !s2_kill && s2_xlate_r.status.ok;
+  assign o_fwd_req.sq_pos = s2_r.info.sq_pos;
+  assign o_fwd_req.word_addr = s2_xlate_r.word_addr;
+  assign o_fwd_req.mask = s2_r.mask;
+
+  // A half without a physical address is recorded with an empty mask so that
+  // no violation search can match it.
+  assign o_exec.valid = s2_valid_r && !s2_kill;
+  assign o_exec.lq_idx = s2_r.lq_idx;
+  assign o_exec.half = s2_r.half;
+  assign o_exec.split = s2_r.split;
+  assign o_exec.va = LQ_VA_W'(s2_r.load_addr);
+  assign o_exec.word_addr = s2_xlate_r.word_addr;
+  assign o_exec.mask = s2_xlate_r.status.ok ? s2_r.mask : '0;
+
+  //--------------------------------------------------------------------
+  // Stage 3
+  //--------------------------------------------------------------------
+
+  logic   s3_valid_r;
+  op_t    s3_r;
+  xlate_t s3_xlate_r;
+  cache_t s3_cache_r;
+  logic   s3_kill;
+  logic   s3_fwd_hit;
+  logic   s3_plain;
+  logic   s3_wb_ready;
+  logic   s3_wb;
+  logic   s3_h0_fault;
+  xdata_t s3_data;
+  late_t  s3_late;
+  logic   s4_wb;
+
+  assign s3_kill = flushed(i_flush_valid, i_flush_age, s3_r.info.age);
+  assign s3_fwd_hit = i_fwd_hit && s3_xlate_r.status.ok;
+
+  // Miss request, also when stores may cover every byte
+  assign o_miss_req.valid = s3_valid_r && !s3_kill && s3_xlate_r.status.ok &&
+                            s3_xlate_r.status.granted && !s3_cache_r.hit;
+  assign o_miss_req.line = s3_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
+
+  assign s3_late.fwd_hit = s3_fwd_hit;
+  assign s3_late.wrote = s3_wb;
+  assign s3_late.miss = i_miss_rsp;
+
+  //--------------------------------------------------------------------
+  // Stage 4
+  //--------------------------------------------------------------------
+
+  logic                       s4_valid_r;
+  op_t                        s4_r;
+  status_t                    s4_status_r;
+  cache_t                     s4_cache_r;
+  late_t                      s4_late_r;
+  logic                       s4_kill;
+  logic                       s4_last;
+  byte_mask_t                 s4_fwd_mask;
+  logic                       s4_needs_cache;
+  result_t                    s4_half;
+  ld_outcome_e                s4_outcome;
+  wait_e                      s4_reason;
+  logic        [SQ_IDX_W-1:0] s4_wait_id;
+  cause_e                     s4_cause;
+  va_t                        s4_tval;
+  logic                       s4_src_cache;
+  sq_pos_t                    s4_src_oldest;
+  xdata_t                     s4_data;
+  logic                       h0_valid_r;
+  logic                       h0_valid_nxt;
+  logic        [LQ_IDX_W-1:0] h0_lq_idx_r;
+  result_t                    h0_r;
+
+  assign s4_kill = flushed(i_flush_valid, i_flush_age, s4_r.info.age);
+  assign s4_last = !s4_r.split || s4_r.half;
+
+  assign s4_fwd_mask = s4_late_r.fwd_hit ? i_fwd_rsp.fwd_mask : '0;
+  assign s4_needs_cache = |(s4_r.mask & ~s4_fwd_mask);
+
+  // Outcome of this half
+  always_comb begin
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      s4_half.data[8*b+:8] = s4_fwd_mask[b] ? i_fwd_rsp.fwd_data[8*b+:8] : s4_cache_r.data[8*b+:8];
+    end
+    s4_half.outcome    = OUT_DONE;
+    s4_half.reason     = WAIT_NONE;
+    s4_half.wait_id    = '0;
+    s4_half.tlb_wait   = 1'b0;
+    s4_half.cause      = s4_status_r.cause;
+    s4_half.tval       = s4_r.addr[VA_W-1:0];
+    s4_half.src_cache  = s4_needs_cache;
+    s4_half.any_store  = s4_late_r.fwd_hit && i_fwd_rsp.any_store;
+    s4_half.src_oldest = i_fwd_rsp.src_oldest;
+
+    if (s4_status_r.fault) begin
+      s4_half.outcome = OUT_FAULT;
+    end else if (s4_status_r.tlb_miss) begin
+      s4_half.outcome  = OUT_SLEEP;
+      s4_half.reason   = WAIT_TLB_MISS;
+      s4_half.wait_id  = SQ_IDX_W'(s4_status_r.miss_id);
+      s4_half.tlb_wait = 1'b1;
+    end else if (!s4_status_r.ok) begin
+      // A full walk table, or a lookup that found nothing to say
+      s4_half.outcome  = OUT_SLEEP;
+      s4_half.reason   = WAIT_TLB_FULL;
+      s4_half.tlb_wait = 1'b1;
+    end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_atomic) begin
+      // The load queue has no wake-up for atomics yet, so we retry instead
+      s4_half.outcome = OUT_SLEEP;
+      s4_half.reason  = WAIT_NONE;
+    end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_data) begin
+      s4_half.outcome = OUT_SLEEP;
+      s4_half.reason  = WAIT_ST_DATA;
+      s4_half.wait_id = i_fwd_rsp.wait_idx;
+    end else if (s4_needs_cache && !s4_status_r.granted) begin
+      s4_half.outcome = OUT_SLEEP;
+      s4_half.reason  = WAIT_NONE;
+    end else if (s4_needs_cache && !s4_cache_r.hit) begin
+      s4_half.outcome = OUT_SLEEP;
+      if (s4_late_r.miss.ack && !s4_late_r.miss.installed) begin
+        s4_half.reason  = WAIT_FILL;
+        s4_half.wait_id = SQ_IDX_W'(s4_late_r.miss.fb_id);
+      end else if (!s4_late_r.miss.ack && s4_late_r.miss.full) begin
+        s4_half.reason = WAIT_FB_FULL;
+      end else begin
+        s4_half.reason = WAIT_NONE;
+      end
+    end
+  end
+
+  // Join the halves of a split load. A fault of half 0 wins, and so does a
+  // translation wait of half 0, because half 0 might still fault.
+  always_comb begin
+    s4_outcome    = s4_half.outcome;
+    s4_reason     = s4_half.reason;
+    s4_wait_id    = s4_half.wait_id;
+    s4_cause      = s4_half.cause;
+    s4_tval       = s4_half.tval;
+    s4_src_cache  = s4_half.src_cache;
+    s4_src_oldest = s4_half.src_oldest;
+
+    if (s4_r.split) begin
+      s4_src_cache = s4_half.src_cache || h0_r.src_cache;
+      if (h0_r.any_store && (!s4_half.any_store || sq_older(
+              h0_r.src_oldest, s4_half.src_oldest
+          ))) begin
+        s4_src_oldest = h0_r.src_oldest;
+      end
+
+      if (h0_r.outcome == OUT_FAULT || h0_r.tlb_wait) begin
+        s4_outcome = h0_r.outcome;
+        s4_reason  = h0_r.reason;
+        s4_wait_id = h0_r.wait_id;
+        s4_cause   = h0_r.cause;
+        s4_tval    = h0_r.tval;
+      end else if (s4_half.outcome != OUT_FAULT && h0_r.outcome == OUT_SLEEP &&
+                   (h0_r.reason != WAIT_NONE || s4_half.outcome != OUT_SLEEP)) begin
+        s4_outcome = OUT_SLEEP;
+        s4_reason  = h0_r.reason;
+        s4_wait_id = h0_r.wait_id;
+      end
+    end
+  end
+
+  sp_load_pipe_align u_s4_align (
+      .i_word0 (s4_r.split ? h0_r.data : s4_half.data),
+      .i_word1 (s4_half.data),
+      .i_offset(s4_r.load_addr[2:0]),
+      .i_size  (s4_r.info.size),
+      .i_sign  (s4_r.info.sign),
+      .o_data  (s4_data)
+  );
+
+  assign s4_wb = s4_valid_r && !s4_kill && s4_last && !s4_late_r.wrote && (s4_outcome != OUT_SLEEP);
+
+  // Report, one per load
+  assign o_report.valid = s4_valid_r && !s4_kill && s4_last;
+  assign o_report.lq_idx = s4_r.lq_idx;
+  assign o_report.outcome = s4_outcome;
+  assign o_report.reason = s4_reason;
+  assign o_report.wait_id = s4_wait_id;
+  assign o_report.src_cache = s4_src_cache;
+  assign o_report.src_oldest = s4_src_oldest;
+
+  // Half 0 waits here for half 1, which is always one stage behind
+  assign h0_valid_nxt = s4_valid_r && !s4_kill && s4_r.split && !s4_r.half;
+
+  always_ff @(posedge i_clk) begin
+    if (h0_valid_nxt) begin
+      h0_r        <= s4_half;
+      h0_lq_idx_r <= s4_r.lq_idx;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Stage registers
+  //--------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s4_valid_r <= 1'b0;
+      h0_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_valid && !s0_kill;
+      s2_valid_r <= s1_valid_r && !s1_kill;
+      s3_valid_r <= s2_valid_r && !s2_kill;
+      s4_valid_r <= s3_valid_r && !s3_kill;
+      h0_valid_r <= h0_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_r        <= s0_op;
+    s2_r        <= s1_r;
+    s2_xlate_r  <= s1_xlate;
+    s3_r        <= s2_r;
+    s3_xlate_r  <= s2_xlate_r;
+    s3_cache_r  <= s2_cache;
+    s4_r        <= s3_r;
+    s4_status_r <= s3_xlate_r.status;
+    s4_cache_r  <= s3_cache_r;
+    s4_late_r   <= s3_late;
+  end
+
+  //--------------------------------------------------------------------
+  // Stage 3 writeback
+  //--------------------------------------------------------------------
+
+  // A hit without forwarding, or a fault, can finish in stage 3. Half 1 of a
+  // split load finishes here too when half 0, now in stage 4, is done or
+  // faulted, so line-crossing hits do not hold up the hits behind them.
+  assign s3_plain = s3_xlate_r.status.fault || (s3_cache_r.hit && !s3_fwd_hit);
+  assign s3_h0_fault = s4_half.outcome == OUT_FAULT;
+
+  always_comb begin
+    s3_wb_ready = 1'b0;
+    if (s3_valid_r && !s3_kill) begin
+      if (!s3_r.split) begin
+        s3_wb_ready = s3_plain;
+      end else if (s3_r.half) begin
+        s3_wb_ready = s3_h0_fault || (s4_half.outcome == OUT_DONE && s3_plain);
+      end
+    end
+  end
+
+  assign s3_wb = s3_wb_ready && !s4_wb;
+
+  sp_load_pipe_align u_s3_align (
+      .i_word0 (s3_r.split ? s4_half.data : s3_cache_r.data),
+      .i_word1 (s3_cache_r.data),
+      .i_offset(s3_r.load_addr[2:0]),
+      .i_size  (s3_r.info.size),
+      .i_sign  (s3_r.info.sign),
+      .o_data  (s3_data)
+  );
+
+  //--------------------------------------------------------------------
+  // Writeback register
+  //--------------------------------------------------------------------
+
+  logic wb_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else begin
+      wb_valid_r <= s3_wb || s4_wb;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_wb) begin
+      o_wb_lq_idx <= s4_r.lq_idx;
+      o_wb_age    <= s4_r.info.age;
+      o_wb_rd     <= s4_r.info.rd;
+      o_wb_data   <= s4_data;
+      o_wb_fault  <= s4_outcome == OUT_FAULT;
+      o_wb_cause  <= s4_cause;
+      o_wb_tval   <= s4_tval;
+    end else if (s3_wb) begin
+      o_wb_lq_idx <= s3_r.lq_idx;
+      o_wb_age    <= s3_r.info.age;
+      o_wb_rd     <= s3_r.info.rd;
+      o_wb_data   <= s3_data;
+      if (s3_r.split && s3_h0_fault) begin
+        o_wb_fault <= 1'b1;
+        o_wb_cause <= s4_half.cause;
+        o_wb_tval  <= s4_half.tval;
+      end else begin
+        o_wb_fault <= s3_xlate_r.status.fault;
+        o_wb_cause <= s3_xlate_r.status.cause;
+        o_wb_tval  <= s3_r.addr[VA_W-1:0];
+      end
+    end
+  end
+
+  assign o_wb_valid = wb_valid_r;
+
+  //--------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The replay candidate never shows up while the core may issue
+  a_issue_or_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ready_r && i_replay.valid))
+  else $error("load pipe %0d: a_issue_or_replay", PIPE_ID);
+
+  // The second half never meets a core issue
+  a_half1_blocks_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) half1_valid_r |-> !ready_r)
+  else $error("load pipe %0d: a_half1_blocks_issue", PIPE_ID);
+
+  // Load queue indices stay inside the queue
+  a_issue_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_core |-> (32'(i_issue_lq_idx) < LQ_ENTRIES))
+  else $error("load pipe %0d: a_issue_idx_range", PIPE_ID);
+
+  a_replay_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_replay |-> (32'(i_replay.lq_idx) < LQ_ENTRIES))
+  else $error("load pipe %0d: a_replay_idx_range", PIPE_ID);
+
+  // Half 1 finds half 0 of the same load waiting
+  a_half0_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_valid_r && s4_r.split && s4_r.half) |-> (h0_valid_r && h0_lq_idx_r == s4_r.lq_idx))
+  else $error("load pipe %0d: a_half0_waits", PIPE_ID);
+
+  // Half 1 in stage 3 sees its own half 0 in stage 4
+  a_half0_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s3_valid_r && s3_r.split && s3_r.half) |->
+      (s4_valid_r && s4_r.split && !s4_r.half && s4_r.lq_idx == s3_r.lq_idx))
+  else $error("load pipe %0d: a_half0_ahead", PIPE_ID);
+
+  // One writer of the writeback register per cycle
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_wb && s4_wb))
+  else $error("load pipe %0d: a_one_writer", PIPE_ID);
+
+  // A load written back from stage 3 reports a final outcome
+  a_wrote_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_report.valid && s4_late_r.wrote) |-> (o_report.outcome != OUT_SLEEP))
+  else $error("load pipe %0d: a_wrote_final", PIPE_ID);
+
+  // The TLB answers every lookup
+  a_tlb_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tlb_req.valid |-> (i_tlb_rsp.hit || i_tlb_rsp.fault || i_tlb_rsp.miss ||
+                           i_tlb_rsp.miss_full))
+  else $error("load pipe %0d: a_tlb_answers", PIPE_ID);
+
+  // The miss unit answers every miss
+  a_miss_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_miss_req.valid |-> (i_miss_rsp.ack || i_miss_rsp.full))
+  else $error("load pipe %0d: a_miss_answers", PIPE_ID);
+`endif
+
+endmodule

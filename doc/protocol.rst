@@ -1,0 +1,548 @@
+L2 protocol
+===========
+
+The LSU is a MESI request node of the L2. The L2 is the home of every line: it
+keeps a directory entry per line that lists, for each node, none, shared or
+owner, and it runs one transaction per line at a time. A node asks for a line
+on the request channel, gets its answer on the response channel, receives
+snoops on the snoop channel, and answers snoops and closes its fills on the
+acknowledge channel. The L2 model of the testbench and the LSU both keep the
+rules below, and two Murphi models check them (see `Model checks`_).
+
+Channels
+--------
+
+Each channel is one valid/ready interface, so the messages on one channel
+arrive in the order they were sent. There is no order between channels. A
+two-beat message takes two consecutive transfers of its channel, low half
+(bytes 0 to 31) first, and no other message is interleaved between its beats.
+Every message that has no data is one beat with last set, and its data bits
+are zero.
+
+.. list-table:: Channel fields
+   :header-rows: 1
+
+   * - Channel
+     - Direction
+     - Fields
+     - Flow control
+   * - Request
+     - LSU to L2
+     - valid, ready, opcode (GetS, GetM, Upgrade, PutM), 34-bit line address,
+       5-bit transaction id, 256-bit data beat, last
+     - The L2 may hold ready low, for example while the line at the head has a
+       transaction open. Requests behind the head then wait.
+   * - Response
+     - L2 to LSU
+     - valid, ready, opcode (Data, UpgradeAck, PutAck), transaction id, granted
+       state (S, E, M), 256-bit data beat, last
+     - Always accepted. Ready is low only during reset and the cycle after.
+   * - Snoop
+     - L2 to LSU
+     - valid, ready, opcode (SnpShared, SnpUnique), 34-bit line address, 4-bit
+       snoop id
+     - The LSU may hold ready low, for example while a snoop waits for the
+       atomic hold window.
+   * - Acknowledge
+     - LSU to L2
+     - valid, ready, opcode (CompAck, SnoopAck, SnoopAckData), id, 256-bit data
+       beat, last
+     - Always accepted. The L2 never makes it wait on a request it has not
+       accepted.
+
+The transaction id of a GetS, GetM or Upgrade is the fill buffer number (0 to
+15). A PutM uses 16 plus the write-back entry number. A response carries the id
+of the request it answers, a CompAck carries the id of the fill it closes, and
+a snoop answer carries the snoop id of the snoop.
+
+.. list-table:: Messages
+   :header-rows: 1
+
+   * - Message
+     - Channel
+     - Beats
+     - Sent when
+   * - GetS
+     - request
+     - 1
+     - A load misses. The answer is Data granted S or E.
+   * - GetM
+     - request
+     - 1
+     - A drain, SC or AMO needs ownership of a line it does not hold. The
+       answer is Data granted M.
+   * - Upgrade
+     - request
+     - 1
+     - The same, for a line held in S. The answer is UpgradeAck, or Data
+       granted M when the node lost its copy meanwhile.
+   * - PutM
+     - request
+     - 2
+     - A dirty line leaves the write-back buffer. The answer is PutAck.
+   * - Data
+     - response
+     - 2
+     - The L2 grants a line, with the granted state.
+   * - UpgradeAck
+     - response
+     - 1
+     - The L2 grants M on the node's own shared copy.
+   * - PutAck
+     - response
+     - 1
+     - The L2 has taken (or, if stale, dropped) a PutM.
+   * - SnpShared
+     - snoop
+     - 1
+     - Another node asked for the line with GetS while this node owns it.
+   * - SnpUnique
+     - snoop
+     - 1
+     - Another node asked for ownership while this node is listed as holder.
+   * - CompAck
+     - acknowledge
+     - 1
+     - A fill (Data or UpgradeAck) has been installed in the cache.
+   * - SnoopAck
+     - acknowledge
+     - 1
+     - A snoop was answered without data.
+   * - SnoopAckData
+     - acknowledge
+     - 2
+     - A snoop found dirty data, which goes with the answer.
+
+Normal operation
+----------------
+
+A load miss allocates a fill buffer and sends GetS. The L2 answers with Data
+in E when no other node is listed for the line, and in S otherwise. The fill
+buffer collects both beats, the line pipe installs the line, and the fill
+buffer then sends CompAck and frees. A store to a line in E turns it into M
+without a message. A store to a line in I sends GetM, and a store to a line in
+S sends Upgrade. Clean lines are dropped silently. A dirty victim moves to the
+write-back buffer and leaves as PutM, and the entry frees on PutAck. No Get or
+Upgrade is sent for a line that sits in the write-back buffer until its PutAck
+has arrived.
+
+The L2 takes a request at the head of a node's request channel when no
+transaction is open on its line. For a Get or Upgrade it snoops the other
+nodes the directory lists, waits for every snoop answer, writes any snooped
+data into its own copy, responds, and then waits for the CompAck before it
+opens the next transaction on that line. A PutM is handled at once but also
+waits while its line has a transaction open.
+
+.. list-table:: What the L2 does per request
+   :header-rows: 1
+
+   * - Request
+     - Snoops sent
+     - Response
+     - Directory afterwards
+   * - GetS
+     - SnpShared to the owner, if another node is owner
+     - Data in S if another node is still listed, otherwise Data in E
+     - requester shared (or owner for E), snooped owner shared
+   * - GetM
+     - SnpUnique to every other listed node
+     - Data in M
+     - requester owner, the others none
+   * - Upgrade
+     - SnpUnique to every other listed node
+     - UpgradeAck if the requester is still listed, otherwise Data in M
+     - requester owner, the others none
+   * - PutM
+     - none
+     - PutAck. The data is written only if the requester is listed as owner.
+     - requester none
+
+The directory may list a node that has dropped a clean copy. The snoop then
+costs one SnoopAck and is otherwise harmless. A requester that is listed as
+owner when its GetS or GetM arrives has dropped its line silently, so the L2
+clears that entry first and does not snoop the requester.
+
+.. list-table:: What the LSU answers to a snoop
+   :header-rows: 1
+
+   * - The line is
+     - SnpShared
+     - SnpUnique
+   * - M in the cache
+     - SnoopAckData, line goes to S
+     - SnoopAckData, line goes to I
+   * - E in the cache
+     - SnoopAck, line goes to S
+     - SnoopAck, line goes to I
+   * - S in the cache (also with an Upgrade in flight)
+     - SnoopAck, line stays S
+     - SnoopAck, line goes to I
+   * - in the write-back buffer, not yet snooped
+     - SnoopAckData from the buffer
+     - SnoopAckData from the buffer
+   * - in the write-back buffer, snooped before
+     - SnoopAck
+     - SnoopAck
+   * - in a fill buffer that has no data yet, or not held at all
+     - SnoopAck
+     - SnoopAck
+
+Per-line rules
+--------------
+
+#. The L2 runs one transaction per line at a time, PutM included.
+#. The L2 does not snoop a node for a line while that node's fill for the line
+   has not sent its CompAck. A fill buffer that holds data for its line
+   therefore never meets a snoop for that line.
+#. A snoop for a line the node does not hold is answered with SnoopAck.
+#. A snoop that finds the line in the write-back buffer is answered from there
+   with SnoopAckData, once. The PutM of that entry is then stale. The L2 sees
+   this because the node is no longer listed as owner, and it answers PutAck
+   without using the data.
+#. An Upgrade from a node that is no longer listed (its shared copy was taken
+   by a SnpUnique, or the node was reset) is answered with Data in M. The fill
+   buffer of an Upgrade accepts either UpgradeAck or Data in M.
+#. A line with an Upgrade in flight is never chosen as a victim, so the shared
+   copy that UpgradeAck turns into M is still there.
+#. No Get or Upgrade is sent for a line in the write-back buffer until its
+   PutAck.
+#. GetS is never granted M, and GetM and Upgrade are only ever granted M.
+#. Responses and acknowledges are always accepted.
+
+Races and their answers
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Race
+     - Answer
+   * - Node B asks for X while node A has Data for X in a fill buffer but has
+       not installed it
+     - The L2 holds B's snoop until A's CompAck, so A installs first and then
+       answers the snoop from its cache (rule 2).
+   * - A snoop for X reaches a node whose own GetS or GetM for X is still
+       waiting
+     - SnoopAck. The node's request is served later and gets fresh data.
+   * - A snoop for X reaches a node that has just moved dirty X into the
+       write-back buffer, with its PutM not yet taken
+     - SnoopAckData from the buffer. The PutM is stale when the L2 takes it,
+       and PutAck frees the entry (rule 4).
+   * - Both sharers of X send Upgrade
+     - The L2 takes one. Its SnpUnique invalidates the other copy, so the
+       second Upgrade gets Data in M with the first node's data (rule 5).
+   * - A node evicts X in S while its Upgrade is in flight
+     - Not allowed (rule 6). Fills that find every way pinned wait outside the
+       line pipe.
+   * - A SnpShared finds X in M in the cache
+     - The node keeps a clean copy in S and sends the data. The L2 writes it to
+       its copy, so the line is clean everywhere afterwards.
+
+Reset of one node
+-----------------
+
+While ``o_rst_status`` is high the L2 treats the node as gone. It discards
+every message to or from that node that it has not yet taken, including
+snoops it has queued for the node and acknowledges already on the way. It sets
+the node's directory entries to none. A snoop answer it was waiting for from
+that node counts as a SnoopAck without data. A transaction the node had
+requested ends without a response: if the L2 was waiting for its CompAck the
+line is simply closed, and if it was still snooping other nodes it waits for
+those answers, writes their data into its copy, and then closes the line
+without responding. It must not close the line before those answers arrive,
+because a late answer would otherwise meet no transaction, and SnoopAckData
+from another node may carry the only copy of its data.
+
+Dirty data held by the reset node (a line in M, a write-back entry whose PutM
+has not been taken, a SnoopAckData on the way) is lost, and later reads of
+that line see the L2 copy. The interface specification asks software to clean
+the L1 first where that data must survive. The first request from the node
+after reset is served like any other.
+
+Model checks
+------------
+
+Two Murphi models are run by ``make model`` with rumur, at several sizes.
+Each run must finish with no error within five minutes. The message model
+checks the rules above between two nodes and the L2. The line-pipe model
+checks one node's data cache cycle by cycle, against loads in stage 2 and
+snoops.
+
+To show that the checks can fail, and that each rule is needed, every rule
+the models depend on has a switch. ``make model`` also turns each switch off
+in turn and requires the error that its case file in
+``dv/tests/cases/protocol`` names. A case file has the fields ``model``,
+``rule-removed``, ``constants`` (the size it was found at, when not the
+model's own), ``model-error``, ``setup``, ``steps`` and ``expect``. The steps
+give the sequence as a directed test for the RTL, and ``expect`` gives the
+outcome with the rule in place. Until the RTL for them exists these tests are
+known issues.
+
+Message model
+~~~~~~~~~~~~~
+
+``model/coherence.m`` has two nodes and the L2 home, two lines, two data
+values, one fill buffer and one write-back entry per node. Each channel is a
+FIFO per node, deep enough for everything a node can have in flight (request
+2, response 2, snoop 2, acknowledge 3), and a message that overflows it is an
+error. Any node may load, store, evict or miss on any line at any time. The
+cache holds one line, so an install may have to evict the other one first, or
+wait while its dirty victim has no free write-back entry. A second run
+(``coherence_two_ways``) lets each node hold both lines. Every run starts
+twice, once without reset and once with one reset of either node allowed at
+any point. The reset is one atomic step.
+
+Every message a node or the L2 does not expect in its state is an explicit
+error, as is a full channel. The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - Ownership
+     - At most one node holds a line in M or E, and then no other node holds
+       it at all. The directory lists every copy, and every M or E copy as
+       owner.
+   * - Data
+     - Every readable copy in every node equals the last value stored to the
+       line. Every fill that carries data carries that value. When no
+       transaction is open and no node holds the line dirty, the L2 copy
+       equals it. A reset that loses dirty data rolls the expected value back
+       to the L2 copy.
+   * - Order
+     - A fill that holds data never coexists with an M or E copy in another
+       node. Because every readable copy equals the last store, same-line
+       accesses cannot be seen out of order.
+   * - Deadlock
+     - rumur's deadlock check (no state without a move that changes it), and
+       for every fill buffer, write-back entry, request, response, snoop and
+       acknowledge channel and L2 transaction, a liveness property that from
+       every reachable state it can still become idle or empty.
+
+The liveness properties hold trivially in states before the one allowed
+reset, because the reset clears everything. The runs that start without reset
+cover those states properly. Note also that "can still become idle" allows the
+nodes to stop issuing, so starvation under endless traffic is not checked.
+
+Line-pipe model
+~~~~~~~~~~~~~~~
+
+``model/line_pipe.m`` models one node's data cache in one set, one rumur rule
+per clock cycle. The state is what the design keeps: the MESI state of each
+way, the line-pipe tag copy and a load-pipe tag copy, the data array (each
+bank word has two bytes, enough for a partial store beside a byte it must not
+disturb), the ops in P1 to P4, a write queue and a read slot per bank (depth
+one), fill buffers, one write-back entry, and one committed store waiting in
+the write-combine buffer. Between cycles the environment commits a store,
+sends a snoop (SnpShared to an owner, SnpUnique to any holder, one at a time,
+never for a line whose fill holds data) or answers a fill or a PutM as the
+message model does. In each cycle a load may reach any bank in stage 1.
+
+Data are not values. Every copy of a byte carries one bit, set while it holds
+the last store to that byte, and a store that passes P4 clears the bit of
+every other copy. This checks the same thing as values would, at a fraction of
+the states.
+
+The model keeps only the stalls and bypasses the architecture gives, plus the
+decisions and fixes listed below.
+
+* P0 takes a fill install first, then a snoop, then a drain. It refuses an op
+  whose line, or whose victim line, matches an op in P1 to P4, a word in a
+  bank write queue or a parked read, and a refused op pushes that queue or
+  read slot ahead of loads.
+* P0 leaves P1 empty in the cycle before an install reaches P4.
+* The victim is an invalid way if there is one, otherwise any way whose line
+  has no Upgrade in flight. A dirty victim is read into the write-back buffer
+  by a victim read op first. An install that finds every way pinned waits
+  outside the pipe.
+* Bank priority, highest first: a whole-line access (snoop or victim read in
+  P1, install write in P4), a write queue that must take a new word or was
+  pushed, a pushed read slot, the load, a partial read in P1 (the loser
+  parks), an idle write queue, an idle read slot.
+
+We had to decide these points, which the architecture leaves open:
+
+* Write queue and read slot are one entry deep. The queue writes when its
+  bank is free, and is pushed when a drain in P4 brings a new word or a
+  refused op matches it.
+* At most one partial read per bank is between P1 and its read slot. P0
+  holds a partial drain whose bank has its read slot busy, or has a partial
+  drain in P1, and pushes the read slot.
+* A parked read completes only after its drain has passed P4, and only when
+  the write queue of its bank is empty.
+* A drain that finds its line in S or I in P1 returns to the write-combine
+  buffer, starts Upgrade or GetM, and is not selected again until that fill
+  buffer frees. A store performs when it passes P4 under E or M.
+* A snoop for a line that is not in the cache is answered in P4 from the
+  write-back buffer, or with SnoopAck.
+
+The model found two faults in the rules as the architecture states them, and
+we fixed both. They are the last two rows of the counterexample table below.
+
+* Two installs to one set can choose the same invalid way. The second is
+  selected in P0 while the first is in P4 and the way still reads invalid,
+  and its victim has no line for the refusal to compare. Fix: P0 selects no
+  install while another install or victim read of the same set is in P1 to
+  P4.
+* A drain can reach P4 with its bank write queue full (loads kept the older
+  word out of the bank) in the cycle a snoop or victim read in P1 takes every
+  bank. The queue can neither write nor take the new word. This needs three
+  lines in three ways of one set. Fix: P0 issues no snoop or victim read
+  while a drain is in P3, so the queue can always write in the drain's P4
+  cycle.
+
+.. list-table:: Line-pipe checks
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - Ownership
+     - A line sits in one way at most. The tag copies agree for every valid
+       way. Every queued write and parked read belongs to a line the cache
+       holds in M (a parked read also in E, before its drain's P4). A queued
+       write lands only on such a line. An install never overwrites an M
+       line. The L2 lists every copy, and every M or E copy as owner.
+   * - Data
+     - Every cached byte holds the last store unless that store is still
+       queued or parked. A load that wins its bank reads, at stage 2, only
+       bytes that hold the last drained store. Snoop data (from the cache or
+       the write-back entry), victim data and every fill carry the last store
+       of every byte. The L2 copy is current when the node holds no dirty
+       copy.
+   * - Order
+     - The line-pipe tag copy is never read and written in one cycle. No
+       bank is wanted by two accesses that cannot wait (whole-line accesses,
+       a P1 read beside an install write, a write queue that must take a new
+       word). A partial read never loses its bank with its read slot busy,
+       and a drain's parked read is still there at its P4.
+   * - Deadlock
+     - Liveness properties: the committed store drains, every snoop is
+       answered, every fill buffer, write-back entry, write queue and read
+       slot frees.
+
+Results
+~~~~~~~
+
+Measured with ``make model`` on an eight-thread machine, where the state
+search of the runs took 64 s, 85 s, 6 s, 3 s and 100 s in the order below,
+plus the liveness proofs. The whole target, rule-removal runs included, took
+about twelve minutes. With fewer threads the three-way run may pass its five
+minutes and fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - Result
+     - States
+   * - coherence
+     - 2 nodes, 2 lines, cache of 1 line per node, 0 or 1 reset
+     - no error
+     - 719,825
+   * - coherence_two_ways
+     - as above, cache of 2 lines per node
+     - no error
+     - 1,109,277
+   * - line_pipe
+     - 2 ways, 2 lines, 1 bank, 2 fill buffers
+     - no error
+     - 39,918
+   * - line_pipe_one_way
+     - 1 way, 2 lines, 1 bank, 2 fill buffers
+     - no error
+     - 46,275
+   * - line_pipe_three_ways
+     - 3 ways, 3 lines, 1 bank, 1 fill buffer, without liveness
+     - no error
+     - 750,585
+
+.. list-table:: Counterexamples, each found with one rule switched off
+   :header-rows: 1
+
+   * - Rule switched off
+     - Error found
+     - Case
+   * - L2 waits for CompAck (rule 2)
+     - A SnpShared reaches a fill buffer that holds Data for the line not yet
+       installed.
+     - ``snoop_before_compack.txt``
+   * - Write-back buffer answers snoops (rule 4)
+     - The L2 sends the requester its stale copy, because the dirty data sat in
+       the write-back buffer.
+     - ``snoop_hits_writeback.txt``
+   * - Stale PutM is dropped (rule 4)
+     - A stale PutM overwrites the L2 copy after a newer PutM from the other
+       node.
+     - ``stale_putm.txt``
+   * - Upgrade of an unlisted node gets Data (rule 5)
+     - UpgradeAck reaches a node whose shared copy a SnpUnique took.
+     - ``upgrade_after_losing_copy.txt``
+   * - Upgrade pins its line (rule 6)
+     - UpgradeAck reaches a node that evicted its shared copy.
+     - ``evict_during_upgrade.txt``
+   * - A reset requester's transaction still collects its snoop answers
+     - A snoop answer arrives after the L2 closed the reset requester's
+       transaction.
+     - ``reset_requester_during_snoop.txt``
+   * - P0 refuses a line with a queued write or parked read (line pipe)
+     - A snoop's whole-line read misses a drained byte still in the write
+       queue, and the snoop data leaves without it.
+     - ``line_pipe_snoop_behind_queued_write.txt``
+   * - Victim choice skips a line with an Upgrade in flight (line pipe, one
+       way)
+     - A fill install evicts the shared line, then UpgradeAck finds no copy.
+     - ``line_pipe_evict_during_upgrade.txt``
+   * - P0 bubble before an install's P4 (line pipe)
+     - The line-pipe tag copy is read and written in one cycle.
+     - ``line_pipe_tag_port.txt``
+   * - One install per set in P1 to P4 (line pipe, one way; a new rule)
+     - A second install takes the way the first one fills, and a drain of
+       the first line writes into the second.
+     - ``line_pipe_install_same_way.txt``
+   * - No whole-line read beside a drain's P4 (line pipe, three ways; a new
+       rule)
+     - A bank write queue overflows.
+     - ``line_pipe_write_queue_full.txt``
+
+With the seventh protocol rule (no Get for a line in the write-back buffer)
+switched off, the message model finds no error. The request channel is in
+order, so a node's PutM always reaches the L2 before its later Get for the
+same line. We keep the rule because it makes the snoop answer unambiguous (a
+line is never in a fill buffer and the write-back buffer at once) and because
+an L2 that served one node's requests out of order would need it. The model
+does not cover such an L2. Likewise the upgrade pin and the one-install rule
+show no error with two ways and two lines, where no install ever needs a
+victim, so their cases run at one way.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Message model:
+
+* Beats, ids and backpressure timing. A message is one step, and responses and
+  acknowledges are taken whenever they are at the head of their channel.
+* More than one fill buffer per node, so secondary misses and two fills into
+  one set are left to the line-pipe model.
+* The atomic hold window. A node takes its snoops in order but may take them
+  at any time, which covers any bounded hold.
+* More than two nodes, more than two lines, L2 capacity and L2 evictions.
+* More than one reset per run, and the reset's duration.
+* Replacement policy. Any unpinned line may be evicted at any time.
+
+Line-pipe model:
+
+* LR, SC and AMO read-modify-writes, the reservation and its hold window, so
+  the held snoop that waits outside the pipe is not checked here.
+* The marks that snoops and evictions set on loads, the load queue, the store
+  queue and forwarding. A byte whose store is queued or parked counts as
+  forwarded from the store queue and is not checked at stage 2.
+* A second load pipe and bank conflicts between loads.
+* Two banks. A run with two banks, two ways and two lines went past five
+  minutes and was cut, so the banks are one resource here.
+* Liveness at three ways, which went past five minutes.
+* More than one committed store at a time, write-combining and release order.
+* More than one open snoop, and pseudo-LRU order (any unpinned way may be the
+  victim).
+* Queues deeper than one entry.

@@ -1,0 +1,100 @@
+# Protocol model checks, run with "make model" (outside CI)
+
+RUMUR ?= rumur
+MODEL_CC ?= gcc
+MODEL_CFLAGS := -std=c11 -O2 -mcx16
+MODEL_LIBS := -lpthread
+MODEL_TIMEOUT ?= 300
+MODEL_BUILD := build/model
+MODEL_CASES := $(wildcard dv/tests/cases/protocol/*.txt)
+
+# Each run is a model source and the constants that set its size.
+MODEL_RUNS := coherence coherence_two_ways line_pipe line_pipe_one_way \
+              line_pipe_three_ways
+
+coherence_SOURCE := model/coherence.m
+coherence_CONSTANTS :=
+coherence_two_ways_SOURCE := model/coherence.m
+coherence_two_ways_CONSTANTS := WAY_COUNT=2
+line_pipe_SOURCE := model/line_pipe.m
+line_pipe_CONSTANTS :=
+line_pipe_one_way_SOURCE := model/line_pipe.m
+line_pipe_one_way_CONSTANTS := WAY_COUNT=1
+line_pipe_three_ways_SOURCE := model/line_pipe.m
+line_pipe_three_ways_CONSTANTS := WAY_COUNT=3 LINE_COUNT=3 FILL_COUNT=1 \
+                                CHECK_PROGRESS=false
+
+# Shell helper: copy a model and set constants given as NAME=VALUE. A name
+# the model does not define is an error, so a renamed constant cannot turn
+# a run into a copy of another.
+MODEL_EDIT = model_edit() { \
+  edit_source=$$1; edit_target=$$2; shift 2; \
+  cp $$edit_source $$edit_target || return 1; \
+  for edit_pair in "$$@"; do \
+    edit_name=$${edit_pair%%=*}; edit_setting=$${edit_pair\#*=}; \
+    grep -q "^  $$edit_name : [A-Za-z0-9]*;" $$edit_target \
+      || { echo "$$edit_source has no constant $$edit_name"; return 1; }; \
+    sed -i "s/^  $$edit_name : [A-Za-z0-9]*;/  $$edit_name : $$edit_setting;/" $$edit_target; \
+  done; }
+
+.PHONY: model model-check model-cases
+
+model: model-check model-cases
+
+model-check: $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)))
+
+# A run passes only when the verifier finished and reported no error. A
+# time-out or a crash fails it.
+define MODEL_RUN
+$(MODEL_BUILD)/$(1).pass: $$($(1)_SOURCE) model/model.mk
+	@mkdir -p $(MODEL_BUILD)
+	@rm -f $$@
+	@$$(MODEL_EDIT); model_edit $$< $(MODEL_BUILD)/$(1).m $$($(1)_CONSTANTS)
+	$(RUMUR) --quiet --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c $(MODEL_LIBS)
+	@status=0; \
+	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 124 ]; then \
+	  echo "model $(1): FAIL, time-out after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$$$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_BUILD)/$(1).log; then \
+	  echo "model $(1): FAIL (exit $$$$status), see $(MODEL_BUILD)/$(1).log"; exit 1; fi; \
+	echo "model $(1): pass, $$$$(grep -o '[0-9]* states, [0-9]* rules fired in [0-9]*s' $(MODEL_BUILD)/$(1).log)"
+	@touch $$@
+endef
+
+$(foreach run,$(MODEL_RUNS),$(eval $(call MODEL_RUN,$(run))))
+
+# Every protocol case names the rule whose removal produced it, and the
+# size it was found at. The run switches that rule off and must report the
+# case's error, which shows that the model's checks can fail and that the
+# case still reproduces.
+model-cases: $(MODEL_CASES) $(wildcard model/*.m)
+	@mkdir -p $(MODEL_BUILD)/cases
+	@$(MODEL_EDIT); \
+	failed=0; \
+	for case in $(MODEL_CASES); do \
+	  name=$$(basename $$case .txt); \
+	  model=$$(sed -n 's/^model: //p' $$case); \
+	  rule=$$(sed -n 's/^rule-removed: //p' $$case); \
+	  constants=$$(sed -n 's/^constants: //p' $$case); \
+	  expected=$$(sed -n 's/^model-error: //p' $$case); \
+	  out=$(MODEL_BUILD)/cases/$$name; \
+	  if [ ! -f model/$$model.m ] || [ -z "$$rule" ] || [ -z "$$expected" ]; then \
+	    echo "case $$name: FAIL, missing model, rule-removed or model-error"; \
+	    failed=1; continue; fi; \
+	  if ! model_edit model/$$model.m $$out.m $$rule=false $$constants \
+	     || ! $(RUMUR) --quiet --threads 1 --output $$out.c $$out.m \
+	     || ! $(MODEL_CC) $(MODEL_CFLAGS) -o $$out $$out.c $(MODEL_LIBS); then \
+	    echo "case $$name: FAIL, build"; failed=1; continue; fi; \
+	  status=0; \
+	  timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 || status=$$?; \
+	  if [ $$status -eq 124 ]; then \
+	    echo "case $$name: FAIL, time-out"; failed=1; \
+	  elif [ $$status -ne 0 ] && grep -q 'error(s) found' $$out.log \
+	       && grep -qF "$$expected" $$out.log; then \
+	    echo "case $$name: reproduced without $$rule"; \
+	  else \
+	    echo "case $$name: FAIL, expected \"$$expected\", see $$out.log"; failed=1; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]

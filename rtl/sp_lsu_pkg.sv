@@ -161,17 +161,17 @@ package sp_lsu_pkg;
   } priv_e;
 
   typedef struct packed {
-    logic                en;
-    logic [ASID_W-1:0]   asid;
-    priv_e               priv;
-    logic                sum;
-    logic                mxr;
+    logic              en;
+    logic [ASID_W-1:0] asid;
+    priv_e             priv;
+    logic              sum;
+    logic              mxr;
   } xlate_ctrl_t;
 
   typedef enum logic [1:0] {
-    TLBI_ALL     = 2'd0,
-    TLBI_ASID    = 2'd1,
-    TLBI_ADDR    = 2'd2,
+    TLBI_ALL       = 2'd0,
+    TLBI_ASID      = 2'd1,
+    TLBI_ADDR      = 2'd2,
     TLBI_ADDR_ASID = 2'd3
   } tlbi_kind_e;
 
@@ -210,9 +210,9 @@ package sp_lsu_pkg;
   } l2_req_op_e;
 
   typedef enum logic [1:0] {
-    L2_DATA       = 2'd0,
+    L2_DATA        = 2'd0,
     L2_UPGRADE_ACK = 2'd1,
-    L2_PUT_ACK    = 2'd2
+    L2_PUT_ACK     = 2'd2
   } l2_rsp_op_e;
 
   typedef enum logic {
@@ -296,9 +296,9 @@ package sp_lsu_pkg;
   } wait_e;
 
   typedef enum logic [1:0] {
-    OUT_DONE   = 2'd0,
-    OUT_SLEEP  = 2'd1,
-    OUT_FAULT  = 2'd2
+    OUT_DONE  = 2'd0,
+    OUT_SLEEP = 2'd1,
+    OUT_FAULT = 2'd2
   } ld_outcome_e;
 
   // Load pipe stage 4 report, one per load per pipe per cycle
@@ -449,10 +449,10 @@ package sp_lsu_pkg;
 
   // Load pipe stage 1 to the data cache
   typedef struct packed {
-    logic                     valid;
-    set_t                     set;
-    logic [BANK_W-1:0]        bank;
-    logic [VA_W-1:3]          va_word;
+    logic              valid;
+    set_t              set;
+    logic [BANK_W-1:0] bank;
+    logic [VA_W-1:3]   va_word;
   } dc_ld_req_t;
 
   typedef struct packed {

@@ -14,7 +14,11 @@ module sp_prio_pick #(
 `ifndef SYNTHESIS
   always_comb begin
     a_grant_legal :
-    assert final ($isunknown(i_req) || ($onehot0(o_grant) && (o_grant & ~i_req) == '0 && o_valid == |o_grant));
+    assert final ($isunknown(
+        i_req
+    ) || ($onehot0(
+        o_grant
+    ) && (o_grant & ~i_req) == '0 && o_valid == |o_grant));
   end
 `endif
 

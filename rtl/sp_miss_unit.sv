@@ -1,0 +1,720 @@
+// Fill buffers and the L2 request node
+//
+// Load misses and the drain's ownership requests share the fill buffers, one
+// buffer per line, so a second miss on a line merges into the buffer that is
+// already there. A buffer sends its Get or Upgrade, collects the two response
+// beats in flops, hands the line to the line pipe and sends CompAck once the
+// install is done. Dirty victims go to the write-back buffer, and a Get for a
+// line that sits there waits in its fill buffer until the PutAck.
+module sp_miss_unit
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned WB_ENTRIES   = 4,
+    parameter int unsigned LD_PIPES     = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Load misses from load stage 3
+    input  ld_miss_req_t [LD_PIPES-1:0] i_ld_miss,
+    output ld_miss_rsp_t [LD_PIPES-1:0] o_ld_miss_rsp,
+
+    // Ownership requests from the drain
+    input  own_req_t i_own_req,
+    output logic     o_own_ack,
+    output fb_id_t   o_own_fb_id,
+
+    // Line pipe
+    output install_req_t o_install,
+    input  logic         i_install_ready,
+    input  logic         i_install_done_valid,
+    input  fb_id_t       i_install_done_id,
+    input  evict_t       i_evict,
+
+    // Levels for the load queue and the line pipe
+    output logic [FB_MAX-1:0] o_fb_busy,
+    output logic              o_fb_full,
+    output pin_t [FB_MAX-1:0] o_pin,
+
+    // L2 request
+    output logic                     o_l2_req_valid,
+    input  logic                     i_l2_req_ready,
+    output l2_req_op_e               o_l2_req_op,
+    output line_addr_t               o_l2_req_line,
+    output logic       [L2_ID_W-1:0] o_l2_req_id,
+    output beat_t                    o_l2_req_data,
+    output logic                     o_l2_req_last,
+
+    // L2 response
+    input  logic                     i_l2_rsp_valid,
+    output logic                     o_l2_rsp_ready,
+    input  l2_rsp_op_e               i_l2_rsp_op,
+    input  logic       [L2_ID_W-1:0] i_l2_rsp_id,
+    input  mesi_e                    i_l2_rsp_state,
+    input  beat_t                    i_l2_rsp_data,
+    input  logic                     i_l2_rsp_last,
+
+    // L2 acknowledge
+    output logic                     o_l2_ack_valid,
+    input  logic                     i_l2_ack_ready,
+    output l2_ack_op_e               o_l2_ack_op,
+    output logic       [L2_ID_W-1:0] o_l2_ack_id,
+    output beat_t                    o_l2_ack_data,
+    output logic                     o_l2_ack_last
+);
+
+  localparam int unsigned FB_W = $clog2(FILL_BUFFERS);
+  localparam int unsigned WB_W = (WB_ENTRIES > 1) ? $clog2(WB_ENTRIES) : 1;
+  localparam int unsigned WB_COUNT_W = $clog2(WB_MAX + 1);
+  localparam int unsigned FB_COUNT_W = $clog2(FILL_BUFFERS + 1);
+  localparam int unsigned REQUESTERS = LD_PIPES + 1;
+  localparam int unsigned OWN = LD_PIPES;
+
+  // PutM ids sit above the fill buffer ids
+  localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
+
+  // A buffer without data yet (HOLD to WAIT) answers a snoop with SnoopAck.
+  // One that has data is never snooped, because the L2 waits for its CompAck.
+  typedef enum logic [3:0] {
+    FB_FREE    = 4'd0,
+    FB_HOLD    = 4'd1,
+    FB_REQ     = 4'd2,
+    FB_WAIT    = 4'd3,
+    FB_HALF    = 4'd4,
+    FB_READY   = 4'd5,
+    FB_INSTALL = 4'd6,
+    FB_ACK     = 4'd7
+  } fb_state_e;
+
+  typedef logic [FILL_BUFFERS-1:0] fb_vec_t;
+  typedef logic [FB_W-1:0] fb_idx_t;
+
+  // Reset status: readies stay low in reset and the cycle after
+  logic rst_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rst_seen_r <= 1'b0;
+    end else begin
+      rst_seen_r <= 1'b1;
+    end
+  end
+
+  // Fill buffer state
+  fb_state_e  [FILL_BUFFERS-1:0] state_r;
+  fb_state_e  [FILL_BUFFERS-1:0] state_nxt;
+  line_addr_t [FILL_BUFFERS-1:0] line_r;
+  l2_req_op_e [FILL_BUFFERS-1:0] op_r;
+  way_t       [FILL_BUFFERS-1:0] way_r;
+  mesi_e      [FILL_BUFFERS-1:0] grant_r;
+  logic       [FILL_BUFFERS-1:0] has_data_r;
+  line_data_t [FILL_BUFFERS-1:0] data_r;
+
+  // Write-back buffer
+  logic       [  WB_ENTRIES-1:0] wb_held;
+  line_addr_t [  WB_ENTRIES-1:0] wb_line;
+  logic       [  WB_COUNT_W-1:0] wb_free_count;
+  logic                          wb_put_valid;
+  logic       [        WB_W-1:0] wb_put_id;
+  logic                          wb_put_take;
+  beat_t                         wb_rd_data;
+  logic                          wb_put_ack;
+
+  // Buffer classes
+  fb_vec_t                       fb_live;
+  fb_vec_t                       fb_busy;
+  fb_vec_t                       fb_installed;
+  fb_vec_t                       fb_free;
+  fb_vec_t                       fb_wb_hold;
+  logic       [  FB_COUNT_W-1:0] installs_out;
+
+  always_comb begin
+    installs_out = '0;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      fb_live[f]      = state_r[f] != FB_FREE;
+      fb_free[f]      = state_r[f] == FB_FREE;
+      fb_busy[f]      = fb_live[f] && state_r[f] != FB_ACK;
+      fb_installed[f] = state_r[f] == FB_ACK;
+      installs_out    = installs_out + FB_COUNT_W'(state_r[f] == FB_INSTALL);
+
+      fb_wb_hold[f]   = 1'b0;
+      for (int unsigned w = 0; w < WB_ENTRIES; w++) begin
+        fb_wb_hold[f] = fb_wb_hold[f] || (wb_held[w] && wb_line[w] == line_r[f]);
+      end
+    end
+  end
+
+  // Requesters: the load pipes, then the drain
+  logic       [REQUESTERS-1:0]                   rq_valid;
+  line_addr_t [REQUESTERS-1:0]                   rq_line;
+  logic       [REQUESTERS-1:0][FILL_BUFFERS-1:0] rq_match;
+  logic       [REQUESTERS-1:0]                   rq_share;
+  logic       [REQUESTERS-1:0][             1:0] rq_share_src;
+  logic       [REQUESTERS-1:0]                   rq_need;
+  logic       [REQUESTERS-1:0][             1:0] rq_rank;
+  logic       [REQUESTERS-1:0]                   rq_alloc;
+  logic       [REQUESTERS-1:0]                   rq_ok;
+  fb_idx_t    [REQUESTERS-1:0]                   rq_own_id;
+  fb_idx_t    [REQUESTERS-1:0]                   rq_id;
+  logic       [REQUESTERS-1:0]                   rq_wb_hold;
+
+  always_comb begin
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
+      rq_valid[r] = i_ld_miss[r].valid;
+      rq_line[r]  = i_ld_miss[r].line;
+    end
+    rq_valid[OWN] = i_own_req.valid;
+    rq_line[OWN]  = i_own_req.line;
+  end
+
+  // Two free buffers a cycle: the lowest and the highest
+  fb_idx_t alloc_id[2];
+  logic    alloc_avail[2];
+
+  always_comb begin
+    alloc_id[0]    = '0;
+    alloc_id[1]    = '0;
+    alloc_avail[0] = 1'b0;
+    for (int f = FILL_BUFFERS - 1; f >= 0; f--) begin
+      if (fb_free[f]) begin
+        alloc_id[0]    = FB_W'(f);
+        alloc_avail[0] = 1'b1;
+      end
+    end
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      if (fb_free[f]) begin
+        alloc_id[1] = FB_W'(f);
+      end
+    end
+    alloc_avail[1] = alloc_avail[0] && (alloc_id[1] != alloc_id[0]);
+  end
+
+  // Match, share and allocate
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+        rq_match[r][f] = rq_valid[r] && fb_live[f] && line_r[f] == rq_line[r];
+      end
+
+      // A requester on the line of an earlier one in this cycle shares its answer
+      rq_share[r]     = 1'b0;
+      rq_share_src[r] = '0;
+      for (int j = int'(r) - 1; j >= 0; j--) begin
+        if (rq_valid[j] && rq_line[j] == rq_line[r]) begin
+          rq_share[r]     = 1'b1;
+          rq_share_src[r] = 2'(j);
+        end
+      end
+
+      rq_need[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]);
+
+      rq_wb_hold[r] = i_evict.valid && i_evict.dirty && i_evict.line == rq_line[r];
+      for (int unsigned w = 0; w < WB_ENTRIES; w++) begin
+        rq_wb_hold[r] = rq_wb_hold[r] || (wb_held[w] && wb_line[w] == rq_line[r]);
+      end
+    end
+
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      rq_rank[r] = '0;
+      for (int unsigned j = 0; j < r; j++) begin
+        rq_rank[r] = rq_rank[r] + 2'(rq_need[j]);
+      end
+      rq_alloc[r] = rq_need[r] && ((rq_rank[r] == 2'd0) ? alloc_avail[0] :
+                                   (rq_rank[r] == 2'd1) ? alloc_avail[1] : 1'b0);
+
+      rq_own_id[r] = (rq_rank[r] == 2'd0) ? alloc_id[0] : alloc_id[1];
+      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+        if (rq_match[r][f]) begin
+          rq_own_id[r] = FB_W'(f);
+        end
+      end
+    end
+
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      rq_ok[r] = rq_valid[r] && (|rq_match[r] || rq_alloc[r]);
+      rq_id[r] = rq_own_id[r];
+      for (int unsigned j = 0; j < r; j++) begin
+        if (rq_share[r] && rq_share_src[r] == 2'(j)) begin
+          rq_ok[r] = |rq_match[j] || rq_alloc[j];
+          rq_id[r] = rq_own_id[j];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
+      o_ld_miss_rsp[r].ack       = rq_ok[r];
+      o_ld_miss_rsp[r].full      = rq_valid[r] && !rq_ok[r];
+      o_ld_miss_rsp[r].installed = rq_ok[r] && fb_installed[rq_id[r]];
+      o_ld_miss_rsp[r].fb_id     = FB_ID_W'(rq_id[r]);
+    end
+  end
+
+  assign o_own_ack   = rq_ok[OWN];
+  assign o_own_fb_id = FB_ID_W'(rq_id[OWN]);
+
+  // Request channel: one Get or one two-beat PutM at a time
+  logic    req_valid_r;
+  logic    req_put_r;
+  logic    req_high_r;
+  fb_idx_t req_fb_r;
+  logic [WB_W-1:0] req_wb_r;
+  logic    req_done;
+  logic    req_load;
+  logic    req_pick_valid;
+  logic [FILL_BUFFERS:0] req_cand;
+  logic [FILL_BUFFERS:0] req_grant;
+  // The top bit of the index only names the write-back buffer, which
+  // req_grant already gives.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FILL_BUFFERS+1)-1:0] req_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      req_cand[f] = state_r[f] == FB_REQ;
+    end
+    req_cand[FILL_BUFFERS] = wb_put_valid;
+  end
+
+  assign req_done = req_valid_r && i_l2_req_ready && (!req_put_r || req_high_r);
+  assign req_load = (!req_valid_r || req_done) && req_pick_valid;
+
+  sp_rr_arb #(
+      .N(FILL_BUFFERS + 1)
+  ) u_req_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (req_cand),
+      .i_accept     (req_load),
+      .o_grant      (req_grant),
+      .o_grant_index(req_grant_index),
+      .o_valid      (req_pick_valid)
+  );
+
+  assign wb_put_take = req_load && req_grant[FILL_BUFFERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_put_r   <= 1'b0;
+      req_high_r  <= 1'b0;
+      req_fb_r    <= '0;
+      req_wb_r    <= '0;
+    end else if (req_load) begin
+      req_valid_r <= 1'b1;
+      req_put_r   <= req_grant[FILL_BUFFERS];
+      req_high_r  <= 1'b0;
+      req_fb_r    <= req_grant_index[FB_W-1:0];
+      req_wb_r    <= wb_put_id;
+    end else if (req_done) begin
+      req_valid_r <= 1'b0;
+    end else if (req_valid_r && i_l2_req_ready) begin
+      req_high_r <= 1'b1;
+    end
+  end
+
+  assign o_l2_req_valid = req_valid_r;
+  assign o_l2_req_op    = req_put_r ? L2_PUTM : op_r[req_fb_r];
+  assign o_l2_req_line  = req_put_r ? wb_line[req_wb_r] : line_r[req_fb_r];
+  assign o_l2_req_id    = req_put_r ? WB_ID_BASE + L2_ID_W'(req_wb_r) : L2_ID_W'(req_fb_r);
+  assign o_l2_req_data  = req_put_r ? wb_rd_data : '0;
+  assign o_l2_req_last  = !req_put_r || req_high_r;
+
+  // Response channel
+  logic    rsp_take;
+  logic    rsp_to_fb;
+  fb_idx_t rsp_fb;
+
+  assign o_l2_rsp_ready = rst_seen_r;
+  assign rsp_take       = i_l2_rsp_valid && rst_seen_r;
+  assign rsp_to_fb      = i_l2_rsp_id < L2_ID_W'(FB_MAX);
+  assign rsp_fb         = FB_W'(i_l2_rsp_id);
+  assign wb_put_ack     = rsp_take && i_l2_rsp_op == L2_PUT_ACK;
+
+  // Install: a complete buffer goes to the line pipe only while every install
+  // in flight can still find a free write-back entry for its victim.
+  logic    inst_valid_r;
+  fb_idx_t inst_fb_r;
+  logic    inst_load;
+  logic    inst_pick_valid;
+  fb_vec_t inst_cand;
+  fb_vec_t inst_grant;
+  fb_idx_t inst_grant_index;
+  logic    inst_room;
+  logic    inst_switch;
+
+  assign inst_room = int'(installs_out) < int'(wb_free_count);
+
+  always_comb begin
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      inst_cand[f] = state_r[f] == FB_READY;
+    end
+  end
+
+  // An install the cache does not take (for example, every way of its set is
+  // pinned by an Upgrade) is swapped for another ready buffer, because the
+  // install that would release the pins may be waiting behind it.
+  assign inst_switch = inst_valid_r && !i_install_ready && inst_pick_valid;
+  assign inst_load = (((!inst_valid_r || i_install_ready) && inst_room) || inst_switch) &&
+      inst_pick_valid;
+
+  sp_rr_arb #(
+      .N(FILL_BUFFERS)
+  ) u_inst_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (inst_cand),
+      .i_accept     (inst_load),
+      .o_grant      (inst_grant),
+      .o_grant_index(inst_grant_index),
+      .o_valid      (inst_pick_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inst_valid_r <= 1'b0;
+      inst_fb_r    <= '0;
+    end else if (inst_load) begin
+      inst_valid_r <= 1'b1;
+      inst_fb_r    <= inst_grant_index;
+    end else if (i_install_ready) begin
+      inst_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_install.valid    = inst_valid_r;
+  assign o_install.fb_id    = FB_ID_W'(inst_fb_r);
+  assign o_install.line     = line_r[inst_fb_r];
+  assign o_install.state    = grant_r[inst_fb_r];
+  assign o_install.upgrade  = op_r[inst_fb_r] == L2_UPGRADE;
+  assign o_install.has_data = has_data_r[inst_fb_r];
+  assign o_install.way      = way_r[inst_fb_r];
+  assign o_install.data     = data_r[inst_fb_r];
+
+  // Acknowledge channel: CompAck once the install is done. The CompAck leaves
+  // from a register, so a buffer stays matchable for two cycles after its
+  // install and a load that read the tags just before the install merges
+  // instead of sending a second Get.
+  logic    ack_valid_r;
+  fb_idx_t ack_fb_r;
+  logic    ack_done;
+  logic    ack_load;
+  logic    ack_pick_valid;
+  fb_vec_t ack_cand;
+  fb_vec_t ack_grant;
+  fb_vec_t ack_onehot_r;
+  fb_vec_t ack_sent;
+  fb_idx_t ack_grant_index;
+
+  always_comb begin
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      ack_cand[f] = state_r[f] == FB_ACK && !ack_onehot_r[f];
+    end
+  end
+
+  assign ack_done = ack_valid_r && i_l2_ack_ready;
+
+  // The grant is kept with the register, so that its sent vector needs no decode
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_onehot_r <= '0;
+    end else if (ack_load) begin
+      ack_onehot_r <= ack_grant;
+    end else if (ack_done) begin
+      ack_onehot_r <= '0;
+    end
+  end
+
+  assign ack_sent = ack_done ? ack_onehot_r : '0;
+  assign ack_load = (!ack_valid_r || ack_done) && ack_pick_valid;
+
+  sp_rr_arb #(
+      .N(FILL_BUFFERS)
+  ) u_ack_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (ack_cand),
+      .i_accept     (ack_load),
+      .o_grant      (ack_grant),
+      .o_grant_index(ack_grant_index),
+      .o_valid      (ack_pick_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_valid_r <= 1'b0;
+      ack_fb_r    <= '0;
+    end else if (ack_load) begin
+      ack_valid_r <= 1'b1;
+      ack_fb_r    <= ack_grant_index;
+    end else if (ack_done) begin
+      ack_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_l2_ack_valid = ack_valid_r;
+  assign o_l2_ack_op    = L2_COMP_ACK;
+  assign o_l2_ack_id    = L2_ID_W'(ack_fb_r);
+  assign o_l2_ack_data  = '0;
+  assign o_l2_ack_last  = 1'b1;
+
+  // Fill buffer states
+  always_comb begin
+    state_nxt = state_r;
+
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      unique case (state_r[f])
+        FB_HOLD: begin
+          if (!fb_wb_hold[f]) begin
+            state_nxt[f] = FB_REQ;
+          end
+        end
+        FB_REQ: begin
+          if (req_load && req_grant[f]) begin
+            state_nxt[f] = FB_WAIT;
+          end
+        end
+        FB_WAIT: begin
+          if (rsp_take && rsp_to_fb && rsp_fb == FB_W'(f)) begin
+            state_nxt[f] = (i_l2_rsp_op == L2_UPGRADE_ACK) ? FB_READY : FB_HALF;
+          end
+        end
+        FB_HALF: begin
+          if (rsp_take && rsp_to_fb && rsp_fb == FB_W'(f)) begin
+            state_nxt[f] = FB_READY;
+          end
+        end
+        FB_READY: begin
+          if (inst_load && inst_grant[f]) begin
+            state_nxt[f] = FB_INSTALL;
+          end
+        end
+        FB_INSTALL: begin
+          if (inst_switch && inst_fb_r == FB_W'(f)) begin
+            state_nxt[f] = FB_READY;
+          end else if (i_install_done_valid && i_install_done_id == FB_ID_W'(f)) begin
+            state_nxt[f] = FB_ACK;
+          end
+        end
+        FB_ACK: begin
+          if (ack_sent[f]) begin
+            state_nxt[f] = FB_FREE;
+          end
+        end
+        FB_FREE: ;
+      endcase
+    end
+
+    // New buffers
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (rq_alloc[r]) begin
+        state_nxt[rq_own_id[r]] = rq_wb_hold[r] ? FB_HOLD : FB_REQ;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+        state_r[f] <= FB_FREE;
+      end
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // Buffer fields, meaningful only while the buffer is live
+  always_ff @(posedge i_clk) begin
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      if (rsp_take && rsp_to_fb && rsp_fb == FB_W'(f)) begin
+        grant_r[f]    <= (i_l2_rsp_op == L2_UPGRADE_ACK) ? MESI_M : i_l2_rsp_state;
+        has_data_r[f] <= i_l2_rsp_op == L2_DATA;
+        if (state_r[f] == FB_WAIT) begin
+          data_r[f][BEAT_W-1:0] <= i_l2_rsp_data;
+        end else begin
+          data_r[f][LINE_W-1:BEAT_W] <= i_l2_rsp_data;
+        end
+      end
+    end
+
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (rq_alloc[r]) begin
+        line_r[rq_own_id[r]] <= rq_line[r];
+        if (r == OWN) begin
+          op_r[rq_own_id[r]]  <= i_own_req.upgrade ? L2_UPGRADE : L2_GETM;
+          way_r[rq_own_id[r]] <= i_own_req.way;
+        end else begin
+          op_r[rq_own_id[r]]  <= L2_GETS;
+          way_r[rq_own_id[r]] <= '0;
+        end
+      end
+    end
+  end
+
+  // Write-back buffer
+  sp_miss_unit_wb #(
+      .WB_ENTRIES(WB_ENTRIES)
+  ) u_wb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_evict        (i_evict),
+      .o_held         (wb_held),
+      .o_line         (wb_line),
+      .o_free_count   (wb_free_count),
+      .o_put_valid    (wb_put_valid),
+      .o_put_id       (wb_put_id),
+      .i_put_take     (wb_put_take),
+      .i_rd_id        (req_wb_r),
+      .i_rd_high      (req_high_r),
+      .o_rd_data      (wb_rd_data),
+      .i_put_ack_valid(wb_put_ack),
+      .i_put_ack_id   (i_l2_rsp_id[WB_W-1:0])
+  );
+
+  // Levels and pins
+  always_comb begin
+    o_fb_busy = '0;
+    o_pin     = '0;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      o_fb_busy[f]   = fb_busy[f];
+      o_pin[f].valid = fb_busy[f] && op_r[f] == L2_UPGRADE;
+      o_pin[f].set   = line_r[f][SET_W-1:0];
+      o_pin[f].way   = way_r[f];
+    end
+  end
+
+  assign o_fb_full = &fb_live;
+
+`ifndef SYNTHESIS
+  if (FILL_BUFFERS < 4 || FILL_BUFFERS > FB_MAX) begin : g_bad_buffers
+    $error("sp_miss_unit: FILL_BUFFERS %0d outside 4..%0d", FILL_BUFFERS, FB_MAX);
+  end
+  if (LD_PIPES < 1 || LD_PIPES > LD_PIPES_MAX) begin : g_bad_pipes
+    $error("sp_miss_unit: LD_PIPES %0d outside 1..%0d", LD_PIPES, LD_PIPES_MAX);
+  end
+
+  // Reset: no transfer accepted or offered in reset and the cycle after
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_rsp_ready && !o_l2_req_valid &&
+      !o_l2_ack_valid && !o_install.valid);
+
+  // Channel handshakes hold their payload
+  logic   req_stall;
+  logic   ack_stall;
+  logic   install_stall;
+  fb_id_t install_id;
+
+  assign req_stall     = o_l2_req_valid && !i_l2_req_ready;
+  assign ack_stall     = o_l2_ack_valid && !i_l2_ack_ready;
+  assign install_stall = o_install.valid && !i_install_ready;
+  assign install_id    = o_install.fb_id;
+
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> o_l2_req_valid);
+
+  a_req_id_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_id));
+
+  a_req_op_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_op));
+
+  a_req_line_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_line));
+
+  a_req_last_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_last));
+
+  a_ack_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> o_l2_ack_valid);
+
+  a_ack_id_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(o_l2_ack_id));
+
+  a_install_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) install_stall |=> o_install.valid);
+
+  a_install_id_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) install_stall |=> $stable(install_id));
+
+  // No Get or Upgrade for a line in the write-back buffer
+  a_no_get_in_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_req_valid && !req_put_r |-> !fb_wb_hold[req_fb_r]);
+
+  // Responses match what a buffer waits for
+  a_rsp_id_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take |-> (rsp_to_fb ? {1'b0, i_l2_rsp_id} < (L2_ID_W + 1)'(FILL_BUFFERS)
+                             : i_l2_rsp_id - WB_ID_BASE < L2_ID_W'(WB_ENTRIES)));
+
+  a_fill_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && rsp_to_fb |-> i_l2_rsp_op != L2_PUT_ACK &&
+      (state_r[rsp_fb] == FB_WAIT || (state_r[rsp_fb] == FB_HALF && i_l2_rsp_op == L2_DATA)));
+
+  a_data_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && rsp_to_fb && i_l2_rsp_op == L2_DATA |-> i_l2_rsp_last == (state_r[rsp_fb] == FB_HALF));
+
+  a_upgrade_ack_for_upgrade :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && rsp_to_fb && i_l2_rsp_op == L2_UPGRADE_ACK |-> op_r[rsp_fb] == L2_UPGRADE);
+
+  a_grant_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && rsp_to_fb && i_l2_rsp_op == L2_DATA |->
+      (op_r[rsp_fb] == L2_GETS ? i_l2_rsp_state inside {MESI_S, MESI_E} : i_l2_rsp_state == MESI_M));
+
+  a_put_ack_to_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && !rsp_to_fb |-> i_l2_rsp_op == L2_PUT_ACK);
+
+  a_install_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_install_done_valid |-> state_r[FB_W'(i_install_done_id)] == FB_INSTALL &&
+      !(inst_valid_r && inst_fb_r == FB_W'(i_install_done_id)));
+
+  // One buffer per line
+  for (genvar i = 0; i < FILL_BUFFERS; i++) begin : g_unique
+    for (genvar j = i + 1; j < FILL_BUFFERS; j++) begin : g_pair
+      a_line_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(fb_live[i] && fb_live[j] && line_r[i] == line_r[j]));
+    end
+  end
+
+  // An Upgrade is asked only for a line that is not in the write-back buffer
+  a_upgrade_not_in_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_alloc[OWN] && i_own_req.upgrade |-> !rq_wb_hold[OWN]);
+
+  // Matchable for two cycles after the install
+  for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_linger
+    a_live_after_install :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_install_done_valid && i_install_done_id == FB_ID_W'(f) |=> fb_live[f] ##1 fb_live[f]);
+  end
+
+  // A freed buffer reads not busy before it can be taken again
+  fb_vec_t fb_free_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fb_free_q <= '1;
+    end else begin
+      fb_free_q <= fb_free;
+    end
+  end
+
+  for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_busy
+    a_busy_from_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !fb_busy[f] ##1 fb_busy[f] |-> fb_free_q[f]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,24 @@
+// Saltpan-LSU design sources, package first and the top last
+sp_lsu_pkg.sv
+common/sp_prio_pick.sv
+common/sp_onehot_enc.sv
+common/sp_rr_arb.sv
+common/sp_fifo.sv
+common/sp_ram_1rw.sv
+sp_dcache.sv
+sp_dcache_bank_queue.sv
+sp_dcache_line_pipe.sv
+sp_dcache_state.sv
+sp_dispatch.sv
+sp_dtlb.sv
+sp_load_pipe.sv
+sp_load_pipe_align.sv
+sp_load_queue.sv
+sp_load_queue_pick.sv
+sp_miss_unit.sv
+sp_miss_unit_wb.sv
+sp_sta_pipe.sv
+sp_store_drain.sv
+sp_store_queue.sv
+sp_store_queue_fwd.sv
+sp_lsu.sv

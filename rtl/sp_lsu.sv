@@ -1,0 +1,520 @@
+// Saltpan-LSU top: dispatch, address pipes, queues, TLB, data cache, miss
+// handling and store drain on one core clock.
+module sp_lsu
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned LD_PIPES     = 2,
+    parameter int unsigned LQ_ENTRIES   = 72,
+    parameter int unsigned SQ_ENTRIES   = 56,
+    parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned L1_KIB       = 64,
+    parameter int unsigned L1_WAYS      = 4,
+    parameter int unsigned WC_ENTRIES   = 8,
+    parameter int unsigned WB_ENTRIES   = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatch
+    input logic     [DISP_SLOTS-1:0] i_disp_valid,
+    input disp_op_t [DISP_SLOTS-1:0] i_disp_op,
+
+    // Queue credits
+    output logic    [ LQ_IDX_W-1:0] o_lq_free,
+    output logic    [   SQ_IDX_W:0] o_sq_free,
+    output lq_pos_t                 o_lq_tail,
+    output sq_pos_t                 o_sq_tail,
+    output logic    [BAR_CNT_W-1:0] o_bar_free,
+
+    // Load issue
+    input  logic   [LD_PIPES-1:0]               i_ld_valid,
+    output logic   [LD_PIPES-1:0]               o_ld_ready,
+    input  logic   [LD_PIPES-1:0][LQ_IDX_W-1:0] i_ld_lq_idx,
+    input  xdata_t [LD_PIPES-1:0]               i_ld_base,
+    input  logic   [LD_PIPES-1:0][        11:0] i_ld_offset,
+
+    // Store-address issue
+    input  logic                  i_sta_valid,
+    output logic                  o_sta_ready,
+    input  logic   [SQ_IDX_W-1:0] i_sta_sq_idx,
+    input  xdata_t                i_sta_base,
+    input  logic   [        11:0] i_sta_offset,
+
+    // Store data
+    input  logic                  i_std_valid,
+    output logic                  o_std_ready,
+    input  logic   [SQ_IDX_W-1:0] i_std_sq_idx,
+    input  xdata_t                i_std_data,
+
+    // Load writeback
+    output logic   [LD_PIPES-1:0]               o_wb_valid,
+    output logic   [LD_PIPES-1:0][LQ_IDX_W-1:0] o_wb_lq_idx,
+    output age_t   [LD_PIPES-1:0]               o_wb_age,
+    output rd_t    [LD_PIPES-1:0]               o_wb_rd,
+    output xdata_t [LD_PIPES-1:0]               o_wb_data,
+    output logic   [LD_PIPES-1:0]               o_wb_fault,
+    output cause_e [LD_PIPES-1:0]               o_wb_cause,
+    output va_t    [LD_PIPES-1:0]               o_wb_tval,
+
+    // Atomic busy
+    output logic o_amo_busy,
+
+    // Completion
+    output cmpl_t [1:0] o_cmpl,
+
+    // Commit
+    input age_t i_retire_age,
+
+    // Flush
+    input logic i_flush_valid,
+    input age_t i_flush_age,
+
+    // Violation
+    output logic o_viol_valid,
+    output age_t o_viol_age,
+
+    // Translation control
+    input xlate_ctrl_t i_xlate,
+
+    // TLB invalidate
+    input  logic                    i_tlbi_valid,
+    output logic                    o_tlbi_ready,
+    input  tlbi_kind_e              i_tlbi_kind,
+    input  logic       [ASID_W-1:0] i_tlbi_asid,
+    input  va_t                     i_tlbi_va,
+
+    // Walker
+    output logic                   o_ptw_req_valid,
+    input  logic                   i_ptw_req_ready,
+    output ptw_id_t                o_ptw_req_id,
+    output logic       [VPN_W-1:0] o_ptw_req_vpn,
+    input  logic                   i_ptw_rsp_valid,
+    output logic                   o_ptw_rsp_ready,
+    input  ptw_id_t                i_ptw_rsp_id,
+    input  logic       [PPN_W-1:0] i_ptw_rsp_ppn,
+    input  page_size_e             i_ptw_rsp_size,
+    input  pte_perm_t              i_ptw_rsp_perm,
+    input  logic                   i_ptw_rsp_fault,
+
+    // L2 request
+    output logic                     o_l2_req_valid,
+    input  logic                     i_l2_req_ready,
+    output l2_req_op_e               o_l2_req_op,
+    output line_addr_t               o_l2_req_line,
+    output logic       [L2_ID_W-1:0] o_l2_req_id,
+    output beat_t                    o_l2_req_data,
+    output logic                     o_l2_req_last,
+
+    // L2 response
+    input  logic                     i_l2_rsp_valid,
+    output logic                     o_l2_rsp_ready,
+    input  l2_rsp_op_e               i_l2_rsp_op,
+    input  logic       [L2_ID_W-1:0] i_l2_rsp_id,
+    input  mesi_e                    i_l2_rsp_state,
+    input  beat_t                    i_l2_rsp_data,
+    input  logic                     i_l2_rsp_last,
+
+    // L2 snoop
+    input  logic                      i_l2_snp_valid,
+    output logic                      o_l2_snp_ready,
+    input  l2_snp_op_e                i_l2_snp_op,
+    input  line_addr_t                i_l2_snp_line,
+    input  logic       [SNP_ID_W-1:0] i_l2_snp_id,
+
+    // L2 acknowledge
+    output logic                     o_l2_ack_valid,
+    input  logic                     i_l2_ack_ready,
+    output l2_ack_op_e               o_l2_ack_op,
+    output logic       [L2_ID_W-1:0] o_l2_ack_id,
+    output beat_t                    o_l2_ack_data,
+    output logic                     o_l2_ack_last,
+
+    // Reset status
+    output logic o_rst_status
+);
+
+  localparam int unsigned TLB_PORTS = LD_PIPES + 1;
+
+  // Reset status: high in reset and in the cycle after it
+  logic rst_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rst_seen_r <= 1'b0;
+    end else begin
+      rst_seen_r <= 1'b1;
+    end
+  end
+
+  assign o_rst_status = !i_rst_n || !rst_seen_r;
+
+  // Dispatch and queue pointers
+  lq_alloc_t    [DISP_SLOTS-1:0]               lq_alloc;
+  sq_alloc_t    [DISP_SLOTS-1:0]               sq_alloc;
+  lq_pos_t                                     lq_head;
+  sq_pos_t                                     sq_head;
+  logic                                        lq_flush_hit;
+  lq_pos_t                                     lq_flush_tail;
+  logic                                        sq_flush_hit;
+  sq_pos_t                                     sq_flush_tail;
+
+  // Load pipe to load queue
+  logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_rd_idx;
+  lq_static_t   [  LD_PIPES-1:0]               lq_rd_info;
+  lq_replay_t   [  LD_PIPES-1:0]               lq_replay;
+  logic         [  LD_PIPES-1:0]               lq_replay_nxt_valid;
+  logic         [  LD_PIPES-1:0]               lq_replay_take;
+  logic         [  LD_PIPES-1:0]               lq_issue_valid;
+  logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_issue_idx;
+  lq_exec_t     [  LD_PIPES-1:0]               lq_exec;
+  lq_report_t   [  LD_PIPES-1:0]               lq_report;
+
+  // Translation
+  tlb_req_t     [ TLB_PORTS-1:0]               tlb_req;
+  tlb_rsp_t     [ TLB_PORTS-1:0]               tlb_rsp;
+  logic         [ PTW_SLOTS-1:0]               tlb_miss_busy;
+
+  // Data cache load ports
+  dc_ld_req_t   [  LD_PIPES-1:0]               dc_ld_req;
+  logic         [  LD_PIPES-1:0]               dc_ld_grant;
+  logic         [  LD_PIPES-1:0]               dc_ld_s2_valid;
+  tag_t         [  LD_PIPES-1:0]               dc_ld_s2_tag;
+  dc_ld_rsp_t   [  LD_PIPES-1:0]               dc_ld_rsp;
+
+  // Store-queue forwarding
+  fwd_req_t     [  LD_PIPES-1:0]               fwd_req;
+  logic         [  LD_PIPES-1:0]               fwd_hit;
+  fwd_rsp_t     [  LD_PIPES-1:0]               fwd_rsp;
+
+  // Load misses
+  ld_miss_req_t [  LD_PIPES-1:0]               ld_miss_req;
+  ld_miss_rsp_t [  LD_PIPES-1:0]               ld_miss_rsp;
+
+  // Store-address pipe
+  logic         [  SQ_IDX_W-1:0]               sq_rd_idx;
+  mem_size_e                                   sq_rd_size;
+  mem_kind_e                                   sq_rd_kind;
+  age_t                                        sq_rd_age;
+  sq_addr_t                                    sq_addr;
+  viol_search_t                                viol_search;
+  logic                                        sta_done_valid;
+  logic         [  SQ_IDX_W-1:0]               sta_done_idx;
+
+  // Store queue levels for load wake-up
+  logic         [    SQ_MAX-1:0]               sq_data_valid;
+  logic         [    SQ_MAX-1:0]               sq_addr_valid;
+
+  // Store drain
+  drain_store_t [           1:0]               drain_store;
+  logic         [           1:0]               drain_store_ready;
+  drain_slot_t  [           1:0]               drain_store_slot;
+  logic         [    WC_MAX-1:0]               wc_done;
+  drain_req_t                                  dc_drain_req;
+  logic                                        dc_drain_ready;
+  drain_rsp_t                                  dc_drain_rsp;
+  logic                                        dc_drain_done_valid;
+  wc_id_t                                      dc_drain_done_id;
+  own_req_t                                    own_req;
+  logic                                        own_ack;
+  fb_id_t                                      own_fb_id;
+
+  // Miss handling
+  logic         [    FB_MAX-1:0]               fb_busy;
+  logic                                        fb_full;
+  pin_t         [    FB_MAX-1:0]               fb_pin;
+  install_req_t                                install_req;
+  logic                                        install_ready;
+  logic                                        install_done_valid;
+  fb_id_t                                      install_done_id;
+  evict_t                                      evict;
+
+  sp_dispatch #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_dispatch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_disp_valid   (i_disp_valid),
+      .i_disp_op      (i_disp_op),
+      .i_flush_valid  (i_flush_valid),
+      .i_flush_age    (i_flush_age),
+      .i_lq_head      (lq_head),
+      .i_sq_head      (sq_head),
+      .i_lq_flush_hit (lq_flush_hit),
+      .i_lq_flush_tail(lq_flush_tail),
+      .i_sq_flush_hit (sq_flush_hit),
+      .i_sq_flush_tail(sq_flush_tail),
+      .o_lq_alloc     (lq_alloc),
+      .o_sq_alloc     (sq_alloc),
+      .o_lq_free      (o_lq_free),
+      .o_sq_free      (o_sq_free),
+      .o_lq_tail      (o_lq_tail),
+      .o_sq_tail      (o_sq_tail),
+      .o_bar_free     (o_bar_free)
+  );
+
+  sp_load_queue #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LD_PIPES  (LD_PIPES)
+  ) u_load_queue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_alloc           (lq_alloc),
+      .i_flush_valid     (i_flush_valid),
+      .i_flush_age       (i_flush_age),
+      .i_retire_age      (i_retire_age),
+      .o_head            (lq_head),
+      .o_flush_hit       (lq_flush_hit),
+      .o_flush_tail      (lq_flush_tail),
+      .i_rd_idx          (lq_rd_idx),
+      .o_rd_info         (lq_rd_info),
+      .o_replay          (lq_replay),
+      .o_replay_nxt_valid(lq_replay_nxt_valid),
+      .i_replay_take     (lq_replay_take),
+      .i_issue_valid     (lq_issue_valid),
+      .i_issue_idx       (lq_issue_idx),
+      .i_exec            (lq_exec),
+      .i_report          (lq_report),
+      .i_viol_search     (viol_search),
+      .o_viol_valid      (o_viol_valid),
+      .o_viol_age        (o_viol_age),
+      .i_tlb_miss_busy   (tlb_miss_busy),
+      .i_fb_busy         (fb_busy),
+      .i_fb_full         (fb_full),
+      .i_sq_data_valid   (sq_data_valid),
+      .i_sq_addr_valid   (sq_addr_valid)
+  );
+
+  sp_store_queue #(
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LD_PIPES  (LD_PIPES)
+  ) u_store_queue (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alloc          (sq_alloc),
+      .i_flush_valid    (i_flush_valid),
+      .i_flush_age      (i_flush_age),
+      .i_retire_age     (i_retire_age),
+      .o_head           (sq_head),
+      .o_flush_hit      (sq_flush_hit),
+      .o_flush_tail     (sq_flush_tail),
+      .i_rd_idx         (sq_rd_idx),
+      .o_rd_size        (sq_rd_size),
+      .o_rd_kind        (sq_rd_kind),
+      .o_rd_age         (sq_rd_age),
+      .i_addr           (sq_addr),
+      .i_addr_done_valid(sta_done_valid),
+      .i_addr_done_idx  (sta_done_idx),
+      .i_std_valid      (i_std_valid),
+      .o_std_ready      (o_std_ready),
+      .i_std_sq_idx     (i_std_sq_idx),
+      .i_std_data       (i_std_data),
+      .i_fwd_req        (fwd_req),
+      .o_fwd_hit        (fwd_hit),
+      .o_fwd_rsp        (fwd_rsp),
+      .o_cmpl           (o_cmpl),
+      .o_drain_store    (drain_store),
+      .i_drain_ready    (drain_store_ready),
+      .i_drain_slot     (drain_store_slot),
+      .i_wc_done        (wc_done),
+      .o_data_valid     (sq_data_valid),
+      .o_addr_valid     (sq_addr_valid)
+  );
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_load_pipe
+    sp_load_pipe #(
+        .PIPE_ID   (p),
+        .LQ_ENTRIES(LQ_ENTRIES),
+        .L1_KIB    (L1_KIB),
+        .L1_WAYS   (L1_WAYS)
+    ) u_load_pipe (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_issue_valid     (i_ld_valid[p]),
+        .o_issue_ready     (o_ld_ready[p]),
+        .i_issue_lq_idx    (i_ld_lq_idx[p]),
+        .i_issue_base      (i_ld_base[p]),
+        .i_issue_offset    (i_ld_offset[p]),
+        .o_lq_rd_idx       (lq_rd_idx[p]),
+        .i_lq_rd_info      (lq_rd_info[p]),
+        .i_replay          (lq_replay[p]),
+        .i_replay_nxt_valid(lq_replay_nxt_valid[p]),
+        .o_replay_take     (lq_replay_take[p]),
+        .o_issue_valid_s0  (lq_issue_valid[p]),
+        .o_issue_idx_s0    (lq_issue_idx[p]),
+        .i_flush_valid     (i_flush_valid),
+        .i_flush_age       (i_flush_age),
+        .i_xlate           (i_xlate),
+        .o_tlb_req         (tlb_req[p]),
+        .i_tlb_rsp         (tlb_rsp[p]),
+        .o_dc_req          (dc_ld_req[p]),
+        .i_dc_grant        (dc_ld_grant[p]),
+        .o_dc_s2_valid     (dc_ld_s2_valid[p]),
+        .o_dc_s2_tag       (dc_ld_s2_tag[p]),
+        .i_dc_rsp          (dc_ld_rsp[p]),
+        .o_fwd_req         (fwd_req[p]),
+        .i_fwd_hit         (fwd_hit[p]),
+        .i_fwd_rsp         (fwd_rsp[p]),
+        .o_miss_req        (ld_miss_req[p]),
+        .i_miss_rsp        (ld_miss_rsp[p]),
+        .o_exec            (lq_exec[p]),
+        .o_report          (lq_report[p]),
+        .o_wb_valid        (o_wb_valid[p]),
+        .o_wb_lq_idx       (o_wb_lq_idx[p]),
+        .o_wb_age          (o_wb_age[p]),
+        .o_wb_rd           (o_wb_rd[p]),
+        .o_wb_data         (o_wb_data[p]),
+        .o_wb_fault        (o_wb_fault[p]),
+        .o_wb_cause        (o_wb_cause[p]),
+        .o_wb_tval         (o_wb_tval[p])
+    );
+  end
+
+  sp_sta_pipe u_sta_pipe (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_issue_valid  (i_sta_valid),
+      .o_issue_ready  (o_sta_ready),
+      .i_issue_sq_idx (i_sta_sq_idx),
+      .i_issue_base   (i_sta_base),
+      .i_issue_offset (i_sta_offset),
+      .o_sq_rd_idx    (sq_rd_idx),
+      .i_sq_rd_size   (sq_rd_size),
+      .i_sq_rd_kind   (sq_rd_kind),
+      .i_sq_rd_age    (sq_rd_age),
+      .i_sq_head      (sq_head),
+      .i_xlate        (i_xlate),
+      .i_flush_valid  (i_flush_valid),
+      .i_flush_age    (i_flush_age),
+      .o_tlb_req      (tlb_req[LD_PIPES]),
+      .i_tlb_rsp      (tlb_rsp[LD_PIPES]),
+      .i_tlb_miss_busy(tlb_miss_busy),
+      .o_sq_addr      (sq_addr),
+      .o_viol_search  (viol_search),
+      .o_done_valid   (sta_done_valid),
+      .o_done_idx     (sta_done_idx)
+  );
+
+  sp_dtlb #(
+      .PORTS(TLB_PORTS)
+  ) u_dtlb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_xlate        (i_xlate),
+      .i_req          (tlb_req),
+      .o_rsp          (tlb_rsp),
+      .o_miss_busy    (tlb_miss_busy),
+      .i_tlbi_valid   (i_tlbi_valid),
+      .o_tlbi_ready   (o_tlbi_ready),
+      .i_tlbi_kind    (i_tlbi_kind),
+      .i_tlbi_asid    (i_tlbi_asid),
+      .i_tlbi_va      (i_tlbi_va),
+      .o_ptw_req_valid(o_ptw_req_valid),
+      .i_ptw_req_ready(i_ptw_req_ready),
+      .o_ptw_req_id   (o_ptw_req_id),
+      .o_ptw_req_vpn  (o_ptw_req_vpn),
+      .i_ptw_rsp_valid(i_ptw_rsp_valid),
+      .o_ptw_rsp_ready(o_ptw_rsp_ready),
+      .i_ptw_rsp_id   (i_ptw_rsp_id),
+      .i_ptw_rsp_ppn  (i_ptw_rsp_ppn),
+      .i_ptw_rsp_size (i_ptw_rsp_size),
+      .i_ptw_rsp_perm (i_ptw_rsp_perm),
+      .i_ptw_rsp_fault(i_ptw_rsp_fault)
+  );
+
+  sp_dcache #(
+      .L1_KIB  (L1_KIB),
+      .L1_WAYS (L1_WAYS),
+      .LD_PIPES(LD_PIPES)
+  ) u_dcache (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_ld_req            (dc_ld_req),
+      .o_ld_grant          (dc_ld_grant),
+      .i_ld_s2_valid       (dc_ld_s2_valid),
+      .i_ld_s2_tag         (dc_ld_s2_tag),
+      .o_ld_rsp            (dc_ld_rsp),
+      .i_install           (install_req),
+      .o_install_ready     (install_ready),
+      .o_install_done_valid(install_done_valid),
+      .o_install_done_id   (install_done_id),
+      .o_evict             (evict),
+      .i_pin               (fb_pin),
+      .i_drain             (dc_drain_req),
+      .o_drain_ready       (dc_drain_ready),
+      .o_drain_rsp         (dc_drain_rsp),
+      .o_drain_done_valid  (dc_drain_done_valid),
+      .o_drain_done_id     (dc_drain_done_id)
+  );
+
+  sp_miss_unit #(
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WB_ENTRIES  (WB_ENTRIES),
+      .LD_PIPES    (LD_PIPES)
+  ) u_miss_unit (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_ld_miss           (ld_miss_req),
+      .o_ld_miss_rsp       (ld_miss_rsp),
+      .i_own_req           (own_req),
+      .o_own_ack           (own_ack),
+      .o_own_fb_id         (own_fb_id),
+      .o_install           (install_req),
+      .i_install_ready     (install_ready),
+      .i_install_done_valid(install_done_valid),
+      .i_install_done_id   (install_done_id),
+      .i_evict             (evict),
+      .o_fb_busy           (fb_busy),
+      .o_fb_full           (fb_full),
+      .o_pin               (fb_pin),
+      .o_l2_req_valid      (o_l2_req_valid),
+      .i_l2_req_ready      (i_l2_req_ready),
+      .o_l2_req_op         (o_l2_req_op),
+      .o_l2_req_line       (o_l2_req_line),
+      .o_l2_req_id         (o_l2_req_id),
+      .o_l2_req_data       (o_l2_req_data),
+      .o_l2_req_last       (o_l2_req_last),
+      .i_l2_rsp_valid      (i_l2_rsp_valid),
+      .o_l2_rsp_ready      (o_l2_rsp_ready),
+      .i_l2_rsp_op         (i_l2_rsp_op),
+      .i_l2_rsp_id         (i_l2_rsp_id),
+      .i_l2_rsp_state      (i_l2_rsp_state),
+      .i_l2_rsp_data       (i_l2_rsp_data),
+      .i_l2_rsp_last       (i_l2_rsp_last),
+      .o_l2_ack_valid      (o_l2_ack_valid),
+      .i_l2_ack_ready      (i_l2_ack_ready),
+      .o_l2_ack_op         (o_l2_ack_op),
+      .o_l2_ack_id         (o_l2_ack_id),
+      .o_l2_ack_data       (o_l2_ack_data),
+      .o_l2_ack_last       (o_l2_ack_last)
+  );
+
+  sp_store_drain #(
+      .WC_ENTRIES(WC_ENTRIES)
+  ) u_store_drain (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_store        (drain_store),
+      .o_store_ready  (drain_store_ready),
+      .o_store_slot   (drain_store_slot),
+      .o_dc_req       (dc_drain_req),
+      .i_dc_ready     (dc_drain_ready),
+      .i_dc_rsp       (dc_drain_rsp),
+      .i_dc_done_valid(dc_drain_done_valid),
+      .i_dc_done_id   (dc_drain_done_id),
+      .o_own_req      (own_req),
+      .i_own_ack      (own_ack),
+      .i_own_fb_id    (own_fb_id),
+      .i_fb_busy      (fb_busy),
+      .o_wc_done      (wc_done)
+  );
+
+  // Snoops are not accepted until the snoop path is built
+  assign o_l2_snp_ready = 1'b0;
+
+  // No SC or AMO is accepted until the atomics unit is built
+  assign o_amo_busy = 1'b0;
+
+endmodule

@@ -115,5 +115,9 @@ $(RESULTS)/%.rc:
 # Protocol models, outside CI
 -include model/model.mk
 
+# Planted faults, and the formal proofs
+-include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
+
 # Synthesis tool commands
 include tools/tools.mk

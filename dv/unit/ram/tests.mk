@@ -6,6 +6,7 @@ TESTS += $(addprefix ram_,$(RAM_SHAPES))
 TEST_PREREQS += $(RAM_BINARY)
 
 $(RAM_BINARY): rtl/common/sp_ram_1rw.sv $(MACRO_MODELS) $(MACROS_F) dv/unit/ram/tb_ram.sv dv/unit/ram/tb_ram_shapes.sv $(VLT_WAIVERS)
+	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o $(@F) --top-module tb_ram_shapes \
 	  rtl/common/sp_ram_1rw.sv -F $(MACROS_F) dv/unit/ram/tb_ram.sv dv/unit/ram/tb_ram_shapes.sv
 

@@ -1,0 +1,14 @@
+# Mutation runs over the table rows of the units whose own tests pass
+
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+MUTANT_TIMEOUT ?= 1800
+
+.PHONY: mutants
+
+mutants:
+	dv/mutants/run.sh -j $(MUTANT_JOBS) -t $(MUTANT_TIMEOUT) -u "$(MUTANT_UNITS)"
+
+# One row, for example make mutant-m007
+mutant-m%:
+	dv/mutants/run.sh -t $(MUTANT_TIMEOUT) m$*

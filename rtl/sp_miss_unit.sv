@@ -637,8 +637,13 @@ module sp_miss_unit
   a_install_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) install_stall |=> o_install.valid);
 
+  // A refused install keeps its buffer unless another ready buffer takes its
+  // place
   a_install_id_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) install_stall |=> $stable(install_id));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      install_stall && !inst_switch |=> $stable(
+      install_id
+  ));
 
   // No Get or Upgrade for a line in the write-back buffer
   a_no_get_in_writeback :

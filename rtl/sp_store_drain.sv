@@ -60,7 +60,6 @@ module sp_store_drain
     WC_CLOSED = 3'd2,
     WC_ISSUE  = 3'd3,
     WC_WRITE  = 3'd4,
-    WC_OWN    = 3'd5,
     WC_FILL   = 3'd6,
     WC_DONE   = 3'd7
   } wc_state_e;
@@ -79,10 +78,6 @@ module sp_store_drain
   line_data_t [WC_ENTRIES-1:0]                 data_nxt;
   logic       [WC_ENTRIES-1:0][OPEN_CNT_W-1:0] open_cnt_r;
   logic       [WC_ENTRIES-1:0][OPEN_CNT_W-1:0] open_cnt_nxt;
-  logic       [WC_ENTRIES-1:0]                 upgrade_r;
-  logic       [WC_ENTRIES-1:0]                 upgrade_nxt;
-  way_t       [WC_ENTRIES-1:0]                 way_r;
-  way_t       [WC_ENTRIES-1:0]                 way_nxt;
   fb_id_t     [WC_ENTRIES-1:0]                 fb_r;
   fb_id_t     [WC_ENTRIES-1:0]                 fb_nxt;
 
@@ -321,27 +316,19 @@ module sp_store_drain
   assign o_dc_req.mask  = mask_r[req_id_r];
   assign o_dc_req.data  = data_r[req_id_r];
 
-  // Ownership request: the oldest entry that needs it
-  wc_vec_t own_cand;
-  wc_vec_t own_pick;
-  entry_t  own_pick_id;
+  // Ownership request, in the cycle of the line pipe's answer. Asking later
+  // would race a fill of the same line that installs after the lookup and
+  // frees its buffer, and then a Get would go out for a line already held.
+  // An answer the miss unit cannot take sends the entry back for a new lookup.
+  logic own_need;
 
-  always_comb begin
-    for (int unsigned e = 0; e < WC_ENTRIES; e++) begin
-      own_cand[e] = state_r[e] == WC_OWN;
-    end
+  assign own_need = i_dc_rsp.valid &&
+      (i_dc_rsp.result == DRAIN_NEED_GETM || i_dc_rsp.result == DRAIN_NEED_UPGRADE);
 
-    own_pick_id = '0;
-    for (int unsigned e = 0; e < WC_ENTRIES; e++) begin
-      own_pick[e] = own_cand[e] && !(|(own_cand & older_r[e]));
-      own_pick_id = own_pick_id | (own_pick[e] ? ENTRY_W'(e) : '0);
-    end
-  end
-
-  assign o_own_req.valid   = |own_cand;
-  assign o_own_req.line    = line_r[own_pick_id];
-  assign o_own_req.upgrade = upgrade_r[own_pick_id];
-  assign o_own_req.way     = way_r[own_pick_id];
+  assign o_own_req.valid = own_need;
+  assign o_own_req.line = line_r[ENTRY_W'(i_dc_rsp.wc_id)];
+  assign o_own_req.upgrade = i_dc_rsp.result == DRAIN_NEED_UPGRADE;
+  assign o_own_req.way = i_dc_rsp.way;
 
   // Entry updates
   always_comb begin
@@ -350,8 +337,6 @@ module sp_store_drain
     mask_nxt     = mask_r;
     data_nxt     = data_r;
     open_cnt_nxt = open_cnt_r;
-    upgrade_nxt  = upgrade_r;
-    way_nxt      = way_r;
     fb_nxt       = fb_r;
     older_nxt    = older_r;
     wait_nxt     = wait_r;
@@ -366,24 +351,15 @@ module sp_store_drain
       if (i_dc_rsp.valid && i_dc_rsp.wc_id == WC_ID_W'(e)) begin
         case (i_dc_rsp.result)
           DRAIN_WRITTEN: state_nxt[e] = WC_DONE;
-          DRAIN_NEED_GETM: begin
-            state_nxt[e]   = WC_OWN;
-            upgrade_nxt[e] = 1'b0;
-          end
-          DRAIN_NEED_UPGRADE: begin
-            state_nxt[e]   = WC_OWN;
-            upgrade_nxt[e] = 1'b1;
-            way_nxt[e]     = i_dc_rsp.way;
+          DRAIN_NEED_GETM, DRAIN_NEED_UPGRADE: begin
+            state_nxt[e] = i_own_ack ? WC_FILL : WC_CLOSED;
+            fb_nxt[e]    = i_own_fb_id;
           end
           DRAIN_RETRY:   state_nxt[e] = WC_CLOSED;
         endcase
       end
 
       // Ownership
-      if (own_pick[e] && i_own_ack) begin
-        state_nxt[e] = WC_FILL;
-        fb_nxt[e]    = i_own_fb_id;
-      end
       if (state_r[e] == WC_FILL && !i_fb_busy[fb_r[e]]) begin
         state_nxt[e] = WC_CLOSED;
       end
@@ -476,12 +452,10 @@ module sp_store_drain
 
   // Payload and per-entry fields, meaningful only while the entry is live
   always_ff @(posedge i_clk) begin
-    line_r    <= line_nxt;
-    mask_r    <= mask_nxt;
-    data_r    <= data_nxt;
-    upgrade_r <= upgrade_nxt;
-    way_r     <= way_nxt;
-    fb_r      <= fb_nxt;
+    line_r <= line_nxt;
+    mask_r <= mask_nxt;
+    data_r <= data_nxt;
+    fb_r   <= fb_nxt;
   end
 
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Random test of sp_dcache against a line-level model of the cache
+// Random and directed tests of sp_dcache against a line-level model of the cache
 //
 // The testbench plays the load pipes, the miss unit and the store drain.
 // The model holds the lines the cache should contain, with their state and
@@ -137,6 +137,18 @@ module tb_dcache
   load_snap_t                   snap               [   LD_PIPES];
   int                           pin_wait           [     FB_MAX];
 
+  // Directed cases: upgrades whose UpgradeAck is held back, an expected
+  // victim, and a probe cycle in which an op must be refused
+  bit                           hold_line          [line_addr_t];
+  install_job_t                 held_jobs          [          $];
+  bit                           victim_expected;
+  line_addr_t                   victim_line;
+  bit                           victim_seen;
+  int                           probe_cycle;
+  bit                           probe_drain;
+  int unsigned                  probes_refused;
+  int unsigned                  directed_cases;
+
   int unsigned                  cycle;
   int unsigned                  errors;
   int unsigned                  checks;
@@ -222,6 +234,9 @@ module tb_dcache
       if (install_queue[i].kind == JOB_UPGRADE && install_queue[i].req.line == line) begin
         return 1'b1;
       end
+    end
+    foreach (held_jobs[i]) begin
+      if (held_jobs[i].req.line == line) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -511,7 +526,8 @@ module tb_dcache
           end else begin
             job.kind = JOB_GETM;
           end
-          install_queue.push_back(job);
+          if (job.kind == JOB_UPGRADE && hold_line.exists(line)) held_jobs.push_back(job);
+          else install_queue.push_back(job);
           wc[id].phase = WC_OWNERSHIP;
         end
         last_progress = cycle;
@@ -539,6 +555,12 @@ module tb_dcache
       end else begin
         install_flight[found].evicted = 1'b1;
         install_flight[found].victim  = evict.line;
+        if (victim_expected && !victim_seen && set_of(evict.line) == set_of(victim_line)) begin
+          if (evict.line != victim_line) begin
+            fail($sformatf("victim %0h, but only %0h may leave its set", evict.line, victim_line));
+          end
+          victim_seen = 1'b1;
+        end
         if (pinned_line(evict.line)) fail($sformatf("pinned line %0h evicted", evict.line));
         if (evict.dirty != (cache[evict.line].state == MESI_M)) begin
           fail($sformatf(
@@ -632,6 +654,17 @@ module tb_dcache
       end
     end
 
+    // Probe: the op presented in this cycle must be refused
+    if (probe_cycle == int'(cycle)) begin
+      if (probe_drain ? !drain.valid : !install.valid) begin
+        fail("probe op was not presented in its cycle");
+      end else if (probe_drain ? drain_ready : install_ready) begin
+        fail($sformatf("%s accepted with an install in P3", probe_drain ? "drain" : "install"));
+      end else begin
+        probes_refused++;
+      end
+    end
+
     // Install accepted
     if (install_presenting && install_ready) begin
       install_job_t job = install_queue.pop_front();
@@ -698,7 +731,7 @@ module tb_dcache
   end
 
   function automatic bit idle();
-    if (install_queue.size() != 0 || install_presenting) return 1'b0;
+    if (install_queue.size() != 0 || install_presenting || held_jobs.size() != 0) return 1'b0;
     foreach (fb_used[f]) if (fb_used[f]) return 1'b0;
     foreach (wc[id]) if (wc[id].phase != WC_IDLE) return 1'b0;
     return 1'b1;
@@ -794,6 +827,8 @@ module tb_dcache
     line_drains.delete();
     line_before.delete();
     install_queue.delete();
+    held_jobs.delete();
+    hold_line.delete();
     install_presenting = 1'b0;
     install_wait = 0;
     wc_presenting = -1;
@@ -811,6 +846,449 @@ module tb_dcache
     rst_n = 1'b1;
     run   = 1'b1;
     resets++;
+  endtask
+
+
+  //--------------------------------------------------------------------
+  // Directed cases from the line-pipe model check
+  //--------------------------------------------------------------------
+
+  // An empty set, searched from a random start
+  function automatic logic [SET_BITS-1:0] empty_set(logic [SET_BITS-1:0] avoid);
+    int start = $urandom_range(0, SETS - 1);
+    for (int k = 0; k < int'(SETS); k++) begin
+      logic [SET_BITS-1:0] set = SET_BITS'((start + k) % SETS);
+      if (set != avoid && lines_in_set(set) == 0) return set;
+    end
+    fail("no empty set for a directed case");
+    return '0;
+  endfunction
+
+  function automatic bit known_line(line_addr_t line);
+    return cache.exists(line) || line_busy.exists(line) || memory.exists(line);
+  endfunction
+
+  function automatic bit settled(line_addr_t line);
+    return cache.exists(line) && !line_busy.exists(line);
+  endfunction
+
+  function automatic line_addr_t new_line(logic [SET_BITS-1:0] set);
+    line_addr_t line;
+    forever begin
+      line = {TAG_BITS'($urandom_range(0, 4095)), set};
+      line[LINE_ADDR_W-1] = 1'b0;
+      if (!known_line(line)) return line;
+    end
+  endfunction
+
+  // One byte of the first bank word, so the write waits on loads to bank 0
+  function automatic drain_req_t bank0_drain(line_addr_t line, int id);
+    drain_req_t req;
+    req       = '0;
+    req.valid = 1'b1;
+    req.wc_id = wc_id_t'(id);
+    req.line  = line;
+    req.data  = random_line();
+    req.mask  = line_mask_t'(2);
+    return req;
+  endfunction
+
+  function automatic void push_fill(line_addr_t line, mesi_e state);
+    install_job_t job;
+    job.kind         = JOB_FILL;
+    job.req          = '0;
+    job.req.valid    = 1'b1;
+    job.req.line     = line;
+    job.req.state    = state;
+    job.req.has_data = 1'b1;
+    job.req.data     = memory_line(line);
+    job.wc           = -1;
+    job.pin_delay    = 0;
+    line_busy[line]  = 1'b1;
+    install_queue.push_back(job);
+  endfunction
+
+  task automatic fill_line(string name, line_addr_t line, mesi_e state);
+    int unsigned start = cycle;
+    push_fill(line, state);
+    forever begin
+      if (settled(line)) break;
+      @(posedge clk);
+      #2;
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%s: fill of %0h never installed", name, line));
+        show_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  function automatic void start_drain(int id, drain_req_t req);
+    if (wc[id].phase != WC_IDLE) fail($sformatf("directed drain on busy entry %0d", id));
+    wc[id].phase        = WC_READY;
+    wc[id].req          = req;
+    line_busy[req.line] = 1'b1;
+    if (line_drains.exists(req.line)) line_drains[req.line]++;
+    else line_drains[req.line] = 1;
+  endfunction
+
+  task automatic wait_phase(string name, int id, wc_phase_e phase);
+    int unsigned start = cycle;
+    while (wc[id].phase != phase) begin
+      @(posedge clk);
+      #2;
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%s: drain %0d never reached phase %s", name, id, phase.name()));
+        show_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_idle(string name);
+    int unsigned start = cycle;
+    while (!idle()) begin
+      @(posedge clk);
+      #2;
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%s: no progress for %0d cycles", name, WATCHDOG));
+        show_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  // Pin every line of the list: each one's drain is answered NEED_UPGRADE
+  // and its UpgradeAck is held back
+  task automatic pin_lines(string name, line_addr_t lines[$], int first_id);
+    foreach (lines[i]) begin
+      hold_line[lines[i]] = 1'b1;
+      start_drain(first_id + i, random_drain(lines[i], first_id + i));
+    end
+    foreach (lines[i]) wait_phase(name, first_id + i, WC_OWNERSHIP);
+  endtask
+
+  function automatic void release_line(line_addr_t line);
+    hold_line.delete(line);
+    for (int i = held_jobs.size() - 1; i >= 0; i--) begin
+      if (held_jobs[i].req.line == line) begin
+        install_queue.push_back(held_jobs[i]);
+        held_jobs.delete(i);
+      end
+    end
+  endfunction
+
+  function automatic void expect_victim(line_addr_t line);
+    victim_expected = 1'b1;
+    victim_line     = line;
+    victim_seen     = 1'b0;
+  endfunction
+
+  task automatic check_victim(string name);
+    wait_idle(name);
+    if (!victim_seen) fail($sformatf("%s: line %0h was never evicted", name, victim_line));
+    victim_expected = 1'b0;
+  endtask
+
+  task automatic directed_begin(string name);
+    allow_fills  = 1'b0;
+    allow_drains = 1'b0;
+    hot_banks    = 1'b0;
+    load_percent = 0;
+    quiesce(name);
+    directed_cases++;
+    $display("  directed: %s from cycle %0d", name, cycle);
+  endtask
+
+  task automatic directed_end(string name);
+    load_percent = 0;
+    hot_banks    = 1'b0;
+    quiesce(name);
+    sweep();
+  endtask
+
+  // A dirty victim read of a line whose drained word still waits in the
+  // bank write queue (the snoop case of the model, with a victim read)
+  task automatic case_victim_behind_queued_write();
+    string name = "victim behind queued write";
+    logic [SET_BITS-1:0] set;
+    line_addr_t target;
+    line_addr_t incoming;
+    line_addr_t others[$];
+    int unsigned presented;
+    directed_begin(name);
+    set = empty_set('0);
+    target = new_line(set);
+    fill_line(name, target, MESI_E);
+    for (int w = 1; w < int'(L1_WAYS); w++) begin
+      others.push_back(new_line(set));
+      fill_line(name, others[$], MESI_S);
+    end
+    pin_lines(name, others, 1);
+
+    // Loads take bank 0 every cycle from here on
+    pool.delete();
+    pool.push_back(target);
+    foreach (others[i]) pool.push_back(others[i]);
+    hot_banks    = 1'b1;
+    load_percent = 100;
+    repeat (4) @(posedge clk);
+    #2;
+
+    // The install comes to P0 in the cycle after the drain's P4, before
+    // anything has pushed the queue
+    start_drain(0, bank0_drain(target, 0));
+    wait_phase(name, 0, WC_WRITTEN);
+    @(posedge clk);
+    #2;
+    incoming = new_line(set);
+    expect_victim(target);
+    push_fill(incoming, MESI_E);
+    presented = cycle;
+    while (install_presenting || install_queue.size() != 0) begin
+      @(posedge clk);
+      #2;
+      if (cycle - presented > WATCHDOG) break;
+    end
+    // The refused install pushes the queue ahead of the loads, so it goes
+    // in well before the queue's own wait limit would have forced it
+    if (cycle - presented > 12) begin
+      fail($sformatf("%s: install waited %0d cycles", name, cycle - presented));
+    end
+    foreach (others[i]) release_line(others[i]);
+    check_victim(name);
+    directed_end(name);
+  endtask
+
+  // An install into a set whose only free way holds a line with an Upgrade
+  // in flight waits until the Upgrade is installed and its store written
+  task automatic case_evict_during_upgrade();
+    string name = "evict during upgrade";
+    logic [SET_BITS-1:0] set;
+    line_addr_t shared;
+    line_addr_t incoming;
+    line_addr_t others[$];
+    line_addr_t target[$];
+    int unsigned start;
+    directed_begin(name);
+    set = empty_set('0);
+    shared = new_line(set);
+    fill_line(name, shared, MESI_S);
+    for (int w = 1; w < int'(L1_WAYS); w++) begin
+      others.push_back(new_line(set));
+      fill_line(name, others[$], MESI_S);
+    end
+    pin_lines(name, others, 1);
+    target.push_back(shared);
+    pin_lines(name, target, 0);
+
+    pool.delete();
+    pool.push_back(shared);
+    load_percent = 50;
+
+    // Every way is pinned: the install must wait outside the pipe
+    incoming = new_line(set);
+    push_fill(incoming, MESI_E);
+    start = cycle;
+    while (cycle - start < 40) begin
+      @(posedge clk);
+      #2;
+      if (install_queue.size() == 0 && !install_presenting) begin
+        fail($sformatf("%s: install accepted with every way pinned", name));
+        break;
+      end
+    end
+
+    // UpgradeAck for the shared line: upgrade, store, then the eviction
+    expect_victim(shared);
+    release_line(shared);
+    wait_phase(name, 0, WC_IDLE);
+    if (cache.exists(shared) && cache[shared].state != MESI_M) begin
+      fail($sformatf("%s: line %0h not in M after its store", name, shared));
+    end
+    start = cycle;
+    forever begin
+      if (settled(incoming) && !cache.exists(shared)) break;
+      @(posedge clk);
+      #2;
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%s: install never took the upgraded line", name));
+        break;
+      end
+    end
+    foreach (others[i]) release_line(others[i]);
+    check_victim(name);
+    directed_end(name);
+  endtask
+
+  // Two installs into a set with one free way, and a drain of the first
+  // line right behind it; in the second round the drain goes first
+  task automatic case_install_same_way();
+    string name = "install same way";
+    for (int round = 0; round < 2; round++) begin
+      logic [SET_BITS-1:0] set;
+      line_addr_t first;
+      line_addr_t second;
+      line_addr_t others[$];
+      directed_begin(name);
+      set = empty_set('0);
+      for (int w = 1; w < int'(L1_WAYS); w++) begin
+        others.push_back(new_line(set));
+        fill_line(name, others[$], MESI_S);
+      end
+      pin_lines(name, others, 1);
+      pool.delete();
+      foreach (others[i]) pool.push_back(others[i]);
+      first  = new_line(set);
+      second = new_line(set);
+      pool.push_back(first);
+      hot_banks    = 1'b1;
+      load_percent = 100;
+      expect_victim(first);
+
+      push_fill(first, MESI_E);
+      while (install_queue.size() != 0 || install_presenting) begin
+        @(posedge clk);
+        #2;
+      end
+      start_drain(0, bank0_drain(first, 0));
+      if (round == 0) begin
+        push_fill(second, MESI_S);
+      end else begin
+        wait_phase(name, 0, WC_SENT);
+        push_fill(second, MESI_S);
+      end
+      forever begin
+        if (victim_seen && settled(second)) break;
+        @(posedge clk);
+        #2;
+        if (cycle - last_progress > WATCHDOG) begin
+          fail($sformatf("%s: second install never went in", name));
+          break;
+        end
+      end
+      foreach (others[i]) release_line(others[i]);
+      check_victim(name);
+      directed_end(name);
+    end
+  endtask
+
+  // Ops presented at P0 in the cycle an install is in P3: a drain of the
+  // same set, a drain of another set, and an install with a dirty victim
+  task automatic case_tag_port();
+    string name = "tag port";
+    for (int round = 0; round < 3; round++) begin
+      logic [SET_BITS-1:0] set;
+      logic [SET_BITS-1:0] other_set;
+      line_addr_t incoming;
+      line_addr_t resident;
+      line_addr_t others[$];
+      int accepted;
+      directed_begin(name);
+      set = empty_set('0);
+      other_set = empty_set(set);
+      resident = new_line(round == 0 ? set : other_set);
+      fill_line(name, resident, MESI_E);
+      if (round == 2) begin
+        // A full set of dirty lines, so the probe install reads a victim
+        for (int w = 1; w < int'(L1_WAYS); w++) begin
+          others.push_back(new_line(other_set));
+          fill_line(name, others[$], MESI_E);
+        end
+        others.push_back(resident);
+        foreach (others[i]) start_drain(i, random_drain(others[i], i));
+        foreach (others[i]) wait_phase(name, i, WC_IDLE);
+      end
+      pool.delete();
+      pool.push_back(resident);
+      load_percent = 30;
+
+      incoming = new_line(set);
+      push_fill(incoming, MESI_E);
+      accepted = -1;
+      while (accepted < 0) begin
+        @(posedge clk);
+        #2;
+        if (install_queue.size() == 0 && !install_presenting) begin
+          foreach (install_flight[f]) begin
+            if (fb_used[f] && install_flight[f].job.req.line == incoming) begin
+              accepted = install_flight[f].accept_cycle;
+            end
+          end
+          if (accepted < 0) begin
+            fail($sformatf("%s: install done before the probe", name));
+            break;
+          end
+        end
+      end
+      while (int'(cycle) < accepted + 3) begin
+        @(posedge clk);
+        #2;
+      end
+      if (int'(cycle) != accepted + 3) fail($sformatf("%s: probe cycle missed", name));
+      probe_drain = round != 2;
+      probe_cycle = accepted + 3;
+      if (round != 2) begin
+        start_drain(0, bank0_drain(resident, 0));
+      end else begin
+        push_fill(new_line(other_set), MESI_E);
+      end
+      wait_idle(name);
+      probe_cycle = -1;
+      directed_end(name);
+    end
+  endtask
+
+  // Partial drains fill the bank-0 write queue while loads hold bank 0, and
+  // an install with a dirty victim comes in on top. In even rounds the
+  // queued words belong to other sets, so the victim's whole-line read meets
+  // a full queue; in odd rounds they belong to the install's own set.
+  task automatic case_write_queue_full();
+    string name = "write queue full";
+    logic [SET_BITS-1:0] set;
+    logic [SET_BITS-1:0] busy_sets[$];
+    line_addr_t lines[$];
+    line_addr_t side_lines[$];
+    directed_begin(name);
+    set = empty_set('0);
+    for (int w = 0; w < int'(L1_WAYS); w++) begin
+      lines.push_back(new_line(set));
+      fill_line(name, lines[$], MESI_E);
+    end
+    busy_sets.push_back(set);
+    for (int k = 0; k < 3; k++) begin
+      logic [SET_BITS-1:0] side = set;
+      while (side inside {busy_sets}) side = empty_set(set);
+      busy_sets.push_back(side);
+      for (int i = 0; i < 2; i++) begin
+        side_lines.push_back(new_line(side));
+        fill_line(name, side_lines[$], MESI_E);
+      end
+    end
+    pool.delete();
+    foreach (side_lines[i]) pool.push_back(side_lines[i]);
+    hot_banks    = 1'b1;
+    load_percent = 100;
+
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t  queued[$];
+      int unsigned start;
+      // Every line of the set dirty, with nothing left in the queues
+      foreach (lines[i]) start_drain(i, random_drain(lines[i], i));
+      foreach (lines[i]) wait_phase(name, i, WC_IDLE);
+      queued = (round % 2 == 0) ? side_lines : lines;
+      start  = drains_accepted;
+      foreach (queued[i]) start_drain(i, bank0_drain(queued[i], i));
+      while (drains_accepted - start < ((queued.size() < 4) ? queued.size() : 4)) begin
+        @(posedge clk);
+        #2;
+      end
+      push_fill(new_line(set), MESI_E);
+      wait_idle(name);
+      lines.delete();
+      foreach (cache[line]) if (set_of(line) == set) lines.push_back(line);
+    end
+    directed_end(name);
   endtask
 
   string phase_names[5] = '{"conflict", "hot banks", "reset", "spread", "throughput"};
@@ -867,6 +1345,12 @@ module tb_dcache
     load_percent = 0;
     conflict_percent = 10;
     hot_banks = 1'b0;
+    victim_expected = 1'b0;
+    victim_seen = 1'b0;
+    probe_cycle = -1;
+    probe_drain = 1'b0;
+    probes_refused = 0;
+    directed_cases = 0;
 
     sweep_valid = 1'b0;
     run = 1'b0;
@@ -921,6 +1405,13 @@ module tb_dcache
       sweep();
     end
 
+    // Directed cases, each in fresh sets of the warm cache
+    case_victim_behind_queued_write();
+    case_evict_during_upgrade();
+    case_install_same_way();
+    case_tag_port();
+    case_write_queue_full();
+
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
     $display("  checks %0d, drains written %0d, upgrades %0d, GetM installs %0d", checks,
@@ -930,8 +1421,9 @@ module tb_dcache
     $display("  throughput over %0d cycles: loads %0.3f of %0d a cycle, drains %0.3f a cycle",
              measure_cycles, load_rate, LD_PIPES, drain_rate);
     $display("  pool of %0d lines, %0.2f loads offered a cycle", pool.size(), offered);
+    $display("  directed runs %0d, probe ops refused %0d", directed_cases, probes_refused);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0) begin
+        || resets == 0 || directed_cases != 8 || probes_refused != 3) begin
       fail("the run missed a main case");
     end
     if (errors != 0) begin

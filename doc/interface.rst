@@ -543,9 +543,11 @@ never used after it.
      - 1
      - Access fault during the walk
 
-The walker answers each request exactly once. A walk that ends in a fault, or
-in a PTE that faults, installs a 4 KiB fault entry, so the retried access
-raises the fault. An invalidation removes fault entries like any other.
+The walker answers each request exactly once. A walk that ends in an access
+fault installs a 4 KiB fault entry, and a PTE that faults is installed at the
+page size the walker returns, so the retried access raises the fault. The
+walker must return the size of the level at which the walk ended, also for an
+invalid PTE. An invalidation removes fault entries like any other.
 
 L2 channels
 -----------

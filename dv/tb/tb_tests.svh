@@ -1,0 +1,935 @@
+// Test programs of tb_top, selected with +test=NAME
+
+// Address regions the random programs draw from
+typedef struct {
+  longint unsigned va;
+  int bytes;
+  int weight;
+} region_t;
+
+region_t regions[$];
+
+function automatic int max(int a, int b);
+  return a > b ? a : b;
+endfunction
+
+function automatic int min(int a, int b);
+  return a < b ? a : b;
+endfunction
+
+int region_total = 0;
+
+localparam longint unsigned KIB4 = 64'h1000;
+localparam longint unsigned SET_STRIDE = 64'h4000;  // same L1 set in every build
+localparam int TEST_ASID = 5;
+
+function automatic void add_region(longint unsigned va, int bytes, int weight);
+  region_t r;
+  r.va = va;
+  r.bytes = bytes;
+  r.weight = weight;
+  regions.push_back(r);
+  region_total += weight;
+endfunction
+
+function automatic void clear_regions();
+  regions.delete();
+  region_total = 0;
+endfunction
+
+function automatic longint unsigned pick_address(mem_size_e size, int misalign_percent);
+  int pick = rand_below(region_total);
+  int bytes = 1 << size;
+  longint unsigned offset;
+  foreach (regions[i]) begin
+    if (pick < regions[i].weight) begin
+      offset = longint'(rand_below(regions[i].bytes - bytes + 1));
+      if (!chance(misalign_percent)) offset &= ~longint'(bytes - 1);
+      return regions[i].va + offset;
+    end
+    pick -= regions[i].weight;
+  end
+  return regions[0].va;
+endfunction
+
+function automatic longint unsigned random_data();
+  return {$urandom, $urandom};
+endfunction
+
+function automatic mem_size_e random_size();
+  return mem_size_e'(rand_below(4));
+endfunction
+
+function automatic void gen_random(int count, int store_percent, int misalign_percent);
+  for (int i = 0; i < count; i++) begin
+    mem_size_e size = random_size();
+    longint unsigned va = pick_address(size, misalign_percent);
+    if (chance(store_percent)) void'(u_core.push_store(size, va, random_data()));
+    else void'(u_core.push_load(size, chance(50), va));
+  end
+endfunction
+
+// Physical space without translation
+function automatic void space_flat();
+  clear_regions();
+  add_region(64'h0_8000_0000, 256, 30);
+  for (int k = 0; k < 12; k++) add_region(64'h1_0000_0040 + SET_STRIDE * longint'(k), 64, 3);
+  add_region(64'h2_0000_0fc0, 128, 10);
+  add_region(64'h3_0000_0000, 1 << 20, 10);
+  add_region(64'h80_1234_5000, 256, 5);
+endfunction
+
+// Virtual space: 4 KiB pages with synonyms, a 2 MiB and a 1 GiB page, and
+// pages in the upper half of the address space
+longint unsigned page_va[$];
+longint unsigned page_pa[$];
+
+function automatic void map_page(longint unsigned va, longint unsigned pa, page_size_e size,
+                                 int perm);
+  sp_model_pt_map(TEST_ASID, va, pa, int'(size), perm);
+endfunction
+
+function automatic void space_paged(int fault_weight);
+  clear_regions();
+  page_va.delete();
+  page_pa.delete();
+  for (int i = 0; i < 16; i++) begin
+    longint unsigned va = 64'h10_0000_0000 + KIB4 * longint'(i);
+    // Physical page bits 13:12 differ from the virtual ones, so an index taken
+    // from the wrong address picks the wrong set
+    longint unsigned pa = 64'h5_0000_0000 + KIB4 * longint'(8 * i + ((i + 1) % 4));
+    map_page(va, pa, PAGE_4K, PTE_RW | (i % 4 == 3 ? PTE_U : 0) | (i == 5 ? PTE_G : 0));
+    page_va.push_back(va);
+    page_pa.push_back(pa);
+    add_region(va, 256, 4);
+    if (i < 15) add_region(va + KIB4 - 32, 64, 2);
+  end
+  for (int j = 0; j < 4; j++) begin
+    map_page(64'h10_0010_0000 + KIB4 * longint'(j), page_pa[j], PAGE_4K, PTE_RW);
+    add_region(64'h10_0010_0000 + KIB4 * longint'(j), 256, 3);
+  end
+  map_page(64'h20_0000_0000, 64'h6_0000_0000, PAGE_2M, PTE_RW);
+  add_region(64'h20_0000_0000, 512, 4);
+  add_region(64'h20_001f_f000, 8192, 2);
+  map_page(64'h0_8000_0000, 64'h40_0000_0000, PAGE_1G, PTE_RW);
+  add_region(64'h0_8000_0000, 512, 4);
+  add_region(64'h0_bfff_ffc0, 64, 1);
+  map_page(64'hffff_ffc0_0000_0000, 64'h7_0000_0000, PAGE_4K, PTE_RW);
+  map_page(64'hffff_ffc0_0000_1000, 64'h7_0000_3000, PAGE_4K, PTE_RW);
+  add_region(64'hffff_ffc0_0000_0fe0, 64, 3);
+  if (fault_weight != 0) begin
+    map_page(64'h11_0000_0000, 64'h5_1000_0000, PAGE_4K, PTE_RW);
+    map_page(64'h11_0000_1000, 64'h5_1000_1000, PAGE_4K, 0);
+    map_page(64'h11_0000_2000, 64'h5_1000_2000, PAGE_4K, PTE_V | PTE_R | PTE_A);
+    map_page(64'h11_0000_3000, 64'h5_1000_3000, PAGE_4K, PTE_V | PTE_R | PTE_W | PTE_A);
+    add_region(64'h11_0000_0fe0, 64, fault_weight);
+    add_region(64'h11_0000_2000, 128, fault_weight);
+    add_region(64'h11_0000_3000, 128, fault_weight);
+  end
+endfunction
+
+// Waits on one program op
+task automatic wait_done(int p);
+  while (!u_core.op_done(
+      p
+  )) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+endtask
+
+task automatic wait_issued(int p);
+  while (!u_core.op_issued(
+      p
+  )) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+endtask
+
+task automatic warm(longint unsigned va, int lines);
+  for (int i = 0; i < lines; i++) begin
+    void'(u_core.push_store(SIZE_B, va + 64 * longint'(i) + 7, random_data()));
+    void'(u_core.push_load(SIZE_D, 0, va + 64 * longint'(i)));
+  end
+  run_program();
+endtask
+
+// Knob sets
+task automatic calm_core();
+  u_core.flush_per_mille = 0;
+  u_core.delay_min = 0;
+  u_core.delay_max = 0;
+  u_core.issue_percent = 100;
+  u_core.dispatch_percent = 100;
+  u_core.retire_stall_percent = 0;
+endtask
+
+task automatic busy_core();
+  u_core.flush_per_mille = 4;
+  u_core.delay_min = 0;
+  u_core.delay_max = 12;
+  u_core.issue_percent = 80;
+  u_core.dispatch_percent = 70;
+  u_core.retire_stall_percent = 20;
+endtask
+
+//--------------------------------------------------------------------
+// Random
+//--------------------------------------------------------------------
+
+task automatic test_random(int profile);
+  busy_core();
+  case (profile)
+    0: begin
+      space_flat();
+      gen_random(5000, 40, 20);
+    end
+    1: begin
+      space_paged(2);
+      set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+      gen_random(5000, 40, 20);
+    end
+    default: begin
+      clear_regions();
+      add_region(64'h0_9000_0000, 128, 10);
+      add_region(64'h0_9000_0ff0, 32, 2);
+      u_core.flush_per_mille = 8;
+      gen_random(5000, 50, 30);
+    end
+  endcase
+  run_program();
+endtask
+
+//--------------------------------------------------------------------
+// Requirement corner cases
+//--------------------------------------------------------------------
+
+// A line-crossing load built from three stores and the cache
+task automatic test_corner_split3();
+  calm_core();
+  for (int v = 0; v < 8; v++) begin
+    longint unsigned base;
+    int s1, s2, s3, ld;
+    if (v == 4) begin
+      space_paged(0);
+      set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+    end
+    base = v < 4 ? 64'h4_0000_0000 + 64'h1000 * longint'(v) : page_va[2*(v-4)+1] + KIB4 - 64;
+    if (v % 2 == 0) warm(base + 64 * longint'(v / 4), 1 + v / 4);
+    if (v < 6) begin
+      s1 = u_core.push_store(SIZE_H, base + 60, random_data());
+      s2 = u_core.push_store(SIZE_B, base + 63, random_data());
+      s3 = u_core.push_store(SIZE_H, base + 65, random_data());
+    end else begin
+      s1 = u_core.push_store(SIZE_W, base + 58, random_data());
+      s2 = u_core.push_store(SIZE_B, base + 62, random_data());
+      s3 = u_core.push_store(SIZE_D, base + 66, random_data());
+    end
+    ld = u_core.push_load(SIZE_D, v % 3 == 0, base + 60);
+    u_core.prog[ld].hold_ld = 1;
+    u_core.prog[s1].hold_retire = v % 4 != 3;
+    run_program_start();
+    wait_done(s1);
+    wait_done(s2);
+    wait_done(s3);
+    if (v % 4 == 3) cycles(rand_range(0, 8));
+    u_core.prog[ld].hold_ld = 0;
+    wait_done(ld);
+    u_core.prog[s1].hold_retire = 0;
+    run_program();
+  end
+endtask
+
+// A store address resolving after a younger load forwarded from an even older store
+task automatic test_corner_late_sta();
+  int viol_before;
+  calm_core();
+  for (int v = 0; v < 16; v++) begin
+    longint unsigned x = 64'h4_1000_0000 + 64'h100 * longint'(v);
+    int s1, s2, ld;
+    mem_size_e size2 = mem_size_e'(v % 4);
+    warm(x, 1);
+    s1 = u_core.push_store(SIZE_D, x, random_data());
+    s2 = u_core.push_store(size2, x + longint'((v / 4) % 2) * (8 - (1 << size2)), random_data());
+    ld = u_core.push_load(SIZE_D, 0, x);
+    u_core.prog[s2].hold_sta = 1;
+    u_core.prog[ld].hold_ld = 1;
+    u_core.prog[s1].hold_retire = v % 2 == 0;
+    viol_before = u_core.violations;
+    run_program_start();
+    wait_done(s1);
+    u_core.prog[ld].hold_ld = 0;
+    wait_done(ld);
+    cycles(v % 8);
+    u_core.prog[s2].hold_sta = 0;
+    u_core.prog[s1].hold_retire = 0;
+    run_program();
+    if (u_core.violations == viol_before)
+      tb_error($sformatf("variant %0d: no violation reported", v));
+  end
+endtask
+
+// A TLB miss on the second half of a split access
+task automatic test_corner_split_tlb();
+  calm_core();
+  space_paged(0);
+  set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+  for (int v = 0; v < 8; v++) begin
+    longint unsigned page = page_va[v];
+    int p;
+    tlbi(TLBI_ALL, 0, 0);
+    void'(u_core.push_load(SIZE_B, 0, page + 100));
+    run_program();
+    u_walker.latency_min = v < 4 ? 2 : 60;
+    u_walker.latency_max = v < 4 ? 10 : 120;
+    if (v % 2 == 1) void'(u_core.push_store(SIZE_H, page + KIB4 + 1, random_data()));
+    case (v % 4)
+      0: p = u_core.push_load(SIZE_D, 0, page + KIB4 - 4);
+      1: p = u_core.push_load(SIZE_W, 1, page + KIB4 - 2);
+      2: p = u_core.push_store(SIZE_D, page + KIB4 - 3, random_data());
+      default: p = u_core.push_load(SIZE_H, 0, page + KIB4 - 1);
+    endcase
+    void'(u_core.push_load(SIZE_D, 0, page + KIB4 - 8));
+    void'(u_core.push_load(SIZE_D, 0, page + KIB4));
+    run_program();
+  end
+  u_walker.latency_min = 2;
+  u_walker.latency_max = 20;
+endtask
+
+//--------------------------------------------------------------------
+// Design-review findings
+//--------------------------------------------------------------------
+
+// A committed store waits for ownership while more than 256 younger ops
+// retire; then a flush and a load of the same address
+task automatic test_dr2_drain_wrap();
+  longint unsigned x = 64'h4_2000_0008;
+  longint unsigned hot = 64'h4_2100_0000;
+  int st, ld1, mark, flush_at;
+  int retired_at_store;
+  string fill_text;
+  calm_core();
+  u_core.age_gap_percent = 0;
+  watchdog = 30000;
+  warm(hot, 16);
+  u_l2.line_delay[x>>6] = 4000;
+  st = u_core.push_store(SIZE_D, x, random_data());
+  for (int i = 0; i < 420; i++) begin
+    longint unsigned va = hot + 64 * longint'(rand_below(16)) + 8 * longint'(rand_below(8));
+    if (i % 100 == 50) void'(u_core.push_store(SIZE_D, va, random_data()));
+    else void'(u_core.push_load(SIZE_D, 0, va));
+  end
+  flush_at = u_core.prog.size() - 10;
+  ld1 = u_core.push_load(SIZE_D, 0, x);
+  void'(u_core.push_load(SIZE_W, 1, x + 4));
+  u_core.prog[ld1].hold_ld = 1;
+  u_core.force_flush_prog  = flush_at;
+  run_program_start();
+  wait_done(st);
+  while (!u_core.prog[st].retired) cycles(1);
+  retired_at_store = u_core.retired_loads + u_core.retired_stores;
+  while (u_core.force_flush_prog >= 0) cycles(1);
+  mark = u_core.retired_loads + u_core.retired_stores - retired_at_store;
+  u_core.prog[ld1].hold_ld = 0;
+  run_program();
+  fill_text = "the store's line is not filled yet";
+  if (u_l2.fill_cycle(x >> 6) != 0)
+    fill_text = $sformatf("the store's line was filled in cycle %0d", u_l2.fill_cycle(x >> 6));
+  $display("dr2: %0d ops retired after the store before the flush; load done in cycle %0d; %s",
+           mark, u_core.prog[ld1].done_cycle, fill_text);
+  if (mark <= 256)
+    tb_error($sformatf("only %0d retirements between the store and the flush", mark));
+  if (u_l2.fill_cycle(x >> 6) != 0 && u_l2.fill_cycle(x >> 6) < u_core.prog[ld1].done_cycle)
+    tb_error(
+        "the store's line arrived before the load, so forwarding from the committed entry was not tested");
+  u_l2.line_delay.delete();
+endtask
+
+// Store data in the cycle a load matches the store, swept over timing
+task automatic test_dr6_std_race();
+  calm_core();
+  warm(64'h4_3000_0000, 16);
+  for (int d = -3; d <= 8; d++) begin
+    for (int v = 0; v < 2; v++) begin
+      longint unsigned x = 64'h4_3000_0000 + 64 * longint'((d + 3) % 16);
+      int st = u_core.push_store(v == 0 ? SIZE_D : SIZE_W, x + longint'(v * 2), random_data());
+      int ld = u_core.push_load(SIZE_D, 0, x);
+      u_core.prog[st].hold_std = 1;
+      u_core.prog[ld].hold_ld  = 1;
+      run_program_start();
+      wait_issued(st);
+      cycles(3);
+      if (d >= 0) begin
+        u_core.prog[ld].hold_ld = 0;
+        cycles(d);
+        u_core.prog[st].hold_std = 0;
+      end else begin
+        u_core.prog[st].hold_std = 0;
+        cycles(-d);
+        u_core.prog[ld].hold_ld = 0;
+      end
+      run_program();
+    end
+  end
+endtask
+
+// A fill installed while a second load to the line is in stages 2 and 3
+task automatic test_dr6_fill_race();
+  calm_core();
+  u_l2.beat_gap_percent = 0;
+  u_l2.latency_min = 2;
+  u_l2.latency_max = 2;
+  for (int d = -4; d <= 10; d++) begin
+    for (int v = 0; v < 2; v++) begin
+      longint unsigned x = 64'h4_4000_0000 + 64 * longint'(2 * (d + 4) + v);
+      longint unsigned y = v == 0 ? x + 8 : x + SET_STRIDE;
+      int b;
+      void'(u_core.push_load(SIZE_D, 0, x));
+      b = u_core.push_load(SIZE_D, 0, y);
+      u_core.prog[b].hold_ld = 1;
+      u_l2.hold_line[x>>6] = 1;
+      run_program_start();
+      while (!u_l2.txn.exists(x >> 6)) cycles(1);
+      cycles(4);
+      if (d >= 0) begin
+        u_core.prog[b].hold_ld = 0;
+        cycles(d);
+        u_l2.hold_line.delete(x >> 6);
+      end else begin
+        u_l2.hold_line.delete(x >> 6);
+        cycles(-d);
+        u_core.prog[b].hold_ld = 0;
+      end
+      run_program();
+    end
+  end
+  u_l2.beat_gap_percent = 20;
+  u_l2.latency_min = 4;
+  u_l2.latency_max = 30;
+endtask
+
+// A walker answer while a second load to the page is in stages 2 and 3
+task automatic test_dr6_walk_race();
+  calm_core();
+  space_paged(0);
+  set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+  for (int d = -3; d <= 8; d++) begin
+    longint unsigned page = page_va[(d+3)%16];
+    int b, walks;
+    tlbi(TLBI_ALL, 0, 0);
+    void'(u_core.push_load(SIZE_D, 0, page + 16));
+    b = u_core.push_load(SIZE_W, 0, page + 200);
+    u_core.prog[b].hold_ld = 1;
+    walks = u_walker.requests;
+    u_walker.hold = 1;
+    run_program_start();
+    while (u_walker.requests == walks) cycles(1);
+    cycles(3);
+    if (d >= 0) begin
+      u_core.prog[b].hold_ld = 0;
+      cycles(d);
+      u_walker.hold = 0;
+    end else begin
+      u_walker.hold = 0;
+      cycles(-d);
+      u_core.prog[b].hold_ld = 0;
+    end
+    run_program();
+  end
+endtask
+
+//--------------------------------------------------------------------
+// Reset, back-pressure and faults
+//--------------------------------------------------------------------
+
+task automatic test_reset_mid();
+  longint unsigned released;
+  busy_core();
+  space_flat();
+  gen_random(6000, 45, 20);
+  u_core.run = 1;
+  for (int r = 0; r < 3; r++) begin
+    int length = rand_range(1, 6);
+    cycles(rand_range(800, 1600));
+    fork
+      tlbi(TLBI_ALL, 0, 0);
+    join_none
+    reset_lsu(length);
+    resync_after_reset();
+    u_core.delay_max = 0;
+    u_core.dispatch_percent = 100;
+    u_core.issue_percent = 100;
+    u_core.first_dispatch = 0;
+    wait (!rst_status);
+    released = now;
+    cycles(20);
+    $display(
+        "reset %0d: %0d cycles long, o_rst_status fell in cycle %0d, first dispatch in cycle %0d",
+        r, length, released, u_core.first_dispatch);
+    if (u_core.first_dispatch != released)
+      tb_error("no dispatch in the first cycle after reset although the program had work");
+    busy_core();
+  end
+  run_program();
+endtask
+
+task automatic test_backpressure();
+  busy_core();
+  space_paged(0);
+  set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+  u_walker.ready_percent = 15;
+  u_walker.latency_min = 10;
+  u_walker.latency_max = 80;
+  u_l2.req_ready_percent = 15;
+  u_l2.ack_ready_percent = 15;
+  u_l2.latency_min = 10;
+  u_l2.latency_max = 150;
+  u_l2.beat_gap_percent = 60;
+  gen_random(2500, 40, 20);
+  u_core.run = 1;
+  fork
+    begin
+      while (!u_core.idle()) begin
+        cycles(rand_range(200, 600));
+        tlbi(tlbi_kind_e'(rand_below(4)), chance(50) ? TEST_ASID : 3, page_va[rand_below(16)]);
+      end
+    end
+  join_none
+  run_program();
+endtask
+
+// Faults on either half of a split access, and every fault kind
+task automatic test_split_fault();
+  longint unsigned ok = 64'h30_0000_0000;
+  calm_core();
+  map_page(ok, 64'h5_2000_0000, PAGE_4K, PTE_RW);
+  map_page(ok + KIB4, 64'h5_2000_1000, PAGE_4K, 0);
+  map_page(ok + 2 * KIB4, 64'h5_2000_2000, PAGE_4K, PTE_RW);
+  map_page(ok + 3 * KIB4, 64'h5_2000_3000, PAGE_4K, PTE_V | PTE_R | PTE_A);
+  map_page(ok + 4 * KIB4, 64'h5_2000_4000, PAGE_4K, PTE_RW);
+  map_page(ok + 5 * KIB4, 64'h5_2000_5000, PAGE_4K, PTE_V | PTE_R | PTE_W | PTE_A);
+  map_page(ok + 6 * KIB4, 64'h5_2000_6000, PAGE_4K, PTE_RW | PTE_U);
+  map_page(ok + 7 * KIB4, 64'h5_2000_7000, PAGE_4K, PTE_V | PTE_W | PTE_A | PTE_D);
+  map_page(ok + 8 * KIB4, 64'h5_2000_8000, PAGE_4K, PTE_V | PTE_R | PTE_W | PTE_D);
+  map_page(64'h30_001f_f000, 64'h5_2000_9000, PAGE_4K, PTE_RW);
+  sp_model_pt_bad(TEST_ASID, 64'h30_0020_0000, 1);
+  map_page(64'h3f_ffff_f000, 64'h5_2000_a000, PAGE_4K, PTE_RW);
+  set_xlate(1, TEST_ASID, PRIV_S, 0, 0);
+  for (int round = 0; round < 2; round++) begin
+    u_core.delay_max = round * 6;
+    for (int k = 0; k < 9; k++) begin
+      longint unsigned boundary = ok + KIB4 * longint'(k + 1);
+      for (int s = 1; s < 4; s++) begin
+        int bytes = 1 << s;
+        void'(u_core.push_load(mem_size_e'(s), 1, boundary - longint'(bytes / 2)));
+        void'(u_core.push_store(mem_size_e'(s), boundary - 1, random_data()));
+        void'(u_core.push_load(SIZE_D, 0, ok + 8));
+        void'(u_core.push_load(mem_size_e'(s), 0, boundary + 8));
+        void'(u_core.push_store(mem_size_e'(s), boundary + 16, random_data()));
+      end
+    end
+    void'(u_core.push_load(SIZE_D, 0, 64'h30_001f_fffc));
+    void'(u_core.push_store(SIZE_D, 64'h30_001f_fffa, random_data()));
+    void'(u_core.push_load(SIZE_W, 0, 64'h30_0020_0100));
+    void'(u_core.push_load(SIZE_D, 0, 64'h3f_ffff_fffc));
+    void'(u_core.push_store(SIZE_W, 64'h3f_ffff_fffe, random_data()));
+    void'(u_core.push_load(SIZE_D, 0, 64'h40_0000_0000));
+    void'(u_core.push_store(SIZE_B, 64'hffff_ff00_0000_0000, random_data()));
+    run_program();
+  end
+  if (u_core.traps < 40) tb_error($sformatf("only %0d faults taken", u_core.traps));
+  set_xlate(1, TEST_ASID, PRIV_U, 0, 0);
+  void'(u_core.push_load(SIZE_D, 0, ok + 6 * KIB4));
+  void'(u_core.push_load(SIZE_D, 0, ok + 16));
+  void'(u_core.push_store(SIZE_D, ok + 6 * KIB4 + 8, random_data()));
+  run_program();
+  set_xlate(1, TEST_ASID, PRIV_S, 0, 1);
+  void'(u_core.push_load(SIZE_D, 0, ok + 7 * KIB4));
+  run_program();
+endtask
+
+//--------------------------------------------------------------------
+// Miss handling
+//--------------------------------------------------------------------
+
+task automatic test_cold_miss();
+  busy_core();
+  u_core.flush_per_mille = 0;
+  clear_regions();
+  add_region(64'h6_0000_0000, 4 << 20, 1);
+  gen_random(1200, 15, 10);
+  run_program();
+endtask
+
+task automatic test_merge_miss();
+  calm_core();
+  u_l2.latency_min = 60;
+  u_l2.latency_max = 150;
+  for (int i = 0; i < 40; i++) begin
+    longint unsigned line = 64'h6_1000_0000 + 64'h40 * longint'(i * 5);
+    for (int k = 0; k < 6; k++) begin
+      mem_size_e size = random_size();
+      longint unsigned va = line + longint'(rand_below(64 - (1 << size) + 1));
+      if (k == 3 && i % 3 == 0) void'(u_core.push_store(size, va, random_data()));
+      else void'(u_core.push_load(size, 0, va));
+    end
+  end
+  run_program();
+  u_l2.latency_min = 4;
+  u_l2.latency_max = 30;
+endtask
+
+task automatic test_evict_wb();
+  busy_core();
+  u_core.flush_per_mille = 2;
+  for (int round = 0; round < 4; round++) begin
+    for (int k = 0; k < 3 * 8; k++) begin
+      longint unsigned line = 64'h7_0000_0000 + SET_STRIDE * longint'(k) + 64 * longint'(round % 2);
+      void'(u_core.push_store(random_size(), line + 8, random_data()));
+      void'(u_core.push_load(SIZE_D, 0, line + 8));
+    end
+  end
+  run_program();
+endtask
+
+// Upgrades from S, and misses that want the set of a line waiting for its upgrade
+task automatic test_upgrade();
+  calm_core();
+  u_l2.share_percent = 100;
+  for (int i = 0; i < 24; i++) begin
+    void'(u_core.push_load(SIZE_D, 0, 64'h7_1000_0000 + 64 * longint'(i)));
+  end
+  run_program();
+  for (int i = 0; i < 24; i++) begin
+    void'(u_core.push_store(random_size(), 64'h7_1000_0000 + 64 * longint'(i) + 16, random_data()));
+  end
+  run_program();
+  for (int i = 0; i < 6; i++) begin
+    longint unsigned x = 64'h7_2000_0000 + 64 * longint'(i);
+    void'(u_core.push_load(SIZE_D, 0, x));
+    run_program();
+    u_l2.line_delay[x>>6] = 200;
+    void'(u_core.push_store(SIZE_D, x, random_data()));
+    for (int k = 1; k <= 3; k++) void'(u_core.push_load(SIZE_D, 0, x + SET_STRIDE * longint'(k)));
+    void'(u_core.push_load(SIZE_D, 0, x));
+    run_program();
+  end
+  u_l2.line_delay.delete();
+  u_l2.share_percent = 20;
+  if (u_l2.count_upgrade == 0) tb_error("no Upgrade was sent");
+endtask
+
+// More misses than fill buffers, answered back to back
+task automatic test_fb_exhaust();
+  calm_core();
+  for (int round = 0; round < 3; round++) begin
+    u_l2.hold_all = 1;
+    u_l2.beat_gap_percent = 0;
+    u_l2.latency_min = 0;
+    u_l2.latency_max = 0;
+    for (int i = 0; i < 3 * FILL_BUFFERS; i++) begin
+      void'(u_core.push_load(SIZE_D, 0,
+                             64'h8_0000_0000 + 64'h10000 * longint'(round) + 64 * longint'(i)));
+    end
+    run_program_start();
+    cycles(200);
+    u_l2.hold_all = 0;
+    run_program();
+  end
+  $display("fill buffers: most in flight %0d of %0d", u_l2.max_fills, FILL_BUFFERS);
+  if (u_l2.max_fills != FILL_BUFFERS) tb_error("the fill buffers were never all in use");
+  u_l2.beat_gap_percent = 20;
+  u_l2.latency_min = 4;
+  u_l2.latency_max = 30;
+endtask
+
+// Byte and halfword stores that fill lines, coalescing before the drain
+task automatic test_wc_coalesce();
+  calm_core();
+  for (int line = 0; line < 12; line++) begin
+    longint unsigned base = 64'h8_1000_0000 + 64 * longint'(line);
+    for (int b = 0; b < 64; b += (line % 2 == 0 ? 1 : 2)) begin
+      void'(u_core.push_store(line % 2 == 0 ? SIZE_B : SIZE_H, base + longint'(b), random_data()));
+    end
+    for (int w = 0; w < 8; w++) void'(u_core.push_load(SIZE_D, 0, base + 8 * longint'(w)));
+  end
+  run_program();
+endtask
+
+// Stores draining while both load pipes keep one bank busy
+task automatic test_bank_drain();
+  longint unsigned base = 64'h8_2000_0000;
+  calm_core();
+  warm(base, 32);
+  for (int i = 0; i < 1500; i++) begin
+    longint unsigned line = base + 64 * longint'(rand_below(32));
+    if (i % 6 == 0) begin
+      void'(u_core.push_store(SIZE_B, line + 24 + longint'(rand_below(8)), random_data()));
+    end else begin
+      void'(u_core.push_load(SIZE_D, 0, line + 24));
+    end
+  end
+  run_program();
+endtask
+
+// A TLB invalidation against a walk in flight, and against a cached entry
+task automatic test_tlbi_walk();
+  calm_core();
+  space_paged(0);
+  set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+  for (int v = 0; v < 8; v++) begin
+    longint unsigned page = page_va[6+v];
+    longint unsigned new_pa = 64'h9_0000_0000 + KIB4 * longint'(v);
+    int walks, ld;
+    tlbi_kind_e kind = tlbi_kind_e'(v % 4);
+    tlbi(TLBI_ALL, 0, 0);
+    ld = u_core.push_load(SIZE_D, 0, page + 64);
+    walks = u_walker.requests;
+    u_walker.hold = 1;
+    run_program_start();
+    while (u_walker.requests == walks) cycles(1);
+    cycles(2);
+    map_page(page, new_pa, PAGE_4K, PTE_RW);
+    tlbi(kind, TEST_ASID, page);
+    cycles(v);
+    u_walker.hold = 0;
+    run_program();
+
+    void'(u_core.push_load(SIZE_D, 0, page + 128));
+    run_program();
+    map_page(page, new_pa + 64'h100000, PAGE_4K, PTE_RW);
+    tlbi(kind, TEST_ASID, page);
+    void'(u_core.push_load(SIZE_D, 0, page + 128));
+    void'(u_core.push_store(SIZE_D, page + 136, random_data()));
+    run_program();
+  end
+
+  // One virtual page in two address spaces, switched without an invalidation
+  for (int v = 0; v < 4; v++) begin
+    longint unsigned va = 64'h12_0000_0000 + KIB4 * longint'(v);
+    int other = TEST_ASID + 1;
+    sp_model_pt_map(TEST_ASID, va, 64'h9_1000_0000 + KIB4 * longint'(v), int'(PAGE_4K), PTE_RW);
+    sp_model_pt_map(other, va, 64'h9_2000_0000 + KIB4 * longint'(v), int'(PAGE_4K), PTE_RW);
+    sp_model_pt_map(other, 64'h13_0000_0000, 64'h9_3000_0000, int'(PAGE_4K), PTE_RW | PTE_G);
+    sp_model_pt_map(TEST_ASID, 64'h13_0000_0000, 64'h9_3000_0000, int'(PAGE_4K), PTE_RW | PTE_G);
+    set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+    void'(u_core.push_load(SIZE_D, 0, va + 8));
+    void'(u_core.push_store(SIZE_D, va + 16, random_data()));
+    void'(u_core.push_load(SIZE_D, 0, 64'h13_0000_0000 + 8 * longint'(v)));
+    run_program();
+    set_xlate(1, other, PRIV_S, 1, 0);
+    void'(u_core.push_load(SIZE_D, 0, va + 8));
+    void'(u_core.push_load(SIZE_D, 0, va + 16));
+    void'(u_core.push_store(SIZE_D, 64'h13_0000_0000 + 8 * longint'(v), random_data()));
+    run_program();
+    if (v % 2 == 1) tlbi(TLBI_ASID, other, 0);
+    else tlbi(TLBI_ADDR_ASID, other, va);
+    sp_model_pt_map(other, va, 64'h9_4000_0000 + KIB4 * longint'(v), int'(PAGE_4K), PTE_RW);
+    void'(u_core.push_load(SIZE_D, 0, va + 8));
+    void'(u_core.push_load(SIZE_D, 0, 64'h13_0000_0000 + 8 * longint'(v)));
+    run_program();
+    set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+    void'(u_core.push_load(SIZE_D, 0, va + 16));
+    run_program();
+  end
+endtask
+
+//--------------------------------------------------------------------
+// Targets
+//--------------------------------------------------------------------
+
+function automatic void report_target(string name, string figure, bit met);
+  string verdict = "met";
+  if (!met) verdict = "missed";
+  $display("TARGET %s %s %s", name, figure, verdict);
+  if (!met) target_missed++;
+endfunction
+
+// Aligned L1 and TLB hits: accept on the issue port to data on the writeback port
+task automatic test_target_lat4();
+  int worst = 0, best = 1000, samples = 0;
+  calm_core();
+  space_paged(0);
+  for (int phase = 0; phase < 2; phase++) begin
+    longint unsigned base = phase == 0 ? 64'h4_5000_0000 : page_va[3];
+    if (phase == 1) set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+    warm(base, 4);
+    drain();
+    for (int i = 0; i < 24; i++) begin
+      mem_size_e size = mem_size_e'(i % 4);
+      int p = u_core.push_load(size, i % 2, base + 64 * longint'(i % 4) + 8 * longint'(i % 8));
+      run_program();
+      samples++;
+      worst = max(worst, int'(u_core.prog[p].done_cycle - u_core.prog[p].issue_cycle));
+      best  = min(best, int'(u_core.prog[p].done_cycle - u_core.prog[p].issue_cycle));
+    end
+  end
+  report_target("load_to_use_hit", $sformatf(
+                "cycles=%0d..%0d samples=%0d required=4", best, worst, samples),
+                worst == 4 && best == 4);
+endtask
+
+// Bytes from older stores, merged from one to four of them with cache bytes
+task automatic test_target_lat5();
+  int worst = 0, best = 1000, samples = 0;
+  longint unsigned base = 64'h4_6000_0000;
+  calm_core();
+  warm(base, 4);
+  drain();
+  for (int i = 0; i < 24; i++) begin
+    longint unsigned x = base + 64 * longint'(i % 4) + 8 * longint'(i % 8);
+    int stores = 1 + i % 4;
+    int st[4];
+    int ld;
+    case (stores)
+      1: st[0] = u_core.push_store(SIZE_D, x, random_data());
+      2: begin
+        st[0] = u_core.push_store(SIZE_W, x, random_data());
+        st[1] = u_core.push_store(SIZE_H, x + 4, random_data());
+      end
+      3: begin
+        st[0] = u_core.push_store(SIZE_B, x, random_data());
+        st[1] = u_core.push_store(SIZE_H, x + 2, random_data());
+        st[2] = u_core.push_store(SIZE_B, x + 5, random_data());
+      end
+      default: begin
+        st[0] = u_core.push_store(SIZE_H, x, random_data());
+        st[1] = u_core.push_store(SIZE_B, x + 3, random_data());
+        st[2] = u_core.push_store(SIZE_H, x + 4, random_data());
+        st[3] = u_core.push_store(SIZE_B, x + 7, random_data());
+      end
+    endcase
+    ld = u_core.push_load(SIZE_D, i % 2, x);
+    u_core.prog[ld].hold_ld = 1;
+    u_core.prog[st[0]].hold_retire = 1;
+    run_program_start();
+    for (int k = 0; k < stores; k++) wait_done(st[k]);
+    cycles(2);
+    u_core.prog[ld].hold_ld = 0;
+    wait_done(ld);
+    u_core.prog[st[0]].hold_retire = 0;
+    run_program();
+    samples++;
+    worst = max(worst, int'(u_core.prog[ld].done_cycle - u_core.prog[ld].issue_cycle));
+    best  = min(best, int'(u_core.prog[ld].done_cycle - u_core.prog[ld].issue_cycle));
+  end
+  report_target("load_to_use_forward", $sformatf(
+                "cycles=%0d..%0d samples=%0d stores=1..4 required=5", best, worst, samples),
+                worst == 5 && best == 5);
+endtask
+
+// Two loads and one store a cycle over 10,000 cycles of hits, 10% of load
+// pairs in one bank
+longint unsigned tput_loads = 0;
+longint unsigned tput_stores = 0;
+longint unsigned tput_pairs = 0;
+longint unsigned tput_conflicts = 0;
+bit tput_window = 0;
+
+always @(posedge clk) count_throughput();
+
+task automatic count_throughput();
+  if (tput_window) begin
+    for (int p = 0; p < LD_PIPES; p++) tput_loads += longint'(wb_valid[p] && !wb_fault[p]);
+    for (int k = 0; k < 2; k++) tput_stores += longint'(cmpl[k].valid);
+    if (LD_PIPES == 2 && (ld_valid & ld_ready) == 2'b11) begin
+      longint unsigned a0 = ld_base[0] + longint'(signed'(ld_offset[0]));
+      longint unsigned a1 = ld_base[LD_PIPES-1] + longint'(signed'(ld_offset[LD_PIPES-1]));
+      tput_pairs++;
+      if (a0[5:3] == a1[5:3] && a0[63:3] != a1[63:3]) tput_conflicts++;
+    end
+  end
+endtask
+
+task automatic test_target_throughput();
+  longint unsigned loads_base = 64'h4_7000_0000;
+  longint unsigned stores_base = 64'h4_7001_0000;
+  int bank = 0;
+  real load_rate, store_rate;
+  calm_core();
+  u_core.issue_oldest_percent = 100;
+  u_core.age_gap_percent = 0;
+  u_core.dispatch_full = 1;
+  warm(loads_base, 64);
+  warm(stores_base, 64);
+  for (int i = 0; i < 64; i++) begin
+    void'(u_core.push_store(SIZE_D, stores_base + 64 * longint'(i), random_data()));
+  end
+  run_program();
+  drain();
+  for (int i = 0; i < 36000; i++) begin
+    if (i % 3 == 2) begin
+      mem_size_e size = random_size();
+      longint unsigned va = stores_base + 64 * longint'(rand_below(
+          64
+      )) + 8 * longint'(rand_below(
+          8
+      ));
+      void'(u_core.push_store(
+          size, va + longint'(rand_below(8)) & ~longint'((1 << size) - 1), random_data()
+      ));
+    end else begin
+      mem_size_e size = random_size();
+      int line = rand_below(64);
+      if (!chance(10)) bank = (bank + 1 + rand_below(7)) % 8;
+      void'(u_core.push_load(size, 0, loads_base + 64 * longint'(line) + 8 * longint'(bank)));
+    end
+  end
+  run_program_start();
+  cycles(1500);
+  tput_window = 1;
+  cycles(10000);
+  tput_window = 0;
+  run_program();
+  load_rate  = real'(tput_loads) / 10000.0;
+  store_rate = real'(tput_stores) / 10000.0;
+  $display(
+      "throughput: %0d loads and %0d stores in 10000 cycles, %0d load pairs issued together, %0d in one bank",
+      tput_loads, tput_stores, tput_pairs, tput_conflicts);
+  report_target(
+      "throughput", $sformatf(
+      "loads_per_cycle=%0.3f stores_per_cycle=%0.3f required=1.8/0.9", load_rate, store_rate),
+      load_rate >= 1.8 && store_rate >= 0.9);
+endtask
+
+//--------------------------------------------------------------------
+
+task automatic run_program_start();
+  u_core.run = 1;
+  cycles(1);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "random": test_random(0);
+    "random_xlate": test_random(1);
+    "random_hot": test_random(2);
+    "corner_split3": test_corner_split3();
+    "corner_late_sta": test_corner_late_sta();
+    "corner_split_tlb": test_corner_split_tlb();
+    "dr2_drain_wrap": test_dr2_drain_wrap();
+    "dr6_std_race": test_dr6_std_race();
+    "dr6_fill_race": test_dr6_fill_race();
+    "dr6_walk_race": test_dr6_walk_race();
+    "reset_mid": test_reset_mid();
+    "backpressure": test_backpressure();
+    "split_fault": test_split_fault();
+    "cold_miss": test_cold_miss();
+    "merge_miss": test_merge_miss();
+    "evict_wb": test_evict_wb();
+    "upgrade": test_upgrade();
+    "fb_exhaust": test_fb_exhaust();
+    "wc_coalesce": test_wc_coalesce();
+    "bank_drain": test_bank_drain();
+    "tlbi_walk": test_tlbi_walk();
+    "target_lat4": test_target_lat4();
+    "target_lat5": test_target_lat5();
+    "target_throughput": test_target_throughput();
+    default: begin
+      tb_error({"unknown test ", name});
+      finish(0);
+    end
+  endcase
+endtask

@@ -1,0 +1,40 @@
+# Top-level tests of sp_lsu: one simulator build per parameter set, tests chosen by plusargs
+
+TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv dv/tb/tb_top.sv
+TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
+           dv/tb/tests.mk $(RTL_SOURCES)
+
+# The design is linted by make lint; here only the testbench's own warnings are
+# left out, because it uses constructs the RTL rules forbid (delays, queues).
+TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign unique \
+                      --x-initial unique $(VLT_WAIVERS) -Wno-fatal -Wno-lint -Wno-style \
+                      -CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2" -j 2
+
+TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr6_std_race \
+                dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
+                merge_miss evict_wb upgrade fb_exhaust wc_coalesce bank_drain tlbi_walk \
+                target_lat4 target_lat5
+TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2
+
+build/tb_%/Vtb_top: $(TB_DEPS)
+	@mkdir -p $(@D)
+	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_top --top-module tb_top -Idv/tb \
+	  $(PARAMS_$*) -F $(RTL_F) -F $(MACROS_F) $(TB_SOURCES) $(abspath $(@D))/sp_ref_model.o \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# One test: name, build, test plusarg, seed
+define top_test
+TESTS += $(1)
+run-$(1): build/tb_$(2)/Vtb_top
+	@mkdir -p build/tb_$(2)/$(1)
+	cd build/tb_$(2)/$(1) && ../Vtb_top +test=$(3) +seed=$(4) $(VERILATOR_RUN_FLAGS) | tee run.log
+	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
+endef
+
+$(foreach b,$(BUILDS),$(eval TEST_PREREQS += build/tb_$(b)/Vtb_top))
+$(foreach b,$(BUILDS),$(foreach t,$(TOP_DIRECTED),\
+  $(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
+$(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
+  $(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(b)_s$(word 2,$(subst :, ,$(r))),$(b),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
+$(eval $(call top_test,top_target_throughput_large,large,target_throughput,1))

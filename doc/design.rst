@@ -1,0 +1,228 @@
+Saltpan-LSU design
+==================
+
+Saltpan-LSU executes the memory micro-ops of one core out of order. Loads run
+as soon as their address is known, take bytes from older stores still in the
+store queue or from the L1, and are re-executed when a later discovery shows
+that they read a value they were not allowed to read. Stores wait in the store
+queue until they retire, then drain through write-combine entries into the L1
+under M or E ownership. The whole block runs on one core clock with a target of
+384 MHz (2.6 ns) in ASAP7. This page walks through the units as a new colleague
+would meet them. The port rules are in the interface document and the L2
+messages in the protocol document.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Dispatch
+     - ``sp_dispatch``
+     - Up to four micro-ops a cycle into the queues, tails and credits, flush rollback
+   * - Load pipes
+     - ``sp_load_pipe``
+     - One or two five-stage pipes: address, translation, cache and store-queue lookup, writeback
+   * - Store-address pipe
+     - ``sp_sta_pipe``
+     - Address, translation, store-queue address write, violation search
+   * - Data TLB
+     - ``sp_dtlb``
+     - 48 entries, three lookup ports, four walks in flight, invalidation
+   * - Load queue
+     - ``sp_load_queue``
+     - Load state, replay select, sleep and wake-up, violation search, frees at retire
+   * - Store queue
+     - ``sp_store_queue``
+     - Address and data halves, per-byte forwarding select, completion, commit, hand-over to the drain
+   * - Data cache
+     - ``sp_dcache``
+     - Tags, data banks, MESI state, bank arbitration, and the line pipe
+   * - Miss handling
+     - ``sp_miss_unit``
+     - Fill buffers, write-back buffer, the L2 channels
+   * - Store drain
+     - ``sp_store_drain``
+     - Write-combine entries, ownership requests, drain writes into the line pipe
+   * - Ordering unit
+     - ``sp_ordering``
+     - Acquire and release tracking and barrier counters (not built yet)
+   * - Dependence predictor
+     - ``sp_mdp``
+     - Store sets (not built yet)
+   * - Exclusives and atomics
+     - ``sp_atomic``
+     - Reservation monitor, SC, AMOs in L1 (not built yet)
+
+Shared code sits in ``sp_lsu_pkg`` (types sized for the largest legal
+parameters, so no type depends on a top-level parameter), ``sp_ram_1rw`` (the
+RAM wrapper, which maps arrays over 4,096 bits to ASAP7 macros and keeps
+smaller ones in flops), and small FIFOs and arbiters.
+
+Order by queue position
+-----------------------
+
+At dispatch every load records the store queue tail, and every store the load
+queue tail. A store is older than a load exactly when its store queue position
+is older than the position the load recorded. Ages are compared only for flush
+and retire, and only on uncommitted entries. We do it this way because a
+committed store can sit in the store queue, waiting for ownership, while the
+core retires hundreds of younger instructions. Its age would then wrap and look
+younger than loads that follow it. Its queue position cannot wrap while it is
+still in the queue.
+
+Load pipe
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Pick the load queue's replay candidate or the core's issue. Add base and offset. Detect a crossing of an 8-byte boundary and split it into two halves that take stage 0 in consecutive cycles.
+   * - 1
+     - DTLB lookup. Bank request from address bits 5:3. Tag-copy and data-bank macro addresses from the translated set index.
+   * - 2
+     - Macro outputs, tag compare against the MESI state flops, way select. Store queue match request. Write the physical word address and the executed flag into the load queue.
+   * - 3
+     - Store queue select, first level. A hit with no store match is aligned and extended into the writeback register. A miss asks the miss unit for a fill buffer.
+   * - 4
+     - Store queue select, second level, byte merge with the cache word, writeback of forwarded loads. The load's outcome is reported to the load queue.
+
+A load accepted in cycle N is in stage 3 in cycle N+3 and its data is on the
+writeback port in N+4. Forwarded loads leave from stage 4 and reach the port in
+N+5. Both pipes share one writeback register each, so a hit in stage 3 that
+meets a forwarded load in stage 4 moves to stage 4 and leaves one cycle later.
+
+A load that cannot finish goes back to sleep in the load queue with a reason
+and an id. Every wait is a level the queue checks when the load goes to sleep
+and in every cycle after, never an event, so a wake-up that happens during the
+load's trip down the pipe cannot be missed.
+
+.. list-table:: Replay reasons
+   :header-rows: 1
+
+   * - Reason
+     - Wakes when
+   * - Bank conflict, writeback path busy
+     - Next cycle
+   * - DTLB miss
+     - The walk slot it waits on is free
+   * - Walk slots full
+     - Any walk slot is free
+   * - Cache miss
+     - The fill buffer it waits on has installed its line
+   * - Fill buffers full
+     - Any fill buffer is free
+   * - Store data missing for a needed byte
+     - That store's data is written
+   * - Predicted dependence
+     - That store's address is known (the predictor is not built yet)
+
+Store-address pipe and store queue
+----------------------------------
+
+The store-address pipe has the same first stages as a load pipe. Stage 2
+writes the physical word addresses and byte masks into the store queue, where
+loads in their stage 2 see them from the next cycle. In stage 3, one cycle
+later, the store searches the load queue for younger loads that have already
+executed and overlap it. A load sets its executed flag in the same cycle it
+matches the store queue, so every load either sees the store or is seen by it.
+
+Each store queue entry holds up to two word addresses with a byte mask each
+(two only for a store that crosses an 8-byte boundary) and the data aligned to
+those words. The forwarding select works per byte of the load's half. Stage 2
+forms, for each byte, the vector of entries that are older than the load, have
+a known address, write that byte, and have not drained that half. Stage 3
+picks the youngest within each group of eight entries. Stage 4 picks across
+the groups and muxes the data. Bytes with no match come from the cache.
+
+A store completes once its address and data are known and its violation
+search is done. It commits when the retire pointer passes it, and from then on
+it is older than every load in flight. Committed stores go to the drain in
+order, two a cycle. Each half stays in the store queue, still forwarding, until
+the drain reports that its bytes are readable from the data arrays. Then that
+half is marked drained. The entry is freed when both halves are drained.
+
+Data cache and the line pipe
+----------------------------
+
+The L1 is physically indexed and tagged, with 64-byte lines in eight banks of
+eight bytes. Each bank keeps all ways, so a load reads one bank word per way
+and selects in stage 2. Tags are kept in one copy per load pipe plus one for
+the line pipe, and fills write every copy. MESI state and pseudo-LRU bits are
+in flops and reset to invalid, so the cache is empty one cycle after reset
+without clearing any RAM.
+
+The line pipe is the only writer of tags, state and data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - Select by priority: fill install, then drain write. Refuse an op whose line or victim line matches an op in P1 to P4, a queued bank write or a parked partial read. Leave P1 empty when its one-port array access would meet a P4 write.
+   * - P1
+     - Read the line-pipe tag copy and state. Request bank reads (a dirty victim or a partial-word merge).
+   * - P2
+     - Compare tags, choose the victim.
+   * - P3
+     - Merge drain bytes into the bank words.
+   * - P4
+     - Write state, tags and data.
+
+Two installs to one set are never in the line pipe together. A free way has no
+line to compare, so comparing lines alone would let both installs pick the
+same invalid way.
+
+Whole-line operations take all eight banks for one cycle and win over loads.
+Otherwise loads win. Drain writes go into a small write queue per bank, which
+writes whenever no load uses that bank and is pushed ahead of loads when it is
+full. Because the macros have no write mask, a drain that writes part of a bank
+word reads that word in P1 and writes the merged word in P4. A partial read
+that loses its bank to a load parks in a read slot of that bank and completes
+there, so the line pipe keeps issuing. A drain's words enter their bank
+queues at P0, and only when there is room, so a whole-line read that holds
+every bank can never make a queue overflow behind it.
+
+Miss handling
+-------------
+
+A load miss takes a fill buffer and sends GetS. A later load to the same line
+merges into that buffer and sleeps on its id. The drain sends GetM for an
+absent line and Upgrade for a line in S. The fill buffer collects two 256-bit
+beats in flops, asks the line pipe to install the line, and sends CompAck once
+the line is installed. The victim is chosen by pseudo-LRU, never a line with an
+Upgrade in flight. Dirty victims go to the write-back buffer and leave as PutM.
+Clean victims are dropped silently. No Get goes out for a line that is still in
+the write-back buffer before its PutAck.
+
+The drain asks the miss unit for ownership in the same cycle the line pipe
+tells it that the line is absent or shared. A load's fill of that line that
+had its data but was not yet installed still holds its fill buffer then,
+because the install cannot enter the line pipe while the drain is in it. The
+request merges with that buffer, and the drain tries again after the install.
+Asking later could find the buffer already freed and send a second Get for a
+line the node holds. A request the miss unit cannot take sends the drain back
+for a new lookup.
+
+Memory ordering
+---------------
+
+A load performs when its value is written back. A store performs when its bytes
+are written into the L1 under M or E. Loads may execute speculatively past
+anything, and the load queue makes that safe by re-executing a load whose value
+could have been wrong. In this build that is the store-address violation
+search. The snoop and eviction marks, the acquire and fence rules, release
+drain order and the atomics belong to the ordering and atomics units, which
+are not built yet. The interface document gives their rules where requests
+meet.
+
+Same-address stores reach the cache in program order. A committed store merges
+only into the youngest open write-combine entry of its line, or opens a new one
+that drains after every older entry of that line.

@@ -1,0 +1,101 @@
+Design review
+=============
+
+The plan was reviewed before any design work, and again later, by reviewers
+who had no part in it and who worked concrete cases through it. Each row is a
+fault they could show, with the fix that went into the plan and the test or
+run that covers it. The last two rows came from the line-pipe model check of
+the protocol. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 30 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A drain's merged word waits in a bank write queue while loads hold the bank. A second drain, a snoop or a dirty-victim read of the same line passes P0 and reads the old word, so a store is lost or a stale line goes to the L2.
+     - data corruption
+     - P0 refuses an op whose line or victim line matches a queued write or a parked read. A refused op pushes the queue ahead of loads.
+     - ``dcache_<build>`` (queued word against a dirty-victim read, and a drain refused behind a queued word); the line-pipe model check. The snoop half waits for the snoop path.
+   * - A committed store waits hundreds of cycles for ownership while the core retires past it. The 9-bit ages wrap, so a flush or a same-address load treats the committed store as younger.
+     - data corruption
+     - Loads and stores are ordered by queue position recorded at dispatch. Ages are compared only on uncommitted entries, and committed stores are never flushed.
+     - ``top_dr2_drain_wrap_<build>``
+   * - A line in S with an Upgrade in flight is evicted by two load fills to its set. The UpgradeAck then leaves M over a line that is gone, or the fill hangs.
+     - data corruption
+     - Victim selection skips lines with an Upgrade in flight. An install that finds every way pinned waits outside the line pipe.
+     - ``top_upgrade_<build>``; ``dcache_<build>`` (every way pinned by a delayed Upgrade); both model checks
+   * - A younger load to the address of an older AMO or SC reads the old value, or forwards the AMO's operand or a failed SC's data.
+     - data corruption
+     - SC and AMO resolve their address through the store-address pipe and never forward. An overlapping younger load waits until the op performs.
+     - Not built yet: the atomics unit. Planned directed test: AMO add then a load of the same word, and a failed SC then a load.
+   * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, about 41 violations per 1,000 loads against a target under 2.
+     - target missed
+     - The store-set table is in flops with four read ports.
+     - Not built yet: the dependence predictor, and with it the violation-rate target test.
+   * - A load in stage 2 sees a store's data missing while the data port writes it in the same cycle. It sleeps on an event that has already passed and the core hangs. The same can happen with a fill install or a walker response during the load's trip down the pipe.
+     - hang
+     - Every wait is a level, checked at sleep time and in every cycle after.
+     - ``top_dr6_std_race_<build>``, ``top_dr6_fill_race_<build>``, ``top_dr6_walk_race_<build>``; random tests with the cycle watchdog
+   * - A snoop invalidates a line in P4 while a younger load to it is in stage 2 reading the old state. The load is not marked, and an acquire lets it stand.
+     - ordering violation
+     - The mark is taken in the P4 cycle and covers loads in stages 2 to 4 as well as the load queue.
+     - Not built yet: the snoop path and the load marks. Planned: the requirements' snoop-under-acquire corner case swept over snoop timing, and the MP litmus test with acquire.
+   * - One LSU is reset in mid-traffic beside a running L2. A response arrives on a port with no ready, or the L2 later trusts the reset node for dirty data.
+     - missed requirement
+     - Every inbound channel has a ready, low in reset and the cycle after. A reset-status output tells the L2 and the walker to drop the node. Dirty lines are lost unless software cleans them first.
+     - ``top_reset_mid_<build>`` with the L2 model running. The two-node run waits for the snoop path.
+   * - Most random stores are sub-word and need a read for their merge. A read lost to a load stalls the only line pipe, giving about 81% of the large-build throughput target.
+     - target missed
+     - A lost partial read parks in a per-bank read slot and completes there while the line pipe keeps issuing.
+     - ``top_target_throughput_large``, with mixed store sizes
+   * - A fill's P4 tag write meets another op's P1 tag read on the one-port tag copy, and two whole-line ops can both claim every bank in one cycle.
+     - not buildable
+     - P0 leaves a P1 slot empty when its access would meet a P4 tag or whole-line write.
+     - One-port assertions in the cache, on in every test; ``dcache_<build>`` (ops presented in an install's P3 cycle); ``top_fb_exhaust_<build>``; the line-pipe model check
+   * - Fill-buffer data in a one-port macro cannot take a beat every cycle and feed installs.
+     - not buildable
+     - Fill-buffer data stays in flops.
+     - ``top_fb_exhaust_<build>``
+   * - Two open write-combine entries exist for one line, an older one and a release's. A younger store to the same word merges into the older one and becomes visible before the release.
+     - ordering violation
+     - A committed store merges only into the youngest open entry of its line.
+     - ``top_wc_coalesce_<build>``; the release part waits for release ordering
+   * - A snoop held by the reservation window sits in the line pipe, where snoops have priority, and blocks the SC that would release it.
+     - hang
+     - A held snoop waits outside the line pipe.
+     - Not built yet: the atomics unit and the hold window. Planned: LR, a snoop to the reserved line, then SC inside the window.
+   * - A line-crossing store has drained one half while the other waits for a miss. A younger store to the same bytes drains and stops forwarding, and a later load takes the stale bytes of the older, half-drained store.
+     - data corruption
+     - Each half of a store queue entry has its own drained bit and stops forwarding once its own bytes are readable. The entry is freed when both are drained.
+     - ``unit_store_queue``, ``unit_store_queue_min`` (half-drained line-crossing store)
+   * - A store completes before its violation search. A core that retires several instructions a cycle retires the store and a wrong younger load together, and the violation then names a retired load.
+     - data corruption
+     - Store completion is reported only after the search, in the same cycle as any violation it finds or later. A load retires no earlier than the second cycle after its writeback.
+     - ``top_corner_late_sta_<build>`` and the random tests, with the core model retiring at the earliest cycle the interface allows
+   * - A walk in flight when a TLB invalidation is accepted returns the old PTE and is installed, so the invalidated translation stays in use.
+     - data corruption
+     - Every walk in flight at an accepted invalidation is discarded on return, and its waiters walk again.
+     - ``unit_dtlb`` (invalidation against a walk in flight); ``top_tlbi_walk_<build>``
+   * - An SC with acquire semantics does not re-execute younger marked loads, so two cores running LR, SC.aqrl, load can both read 0.
+     - ordering violation
+     - An SC with an acquire class joins the acquire rule: when it performs, younger performed marked loads re-execute.
+     - Not built yet: the atomics unit. The rule is in the interface specification; planned litmus test: LR, SC.aqrl, load on two cores.
+   * - Fences have no credit, so a run of fences behind a store miss overflows the barrier table and one is lost.
+     - hang
+     - The barrier table has a registered free count, ``o_bar_free``, with the rules of the queue credits.
+     - ``o_bar_free`` reads zero until the ordering unit is built. Planned: dispatch with the barrier table full.
+   * - Stores younger than a release drain before the release's predecessors, because only the release itself is held back.
+     - ordering violation
+     - Every store younger than a release is held out of draining, and out of entries older than the release, until every store older than the release has drained.
+     - Not built yet: release ordering in the drain. Planned: store A missing, release R, store B hitting, and the 2+2W litmus test with release.
+   * - Two installs to one set can pick the same invalid way, because the P0 refusal compares lines and a free way has none. Found by the line-pipe model check.
+     - data corruption
+     - The cache refuses an install while anything in its set is in the line pipe.
+     - ``dcache_<build>`` (second install presented while the first is in P1 to P4)
+   * - With three or more ways, a drain reaches P4 with its bank write queue full while a whole-line read takes every bank, so the queue overflows. Found by the line-pipe model check.
+     - data corruption
+     - A drain's words enter the bank write queue at P0, and only when the queue has room.
+     - ``dcache_<build>`` (byte drains filling a bank queue under loads, then an install with a dirty victim)

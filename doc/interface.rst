@@ -629,6 +629,10 @@ Where requests meet
      - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. From the next cycle ``o_amo_busy`` is high and the core must not flush it. (Atomics are not built yet.)
    * - A release store or a fence meets undrained older stores
      - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met. (Release ordering and fences are not built yet.)
+   * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed
+     - Every younger performed load that a snoop or an eviction has marked re-executes, so no access younger than the acquire keeps a value read before it. (The ordering and atomics units are not built yet.)
+   * - Fences fill the barrier table behind an undrained store
+     - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. (Zero in this build.)
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
      - As the L2 protocol document gives it. (The snoop path is not built yet.)
    * - Two committed stores to the same bytes

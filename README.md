@@ -1,0 +1,185 @@
+# Saltpan-LSU
+
+An out-of-order load-store unit for a weakly ordered multi-core application
+processor, in synthesizable SystemVerilog. It takes memory micro-ops from the
+core's dispatch port, executes loads out of order with per-byte forwarding from
+older stores, and keeps a 64 KiB non-blocking L1 data cache coherent with the
+L2 as a MESI request node. One RTL gives a large build for the big core and a
+small build for the efficiency cores.
+
+```
+ core: dispatch, issue, store data, retire pointer, flush
+   |
+   v
+ +----------+    +-------------+  replay   +-------------+     +------------+
+ | dispatch |--->| load queue  |<--------->| load pipes  |---->| data cache |
+ +----------+    +-------------+           | (1 or 2)    |     | and line   |
+   |                    ^ violation        +-------------+     | pipe       |
+   |                    |                    |   |   ^         |            |
+   v                    |                    v   |   |forward  |            |
+ +-------------+   +----------------+    +------+ |   |         |            |
+ | store queue |<--| store-address  |--->| DTLB |<-> walker    |            |
+ |             |   | pipe           |    +------+ |   |         |            |
+ |             |---------------------------------+---+         |            |
+ +-------------+                                               |            |
+   | committed stores                                          |            |
+   v                                                           |            |
+ +-------------+                                               |            |
+ | store drain |---------------------------------------------->|            |
+ +-------------+                                               +------------+
+                                                                     |
+                                                               +-----------+
+                                                               | miss unit |<--> L2
+                                                               +-----------+
+```
+
+## Features
+
+- Dispatch of up to four memory micro-ops a cycle into a load queue of 16 to
+  96 entries and a store queue of 12 to 64, with registered credits and flush
+  by age.
+- One or two five-stage load pipes and a store-address pipe, with splitting
+  of accesses that cross an 8-byte boundary into two halves, each translated
+  and banked on its own.
+- A 48-entry fully associative DTLB with 4 KiB, 2 MiB and 1 GiB pages, ASIDs,
+  global pages, four walks in flight, fault entries, and invalidation by
+  address, ASID, both or all that also discards walks in flight.
+- Out-of-order load replay from the load queue, with level wake-ups for bank
+  conflicts, TLB misses, cache misses, full tables and missing store data.
+- Per-byte forwarding from any number of older stores through a two-stage
+  youngest-older select, merged with cache bytes. A load waits only for a
+  store whose byte it needs and whose data is missing.
+- Ordering-violation search when a store address resolves, reported to the
+  core for a flush.
+- A 16 to 64 KiB, 2 to 8-way L1 with tags and data in ASAP7 SRAM macros behind
+  a RAM wrapper, MESI state in flops, eight banks, bank arbitration with write
+  queues and parked partial reads, and a five-stage line pipe.
+- 4 to 16 fill buffers with secondary-miss merge, a write-back buffer, GetS,
+  GetM, Upgrade and PutM towards the L2, and CompAck after each install.
+- A store drain that coalesces committed stores into write-combine entries,
+  two stores a cycle, keeping same-address order.
+
+Not built yet, with what the ports do meanwhile:
+
+| Part | Meanwhile |
+|---|---|
+| Snoop path | `o_l2_snp_ready` stays low, so the LSU runs only as the single node of an L2 that never snoops it |
+| Ordering unit (acquire, release, fences) | `o_bar_free` reads zero, so the core dispatches no fence. Ordering classes on loads and stores are accepted but not enforced beyond program order of same-address accesses |
+| Dependence predictor | Loads never wait on a predicted store |
+| Exclusives and atomics | The core must not dispatch LR, SC or AMO, and `o_amo_busy` stays low |
+
+## Builds
+
+| Build | Load pipes | LQ | SQ | Fill buffers | L1 | Ways | WC | WB |
+|---|---|---|---|---|---|---|---|---|
+| large | 2 | 72 | 56 | 16 | 64 KiB | 4 | 8 | 4 |
+| small | 1 | 24 | 16 | 8 | 32 KiB | 4 | 4 | 2 |
+| min | 1 | 16 | 12 | 4 | 16 KiB | 2 | 2 | 2 |
+| max | 2 | 96 | 64 | 16 | 64 KiB | 8 | 8 | 4 |
+
+`make lint`, `make test` and `make elab` run every build. `BUILD=` selects one
+where a target takes a single build.
+
+## Running
+
+The test command, which CI runs after installing what it needs:
+
+```
+make -j$(nproc) lint test elab formal
+make mutants
+```
+
+`make formal` runs the SymbiYosys proofs, and `make mutants` runs the planted
+faults of every built unit against the test named in its row of
+`dv/mutants/table.tsv`.
+
+`make model` runs the protocol model checks (outside CI, needs the rumur
+package). Which tool runs each step, and the tool versions, are in
+[tools/README.rst](tools/README.rst).
+
+## Measured results
+
+Each figure is printed by the named test on a `TARGET` line; `make test` runs
+them all.
+
+| Target | Requirement | Measured | Test |
+|---|---|---|---|
+| Load-to-use, aligned L1 and TLB hit | 4 cycles | 4 cycles on every build | `top_target_lat4_<build>` |
+| Load-to-use, bytes from older stores (merges of one to four stores) | 5 cycles | 5 cycles on every build | `top_target_lat5_<build>` |
+| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.89 loads and 0.95 stores a cycle (94.6%) | `top_target_throughput_large` |
+| Ordering-violation flushes with 10% late aliasing | under 2 per 1,000 loads | not measured | needs the dependence predictor |
+
+Synthesis, timing and layout (`make synth`, `make pnr`) have not been run on
+the whole design yet.
+
+## Known issues
+
+Each line is a feature not yet built, a target not yet met or measured, or a
+weakness found by a test, a model check or by reading the design. No test is
+listed as a known failure at present.
+
+Not built yet:
+- Snoop path. The LSU refuses snoops, so it cannot yet share lines with other
+  nodes. The six protocol counterexamples that need snoops (`snoop_before_compack`,
+  `snoop_hits_writeback`, `stale_putm`, `upgrade_after_losing_copy`,
+  `evict_during_upgrade` at message level, `reset_requester_during_snoop`, in
+  `dv/tests/cases/protocol/`) have no directed test yet, and the reset test runs
+  with one node only.
+- Ordering unit. Acquire loads, fences and the snoop and eviction marks are
+  not built. A release store already drains after every older store, but
+  stores younger than a release are not yet held back until the release's
+  predecessors have drained.
+- Dependence predictor, so the violation-rate target (under 2 flushes per
+  1,000 loads) is not measured.
+- Exclusives and atomics (LR, SC, AMO, the hold window, `o_amo_busy`).
+- Litmus tests, the multi-core axiomatic checker and single-core replays of
+  RV64 programs. Spike is not packaged for Debian here; the nearest served
+  substitute (qemu-user) has not been set up.
+- Line and branch coverage, the formal proofs in CI, synthesis with timing
+  (`make synth`) and layout (`make pnr`). Unit synthesis estimates of the load
+  queue and the data cache met 2.6 ns at the slow corner with thin margins on
+  the cache's P0 paths (install against the set's state, drain against the
+  bank queues); nothing has been placed or routed.
+- Mutant rows of the ordering unit, the predictor and the atomics (two each),
+  drawn when those units land.
+
+Weaknesses:
+- Back-to-back hits behind a forwarded load each slip by one cycle at the
+  writeback register until a gap in the issue stream.
+- A store queue match on an SC or AMO makes the load retry at once
+  (`WAIT_NONE`) until the atomics unit gives it a wake-up.
+- A load whose bytes all come from stores still asks for a fill buffer when it
+  misses, and pipe 1 can lose a bank to a load that then misses the TLB.
+- While a store waits in the store-address pipe for a walk, no other store
+  address is accepted.
+- The violation search is conservative: a load between its stage 2 and its
+  report is treated as having read the cache.
+- Credits run one cycle behind the queue heads, and replay candidates are
+  dropped for one cycle after a flush.
+- The DTLB ORs multiple hits together, which gives a wrong translation only if
+  software changes a mapping without an invalidation. A load that merged into
+  a walk that finished before it slept can wait for a later walk on the same
+  slot (latency only). Address-and-ASID invalidations also remove global
+  entries.
+- The drain retries an ownership request without a forward-progress bound; with
+  snoops this could livelock. Installs count every install in flight against
+  the free write-back entries, which serializes installs when entries are few.
+- The cache never answers a drain with `DRAIN_RETRY`, refuses installs on a
+  whole busy set, serializes drains to one line, and updates pseudo-LRU on a
+  hit one cycle late.
+- The protocol model checks leave out atomics, load marks, two banks, the
+  second load pipe and queues deeper than one entry. The no-Get-while-in-write-back
+  rule cannot fail in the message model because its channels are in order, and
+  liveness is checked only as "every part can become idle".
+- The top-level reset rules skip the first cycle of each reset, and stores
+  never modify page-table entries in the testbench.
+- Building the store queue's unit test at 56 entries takes about six CPU
+  minutes, most of the per-test budget.
+
+## Documents
+
+- [doc/interface.rst](doc/interface.rst): ports, rules and outcomes where requests meet
+- [doc/protocol.rst](doc/protocol.rst): the L2 protocol and its model checks
+- [doc/design.rst](doc/design.rst): the design, unit by unit
+- [doc/design_review.rst](doc/design_review.rst): faults found in review and what covers them
+- [doc/verification.rst](doc/verification.rst): testbench, tests and targets

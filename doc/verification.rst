@@ -40,7 +40,8 @@ Tests
 -----
 
 Each top-level test runs on the large, small, min and max builds, as
-``top_<test>_<build>``. Random tests carry their seed in the name.
+``top_<test>_<build>``, except where the table names the builds. Random tests
+carry their seed in the name.
 
 .. list-table::
    :header-rows: 1
@@ -71,6 +72,10 @@ Each top-level test runs on the large, small, min and max builds, as
      - Write-combine coalescing, and stores draining under continuous loads to the same bank
    * - ``tlbi_walk``
      - A TLB invalidation accepted while a walk is in flight, then accesses to the page
+   * - ``late_sta_head`` (min and small builds)
+     - A store at the store queue head resolving its address after a younger load to the same bytes read the cache, at every queue position with both wrap values
+   * - ``miss_sleep`` (min and large builds)
+     - Hits on one pipe while a load waits 400 cycles for its fill. The pipe's issue ready may be low in at most 4 of 300 cycles, because a missing load sleeps until its fill instead of replaying.
    * - ``target_lat4``, ``target_lat5``, ``target_throughput``
      - The measured targets (below)
 

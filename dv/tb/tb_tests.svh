@@ -737,6 +737,115 @@ task automatic test_tlbi_walk();
 endtask
 
 //--------------------------------------------------------------------
+// Store-queue head and miss sleep
+//--------------------------------------------------------------------
+
+// A store at the store-queue head resolving its address after a younger load
+// to the same bytes read the cache, at every queue position with both wrap
+// values, first alone in the queue and then with a younger store behind it
+task automatic test_late_sta_head();
+  longint unsigned base = 64'h4_9000_0000;
+  bit seen[2*SQ_MAX] = '{default: 0};
+  int covered = 0;
+  calm_core();
+  warm(base, 4);
+  for (int v = 0; v < 3 * SQ_ENTRIES; v++) begin
+    longint unsigned x = base + 64 * longint'(v % 4) + 8 * longint'((v / 4) % 8);
+    mem_size_e size = mem_size_e'(v % 4);
+    longint unsigned offset = longint'((v / 2) % 2) * (8 - (1 << size));
+    int st, ld, late, viol_before;
+    drain();
+    if (!seen[int'(sq_tail.wrap)*SQ_ENTRIES+int'(sq_tail.idx)]) covered++;
+    seen[int'(sq_tail.wrap)*SQ_ENTRIES+int'(sq_tail.idx)] = 1;
+    st = u_core.push_store(SIZE_D, x, random_data());
+    if (v >= 2 * SQ_ENTRIES) begin
+      void'(u_core.push_store(SIZE_D, base + 64'h1000 + 8 * longint'(v % 8), random_data()));
+    end
+    ld = u_core.push_load(size, v % 3 == 0, x + offset);
+    late = u_core.push_load(SIZE_D, 0, x);
+    u_core.prog[st].hold_sta = 1;
+    u_core.prog[late].hold_ld = 1;
+    viol_before = u_core.violations;
+    run_program_start();
+    wait_done(ld);
+    cycles(v % 5);
+    u_core.prog[st].hold_sta = 0;
+    wait_issued(st);
+    cycles(2);
+    u_core.prog[late].hold_ld = 0;
+    run_program();
+    if (u_core.violations == viol_before)
+      tb_error($sformatf("variant %0d: no violation reported for the load of the head store", v));
+  end
+  $display("late_sta_head: %0d of %0d store-queue positions taken by the head store", covered,
+           2 * SQ_ENTRIES);
+  if (covered != 2 * SQ_ENTRIES) tb_error("the head store did not take every queue position");
+endtask
+
+// Hits on one pipe while a load waits on a long fill. The waiting load sleeps
+// until its fill buffer has installed the line, so no replay takes the pipe
+// away from the core in the meantime.
+bit sleep_window = 0;
+int sleep_pipe = 0;
+int sleep_ready_low = 0;
+int sleep_slots_lost = 0;
+
+always @(posedge clk) count_sleep();
+
+task automatic count_sleep();
+  if (sleep_window) begin
+    sleep_ready_low += int'(!ld_ready[sleep_pipe]);
+    sleep_slots_lost += int'(ld_valid[sleep_pipe] && !ld_ready[sleep_pipe]);
+  end
+endtask
+
+task automatic test_miss_sleep();
+  localparam int WINDOW = 300;
+  localparam int LOW_LIMIT = 4;
+  longint unsigned hot = 64'h4_a000_0000;
+  int hits = LQ_ENTRIES - 2;
+  calm_core();
+  warm(hot, 8);
+  drain();
+  for (int round = 0; round < 2 * LD_PIPES; round++) begin
+    longint unsigned x = 64'h4_a100_0000 + 64'h1000 * longint'(round);
+    int miss;
+    sleep_pipe = round % LD_PIPES;
+    u_l2.line_delay[x>>6] = WINDOW + 100;
+    miss = u_core.push_load(SIZE_D, 0, x);
+    u_core.prog[miss].pipe = sleep_pipe;
+    for (int k = 0; k < hits; k++) begin
+      int p = u_core.push_load(
+          mem_size_e'(k % 4), k % 2, hot + 64 * longint'(k % 8) + 8 * longint'((k / 8) % 8)
+      );
+      u_core.prog[p].pipe = sleep_pipe;
+      u_core.prog[p].delay_ld = 4 + k * (WINDOW - 20) / hits;
+    end
+    sleep_ready_low  = 0;
+    sleep_slots_lost = 0;
+    run_program_start();
+    wait_issued(miss);
+    cycles(8);
+    sleep_window = 1;
+    cycles(WINDOW);
+    sleep_window = 0;
+    if (u_l2.fill_cycle(x >> 6) != 0 || u_core.op_done(miss))
+      tb_error($sformatf("round %0d: the miss was filled inside the window", round));
+    $display("miss_sleep: round %0d pipe %0d, ready low %0d of %0d cycles, %0d issue slots lost",
+             round, sleep_pipe, sleep_ready_low, WINDOW, sleep_slots_lost);
+    if (sleep_ready_low > LOW_LIMIT)
+      tb_error($sformatf(
+               "round %0d: pipe %0d not ready in %0d cycles while one load waited on its fill",
+               round,
+               sleep_pipe,
+               sleep_ready_low
+               ));
+    run_program();
+    u_l2.line_delay.delete();
+  end
+endtask
+
+//--------------------------------------------------------------------
 // Targets
 //--------------------------------------------------------------------
 
@@ -924,6 +1033,8 @@ task automatic run_test(string name);
     "wc_coalesce": test_wc_coalesce();
     "bank_drain": test_bank_drain();
     "tlbi_walk": test_tlbi_walk();
+    "late_sta_head": test_late_sta_head();
+    "miss_sleep": test_miss_sleep();
     "target_lat4": test_target_lat4();
     "target_lat5": test_target_lat5();
     "target_throughput": test_target_throughput();

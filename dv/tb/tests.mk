@@ -14,6 +14,8 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
                 merge_miss evict_wb upgrade fb_exhaust wc_coalesce bank_drain tlbi_walk \
                 target_lat4 target_lat5
+# Directed tests that need only some builds, as test:build
+TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2
 
 build/tb_%/Vtb_top: $(TB_DEPS)
@@ -35,6 +37,7 @@ endef
 $(foreach b,$(BUILDS),$(eval TEST_PREREQS += build/tb_$(b)/Vtb_top))
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_DIRECTED),\
   $(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
+$(foreach t,$(TOP_DIRECTED_SOME),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 $(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
   $(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(b)_s$(word 2,$(subst :, ,$(r))),$(b),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
 $(eval $(call top_test,top_target_throughput_large,large,target_throughput,1))

@@ -109,6 +109,18 @@ them all.
 | Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.89 loads and 0.95 stores a cycle (94.6%) | `top_target_throughput_large` |
 | Ordering-violation flushes with 10% late aliasing | under 2 per 1,000 loads | not measured | needs the dependence predictor |
 
+Other checks, as run by CI:
+
+| Check | Result | Target |
+|---|---|---|
+| Lint, Verilator `-Wall` and slang, four builds | clean | `make lint` |
+| Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Unit and top-level tests, four builds | all pass | `make test` |
+| Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
+| Same-line drain order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
+| Planted faults of the eight built units | 24 rows: 22 caught, 2 waived with reasons in `dv/mutants/waived.txt` | `make mutants` |
+| Protocol model checks (outside CI) | five runs clean, 11 counterexamples reproduced with their rule switched off | `make model` |
+
 Synthesis, timing and layout (`make synth`, `make pnr`) have not been run on
 the whole design yet.
 
@@ -175,6 +187,15 @@ Weaknesses:
   never modify page-table entries in the testbench.
 - Building the store queue's unit test at 56 entries takes about six CPU
   minutes, most of the per-test budget.
+- Two planted faults survive and are waived by argument (a reset value that
+  only lasts while every ready is low, and a default index that the miss unit
+  never uses); neither has an equivalence proof yet.
+- The formal harnesses' induction invariants read the units' internal
+  registers, so renaming them breaks the proofs (they then fail, never pass).
+  The store-queue proof has one load pipe and no liveness, and the drain proof
+  checks the data of one watched byte per line and leaves release order out.
+- `miss_sleep` allows at most 4 of 300 cycles of lost issue slots while a
+  load waits for its fill; that bound is the testbench's, not a requirement.
 
 ## Documents
 

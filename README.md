@@ -64,7 +64,7 @@ Not built yet, with what the ports do meanwhile:
 | Part | Meanwhile |
 |---|---|
 | Snoop path | `o_l2_snp_ready` stays low, so the LSU runs only as the single node of an L2 that never snoops it |
-| Ordering unit (acquire, release, fences) | `o_bar_free` reads zero, so the core dispatches no fence. Ordering classes on loads and stores are accepted but not enforced beyond program order of same-address accesses |
+| Ordering unit (acquire, release, fences) | `o_bar_free` reads zero, so the core dispatches no fence. Acquire classes on loads have no effect yet. A release store drains after every older store, but younger stores are not yet held behind it |
 | Dependence predictor | Loads never wait on a predicted store |
 | Exclusives and atomics | The core must not dispatch LR, SC or AMO, and `o_amo_busy` stays low |
 
@@ -106,7 +106,7 @@ them all.
 |---|---|---|---|
 | Load-to-use, aligned L1 and TLB hit | 4 cycles | 4 cycles on every build | `top_target_lat4_<build>` |
 | Load-to-use, bytes from older stores (merges of one to four stores) | 5 cycles | 5 cycles on every build | `top_target_lat5_<build>` |
-| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.89 loads and 0.95 stores a cycle (94.6%) | `top_target_throughput_large` |
+| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.885 loads and 0.942 stores a cycle (94.2% of each) | `top_target_throughput_large` |
 | Ordering-violation flushes with 10% late aliasing | under 2 per 1,000 loads | not measured | needs the dependence predictor |
 
 Other checks, as run by CI:

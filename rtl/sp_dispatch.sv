@@ -102,6 +102,8 @@ module sp_dispatch
       o_lq_alloc[k].info.rd     = i_disp_op[k].rd;
       o_lq_alloc[k].info.sq_pos = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
       o_lq_alloc[k].pc          = i_disp_op[k].pc;
+      o_lq_alloc[k].rel_wait    = 1'b0;
+      o_lq_alloc[k].rel_pos     = '0;
 
       o_sq_alloc[k].valid       = is_store[k];
       o_sq_alloc[k].pos         = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);

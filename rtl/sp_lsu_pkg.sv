@@ -241,12 +241,16 @@ package sp_lsu_pkg;
     sq_pos_t    sq_pos;
   } lq_static_t;
 
-  // Dispatch to load queue, one per slot
+  // Dispatch to load queue, one per slot. An RCsc acquire load records the
+  // youngest older RCsc release store; it does not issue until the store
+  // queue head has passed that position.
   typedef struct packed {
     logic       valid;
     lq_pos_t    pos;
     lq_static_t info;
     va_t        pc;
+    logic       rel_wait;
+    sq_pos_t    rel_pos;
   } lq_alloc_t;
 
   // Dispatch to store queue, one per slot
@@ -483,6 +487,62 @@ package sp_lsu_pkg;
     cause_e cause;
     va_t    tval;
   } cmpl_t;
+
+  //--------------------------------------------------------------------
+  // Snoop marks, ordering and dependence prediction
+  //--------------------------------------------------------------------
+
+  // Line whose state a snoop or an eviction changed, in the line pipe's P4
+  // cycle. Performed loads and loads in load-pipe stages 2 to 4 that read
+  // this line are marked.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } line_mark_t;
+
+  // Line under the atomic hold window. A snoop to it waits outside the line
+  // pipe until the hold ends.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } snp_hold_t;
+
+  // Re-execution search: every performed, marked load at or younger than pos
+  // re-executes
+  typedef struct packed {
+    logic    valid;
+    lq_pos_t pos;
+  } reexec_req_t;
+
+  // A load that performs for the first time (data writeback or fault)
+  typedef struct packed {
+    logic    valid;
+    lq_pos_t pos;
+  } ld_perf_t;
+
+  // Fence from dispatch to the barrier table. The positions are the queue
+  // tails the fence saw, so older loads and stores are those before them.
+  typedef struct packed {
+    logic    valid;
+    age_t    age;
+    rw_set_t pred;
+    rw_set_t succ;
+    lq_pos_t lq_pos;
+    sq_pos_t sq_pos;
+  } bar_alloc_t;
+
+  // Predicted store dependence of a dispatched load, one per dispatch slot
+  typedef struct packed {
+    logic    valid;
+    sq_pos_t pos;
+  } mdp_dep_t;
+
+  // Predictor training on a violation found by a store's address search
+  typedef struct packed {
+    logic                valid;
+    va_t                 load_pc;
+    logic [SQ_IDX_W-1:0] store_idx;
+  } mdp_train_t;
 
   //--------------------------------------------------------------------
   // Age and position compares

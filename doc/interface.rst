@@ -109,8 +109,10 @@ and the cache (every line invalid). No RAM content is read before it is
 written again, so the arrays are not cleared.
 
 ``o_rst_status`` is high while ``i_rst_n`` is low and in the first cycle after
-it rises. While it is high, every ready output is low, every credit output
-reads zero, and no valid output is asserted. The first transfer on any inbound
+it rises. Ready, credit and valid outputs are registered, so they take their
+reset values at the first clock edge that samples ``i_rst_n`` low. From the
+cycle after that edge until ``o_rst_status`` falls, every ready output is low,
+every credit output reads zero, and no valid output is asserted. The first transfer on any inbound
 channel can therefore happen in the second cycle after ``i_rst_n`` rises.
 
 The LSU has one reset domain, so a reset of the LSU is a reset of the node
@@ -119,6 +121,16 @@ outstanding L2 and walker transaction and every dirty line. The L2 and the
 walker must drop this node's transactions and directory state while they see
 ``o_rst_status``. Software that needs the data of dirty lines must clean the
 L1 before it resets the LSU.
+
+Software view
+~~~~~~~~~~~~~
+
+The LSU has no register that software can read or write, and no address
+space of its own, so no register header is shipped with it. Software reaches
+it only through the core: the address-translation and status registers of the
+core drive the translation control port, and the core turns fence,
+address-translation fence and atomic instructions into micro-ops and
+invalidations on the ports below.
 
 Ages and queue positions
 ------------------------

@@ -517,4 +517,69 @@ module sp_lsu
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;
 
+`ifndef SYNTHESIS
+  // Registered outputs take their reset values at the first edge in reset,
+  // so each reset rule is checked from the cycle after a reset cycle. That
+  // covers every reset cycle but the first, and the cycle after reset.
+  logic [LD_PIPES-1:0] wb_any_valid;
+  logic                cmpl_any_valid;
+
+  assign wb_any_valid   = o_wb_valid;
+  assign cmpl_any_valid = o_cmpl[0].valid || o_cmpl[1].valid;
+
+  // Reset: no ready, no credit, no transfer
+  a_reset_no_ready :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_ld_ready == '0 && !o_sta_ready &&
+      !o_std_ready && !o_tlbi_ready && !o_ptw_rsp_ready && !o_l2_rsp_ready && !o_l2_snp_ready);
+
+  a_reset_no_credit :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_lq_free == '0 && o_sq_free == '0 &&
+      o_bar_free == '0);
+
+  a_reset_no_valid :
+  assert property (@(posedge i_clk) !i_rst_n |=> wb_any_valid == '0 && !cmpl_any_valid &&
+      !o_viol_valid && !o_ptw_req_valid && !o_l2_req_valid && !o_l2_ack_valid && !o_amo_busy);
+
+  a_reset_status :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_rst_status);
+
+  a_response_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rst_status |-> o_l2_rsp_ready);
+
+  // Outbound channels hold valid and payload until ready
+  a_l2_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid &&
+      $stable({o_l2_req_op, o_l2_req_line, o_l2_req_id, o_l2_req_data, o_l2_req_last}));
+
+  a_l2_ack_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_ack_valid && !i_l2_ack_ready |=> o_l2_ack_valid &&
+      $stable({o_l2_ack_op, o_l2_ack_id, o_l2_ack_data, o_l2_ack_last}));
+
+  a_ptw_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ptw_req_valid && !i_ptw_req_ready |=> o_ptw_req_valid &&
+      $stable({o_ptw_req_id, o_ptw_req_vpn}));
+
+  // Rules the core keeps
+  a_retire_forward :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      !age_older(i_retire_age, $past(i_retire_age)));
+
+  a_flush_not_retired :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      i_flush_valid |-> !age_older(i_flush_age, i_retire_age));
+
+  a_core_inputs_known :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      !$isunknown({i_flush_valid, i_ld_valid, i_sta_valid, i_std_valid, i_tlbi_valid}));
+
+  // Rules the L2 and the walker keep
+  a_l2_inputs_known :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      !$isunknown({i_l2_req_ready, i_l2_rsp_valid, i_l2_snp_valid, i_l2_ack_ready,
+                   i_ptw_req_ready, i_ptw_rsp_valid}));
+`endif
+
 endmodule

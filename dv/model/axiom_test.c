@@ -1,0 +1,660 @@
+// Self-test of the axiomatic checker: labelled executions, litmus outcomes and a long random run
+
+#include <dirent.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+
+#include "sp_axiom.h"
+
+typedef unsigned long long u64;
+
+#define CASE_BASE 0x1000ull
+#define MAX_LOCATIONS 16
+#define MAX_EVENTS 64
+
+static int failures;
+
+static void fail(const char *format, const char *a, const char *b) {
+  printf("FAIL ");
+  printf(format, a, b);
+  printf("\n");
+  failures++;
+}
+
+// File lists, sorted so that the order is the same on every machine
+static int compare_names(const void *a, const void *b) {
+  return strcmp(*(char *const *)a, *(char *const *)b);
+}
+
+static int list_files(const char *folder, const char *suffix, char ***names) {
+  DIR *dir = opendir(folder);
+  int count = 0;
+  *names = NULL;
+  if (!dir) return -1;
+  for (struct dirent *entry; (entry = readdir(dir));) {
+    size_t length = strlen(entry->d_name);
+    if (length <= strlen(suffix) || strcmp(entry->d_name + length - strlen(suffix), suffix)) continue;
+    *names = realloc(*names, (size_t)(count + 1) * sizeof(char *));
+    (*names)[count] = malloc(strlen(folder) + length + 2);
+    sprintf((*names)[count++], "%s/%s", folder, entry->d_name);
+  }
+  closedir(dir);
+  qsort(*names, (size_t)count, sizeof(char *), compare_names);
+  return count;
+}
+
+// Hand-written executions
+//
+//   expect allowed|forbidden|undecided
+//   shared LOC...            only these words are judged
+//   init LOC VALUE
+//   node                     starts the next node
+//   ld[.ORD] LOC[+OFFSET][/SIZE] VALUE
+//   st[.ORD] LOC[+OFFSET][/SIZE] VALUE
+//   amo LOC VALUE            an atomic, which the checker refuses to judge
+//   fence PRED SUCC
+//   co NODE LOC VALUE        the L2 received LOC's value from NODE
+static char case_locations[MAX_LOCATIONS][32];
+static int case_location_count;
+
+static int case_location(const char *text, u64 *addr, int *size) {
+  char name[32];
+  unsigned offset = 0, bytes = 8;
+  size_t length = strcspn(text, "+/");
+  if (length == 0 || length >= sizeof(name)) return 0;
+  memcpy(name, text, length);
+  name[length] = 0;
+  const char *rest = text + length;
+  if (*rest == '+') {
+    char *end;
+    offset = (unsigned)strtoul(rest + 1, &end, 0);
+    rest = end;
+  }
+  if (*rest == '/') {
+    char *end;
+    bytes = (unsigned)strtoul(rest + 1, &end, 0);
+    rest = end;
+  }
+  if (*rest) return 0;
+  int index = 0;
+  while (index < case_location_count && strcmp(case_locations[index], name)) index++;
+  if (index == case_location_count) {
+    if (index == MAX_LOCATIONS) return 0;
+    strcpy(case_locations[case_location_count++], name);
+  }
+  *addr = CASE_BASE + 64ull * (u64)index + offset;
+  if (size) *size = (int)bytes;
+  return 1;
+}
+
+static int ord_of(const char *suffix) {
+  static const char *names[] = {"", ".acq_pc", ".acq_sc", ".rel_pc", ".rel_sc", ".acq_rel"};
+  for (int i = 0; i < 6; i++) {
+    if (!strcmp(suffix, names[i])) return i;
+  }
+  return -1;
+}
+
+static int set_of(const char *text) {
+  if (!strcmp(text, "r")) return SP_AX_SET_R;
+  if (!strcmp(text, "w")) return SP_AX_SET_W;
+  if (!strcmp(text, "rw")) return SP_AX_SET_R | SP_AX_SET_W;
+  return -1;
+}
+
+// Reads one case into the checker; returns the expected answer, or -1
+static int run_case_file(const char *path) {
+  FILE *file = fopen(path, "r");
+  if (!file) return -1;
+  char text[256];
+  int expect = -1, nodes = 0, line = 0, bad = 0;
+  case_location_count = 0;
+
+  // Two passes: count the nodes, then feed the checker
+  while (fgets(text, sizeof(text), file)) {
+    if (!strncmp(text, "node", 4)) nodes++;
+  }
+  rewind(file);
+  sp_ax_init(nodes);
+  int node = -1;
+
+  while (!bad && fgets(text, sizeof(text), file)) {
+    line++;
+    char *hash = strchr(text, '#');
+    if (hash) *hash = 0;
+    char *word[8];
+    int words = 0;
+    for (char *token = strtok(text, " \t\r\n"); token && words < 8; token = strtok(NULL, " \t\r\n")) {
+      word[words++] = token;
+    }
+    if (!words) continue;
+    u64 addr = 0, value = 0;
+    int size = 8;
+    char *end = NULL;
+
+    if (!strcmp(word[0], "expect") && words == 2) {
+      expect = !strcmp(word[1], "allowed")     ? SP_AX_ALLOWED
+               : !strcmp(word[1], "forbidden") ? SP_AX_FORBIDDEN
+               : !strcmp(word[1], "undecided") ? SP_AX_UNDECIDED
+                                               : -1;
+      bad = expect < 0;
+    } else if (!strcmp(word[0], "shared") && words >= 2) {
+      for (int i = 1; i < words && !bad; i++) {
+        bad = !case_location(word[i], &addr, NULL);
+        sp_ax_shared(addr, addr + 8);
+      }
+    } else if (!strcmp(word[0], "init") && words == 3) {
+      bad = !case_location(word[1], &addr, NULL);
+      value = strtoull(word[2], &end, 0);
+      bad |= *end != 0;
+      sp_ax_init_word(addr, value);
+    } else if (!strcmp(word[0], "node") && words == 1) {
+      node++;
+    } else if (!strcmp(word[0], "co") && words == 4) {
+      int from = (int)strtol(word[1], &end, 0);
+      bad = *end != 0 || !case_location(word[2], &addr, NULL);
+      value = strtoull(word[3], &end, 0);
+      bad |= *end != 0;
+      sp_ax_coherence(from, addr, value);
+    } else if (!strcmp(word[0], "fence") && words == 3 && node >= 0) {
+      int pred = set_of(word[1]), succ = set_of(word[2]);
+      bad = pred < 0 || succ < 0;
+      sp_ax_op(node, SP_AX_FENCE, SP_AX_ORD_NONE, pred, succ, 0, 0, 0);
+    } else if ((!strncmp(word[0], "ld", 2) || !strncmp(word[0], "st", 2) ||
+                !strcmp(word[0], "amo")) && words == 3 && node >= 0) {
+      int kind = word[0][0] == 'l' ? SP_AX_LOAD : word[0][0] == 's' ? SP_AX_STORE : SP_AX_AMO;
+      int ord = kind == SP_AX_AMO ? 0 : ord_of(word[0] + 2);
+      bad = ord < 0 || !case_location(word[1], &addr, &size);
+      value = strtoull(word[2], &end, 0);
+      bad |= *end != 0;
+      sp_ax_op(node, kind, ord, 0, 0, addr, size, value);
+    } else {
+      bad = 1;
+    }
+  }
+  fclose(file);
+  if (bad) {
+    printf("FAIL %s:%d: cannot parse\n", path, line);
+    return -1;
+  }
+  return expect;
+}
+
+static void run_cases(const char *folder, int *cases, int *counts) {
+  char **names;
+  int count = list_files(folder, ".ax", &names);
+  if (count <= 0) {
+    fail("no execution cases in %s%s", folder, "");
+    return;
+  }
+  for (int i = 0; i < count; i++) {
+    char report[] = "build/axiom/case.report";
+    int expect = run_case_file(names[i]);
+    if (expect < 0) {
+      fail("%s: no valid expect line%s", names[i], "");
+      continue;
+    }
+    int answer = sp_ax_check(report);
+    static const char *answers[] = {"allowed", "forbidden", "undecided"};
+    const char *got = answer >= 0 && answer <= 2 ? answers[answer] : "bad answer";
+    if (answer != expect) {
+      fail("%s: answered %s", names[i], got);
+      FILE *in = fopen(report, "r");
+      for (int c; in && (c = fgetc(in)) != EOF;) putchar(c);
+      if (in) fclose(in);
+    } else {
+      counts[expect]++;
+    }
+    (*cases)++;
+    free(names[i]);
+  }
+  free(names);
+}
+
+// Litmus outcomes
+//
+// For every choice of load values and every coherence order, the checker's
+// answer is compared with a second, plain implementation of the model: a
+// search for a global memory order that keeps every pairwise ppo rule and in
+// which each load returns the value that the load value axiom gives.
+typedef struct {
+  int node;
+  int kind;
+  int ord;
+  int pred;
+  int succ;
+  int location;
+  u64 value;
+} lit_event_t;
+
+static lit_event_t events[MAX_EVENTS];
+static int event_count;
+static int load_event[SP_LIT_MAX_OUTCOME];
+static int loads;
+static int location_count;
+static int stores_of[MAX_LOCATIONS][MAX_EVENTS];
+static int store_count[MAX_LOCATIONS];
+static int co[MAX_LOCATIONS][MAX_EVENTS];
+static int co_rank[MAX_EVENTS];
+static u64 load_value[SP_LIT_MAX_OUTCOME];
+static int ppo[MAX_EVENTS][MAX_EVENTS];
+
+static int acquire(int ord) { return ord == SP_AX_ORD_ACQ_PC || ord == SP_AX_ORD_ACQ_SC || ord == SP_AX_ORD_ACQ_REL; }
+static int release(int ord) { return ord == SP_AX_ORD_REL_PC || ord == SP_AX_ORD_REL_SC || ord == SP_AX_ORD_ACQ_REL; }
+static int acquire_sc(int ord) { return ord == SP_AX_ORD_ACQ_SC || ord == SP_AX_ORD_ACQ_REL; }
+static int release_sc(int ord) { return ord == SP_AX_ORD_REL_SC || ord == SP_AX_ORD_ACQ_REL; }
+
+static u64 value_read(int e) {
+  for (int i = 0; i < loads; i++) {
+    if (load_event[i] == e) return load_value[i];
+  }
+  return 0;
+}
+
+static int in_set(int kind, int set) {
+  return kind == SP_AX_LOAD ? (set & SP_AX_SET_R) != 0 : (set & SP_AX_SET_W) != 0;
+}
+
+// Pairwise ppo, one rule at a time
+static void build_dense_ppo(void) {
+  memset(ppo, 0, sizeof(ppo));
+  for (int a = 0; a < event_count; a++) {
+    for (int b = a + 1; b < event_count; b++) {
+      const lit_event_t *x = &events[a], *y = &events[b];
+      if (x->node != y->node || x->kind == SP_AX_FENCE || y->kind == SP_AX_FENCE) continue;
+      int same = x->location == y->location;
+      int ordered = same && y->kind == SP_AX_STORE;
+      if (same && x->kind == SP_AX_LOAD && y->kind == SP_AX_LOAD && value_read(a) != value_read(b)) {
+        int store_between = 0;
+        for (int k = a + 1; k < b; k++) {
+          if (events[k].kind == SP_AX_STORE && events[k].location == x->location) store_between = 1;
+        }
+        ordered |= !store_between;
+      }
+      for (int f = a + 1; f < b; f++) {
+        if (events[f].kind == SP_AX_FENCE && in_set(x->kind, events[f].pred) &&
+            in_set(y->kind, events[f].succ)) {
+          ordered = 1;
+        }
+      }
+      ordered |= acquire(x->ord) || release(y->ord) || (release_sc(x->ord) && acquire_sc(y->ord));
+      ppo[a][b] = ordered;
+    }
+  }
+}
+
+// Search for a global memory order, with the set of placed events as state
+#define SEEN_SLOTS (1 << 16)
+static u64 seen[SEEN_SLOTS];
+static int seen_used[SEEN_SLOTS];
+
+static int seen_before(u64 placed) {
+  unsigned slot = (unsigned)((placed * 0x9e3779b97f4a7c15ull) >> 48);
+  while (seen_used[slot]) {
+    if (seen[slot] == placed) return 1;
+    slot = (slot + 1) & (SEEN_SLOTS - 1);
+  }
+  seen_used[slot] = 1;
+  seen[slot] = placed;
+  return 0;
+}
+
+static int search_order(u64 placed, int *memory_rank) {
+  if (placed == ((event_count == 64) ? ~0ull : (1ull << event_count) - 1)) return 1;
+  if (seen_before(placed)) return 0;
+  for (int e = 0; e < event_count; e++) {
+    if (placed >> e & 1) continue;
+    const lit_event_t *x = &events[e];
+    int ready = 1;
+    for (int p = 0; p < e && ready; p++) ready = !ppo[p][e] || (placed >> p & 1);
+    if (!ready) continue;
+    if (x->kind == SP_AX_STORE) {
+      if (co_rank[e] != memory_rank[x->location] + 1) continue;
+      memory_rank[x->location]++;
+      int found = search_order(placed | 1ull << e, memory_rank);
+      memory_rank[x->location]--;
+      if (found) return 1;
+      continue;
+    }
+
+    // Load value axiom: a program-order-earlier store not yet placed wins
+    u64 value = memory_rank[x->location] < 0 ? 0 : events[co[x->location][memory_rank[x->location]]].value;
+    for (int p = 0; p < e; p++) {
+      if (events[p].node == x->node && events[p].kind == SP_AX_STORE &&
+          events[p].location == x->location && !(placed >> p & 1)) {
+        value = events[p].value;
+      }
+    }
+    if (value == value_read(e) && search_order(placed | 1ull << e, memory_rank)) return 1;
+  }
+  return 0;
+}
+
+static int plain_model_allows(void) {
+  int memory_rank[MAX_LOCATIONS];
+  for (int l = 0; l < location_count; l++) memory_rank[l] = -1;
+  memset(seen_used, 0, sizeof(seen_used));
+  build_dense_ppo();
+
+  // Fences are not events of the global order
+  u64 placed = 0;
+  for (int e = 0; e < event_count; e++) {
+    if (events[e].kind == SP_AX_FENCE) placed |= 1ull << e;
+  }
+  return search_order(placed, memory_rank);
+}
+
+static int checker_answer(void) {
+  sp_ax_init(sp_lit_nodes());
+  for (int e = 0; e < event_count; e++) {
+    const lit_event_t *x = &events[e];
+    u64 value = x->kind == SP_AX_LOAD ? value_read(e) : x->value;
+    sp_ax_op(x->node, x->kind, x->ord, x->pred, x->succ, CASE_BASE + 64ull * (u64)x->location,
+             x->kind == SP_AX_FENCE ? 0 : 8, value);
+  }
+  for (int l = 0; l < location_count; l++) {
+    for (int i = 0; i < store_count[l]; i++) {
+      const lit_event_t *x = &events[co[l][i]];
+      sp_ax_coherence(x->node, CASE_BASE + 64ull * (u64)l, x->value);
+    }
+  }
+  return sp_ax_check("/dev/null");
+}
+
+// Outcomes seen, with whether some execution allows each
+#define MAX_SEEN_OUTCOMES 4096
+static u64 outcome_values[MAX_SEEN_OUTCOMES][SP_LIT_MAX_OUTCOME];
+static int outcome_allowed[MAX_SEEN_OUTCOMES];
+static int outcome_count;
+static int executions, disagreements, undecided;
+static const char *litmus_path;
+
+static void record_execution(void) {
+  int answer = checker_answer();
+  int plain = plain_model_allows();
+  executions++;
+  if (answer == SP_AX_UNDECIDED || answer < 0 || answer > 2) {
+    undecided++;
+    return;
+  }
+  if ((answer == SP_AX_ALLOWED) != plain) {
+    if (disagreements++ < 5) {
+      printf("FAIL %s: the checker says %s and the plain model %s for loads", litmus_path,
+             answer ? "forbidden" : "allowed", plain ? "allowed" : "forbidden");
+      for (int i = 0; i < loads; i++) printf(" %llu", load_value[i]);
+      printf("\n");
+    }
+  }
+
+  u64 outcome[SP_LIT_MAX_OUTCOME];
+  int length = 0;
+  for (int i = 0; i < loads; i++) outcome[length++] = load_value[i];
+  for (int f = 0; f < sp_lit_finals(); f++) {
+    int l = (int)(sp_lit_final_addr(f) / 64);
+    outcome[length++] = store_count[l] ? events[co[l][store_count[l] - 1]].value : 0;
+  }
+  int k = 0;
+  while (k < outcome_count && memcmp(outcome_values[k], outcome, (size_t)length * sizeof(u64))) k++;
+  if (k == outcome_count) {
+    if (k == MAX_SEEN_OUTCOMES) abort();
+    memcpy(outcome_values[k], outcome, (size_t)length * sizeof(u64));
+    outcome_allowed[k] = 0;
+    outcome_count++;
+  }
+  outcome_allowed[k] |= answer == SP_AX_ALLOWED;
+}
+
+// Coherence orders: interleavings of each node's stores to a location
+static void each_coherence(int location, int *taken);
+
+static void each_interleaving(int location, int length, int *taken) {
+  if (length == store_count[location]) {
+    for (int i = 0; i < length; i++) co_rank[co[location][i]] = i;
+    each_coherence(location + 1, taken);
+    return;
+  }
+  for (int n = 0; n < sp_lit_nodes(); n++) {
+    // the node's next store to the location, in program order
+    int next = -1;
+    int skipped = 0;
+    for (int i = 0; i < store_count[location] && next < 0; i++) {
+      int e = stores_of[location][i];
+      if (events[e].node != n) continue;
+      if (skipped++ >= taken[location * SP_LIT_MAX_NODES + n]) next = e;
+    }
+    if (next < 0) continue;
+    co[location][length] = next;
+    taken[location * SP_LIT_MAX_NODES + n]++;
+    each_interleaving(location, length + 1, taken);
+    taken[location * SP_LIT_MAX_NODES + n]--;
+  }
+}
+
+static void each_coherence(int location, int *taken) {
+  if (location == location_count) {
+    record_execution();
+    return;
+  }
+  each_interleaving(location, 0, taken);
+}
+
+static void each_load_value(int position) {
+  if (position == loads) {
+    int taken[MAX_LOCATIONS * SP_LIT_MAX_NODES] = {0};
+    each_coherence(0, taken);
+    return;
+  }
+  int l = events[load_event[position]].location;
+  load_value[position] = 0;
+  each_load_value(position + 1);
+  for (int i = 0; i < store_count[l]; i++) {
+    load_value[position] = events[stores_of[l][i]].value;
+    each_load_value(position + 1);
+  }
+}
+
+static void run_litmus_file(const char *path, int *files, int *outcomes_checked) {
+  litmus_path = path;
+  if (sp_lit_load(path)) {
+    fail("%s: cannot read%s", path, "");
+    return;
+  }
+
+  // Events in node order, with each node's program order
+  event_count = 0;
+  loads = 0;
+  location_count = 0;
+  memset(store_count, 0, sizeof(store_count));
+  for (int n = 0; n < sp_lit_nodes(); n++) {
+    for (int i = 0; i < sp_lit_ops(n); i++) {
+      lit_event_t *x = &events[event_count];
+      u64 addr;
+      x->node = n;
+      sp_lit_op(n, i, &x->kind, &x->ord, &x->pred, &x->succ, &addr, &x->value);
+      x->location = (int)(addr / 64);
+      if (x->location + 1 > location_count) location_count = x->location + 1;
+      if (x->kind == SP_AX_STORE) stores_of[x->location][store_count[x->location]++] = event_count;
+      event_count++;
+    }
+  }
+  for (int i = 0; i < sp_lit_loads(); i++) {
+    int node, index, e = 0;
+    sp_lit_load_at(i, &node, &index);
+    while (events[e].node != node) e++;
+    load_event[loads++] = e + index;
+  }
+
+  outcome_count = executions = disagreements = undecided = 0;
+  each_load_value(0);
+  if (undecided) fail("%s: the checker could not decide %s executions", path, "some");
+
+  // Every outcome produced must be listed with the right label, and every listed one produced
+  int length = loads + sp_lit_finals();
+  int listed = 0;
+  for (int k = 0; k < outcome_count; k++) {
+    int label = sp_lit_is_forbidden(outcome_values[k]);
+    int wanted = outcome_allowed[k] ? 0 : 1;
+    if (label != wanted) {
+      printf("FAIL %s: outcome", path);
+      for (int i = 0; i < length; i++) printf(" %llu", outcome_values[k][i]);
+      printf(" is %s by the checker but %s in the file\n", wanted ? "forbidden" : "allowed",
+             label == 2 ? "not listed" : label ? "forbidden" : "allowed");
+      failures++;
+    }
+    listed++;
+  }
+  (void)listed;
+  if (disagreements) failures++;
+  *outcomes_checked += outcome_count;
+  (*files)++;
+  printf("%-28s %3d outcomes, %5d executions\n", sp_lit_name(), outcome_count, executions);
+}
+
+static int count_listed_outcomes_unseen(const char *path) {
+  // An outcome listed in the file but never produced by the enumeration is an error in the file
+  FILE *file = fopen(path, "r");
+  char text[512];
+  int unseen = 0;
+  int length = sp_lit_loads() + sp_lit_finals();
+  while (file && fgets(text, sizeof(text), file)) {
+    char *hash = strchr(text, '#');
+    if (hash) *hash = 0;
+    char *token = strtok(text, " \t\r\n");
+    if (!token || (strcmp(token, "allowed") && strcmp(token, "forbidden"))) continue;
+    u64 outcome[SP_LIT_MAX_OUTCOME];
+    for (int i = 0; i < length; i++) outcome[i] = strtoull(strtok(NULL, " \t\r\n"), NULL, 0);
+    int k = 0;
+    while (k < outcome_count && memcmp(outcome_values[k], outcome, (size_t)length * sizeof(u64))) k++;
+    if (k == outcome_count) unseen++;
+  }
+  if (file) fclose(file);
+  return unseen;
+}
+
+static void run_litmus(const char *folder, int *files, int *outcomes_checked) {
+  char **names;
+  int count = list_files(folder, ".lit", &names);
+  if (count <= 0) {
+    fail("no litmus files in %s%s", folder, "");
+    return;
+  }
+  for (int i = 0; i < count; i++) {
+    run_litmus_file(names[i], files, outcomes_checked);
+    if (count_listed_outcomes_unseen(names[i])) {
+      fail("%s: lists an outcome that no execution gives%s", names[i], "");
+    }
+    free(names[i]);
+  }
+  free(names);
+}
+
+// Long random run, executed in one interleaving, so that every weaker model allows it
+static u64 random_state = 88172645463325252ull;
+static u64 next_random(void) {
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 7;
+  random_state ^= random_state << 17;
+  return random_state;
+}
+
+// The L2 takes a word's data from its owner whenever ownership moves, and at random write-backs
+static u64 run_memory[64];
+static int run_owner[64];
+static int run_dirty[64];
+
+static void write_back(int w) {
+  if (!run_dirty[w]) return;
+  sp_ax_coherence(run_owner[w], CASE_BASE + 64ull * (u64)w, run_memory[w]);
+  run_dirty[w] = 0;
+}
+
+static void long_run(int nodes, int ops_per_node, int words, int break_it) {
+  u64 next_value = 1;
+  int done[4] = {0};
+  memset(run_memory, 0, sizeof(run_memory));
+  memset(run_owner, 0, sizeof(run_owner));
+  memset(run_dirty, 0, sizeof(run_dirty));
+  sp_ax_init(nodes);
+  sp_ax_shared(CASE_BASE, CASE_BASE + 64ull * (u64)words);
+
+  for (int left = nodes * ops_per_node; left > 0;) {
+    int n = (int)(next_random() % (u64)nodes);
+    if (done[n] == ops_per_node) continue;
+    done[n]++;
+    left--;
+    u64 choice = next_random();
+    int w = (int)(choice % (u64)words);
+    u64 addr = CASE_BASE + 64ull * (u64)w;
+    int ord = (int)((choice >> 8) % 16);
+    int kind = (choice >> 16) % 10 == 0 ? SP_AX_FENCE : (int)((choice >> 20) % 2);
+    if (kind == SP_AX_FENCE) {
+      sp_ax_op(n, kind, 0, (int)(choice >> 24) & 3, (int)(choice >> 26) & 3, 0, 0, 0);
+    } else if (kind == SP_AX_LOAD) {
+      sp_ax_op(n, kind, ord == 1 ? SP_AX_ORD_ACQ_PC : ord == 2 ? SP_AX_ORD_ACQ_SC : 0, 0, 0, addr, 8,
+               run_memory[w]);
+    } else {
+      if (run_owner[w] != n) write_back(w);
+      run_memory[w] = next_value++;
+      run_owner[w] = n;
+      run_dirty[w] = 1;
+      sp_ax_op(n, kind, ord == 3 ? SP_AX_ORD_REL_PC : ord == 4 ? SP_AX_ORD_REL_SC : 0, 0, 0, addr, 8,
+               run_memory[w]);
+    }
+    if ((choice >> 32) % 8 == 0) write_back(w);
+  }
+
+  // Message passing with fences on two fresh words, with the forbidden outcome
+  if (break_it) {
+    u64 data = CASE_BASE + 64ull * (u64)words, flag = data + 64;
+    sp_ax_shared(data, flag + 8);
+    sp_ax_op(0, SP_AX_STORE, 0, 0, 0, data, 8, 1);
+    sp_ax_op(0, SP_AX_FENCE, 0, SP_AX_SET_W, SP_AX_SET_W, 0, 0, 0);
+    sp_ax_op(0, SP_AX_STORE, 0, 0, 0, flag, 8, 1);
+    sp_ax_op(1, SP_AX_LOAD, 0, 0, 0, flag, 8, 1);
+    sp_ax_op(1, SP_AX_FENCE, 0, SP_AX_SET_R, SP_AX_SET_R, 0, 0, 0);
+    sp_ax_op(1, SP_AX_LOAD, 0, 0, 0, data, 8, 0);
+    sp_ax_coherence(0, data, 1);
+    sp_ax_coherence(0, flag, 1);
+  }
+
+  for (int w = 0; w < words; w++) write_back(w);
+}
+
+static void timed_run(int break_it) {
+  const int nodes = 4, ops = 25000, words = 48;
+  long_run(nodes, ops, words, break_it);
+  struct timespec start, end;
+  clock_gettime(CLOCK_MONOTONIC, &start);
+  int answer = sp_ax_check("build/axiom/long.report");
+  clock_gettime(CLOCK_MONOTONIC, &end);
+  double seconds = (double)(end.tv_sec - start.tv_sec) + 1e-9 * (double)(end.tv_nsec - start.tv_nsec);
+  int wanted = break_it ? SP_AX_FORBIDDEN : SP_AX_ALLOWED;
+  printf("long run, %d events%s: answer %d in %.2f s\n", nodes * ops + (break_it ? 6 : 0),
+         break_it ? " with a forbidden message pass" : "", answer, seconds);
+  if (answer != wanted) fail("long run: wrong answer%s%s", "", "");
+  if (seconds > 5.0) fail("long run: took longer than 5 s%s%s", "", "");
+}
+
+int main(int argc, char **argv) {
+  if (argc != 3) {
+    fprintf(stderr, "usage: axiom_test CASE_FOLDER LITMUS_FOLDER\n");
+    return 2;
+  }
+  int cases = 0, counts[3] = {0}, files = 0, outcomes = 0;
+  run_cases(argv[1], &cases, counts);
+  printf("executions: %d cases, %d allowed, %d forbidden, %d undecided as labelled\n", cases,
+         counts[0], counts[1], counts[2]);
+  run_litmus(argv[2], &files, &outcomes);
+  printf("litmus: %d files, %d outcomes\n", files, outcomes);
+  timed_run(0);
+  timed_run(1);
+
+  if (failures) {
+    printf("FAIL axiom_selftest: %d failures\n", failures);
+    return 1;
+  }
+  printf("PASS axiom_selftest\n");
+  return 0;
+}

@@ -1,0 +1,276 @@
+Saltpan-LSU memory model
+========================
+
+Saltpan-LSU implements a weak memory model that is other-multi-copy-atomic:
+a store becomes visible to every other node at once, although its own node may
+read it earlier from the store queue. Accesses to different addresses may be
+reordered freely, and order comes only from the same-address rules and from
+what the program asks for with acquire loads, release stores and fences. We
+follow the structure of the chapter "RVWMO Memory Consistency Model" of *The
+RISC-V Instruction Set Manual, Volume I: Unprivileged Architecture*, and the
+rules below are those of that chapter reduced to what the LSU's dispatch
+interface carries.
+
+The multi-node testbench checks every run against this model with an
+axiomatic checker in C (``dv/model/sp_axiom.c``). The checker sees each node's
+retired memory operations and the order in which the L2 received each word's
+data, and answers whether some global memory order explains what the loads
+returned.
+
+Events
+------
+
+Every retired memory operation of a node is one event. An event has a node,
+its index in that node's program order, a kind, an ordering class, an address,
+a size and a value (loaded or stored). Fences also carry a predecessor and a
+successor set.
+
+.. list-table:: Kinds and ordering classes, numbered as in ``sp_lsu_pkg``
+   :header-rows: 1
+
+   * - Field
+     - Values
+   * - Kind
+     - 0 load, 1 store, 5 fence. LR (2), SC (3) and AMO (4) are reserved and not judged yet.
+   * - Ordering class
+     - 0 none, 1 acquire RCpc, 2 acquire RCsc, 3 release RCpc, 4 release RCsc, 5 acquire and release (both RCsc)
+   * - Fence sets
+     - Bit 1 is R (loads), bit 0 is W (stores)
+
+Program order (po) is the order in which a node retires its operations.
+
+Preserved program order
+-----------------------
+
+Preserved program order (ppo) is the part of program order that every other
+node must observe. For two memory events *a* and *b* of one node, with *a*
+before *b* in program order, *a* ppo *b* holds when any rule of the table
+holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+   * - Same-address store
+     - *a* and *b* access the same address and *b* is a store
+   * - Same-address loads
+     - *a* and *b* are loads of the same address, the node has no store to that address between them, and they read from different stores
+   * - Fence
+     - A fence lies between them, *a* is in its predecessor set and *b* in its successor set
+   * - Acquire
+     - *a* has an acquire class, RCpc or RCsc
+   * - Release
+     - *b* has a release class, RCpc or RCsc
+   * - RCsc
+     - *a* is an RCsc release and *b* an RCsc acquire
+
+The RCsc rule is the only difference between the two flavours. An RCpc
+release store followed by an RCpc acquire load of another address may be
+reordered, as in store buffering, while the RCsc pair may not. Class 5 counts
+as an RCsc acquire and an RCsc release wherever it appears, on a load as well
+as on a store.
+
+The dispatch interface does not carry register dependencies, so the model has
+no address, data or control dependency rules and no pipeline-dependency rules.
+The checker assumes that no two events depend on each other. This makes it
+more permissive than RVWMO for code with dependencies (load buffering with
+a data dependency, for example, is judged allowed), and never stricter.
+
+Note that whenever the coherence axiom below holds, every edge of the two
+same-address rules is already implied by coherence order or from-reads. We
+keep the rules so that the model matches RVWMO, but no execution can tell
+them apart.
+
+Relations between nodes
+-----------------------
+
+Reads-from (rf) links a store to every load that returns its value. The
+checker finds it by value, so every store to a judged word must write a value
+that no other store to that word writes and that differs from the word's
+initial value. A load that returns the initial value reads from no store.
+rfe is the part of rf between different nodes.
+
+Coherence order (co) is a total order of the stores to each word. The checker
+takes it from the L2. Each time the L2 accepts a word's data from a node
+(write-back data, snoop response data, or the final collection at the end of a
+run), every store of that node to that word that has not been placed yet, up
+to and including the one whose value the data shows, is placed next in
+coherence order, in that node's program order. For example, if node 0 stores 1
+and then 2 to a word and the L2 first receives 2 from node 0, both stores are
+placed, 1 directly before 2.
+
+From-reads (fr) links a load to every store that follows, in coherence order,
+the store it read from (to every store of the word, for a load of the initial
+value).
+
+Axioms
+------
+
+An execution is allowed exactly when all three axioms hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Axiom
+     - Condition
+   * - Load value
+     - Every load returns the initial value or the value of a store to its word
+   * - Coherence
+     - po-loc ∪ rf ∪ co ∪ fr is acyclic, where po-loc is program order between accesses to the same word
+   * - Global memory order
+     - ppo ∪ rfe ∪ co ∪ fr is acyclic
+
+The coherence axiom gives same-address order: two loads of one word on one
+node never see its stores go backwards, and a load never reads an older value
+than its own node's last store. The global axiom uses rfe rather than rf,
+because a load may take a value from its own node's store queue before the
+store is in the global order.
+
+The atomicity axiom of LR/SC pairs and AMOs is not part of the checker yet.
+
+What the checker judges
+-----------------------
+
+Only aligned 8-byte accesses are judged. A word is judged when every access to
+it is an aligned 8-byte load or store and its store values are unique and
+differ from its initial value. When the testbench names the shared words, only
+those are judged, and a shared word that breaks these conditions makes the
+check undecided. Events on words that are not judged still take part in
+preserved program order, so a fence or an acquire on a private word still
+orders the shared accesses around it.
+
+.. list-table:: Answers of ``sp_ax_check``
+   :header-rows: 1
+
+   * - Answer
+     - Meaning
+   * - 0
+     - Allowed
+   * - 1
+     - Forbidden: a load returned a value that no store wrote, the L2 received a value older than the word's latest placed store (a lost store), a value that its sender never wrote or no store wrote, or one of the two cycles exists
+   * - 2
+     - Undecided, which is a failure: a store was never received by the L2, an LR, SC or AMO was seen, a shared word cannot be judged, no word was judged, or a call was out of range
+
+The report names the broken axiom. For a cycle it lists every event on it
+with node, program-order index, kind and class, address, size and value, and
+the relation that leads to the next event (for ppo, with the rule).
+
+Checker interface
+-----------------
+
+The testbenches import these functions over DPI-C. Their C declarations are in
+``dv/model/sp_axiom.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``sp_ax_init(nodes)``
+     - Start a new execution
+   * - ``sp_ax_op(node, kind, ord, pred, succ, pa, size, value)``
+     - One retired operation, in the node's program order. The value is zero-extended.
+   * - ``sp_ax_coherence(node, pa_word, value)``
+     - The L2 accepted this word's data from this node, in the order it serializes the line
+   * - ``sp_ax_init_word(pa_word, value)``
+     - Initial value of a word that does not start at zero
+   * - ``sp_ax_shared(lo, hi)``
+     - Optional. Judge only words in [lo, hi), and treat a word there that cannot be judged as undecided.
+   * - ``sp_ax_check(path)``
+     - Check the axioms and write the report. Returns 0, 1 or 2.
+
+How the checker works
+---------------------
+
+The checker builds one graph for each acyclicity axiom and searches it with an
+iterative depth-first search, so runs of tens of thousands of events on four
+nodes check in well under a second. Preserved program order is not built pair
+by pair, because a fence or an acquire would then need an edge to every later
+event. Each rule instead links an event to its nearest partners and lets
+transitivity do the rest. An acquire links to every later event up to and
+including the next acquire, a release collects the events since the previous
+release and links from that release, and an RCsc acquire links from the latest
+RCsc release only.
+
+Fences and the same-address load rule use extra vertices, which are not
+events. Each fence has one vertex for every pair of its predecessor and
+successor kinds (R to R, R to W, W to R, W to W). Events of the predecessor
+kind since the previous fence of that pair link into the vertex, the vertex
+links to the next fence's vertex of the same pair, and it links out to events
+of the successor kind up to that next fence. Loads of one word between two of
+the node's stores to it are grouped into runs that read from the same store,
+and an extra vertex between two runs orders every load of a run before every
+load of the next. A path through an extra vertex is always implied by the
+rules, so a cycle in the graph is a cycle of the model.
+
+Litmus tests
+------------
+
+The litmus tests in ``dv/tests/cases/litmus`` list, for every combination of
+values their loads can return, whether the model allows it. A file has a
+``litmus NAME`` line, one ``node`` line before each node's operations
+(``ld[.CLASS] LOC``, ``st[.CLASS] LOC VALUE``, ``fence PRED SUCC``, with a
+class of ``acq_pc``, ``acq_sc``, ``rel_pc``, ``rel_sc`` or ``acq_rel``), an
+optional ``final LOC...`` line, and then one ``allowed`` or ``forbidden`` line
+per outcome. An outcome lists the loads' values in file order, followed by the
+final value of each location of the final line. Every location is one 8-byte
+word in its own line, at 64 times its order of first use, and starts at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Variants
+     - Forbidden outcome of the ordered variants
+   * - Message passing (MP)
+     - plain, fences, writer fence only, fences with the wrong sets, release only, RCpc and RCsc release and acquire
+     - flag seen, data not seen
+   * - Store buffering (SB)
+     - plain, fences, RCpc, RCsc, RCsc release with RCpc acquire, forwarding with fences
+     - both loads read zero (allowed for RCpc and for the mixed pair)
+   * - Load buffering (LB)
+     - plain, fences, acquire, release
+     - both loads read the other node's store
+   * - IRIW
+     - plain, fences, acquire
+     - the readers see the two stores in opposite orders
+   * - WRC
+     - plain, fences, RCpc release and acquire
+     - node 2 sees node 1's flag but not the store node 1 saw
+   * - 2+2W
+     - plain, fences, release
+     - each node's first store is last in coherence order
+   * - R
+     - plain, fences
+     - node 1's store follows node 0's second store in coherence order, yet node 1's load misses node 0's first store
+   * - S
+     - plain, fences
+     - node 1 reads node 0's flag, yet its own store to the data comes before node 0's in coherence order
+   * - CoRR, CoWR, CoRW
+     - plain
+     - a load sees a word's stores go backwards
+
+The multi-node testbench reads a file through ``sp_lit_load`` and the other
+``sp_lit_*`` functions of ``dv/model/sp_axiom.h``, maps each location's offset
+into its shared range, runs the nodes, and asks ``sp_lit_is_forbidden`` (or
+``sp_lit_outcome_forbidden``) about the outcome it saw. The answer is 0 for an
+allowed outcome, 1 for a forbidden one and 2 for one the file does not list.
+
+Self-test
+---------
+
+``make run-axiom_selftest`` builds ``dv/model/axiom_test.c`` with the checker
+and fails on any mismatch. It runs three parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Checks
+   * - Labelled executions (``dv/tests/cases/axiom``)
+     - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule and the acquire-and-release class reject, allowed counterparts for each, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
+   * - Litmus outcomes
+     - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test: a search for a global memory order that keeps every ppo rule pair by pair, in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
+   * - Long run
+     - 100,000 events on four nodes and 48 words, executed in one interleaving so that the model must allow it, then the same run with a forbidden message-passing pattern added. Both must be answered correctly within 5 s.

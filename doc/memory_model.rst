@@ -261,7 +261,7 @@ Self-test
 ---------
 
 ``make run-axiom_selftest`` builds ``dv/model/axiom_test.c`` with the checker
-and fails on any mismatch. It runs three parts.
+and fails on any mismatch. It runs four parts.
 
 .. list-table::
    :header-rows: 1
@@ -272,5 +272,7 @@ and fails on any mismatch. It runs three parts.
      - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule and the acquire-and-release class reject, allowed counterparts for each, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
    * - Litmus outcomes
      - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test: a search for a global memory order that keeps every ppo rule pair by pair, in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
+   * - Random programs
+     - 3,000 small programs on two or three nodes and two words, with random classes and fences. Every execution of each (every choice of load values and every coherence order) is compared with the plain implementation, as for the litmus files.
    * - Long run
      - 100,000 events on four nodes and 48 words, executed in one interleaving so that the model must allow it, then the same run with a forbidden message-passing pattern added. Both must be answered correctly within 5 s.

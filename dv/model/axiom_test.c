@@ -1,6 +1,7 @@
 // Self-test of the axiomatic checker: labelled executions, litmus outcomes and a long random run
 
 #include <dirent.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -16,10 +17,13 @@ typedef unsigned long long u64;
 
 static int failures;
 
-static void fail(const char *format, const char *a, const char *b) {
+static void fail(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
   printf("FAIL ");
-  printf(format, a, b);
+  vprintf(format, args);
   printf("\n");
+  va_end(args);
   failures++;
 }
 
@@ -186,14 +190,14 @@ static void run_cases(const char *folder, int *cases, int *counts) {
   char **names;
   int count = list_files(folder, ".ax", &names);
   if (count <= 0) {
-    fail("no execution cases in %s%s", folder, "");
+    fail("no execution cases in %s", folder);
     return;
   }
   for (int i = 0; i < count; i++) {
     char report[] = "build/axiom/case.report";
     int expect = run_case_file(names[i]);
     if (expect < 0) {
-      fail("%s: no valid expect line%s", names[i], "");
+      fail("%s: no valid expect line", names[i]);
       continue;
     }
     int answer = sp_ax_check(report);
@@ -231,6 +235,8 @@ typedef struct {
 
 static lit_event_t events[MAX_EVENTS];
 static int event_count;
+static int node_count;
+static int collect_outcomes;
 static int load_event[SP_LIT_MAX_OUTCOME];
 static int loads;
 static int location_count;
@@ -347,7 +353,7 @@ static int plain_model_allows(void) {
 }
 
 static int checker_answer(void) {
-  sp_ax_init(sp_lit_nodes());
+  sp_ax_init(node_count);
   for (int e = 0; e < event_count; e++) {
     const lit_event_t *x = &events[e];
     u64 value = x->kind == SP_AX_LOAD ? value_read(e) : x->value;
@@ -369,6 +375,7 @@ static u64 outcome_values[MAX_SEEN_OUTCOMES][SP_LIT_MAX_OUTCOME];
 static int outcome_allowed[MAX_SEEN_OUTCOMES];
 static int outcome_count;
 static int executions, disagreements, undecided;
+static int total_executions;
 static const char *litmus_path;
 
 static void record_execution(void) {
@@ -388,6 +395,7 @@ static void record_execution(void) {
     }
   }
 
+  if (!collect_outcomes) return;
   u64 outcome[SP_LIT_MAX_OUTCOME];
   int length = 0;
   for (int i = 0; i < loads; i++) outcome[length++] = load_value[i];
@@ -415,7 +423,7 @@ static void each_interleaving(int location, int length, int *taken) {
     each_coherence(location + 1, taken);
     return;
   }
-  for (int n = 0; n < sp_lit_nodes(); n++) {
+  for (int n = 0; n < node_count; n++) {
     // the node's next store to the location, in program order
     int next = -1;
     int skipped = 0;
@@ -458,7 +466,7 @@ static void each_load_value(int position) {
 static void run_litmus_file(const char *path, int *files, int *outcomes_checked) {
   litmus_path = path;
   if (sp_lit_load(path)) {
-    fail("%s: cannot read%s", path, "");
+    fail("%s: cannot read", path);
     return;
   }
 
@@ -466,8 +474,10 @@ static void run_litmus_file(const char *path, int *files, int *outcomes_checked)
   event_count = 0;
   loads = 0;
   location_count = 0;
+  node_count = sp_lit_nodes();
+  collect_outcomes = 1;
   memset(store_count, 0, sizeof(store_count));
-  for (int n = 0; n < sp_lit_nodes(); n++) {
+  for (int n = 0; n < node_count; n++) {
     for (int i = 0; i < sp_lit_ops(n); i++) {
       lit_event_t *x = &events[event_count];
       u64 addr;
@@ -488,11 +498,10 @@ static void run_litmus_file(const char *path, int *files, int *outcomes_checked)
 
   outcome_count = executions = disagreements = undecided = 0;
   each_load_value(0);
-  if (undecided) fail("%s: the checker could not decide %s executions", path, "some");
+  if (undecided) fail("%s: the checker could not decide %d executions", path, undecided);
 
   // Every outcome produced must be listed with the right label, and every listed one produced
   int length = loads + sp_lit_finals();
-  int listed = 0;
   for (int k = 0; k < outcome_count; k++) {
     int label = sp_lit_is_forbidden(outcome_values[k]);
     int wanted = outcome_allowed[k] ? 0 : 1;
@@ -503,10 +512,9 @@ static void run_litmus_file(const char *path, int *files, int *outcomes_checked)
              label == 2 ? "not listed" : label ? "forbidden" : "allowed");
       failures++;
     }
-    listed++;
   }
-  (void)listed;
   if (disagreements) failures++;
+  total_executions += executions;
   *outcomes_checked += outcome_count;
   (*files)++;
   printf("%-28s %3d outcomes, %5d executions\n", sp_lit_name(), outcome_count, executions);
@@ -537,20 +545,20 @@ static void run_litmus(const char *folder, int *files, int *outcomes_checked) {
   char **names;
   int count = list_files(folder, ".lit", &names);
   if (count <= 0) {
-    fail("no litmus files in %s%s", folder, "");
+    fail("no litmus files in %s", folder);
     return;
   }
   for (int i = 0; i < count; i++) {
     run_litmus_file(names[i], files, outcomes_checked);
     if (count_listed_outcomes_unseen(names[i])) {
-      fail("%s: lists an outcome that no execution gives%s", names[i], "");
+      fail("%s: lists an outcome that no execution gives", names[i]);
     }
     free(names[i]);
   }
   free(names);
 }
 
-// Long random run, executed in one interleaving, so that every weaker model allows it
+// Random small programs, every execution of each compared with the plain model
 static u64 random_state = 88172645463325252ull;
 static u64 next_random(void) {
   random_state ^= random_state << 13;
@@ -558,6 +566,61 @@ static u64 next_random(void) {
   random_state ^= random_state << 17;
   return random_state;
 }
+
+static void random_programs(int programs) {
+  static const int ords[] = {SP_AX_ORD_NONE, SP_AX_ORD_NONE, SP_AX_ORD_NONE, SP_AX_ORD_ACQ_PC,
+                             SP_AX_ORD_ACQ_SC, SP_AX_ORD_REL_PC, SP_AX_ORD_REL_SC, SP_AX_ORD_ACQ_REL};
+  int before = failures, compared = 0, disagreeing = 0;
+  collect_outcomes = 0;
+  litmus_path = "random program";
+  for (int program = 0; program < programs; program++) {
+    node_count = 2 + (int)(next_random() % 2);
+    location_count = 2;
+    event_count = loads = 0;
+    memset(store_count, 0, sizeof(store_count));
+    u64 next_value = 1;
+    for (int n = 0; n < node_count; n++) {
+      int ops = 1 + (int)(next_random() % 4);
+      for (int i = 0; i < ops && event_count < 9; i++) {
+        lit_event_t *x = &events[event_count];
+        u64 choice = next_random();
+        memset(x, 0, sizeof(*x));
+        x->node = n;
+        x->location = (int)(choice % 2);
+        x->ord = ords[(choice >> 4) % 8];
+        int pick = (int)((choice >> 8) % 8);
+        if (pick < 3 && loads < 5) {
+          x->kind = SP_AX_LOAD;
+          load_event[loads++] = event_count;
+        } else if (pick < 6 && store_count[x->location] < 3) {
+          x->kind = SP_AX_STORE;
+          x->value = next_value++;
+          stores_of[x->location][store_count[x->location]++] = event_count;
+        } else {
+          x->kind = SP_AX_FENCE;
+          x->ord = SP_AX_ORD_NONE;
+          x->location = 0;
+          x->pred = 1 + (int)((choice >> 12) % 3);
+          x->succ = 1 + (int)((choice >> 14) % 3);
+        }
+        event_count++;
+      }
+    }
+    int accesses = loads;
+    for (int l = 0; l < location_count; l++) accesses += store_count[l];
+    if (!accesses) continue;
+    executions = disagreements = undecided = 0;
+    each_load_value(0);
+    compared += executions;
+    disagreeing += disagreements;
+    if (undecided) fail("random program %d: %d executions undecided", program, undecided);
+  }
+  printf("random programs: %d programs, %d executions against the plain model, %d disagree\n",
+         programs, compared, disagreeing);
+  if (disagreeing && failures == before) failures++;
+}
+
+// Long random run, executed in one interleaving, so that every weaker model allows it
 
 // The L2 takes a word's data from its owner whenever ownership moves, and at random write-backs
 static u64 run_memory[64];
@@ -633,8 +696,8 @@ static void timed_run(int break_it) {
   int wanted = break_it ? SP_AX_FORBIDDEN : SP_AX_ALLOWED;
   printf("long run, %d events%s: answer %d in %.2f s\n", nodes * ops + (break_it ? 6 : 0),
          break_it ? " with a forbidden message pass" : "", answer, seconds);
-  if (answer != wanted) fail("long run: wrong answer%s%s", "", "");
-  if (seconds > 5.0) fail("long run: took longer than 5 s%s%s", "", "");
+  if (answer != wanted) fail("long run: answered %d", answer);
+  if (seconds > 5.0) fail("long run: took %.2f s, more than 5 s", seconds);
 }
 
 int main(int argc, char **argv) {
@@ -647,7 +710,9 @@ int main(int argc, char **argv) {
   printf("executions: %d cases, %d allowed, %d forbidden, %d undecided as labelled\n", cases,
          counts[0], counts[1], counts[2]);
   run_litmus(argv[2], &files, &outcomes);
-  printf("litmus: %d files, %d outcomes\n", files, outcomes);
+  printf("litmus: %d files, %d outcomes, %d executions against the plain model\n", files, outcomes,
+         total_executions);
+  random_programs(3000);
   timed_run(0);
   timed_run(1);
 

@@ -2,7 +2,6 @@
 
 #include <ctype.h>
 #include <stdarg.h>
-#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -55,7 +54,6 @@ typedef struct {
 typedef struct {
   u64 addr;
   u64 init;
-  int has_init;
   int broken;           // sub-word or unaligned access seen
   int judged;
   int_vec_t accesses;   // every judged access, in call order
@@ -222,7 +220,6 @@ void sp_ax_init_word(unsigned long long pa_word, unsigned long long value) {
   int index = word_of(pa_word & ~7ull, 1);
   word_t *word = &ax.words.data[index];
   word->init = value;
-  word->has_init = 1;
 }
 
 void sp_ax_shared(unsigned long long lo, unsigned long long hi) {

@@ -851,9 +851,14 @@ static int check_axioms(int judged_words) {
       if (report) write_cycle(report, &graph, &path);
       result = SP_AX_FORBIDDEN;
     } else {
-      say("allowed: %d events on %d nodes, %d judged words, %d coherence messages, "
-          "%d ordering edges\n",
-          ax.events.count, ax.nodes, judged_words, ax.messages.count, graph.edges.count);
+      int accessed = 0;
+      for (int w = 0; w < ax.words.count; w++) {
+        accessed += ax.words.data[w].accesses.count > 0 || ax.words.data[w].broken;
+      }
+      say("allowed: %d events on %d nodes, %d judged words, %d words not judged, "
+          "%d coherence messages, %d ordering edges\n",
+          ax.events.count, ax.nodes, judged_words, accessed - judged_words, ax.messages.count,
+          graph.edges.count);
     }
     graph_free(&graph);
   }

@@ -107,90 +107,65 @@ module sp_dcache_line_pipe
     drain_result_e       result;
   } stage_t;
 
-  typedef struct packed {
-    logic                valid;
-    logic [SET_BITS-1:0] set;
-    logic [WAY_BITS-1:0] way;
-  } upgrade_pin_t;
-
-  stage_t                                    p1_r;
-  stage_t                                    p1_nxt;
-  stage_t                                    p2_r;
-  stage_t                                    p3_r;
-  stage_t                                    p3_nxt;
+  stage_t                                  p1_r;
+  stage_t                                  p1_nxt;
+  stage_t                                  p2_r;
+  stage_t                                  p3_r;
+  stage_t                                  p3_nxt;
   // The victim and drain fields are done with by P4
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                                    p4_r;
+  stage_t                                  p4_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic         [   SLOTS-1:0]               slot_busy_r;
-  logic         [   SLOTS-1:0]               slot_busy_nxt;
-  line_data_t   [   SLOTS-1:0]               slot_data_r;
+  logic       [   SLOTS-1:0]               slot_busy_r;
+  logic       [   SLOTS-1:0]               slot_busy_nxt;
+  line_data_t [   SLOTS-1:0]               slot_data_r;
 
-  upgrade_pin_t [  WC_MAX-1:0]               upin_r;
-  upgrade_pin_t [  WC_MAX-1:0]               upin_nxt;
+  logic       [  WC_MAX-1:0]               upin_valid;
+  logic       [  WC_MAX-1:0][SET_BITS-1:0] upin_set;
+  logic       [  WC_MAX-1:0][WAY_BITS-1:0] upin_way;
+  logic       [  WC_MAX-1:0]               wc_busy;
 
-  logic         [  WC_MAX-1:0][   BANKS-1:0] pending_r;
-  logic         [  WC_MAX-1:0][   BANKS-1:0] pending_nxt;
-  logic         [  WC_MAX-1:0]               armed_r;
-  logic         [  WC_MAX-1:0]               armed_nxt;
-  logic         [  WC_MAX-1:0]               done_ready;
-  logic         [  WC_MAX-1:0]               done_pick;
-
-  logic         [   BANKS-1:0]               urgent_r;
-  logic         [   BANKS-1:0]               urgent_nxt;
-  evict_t                                    evict_r;
-  evict_t                                    evict_nxt;
-  logic                                      install_done_valid_r;
-  fb_id_t                                    install_done_id_r;
+  logic       [   BANKS-1:0]               urgent_r;
+  logic       [   BANKS-1:0]               urgent_nxt;
+  evict_t                                  evict_r;
+  evict_t                                  evict_nxt;
+  logic                                    install_done_valid_r;
+  fb_id_t                                  install_done_id_r;
 
   // P0 install
-  logic         [SET_BITS-1:0]               install_set;
-  logic         [TAG_BITS-1:0]               install_tag;
-  logic         [    WAYS-1:0]               pinned;
-  logic         [    WAYS-1:0]               invalid_ways;
-  logic         [    WAYS-1:0]               open_invalid;
-  logic         [    WAYS-1:0]               open_pick;
-  logic         [    WAYS-1:0]               invalid_pick;
-  logic         [WAY_BITS-1:0]               plru_way;
-  logic         [WAY_BITS-1:0]               victim_way;
-  logic                                      victim_found;
-  logic         [   SLOTS-1:0]               slot_pick;
-  logic                                      slot_free;
-  logic                                      install_set_busy;
-  logic                                      install_can;
-  logic                                      take_install;
+  logic       [SET_BITS-1:0]               install_set;
+  logic       [TAG_BITS-1:0]               install_tag;
+  logic       [    WAYS-1:0]               pinned;
+  logic       [WAY_BITS-1:0]               victim_way;
+  logic                                    victim_found;
+  logic       [   SLOTS-1:0]               slot_pick;
+  logic                                    slot_free;
+  logic                                    install_set_busy;
+  logic                                    install_can;
+  logic                                    take_install;
 
   // P0 drain
-  logic         [SET_BITS-1:0]               drain_set;
-  logic         [TAG_BITS-1:0]               drain_tag;
-  logic         [   BANKS-1:0]               drain_banks;
-  logic                                      drain_line_busy;
-  logic                                      drain_room;
-  logic                                      drain_behind_install;
-  logic                                      drain_can;
-  logic                                      take_drain;
+  logic       [SET_BITS-1:0]               drain_set;
+  logic       [TAG_BITS-1:0]               drain_tag;
+  logic       [   BANKS-1:0]               drain_banks;
+  logic                                    drain_line_busy;
+  logic                                    drain_room;
+  logic                                    drain_behind_install;
+  logic                                    drain_can;
+  logic                                    take_drain;
 
-  logic                                      bubble;
-  logic         [         3:0]               stage_valid;
-  logic         [         3:0]               stage_install;
-  logic         [         3:0][SET_BITS-1:0] stage_set;
-  logic         [         3:0][TAG_BITS-1:0] stage_tag;
+  logic                                    bubble;
+  logic       [         3:0]               stage_valid;
+  logic       [         3:0]               stage_install;
+  logic       [         3:0][SET_BITS-1:0] stage_set;
+  logic       [         3:0][TAG_BITS-1:0] stage_tag;
 
   // P2 drain lookup
-  logic         [    WAYS-1:0]               p2_hit_ways;
-  logic                                      p2_hit;
-  logic         [WAY_BITS-1:0]               p2_hit_way;
-  mesi_e                                     p2_hit_state;
-
-  function automatic logic [WAY_BITS-1:0] plru_victim(logic [WAYS-2:0] bits);
-    int unsigned node;
-    node = 0;
-    for (int level = 0; level < int'(WAY_BITS); level++) begin
-      node = 2 * node + 1 + int'(bits[node]);
-    end
-    return WAY_BITS'(node - (WAYS - 1));
-  endfunction
+  logic       [    WAYS-1:0]               p2_hit_ways;
+  logic                                    p2_hit;
+  logic       [WAY_BITS-1:0]               p2_hit_way;
+  mesi_e                                   p2_hit_state;
 
   function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
     logic [WAY_BITS-1:0] result;
@@ -207,60 +182,26 @@ module sp_dcache_line_pipe
   // needs, so P0 takes nothing while P3 holds a line write.
   assign bubble = p3_r.valid && p3_r.line_write;
 
-  // Install victim: an open invalid way, else the pseudo-LRU way if open,
-  // else the lowest open way. Pinned ways are never open.
+  // Install victim
   assign install_set = i_install.line[SET_BITS-1:0];
   assign install_tag = i_install.line[LINE_ADDR_W-1:SET_BITS];
   assign o_p0_set    = install_set;
 
-  always_comb begin
-    pinned = '0;
-    for (int f = 0; f < int'(FB_MAX); f++) begin
-      if (i_pin[f].valid && i_pin[f].set[SET_BITS-1:0] == install_set) begin
-        pinned[i_pin[f].way[WAY_BITS-1:0]] = 1'b1;
-      end
-    end
-    for (int c = 0; c < int'(WC_MAX); c++) begin
-      if (upin_r[c].valid && upin_r[c].set == install_set) begin
-        pinned[upin_r[c].way] = 1'b1;
-      end
-    end
-  end
-
-  for (genvar w = 0; w < WAYS; w++) begin : g_invalid
-    assign invalid_ways[w] = i_p0_state[w] == MESI_I;
-  end
-
-  assign open_invalid = invalid_ways & ~pinned;
-  assign plru_way     = plru_victim(i_p0_plru);
-
-  sp_prio_pick #(
-      .N(WAYS)
-  ) u_invalid_pick (
-      .i_req  (open_invalid),
-      .o_grant(invalid_pick),
-      .o_valid()
+  sp_dcache_lp_victim #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_victim (
+      .i_install   (i_install),
+      .i_state     (i_p0_state),
+      .i_plru      (i_p0_plru),
+      .i_pin       (i_pin),
+      .i_upin_valid(upin_valid),
+      .i_upin_set  (upin_set),
+      .i_upin_way  (upin_way),
+      .o_way       (victim_way),
+      .o_found     (victim_found),
+      .o_pinned    (pinned)
   );
-
-  sp_prio_pick #(
-      .N(WAYS)
-  ) u_open_pick (
-      .i_req  (~pinned),
-      .o_grant(open_pick),
-      .o_valid(victim_found)
-  );
-
-  always_comb begin
-    if (i_install.upgrade) begin
-      victim_way = i_install.way[WAY_BITS-1:0];
-    end else if (open_invalid != '0) begin
-      victim_way = way_index(invalid_pick);
-    end else if (!pinned[plru_way]) begin
-      victim_way = plru_way;
-    end else begin
-      victim_way = way_index(open_pick);
-    end
-  end
 
   sp_prio_pick #(
       .N(SLOTS)
@@ -463,60 +404,30 @@ module sp_dcache_line_pipe
     end
   end
 
-  // Upgrade pins hold a line that a drain found in S until that drain comes
-  // back, because the miss unit pins it only from a later cycle.
-  always_comb begin
-    upin_nxt = upin_r;
-    if (take_drain) begin
-      upin_nxt[i_drain.wc_id].valid = 1'b0;
-    end
-    if (o_drain_rsp.valid && o_drain_rsp.result == DRAIN_NEED_UPGRADE) begin
-      upin_nxt[p3_r.wc].valid = 1'b1;
-      upin_nxt[p3_r.wc].set   = p3_r.set;
-      upin_nxt[p3_r.wc].way   = p3_r.way;
-    end
-  end
-
-  // Drain completion: every bank word written and the response sent
-  always_comb begin
-    pending_nxt = pending_r;
-    armed_nxt   = armed_r & ~done_pick;
-    for (int b = 0; b < int'(BANKS); b++) begin
-      if (i_bq_wrote_valid[b]) begin
-        pending_nxt[i_bq_wrote_wc[b]][b] = 1'b0;
-      end
-    end
-    if (o_bq_resolve_valid && !o_bq_resolve_confirm) begin
-      pending_nxt[p2_r.wc] = '0;
-    end
-    if (o_drain_rsp.valid && o_drain_rsp.result == DRAIN_WRITTEN) begin
-      armed_nxt[p3_r.wc] = 1'b1;
-    end
-    if (take_drain) begin
-      pending_nxt[i_drain.wc_id] = drain_banks;
-    end
-  end
-
-  for (genvar c = 0; c < WC_MAX; c++) begin : g_done_ready
-    assign done_ready[c] = armed_r[c] && pending_r[c] == '0;
-  end
-
-  sp_prio_pick #(
-      .N(WC_MAX)
-  ) u_done_pick (
-      .i_req  (done_ready),
-      .o_grant(done_pick),
-      .o_valid(o_drain_done_valid)
+  // Drain completion and upgrade pins
+  sp_dcache_lp_drain_done #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_drain_done (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_take_valid     (take_drain),
+      .i_take_wc        (i_drain.wc_id),
+      .i_take_banks     (drain_banks),
+      .i_resolve_valid  (o_bq_resolve_valid),
+      .i_resolve_wc     (o_bq_resolve_wc),
+      .i_resolve_confirm(o_bq_resolve_confirm),
+      .i_wrote_valid    (i_bq_wrote_valid),
+      .i_wrote_wc       (i_bq_wrote_wc),
+      .i_rsp            (o_drain_rsp),
+      .i_rsp_set        (p3_r.set),
+      .o_done_valid     (o_drain_done_valid),
+      .o_done_id        (o_drain_done_id),
+      .o_upin_valid     (upin_valid),
+      .o_upin_set       (upin_set),
+      .o_upin_way       (upin_way),
+      .o_busy           (wc_busy)
   );
-
-  always_comb begin
-    o_drain_done_id = '0;
-    for (int c = 0; c < int'(WC_MAX); c++) begin
-      if (done_pick[c]) begin
-        o_drain_done_id = WC_ID_W'(c);
-      end
-    end
-  end
 
   // Pipe registers
   always_ff @(posedge i_clk) begin
@@ -526,9 +437,6 @@ module sp_dcache_line_pipe
       p3_r                 <= '0;
       p4_r                 <= '0;
       slot_busy_r          <= '0;
-      upin_r               <= '0;
-      pending_r            <= '0;
-      armed_r              <= '0;
       urgent_r             <= '0;
       evict_r              <= '0;
       install_done_valid_r <= 1'b0;
@@ -539,9 +447,6 @@ module sp_dcache_line_pipe
       p3_r                 <= p3_nxt;
       p4_r                 <= p3_r;
       slot_busy_r          <= slot_busy_nxt;
-      upin_r               <= upin_nxt;
-      pending_r            <= pending_nxt;
-      armed_r              <= armed_nxt;
       urgent_r             <= urgent_nxt;
       evict_r              <= evict_nxt;
       install_done_valid_r <= p4_r.valid && p4_r.install;
@@ -562,7 +467,7 @@ module sp_dcache_line_pipe
   // One drain in flight per write-combine entry
   a_drain_wc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_drain |-> pending_r[i_drain.wc_id] == '0 && !armed_r[i_drain.wc_id]
+      take_drain |-> !wc_busy[i_drain.wc_id]
           && !(p1_r.valid && !p1_r.install && p1_r.wc == i_drain.wc_id)
           && !(p2_r.valid && !p2_r.install && p2_r.wc == i_drain.wc_id)
           && !(p3_r.valid && !p3_r.install && p3_r.wc == i_drain.wc_id));

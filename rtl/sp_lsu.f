@@ -7,6 +7,8 @@ common/sp_fifo.sv
 common/sp_ram_1rw.sv
 sp_dcache.sv
 sp_dcache_bank_queue.sv
+sp_dcache_lp_victim.sv
+sp_dcache_lp_drain_done.sv
 sp_dcache_line_pipe.sv
 sp_dcache_state.sv
 sp_dispatch.sv

@@ -35,7 +35,16 @@ module sp_dcache
     output logic       o_drain_ready,
     output drain_rsp_t o_drain_rsp,
     output logic       o_drain_done_valid,
-    output wc_id_t     o_drain_done_id
+    output wc_id_t     o_drain_done_id,
+
+    // Snoops
+    input  snoop_req_t i_snoop,
+    output logic       o_snoop_ready,
+    output snoop_rsp_t o_snoop_rsp,
+    input  snp_hold_t  i_snp_hold,
+
+    // Snoop and eviction marks
+    output line_mark_t o_mark
 );
 
   localparam int unsigned SETS = L1_KIB * 1024 / LINE_BYTES / L1_WAYS;
@@ -77,6 +86,7 @@ module sp_dcache
   // Data banks
   xdata_t     [      BANKS-1:0][    WAYS-1:0]               bank_rdata;
   logic                                                     line_rd_valid;
+  logic                                                     line_rd_all;
   logic       [   SET_BITS-1:0]                             line_rd_set;
   logic       [   WAY_BITS-1:0]                             line_rd_way;
   logic                                                     line_wr_valid;
@@ -96,6 +106,8 @@ module sp_dcache
   logic       [      BANKS-1:0]                             bq_install_match;
   line_addr_t                                               bq_drain_line;
   logic       [      BANKS-1:0]                             bq_drain_match;
+  line_addr_t                                               bq_snoop_line;
+  logic       [      BANKS-1:0]                             bq_snoop_match;
   logic                                                     bq_resolve_valid;
   wc_id_t                                                   bq_resolve_wc;
   logic                                                     bq_resolve_confirm;
@@ -181,7 +193,7 @@ module sp_dcache
       assign queue_read = bq_grant[b] && !bq_op_write[b]
           && (!bq_op_way_known[b] || bq_op_way[b] == WAY_BITS'(w));
       assign queue_write = bq_grant[b] && bq_op_write[b] && bq_op_way[b] == WAY_BITS'(w);
-      assign line_read = line_rd_valid && line_rd_way == WAY_BITS'(w);
+      assign line_read = line_rd_valid && (line_rd_all || line_rd_way == WAY_BITS'(w));
       assign line_write = line_wr_valid && line_wr_way == WAY_BITS'(w);
 
       assign enable = load_read || queue_read || queue_write || line_read || line_write;
@@ -371,6 +383,11 @@ module sp_dcache
       .o_drain_rsp         (o_drain_rsp),
       .o_drain_done_valid  (o_drain_done_valid),
       .o_drain_done_id     (o_drain_done_id),
+      .i_snoop             (i_snoop),
+      .o_snoop_ready       (o_snoop_ready),
+      .o_snoop_rsp         (o_snoop_rsp),
+      .i_snp_hold          (i_snp_hold),
+      .o_mark              (o_mark),
       .o_p0_set            (rd_set[RD_P0]),
       .i_p0_state          (rd_state[RD_P0]),
       .i_p0_plru           (rd_plru[RD_P0]),
@@ -388,6 +405,7 @@ module sp_dcache
       .o_tag_wr_way        (tag_wr_way),
       .o_tag_wr_tag        (tag_wr_tag),
       .o_line_rd_valid     (line_rd_valid),
+      .o_line_rd_all       (line_rd_all),
       .o_line_rd_set       (line_rd_set),
       .o_line_rd_way       (line_rd_way),
       .i_bank_rdata        (bank_rdata),
@@ -405,6 +423,8 @@ module sp_dcache
       .i_bq_install_match  (bq_install_match),
       .o_bq_drain_line     (bq_drain_line),
       .i_bq_drain_match    (bq_drain_match),
+      .o_bq_snoop_line     (bq_snoop_line),
+      .i_bq_snoop_match    (bq_snoop_match),
       .o_bq_resolve_valid  (bq_resolve_valid),
       .o_bq_resolve_wc     (bq_resolve_wc),
       .o_bq_resolve_confirm(bq_resolve_confirm),
@@ -435,6 +455,8 @@ module sp_dcache
         .o_install_match  (bq_install_match[b]),
         .i_drain_line     (bq_drain_line),
         .o_drain_match    (bq_drain_match[b]),
+        .i_snoop_line     (bq_snoop_line),
+        .o_snoop_match    (bq_snoop_match[b]),
         .i_resolve_valid  (bq_resolve_valid),
         .i_resolve_wc     (bq_resolve_wc),
         .i_resolve_confirm(bq_resolve_confirm),

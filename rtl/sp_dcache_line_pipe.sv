@@ -1,11 +1,12 @@
 // Line pipe of the data cache, the only writer of tags, state and data
 //
-// P0 takes an install ahead of a drain and refuses an install whose set, or
-// a drain whose line, is still busy in P1 to P4 or in a bank queue. P1 reads
-// the tag copy and any dirty victim, P2 compares tags and resolves the
-// drain's bank queue entries, P3 answers the drain and presents the victim,
-// and P4 writes state, tags and install data. Drain data goes into the bank
-// queues at P0 and never travels down the pipe.
+// P0 takes an install, then a snoop, then a drain, and refuses an install
+// whose set, or a snoop or drain whose line, is still busy in P1 to P4 or in
+// a bank queue. P1 reads the tag copy, a dirty victim or the snooped line,
+// P2 compares tags and resolves the drain's bank queue entries, P3 answers
+// the drain and presents the victim, and P4 writes state, tags and install
+// data and answers the snoop. Drain data goes into the bank queues at P0 and
+// never travels down the pipe.
 module sp_dcache_line_pipe
   import sp_lsu_pkg::*;
 #(
@@ -33,6 +34,15 @@ module sp_dcache_line_pipe
     output logic       o_drain_done_valid,
     output wc_id_t     o_drain_done_id,
 
+    // Snoops from the miss unit, and the line under the atomic hold
+    input  snoop_req_t i_snoop,
+    output logic       o_snoop_ready,
+    output snoop_rsp_t o_snoop_rsp,
+    input  snp_hold_t  i_snp_hold,
+
+    // Line whose state a snoop or an eviction changes
+    output line_mark_t o_mark,
+
     // State flops
     output logic  [SET_BITS-1:0] o_p0_set,
     input  mesi_e [    WAYS-1:0] i_p0_state,
@@ -55,6 +65,7 @@ module sp_dcache_line_pipe
 
     // Whole-line data access
     output logic                                o_line_rd_valid,
+    output logic                                o_line_rd_all,
     output logic       [SET_BITS-1:0]           o_line_rd_set,
     output logic       [WAY_BITS-1:0]           o_line_rd_way,
     input  xdata_t     [   BANKS-1:0][WAYS-1:0] i_bank_rdata,
@@ -74,6 +85,8 @@ module sp_dcache_line_pipe
     input  logic       [   BANKS-1:0] i_bq_install_match,
     output line_addr_t                o_bq_drain_line,
     input  logic       [   BANKS-1:0] i_bq_drain_match,
+    output line_addr_t                o_bq_snoop_line,
+    input  logic       [   BANKS-1:0] i_bq_snoop_match,
     output logic                      o_bq_resolve_valid,
     output wc_id_t                    o_bq_resolve_wc,
     output logic                      o_bq_resolve_confirm,
@@ -93,6 +106,11 @@ module sp_dcache_line_pipe
   typedef struct packed {
     logic                valid;
     logic                install;
+    logic                snoop;
+    logic                invalidate;
+    logic                hit;
+    mesi_e               old_state;
+    logic [TAG_BITS-1:0] victim_tag;
     logic [SET_BITS-1:0] set;
     logic [TAG_BITS-1:0] tag;
     logic [WAY_BITS-1:0] way;
@@ -152,20 +170,36 @@ module sp_dcache_line_pipe
   logic                                    drain_line_busy;
   logic                                    drain_room;
   logic                                    drain_behind_install;
+  logic                                    drain_behind_snoop;
   logic                                    drain_can;
   logic                                    take_drain;
+
+  // P0 snoop
+  logic       [SET_BITS-1:0]               snoop_set;
+  logic       [TAG_BITS-1:0]               snoop_tag;
+  logic                                    snoop_line_busy;
+  logic                                    snoop_held;
+  logic                                    snoop_can;
+  logic                                    take_snoop;
 
   logic                                    bubble;
   logic       [         3:0]               stage_valid;
   logic       [         3:0]               stage_install;
+  logic                                    p1_drain;
   logic       [         3:0][SET_BITS-1:0] stage_set;
   logic       [         3:0][TAG_BITS-1:0] stage_tag;
 
-  // P2 drain lookup
+  // P2 lookup
   logic       [    WAYS-1:0]               p2_hit_ways;
   logic                                    p2_hit;
   logic       [WAY_BITS-1:0]               p2_hit_way;
   mesi_e                                   p2_hit_state;
+  logic                                    p2_drain;
+  logic                                    p3_drain;
+  logic                                    p4_drain;
+  line_data_t                              snoop_data_r;
+  logic                                    snoop_change;
+  logic                                    p4_written;
 
   function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
     logic [WAY_BITS-1:0] result;
@@ -213,6 +247,7 @@ module sp_dcache_line_pipe
 
   assign o_bq_install_set = install_set;
   assign o_bq_drain_line  = i_drain.line;
+  assign o_bq_snoop_line  = i_snoop.line;
 
   // An install conflicts with anything in its set, because its victim can
   // be any line there. Drains of different lines in one set do not meet.
@@ -224,6 +259,7 @@ module sp_dcache_line_pipe
   always_comb begin
     install_set_busy = i_bq_install_match != '0;
     drain_line_busy  = i_bq_drain_match != '0;
+    snoop_line_busy  = i_bq_snoop_match != '0;
     for (int s = 0; s < 4; s++) begin
       if (stage_valid[s] && stage_set[s] == install_set) begin
         install_set_busy = 1'b1;
@@ -232,6 +268,10 @@ module sp_dcache_line_pipe
           && (stage_install[s] || stage_tag[s] == drain_tag)) begin
         drain_line_busy = 1'b1;
       end
+      if (stage_valid[s] && stage_set[s] == snoop_set
+          && (stage_install[s] || stage_tag[s] == snoop_tag)) begin
+        snoop_line_busy = 1'b1;
+      end
     end
   end
 
@@ -239,6 +279,16 @@ module sp_dcache_line_pipe
       && (i_install.upgrade || victim_found);
   assign take_install = i_install.valid && install_can;
   assign o_install_ready = install_can;
+
+  // P0 snoop. A snoop to the line under the atomic hold is not taken and
+  // blocks nothing, so the SC or AMO that holds the line can still pass.
+  assign snoop_set = i_snoop.line[SET_BITS-1:0];
+  assign snoop_tag = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
+  assign snoop_held = i_snp_hold.valid && i_snp_hold.line == i_snoop.line;
+
+  assign snoop_can = i_rst_n && !bubble && !snoop_line_busy && !snoop_held && !take_install;
+  assign take_snoop = i_snoop.valid && snoop_can;
+  assign o_snoop_ready = snoop_can;
 
   // P0 drain
   assign drain_set = i_drain.line[SET_BITS-1:0];
@@ -256,8 +306,12 @@ module sp_dcache_line_pipe
   // what releases the pin.
   assign drain_behind_install = i_install.valid && install_set == drain_set && install_set_busy;
 
+  // Likewise a drain keeps out of the line of a snoop that waits on it,
+  // unless the hold keeps the snoop out
+  assign drain_behind_snoop = i_snoop.valid && !snoop_held && i_snoop.line == i_drain.line;
+
   assign drain_can = i_rst_n && !bubble && !drain_line_busy && drain_room && !drain_behind_install
-      && !take_install;
+      && !drain_behind_snoop && !take_install && !take_snoop;
   assign take_drain = i_drain.valid && drain_can;
   assign o_drain_ready = drain_can;
 
@@ -272,6 +326,7 @@ module sp_dcache_line_pipe
   always_comb begin
     for (int b = 0; b < int'(BANKS); b++) begin
       urgent_nxt[b] = (i_install.valid && !take_install && i_bq_install_match[b])
+          || (i_snoop.valid && !take_snoop && !snoop_held && i_bq_snoop_match[b])
           || (i_drain.valid && !take_drain
               && (i_bq_drain_match[b] || (drain_banks[b] && !i_bq_free[b])));
     end
@@ -295,6 +350,12 @@ module sp_dcache_line_pipe
       p1_nxt.new_state    = i_install.state;
       p1_nxt.fb_id        = i_install.fb_id;
       p1_nxt.slot         = slot_pick[1];
+    end else if (take_snoop) begin
+      p1_nxt.valid      = 1'b1;
+      p1_nxt.snoop      = 1'b1;
+      p1_nxt.invalidate = i_snoop.invalidate;
+      p1_nxt.set        = snoop_set;
+      p1_nxt.tag        = snoop_tag;
     end else if (take_drain) begin
       p1_nxt.valid = 1'b1;
       p1_nxt.set   = drain_set;
@@ -306,7 +367,8 @@ module sp_dcache_line_pipe
   // P1 reads
   assign o_tag_rd_en     = p1_r.valid;
   assign o_tag_rd_set    = p1_r.set;
-  assign o_line_rd_valid = p1_r.valid && p1_r.victim_dirty;
+  assign o_line_rd_valid = p1_r.valid && (p1_r.victim_dirty || p1_r.snoop);
+  assign o_line_rd_all   = p1_r.snoop;
   assign o_line_rd_set   = p1_r.set;
   assign o_line_rd_way   = p1_r.way;
 
@@ -321,9 +383,27 @@ module sp_dcache_line_pipe
   assign p2_hit_way   = way_index(p2_hit_ways);
   assign p2_hit_state = i_p2_state[p2_hit_way];
 
+  assign p1_drain     = p1_r.valid && !p1_r.install && !p1_r.snoop;
+  assign p2_drain     = p2_r.valid && !p2_r.install && !p2_r.snoop;
+  assign p3_drain     = p3_r.valid && !p3_r.install && !p3_r.snoop;
+  assign p4_drain     = p4_r.valid && !p4_r.install && !p4_r.snoop;
+
   always_comb begin
     p3_nxt = p2_r;
-    if (p2_r.valid && !p2_r.install) begin
+    if (p2_r.install) begin
+      p3_nxt.victim_tag = i_tag_rdata[p2_r.way];
+    end
+    if (p2_r.snoop) begin
+      p3_nxt.way       = p2_hit_way;
+      p3_nxt.hit       = p2_hit;
+      p3_nxt.old_state = p2_hit ? p2_hit_state : MESI_I;
+      if (p2_r.invalidate || !p2_hit) begin
+        p3_nxt.new_state = MESI_I;
+      end else begin
+        p3_nxt.new_state = MESI_S;
+      end
+    end
+    if (p2_drain) begin
       p3_nxt.way = p2_hit_way;
       if (!p2_hit) begin
         p3_nxt.result = DRAIN_NEED_GETM;
@@ -335,7 +415,7 @@ module sp_dcache_line_pipe
     end
   end
 
-  assign o_bq_resolve_valid   = p2_r.valid && !p2_r.install;
+  assign o_bq_resolve_valid   = p2_drain;
   assign o_bq_resolve_wc      = p2_r.wc;
   assign o_bq_resolve_confirm = p3_nxt.result == DRAIN_WRITTEN;
   assign o_bq_resolve_way     = p2_hit_way;
@@ -353,34 +433,64 @@ module sp_dcache_line_pipe
     end
   end
 
-  assign o_evict              = evict_r;
+  assign o_evict = evict_r;
+
+  // P2 snoop data, kept until the answer in P4. The miss unit has one snoop
+  // in the pipe at a time.
+  always_ff @(posedge i_clk) begin
+    if (p2_r.valid && p2_r.snoop) begin
+      for (int b = 0; b < int'(BANKS); b++) begin
+        snoop_data_r[b*XLEN+:XLEN] <= i_bank_rdata[b][p2_hit_way];
+      end
+    end
+  end
+
+  // P4 snoop answer and marks
+  assign snoop_change = p4_r.valid && p4_r.snoop && p4_r.hit && p4_r.new_state != p4_r.old_state;
+  assign p4_written = p4_drain && p4_r.result == DRAIN_WRITTEN;
+
+  assign o_snoop_rsp.valid = p4_r.valid && p4_r.snoop;
+  assign o_snoop_rsp.hit = p4_r.hit;
+  assign o_snoop_rsp.dirty = p4_r.hit && p4_r.old_state == MESI_M;
+  assign o_snoop_rsp.data = snoop_data_r;
+
+  always_comb begin
+    o_mark = '0;
+    if (snoop_change) begin
+      o_mark.valid = 1'b1;
+      o_mark.line  = {p4_r.tag, p4_r.set};
+    end else if (p4_r.valid && p4_r.install && p4_r.victim_valid) begin
+      o_mark.valid = 1'b1;
+      o_mark.line  = {p4_r.victim_tag, p4_r.set};
+    end
+  end
 
   // P4 writes
-  assign o_state_wr_valid     = p4_r.valid && (p4_r.install || p4_r.result == DRAIN_WRITTEN);
-  assign o_state_wr_set       = p4_r.set;
-  assign o_state_wr_way       = p4_r.way;
-  assign o_state_wr_state     = p4_r.install ? p4_r.new_state : MESI_M;
+  assign o_state_wr_valid = (p4_r.valid && p4_r.install) || snoop_change || p4_written;
+  assign o_state_wr_set   = p4_r.set;
+  assign o_state_wr_way   = p4_r.way;
+  assign o_state_wr_state = (p4_r.install || p4_r.snoop) ? p4_r.new_state : MESI_M;
 
-  assign o_touch_valid        = o_state_wr_valid;
-  assign o_touch_set          = p4_r.set;
-  assign o_touch_way          = p4_r.way;
+  assign o_touch_valid = (p4_r.valid && p4_r.install) || p4_written;
+  assign o_touch_set   = p4_r.set;
+  assign o_touch_way   = p4_r.way;
 
-  assign o_tag_wr_valid       = p4_r.valid && p4_r.line_write;
-  assign o_tag_wr_set         = p4_r.set;
-  assign o_tag_wr_way         = p4_r.way;
-  assign o_tag_wr_tag         = p4_r.tag;
+  assign o_tag_wr_valid = p4_r.valid && p4_r.line_write;
+  assign o_tag_wr_set   = p4_r.set;
+  assign o_tag_wr_way   = p4_r.way;
+  assign o_tag_wr_tag   = p4_r.tag;
 
-  assign o_line_wr_valid      = p4_r.valid && p4_r.line_write;
-  assign o_line_wr_set        = p4_r.set;
-  assign o_line_wr_way        = p4_r.way;
-  assign o_line_wr_data       = slot_data_r[p4_r.slot];
+  assign o_line_wr_valid = p4_r.valid && p4_r.line_write;
+  assign o_line_wr_set   = p4_r.set;
+  assign o_line_wr_way   = p4_r.way;
+  assign o_line_wr_data  = slot_data_r[p4_r.slot];
 
   // Drains answer from P3, a cycle ahead of their state write, so that the
   // write-combine entry frees early. Nothing can meet the line before P4.
-  assign o_drain_rsp.valid    = p3_r.valid && !p3_r.install;
-  assign o_drain_rsp.wc_id    = p3_r.wc;
-  assign o_drain_rsp.result   = p3_r.result;
-  assign o_drain_rsp.way      = way_t'(p3_r.way);
+  assign o_drain_rsp.valid  = p3_drain;
+  assign o_drain_rsp.wc_id  = p3_r.wc;
+  assign o_drain_rsp.result = p3_r.result;
+  assign o_drain_rsp.way    = way_t'(p3_r.way);
 
   assign o_install_done_valid = install_done_valid_r;
   assign o_install_done_id    = install_done_id_r;
@@ -468,21 +578,47 @@ module sp_dcache_line_pipe
   a_drain_wc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_drain |-> !wc_busy[i_drain.wc_id]
-          && !(p1_r.valid && !p1_r.install && p1_r.wc == i_drain.wc_id)
-          && !(p2_r.valid && !p2_r.install && p2_r.wc == i_drain.wc_id)
-          && !(p3_r.valid && !p3_r.install && p3_r.wc == i_drain.wc_id));
+          && !(p1_drain && p1_r.wc == i_drain.wc_id)
+          && !(p2_drain && p2_r.wc == i_drain.wc_id)
+          && !(p3_drain && p3_r.wc == i_drain.wc_id));
 
   // An install victim is never pinned
   a_victim_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_install && !i_install.upgrade |-> !pinned[victim_way]);
 
-  // An upgrade finds its own line still in the given way; without snoops
-  // nothing can take a pinned line away
+  // An UpgradeAck finds its own line still in the given way. Only a snoop
+  // can take the line away, and then the answer is Data, which may find
+  // the pinned way invalid.
   a_upgrade_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p2_r.valid && p2_r.install && p2_r.upgrade
-      |-> i_p2_state[p2_r.way] != MESI_I && i_tag_rdata[p2_r.way] == p2_r.tag);
+      |-> (i_p2_state[p2_r.way] != MESI_I && i_tag_rdata[p2_r.way] == p2_r.tag)
+          || (p2_r.line_write && i_p2_state[p2_r.way] == MESI_I));
+
+  a_snoop_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snoop.valid && !o_snoop_ready |=> i_snoop.valid && $stable(
+      i_snoop.line
+  ));
+
+  // A held snoop never enters the pipe
+  a_held_snoop_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !snoop_held);
+
+  // One snoop in P1 to P4 at a time, as the miss unit sends them
+  a_one_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_snoop |-> !(p1_r.valid && p1_r.snoop) && !(p2_r.valid && p2_r.snoop)
+          && !(p3_r.valid && p3_r.snoop) && !(p4_r.valid && p4_r.snoop));
+
+  // Snoops only lower a state, and never meet a queued write of their line
+  a_snoop_lowers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      snoop_change |-> p4_r.new_state == MESI_I || p4_r.old_state inside {MESI_E, MESI_M});
+
+  a_snoop_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> i_bq_snoop_match == '0);
 
   // A fill never brings in a line the cache already holds
   a_install_absent :

@@ -18,6 +18,7 @@ sp_load_pipe_align.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
 sp_miss_unit.sv
+sp_miss_unit_snoop.sv
 sp_miss_unit_wb.sv
 sp_sta_pipe.sv
 sp_store_drain.sv

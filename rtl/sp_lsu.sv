@@ -227,6 +227,13 @@ module sp_lsu
   logic                                        install_done_valid;
   fb_id_t                                      install_done_id;
   evict_t                                      evict;
+  snoop_req_t                                  dc_snoop;
+  logic                                        dc_snoop_ready;
+  snoop_rsp_t                                  dc_snoop_rsp;
+  // Marks go to the load queue and the load pipes once they take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_mark_t                                  dc_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sp_dispatch #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -446,7 +453,12 @@ module sp_lsu
       .o_drain_ready       (dc_drain_ready),
       .o_drain_rsp         (dc_drain_rsp),
       .o_drain_done_valid  (dc_drain_done_valid),
-      .o_drain_done_id     (dc_drain_done_id)
+      .o_drain_done_id     (dc_drain_done_id),
+      .i_snoop             (dc_snoop),
+      .o_snoop_ready       (dc_snoop_ready),
+      .o_snoop_rsp         (dc_snoop_rsp),
+      .i_snp_hold          ('0),
+      .o_mark              (dc_mark)
   );
 
   sp_miss_unit #(
@@ -466,6 +478,9 @@ module sp_lsu
       .i_install_done_valid(install_done_valid),
       .i_install_done_id   (install_done_id),
       .i_evict             (evict),
+      .o_snoop             (dc_snoop),
+      .i_snoop_ready       (dc_snoop_ready),
+      .i_snoop_rsp         (dc_snoop_rsp),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
       .o_pin               (fb_pin),
@@ -483,6 +498,11 @@ module sp_lsu
       .i_l2_rsp_state      (i_l2_rsp_state),
       .i_l2_rsp_data       (i_l2_rsp_data),
       .i_l2_rsp_last       (i_l2_rsp_last),
+      .i_l2_snp_valid      (i_l2_snp_valid),
+      .o_l2_snp_ready      (o_l2_snp_ready),
+      .i_l2_snp_op         (i_l2_snp_op),
+      .i_l2_snp_line       (i_l2_snp_line),
+      .i_l2_snp_id         (i_l2_snp_id),
       .o_l2_ack_valid      (o_l2_ack_valid),
       .i_l2_ack_ready      (i_l2_ack_ready),
       .o_l2_ack_op         (o_l2_ack_op),
@@ -510,9 +530,6 @@ module sp_lsu
       .i_fb_busy      (fb_busy),
       .o_wc_done      (wc_done)
   );
-
-  // Snoops are not accepted until the snoop path is built
-  assign o_l2_snp_ready = 1'b0;
 
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;

@@ -545,6 +545,26 @@ package sp_lsu_pkg;
   } mdp_train_t;
 
   //--------------------------------------------------------------------
+  // Snoop path, miss unit to data cache
+  //--------------------------------------------------------------------
+
+  // Snoop handed to the line pipe. SnpUnique sets invalidate.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    logic       invalidate;
+  } snoop_req_t;
+
+  // Line-pipe answer in P4: whether the line was held, and its data when it
+  // was dirty
+  typedef struct packed {
+    logic       valid;
+    logic       hit;
+    logic       dirty;
+    line_data_t data;
+  } snoop_rsp_t;
+
+  //--------------------------------------------------------------------
   // Age and position compares
   //--------------------------------------------------------------------
 

@@ -5,7 +5,9 @@
 // already there. A buffer sends its Get or Upgrade, collects the two response
 // beats in flops, hands the line to the line pipe and sends CompAck once the
 // install is done. Dirty victims go to the write-back buffer, and a Get for a
-// line that sits there waits in its fill buffer until the PutAck.
+// line that sits there waits in its fill buffer until the PutAck. Snoops are
+// taken one at a time through the line pipe; a line the cache no longer
+// holds is answered from the write-back buffer or with SnoopAck.
 module sp_miss_unit
   import sp_lsu_pkg::*;
 #(
@@ -32,6 +34,11 @@ module sp_miss_unit
     input  fb_id_t       i_install_done_id,
     input  evict_t       i_evict,
 
+    // Snoops through the line pipe
+    output snoop_req_t o_snoop,
+    input  logic       i_snoop_ready,
+    input  snoop_rsp_t i_snoop_rsp,
+
     // Levels for the load queue and the line pipe
     output logic [FB_MAX-1:0] o_fb_busy,
     output logic              o_fb_full,
@@ -54,6 +61,13 @@ module sp_miss_unit
     input  mesi_e                    i_l2_rsp_state,
     input  beat_t                    i_l2_rsp_data,
     input  logic                     i_l2_rsp_last,
+
+    // L2 snoop
+    input  logic                      i_l2_snp_valid,
+    output logic                      o_l2_snp_ready,
+    input  l2_snp_op_e                i_l2_snp_op,
+    input  line_addr_t                i_l2_snp_line,
+    input  logic       [SNP_ID_W-1:0] i_l2_snp_id,
 
     // L2 acknowledge
     output logic                     o_l2_ack_valid,
@@ -394,13 +408,51 @@ module sp_miss_unit
   assign o_install.way      = way_r[inst_fb_r];
   assign o_install.data     = data_r[inst_fb_r];
 
+  // Snoops
+  logic                      snp_answer_valid;
+  logic                      snp_answer_data;
+  logic       [SNP_ID_W-1:0] snp_answer_id;
+  line_data_t                snp_answer_line;
+  logic                      snp_done;
+  logic                      wb_lookup_valid;
+  line_addr_t                wb_lookup_line;
+  logic                      wb_snoop_hit;
+  line_data_t                wb_snoop_data;
+
+  sp_miss_unit_snoop u_snoop (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rst_done       (rst_seen_r),
+      .i_l2_snp_valid   (i_l2_snp_valid),
+      .o_l2_snp_ready   (o_l2_snp_ready),
+      .i_l2_snp_op      (i_l2_snp_op),
+      .i_l2_snp_line    (i_l2_snp_line),
+      .i_l2_snp_id      (i_l2_snp_id),
+      .o_snoop          (o_snoop),
+      .i_snoop_ready    (i_snoop_ready),
+      .i_snoop_rsp      (i_snoop_rsp),
+      .o_wb_lookup_valid(wb_lookup_valid),
+      .o_wb_lookup_line (wb_lookup_line),
+      .i_wb_hit         (wb_snoop_hit),
+      .i_wb_data        (wb_snoop_data),
+      .o_answer_valid   (snp_answer_valid),
+      .o_answer_data    (snp_answer_data),
+      .o_answer_id      (snp_answer_id),
+      .o_answer_line    (snp_answer_line),
+      .i_answer_done    (snp_done)
+  );
+
   // Acknowledge channel: CompAck once the install is done. The CompAck leaves
   // from a register, so a buffer stays matchable for two cycles after its
   // install and a load that read the tags just before the install merges
   // instead of sending a second Get.
   logic    ack_valid_r;
+  logic    ack_snoop_r;
+  logic    ack_high_r;
   fb_idx_t ack_fb_r;
   logic    ack_done;
+  logic    ack_comp_load;
+  logic    ack_snoop_load;
   logic    ack_load;
   logic    ack_pick_valid;
   fb_vec_t ack_cand;
@@ -415,22 +467,26 @@ module sp_miss_unit
     end
   end
 
-  assign ack_done = ack_valid_r && i_l2_ack_ready;
+  // A snoop answer goes ahead of CompAck, and SnoopAckData takes two beats
+  assign ack_done = ack_valid_r && i_l2_ack_ready && (!ack_snoop_r || !snp_answer_data || ack_high_r);
+  assign snp_done = ack_done && ack_snoop_r;
 
   // The grant is kept with the register, so that its sent vector needs no decode
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_onehot_r <= '0;
-    end else if (ack_load) begin
+    end else if (ack_comp_load) begin
       ack_onehot_r <= ack_grant;
     end else if (ack_done) begin
       ack_onehot_r <= '0;
     end
   end
 
-  assign ack_sent = ack_done ? ack_onehot_r : '0;
-  assign ack_load = (!ack_valid_r || ack_done) && ack_pick_valid;
+  assign ack_sent       = ack_done ? ack_onehot_r : '0;
+  assign ack_snoop_load = (!ack_valid_r || ack_done) && snp_answer_valid && !ack_snoop_r;
+  assign ack_comp_load  = (!ack_valid_r || ack_done) && ack_pick_valid && !ack_snoop_load;
+  assign ack_load       = ack_snoop_load || ack_comp_load;
 
   sp_rr_arb #(
       .N(FILL_BUFFERS)
@@ -438,7 +494,7 @@ module sp_miss_unit
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (ack_cand),
-      .i_accept     (ack_load),
+      .i_accept     (ack_comp_load),
       .o_grant      (ack_grant),
       .o_grant_index(ack_grant_index),
       .o_valid      (ack_pick_valid)
@@ -447,20 +503,41 @@ module sp_miss_unit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_valid_r <= 1'b0;
+      ack_snoop_r <= 1'b0;
+      ack_high_r  <= 1'b0;
       ack_fb_r    <= '0;
     end else if (ack_load) begin
       ack_valid_r <= 1'b1;
+      ack_snoop_r <= ack_snoop_load;
+      ack_high_r  <= 1'b0;
       ack_fb_r    <= ack_grant_index;
     end else if (ack_done) begin
       ack_valid_r <= 1'b0;
+      ack_snoop_r <= 1'b0;
+      ack_high_r  <= 1'b0;
+    end else if (ack_valid_r && i_l2_ack_ready) begin
+      ack_high_r <= 1'b1;
     end
   end
 
   assign o_l2_ack_valid = ack_valid_r;
-  assign o_l2_ack_op    = L2_COMP_ACK;
-  assign o_l2_ack_id    = L2_ID_W'(ack_fb_r);
-  assign o_l2_ack_data  = '0;
-  assign o_l2_ack_last  = 1'b1;
+
+  always_comb begin
+    o_l2_ack_op   = L2_COMP_ACK;
+    o_l2_ack_id   = L2_ID_W'(ack_fb_r);
+    o_l2_ack_data = '0;
+    o_l2_ack_last = 1'b1;
+    if (ack_snoop_r) begin
+      o_l2_ack_id = L2_ID_W'(snp_answer_id);
+      if (snp_answer_data) begin
+        o_l2_ack_op = L2_SNOOP_ACK_DATA;
+        o_l2_ack_data = ack_high_r ? snp_answer_line[LINE_W-1:BEAT_W] : snp_answer_line[BEAT_W-1:0];
+        o_l2_ack_last = ack_high_r;
+      end else begin
+        o_l2_ack_op = L2_SNOOP_ACK;
+      end
+    end
+  end
 
   // Fill buffer states
   always_comb begin
@@ -572,7 +649,11 @@ module sp_miss_unit
       .i_rd_high      (req_high_r),
       .o_rd_data      (wb_rd_data),
       .i_put_ack_valid(wb_put_ack),
-      .i_put_ack_id   (i_l2_rsp_id[WB_W-1:0])
+      .i_put_ack_id   (i_l2_rsp_id[WB_W-1:0]),
+      .i_snoop_valid  (wb_lookup_valid),
+      .i_snoop_line   (wb_lookup_line),
+      .o_snoop_hit    (wb_snoop_hit),
+      .o_snoop_data   (wb_snoop_data)
   );
 
   // Levels and pins
@@ -599,8 +680,22 @@ module sp_miss_unit
 
   // Reset: no transfer accepted or offered in reset and the cycle after
   a_quiet_after_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_rsp_ready && !o_l2_req_valid &&
-      !o_l2_ack_valid && !o_install.valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_rsp_ready && !o_l2_snp_ready &&
+      !o_l2_req_valid && !o_l2_ack_valid && !o_install.valid && !o_snoop.valid);
+
+  // No snoop answer without a snoop
+  a_snoop_ack_has_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_ack_valid && o_l2_ack_op != L2_COMP_ACK |-> snp_answer_valid);
+
+  // The L2 holds a snoop back while a fill for its line has data and no
+  // CompAck yet
+  for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_snoop_fill
+    a_snoop_not_on_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_l2_snp_valid && o_l2_snp_ready && fb_live[f] && line_r[f] == i_l2_snp_line
+        |-> state_r[f] inside {FB_HOLD, FB_REQ, FB_WAIT});
+  end
 
   // Channel handshakes hold their payload
   logic   req_stall;
@@ -633,6 +728,16 @@ module sp_miss_unit
 
   a_ack_id_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(o_l2_ack_id));
+
+  a_ack_op_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(o_l2_ack_op));
+
+  a_ack_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(
+      o_l2_ack_data
+  ) && $stable(
+      o_l2_ack_last
+  ));
 
   a_install_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) install_stall |=> o_install.valid);

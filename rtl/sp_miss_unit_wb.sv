@@ -2,8 +2,8 @@
 //
 // Every dirty victim takes an entry and leaves as a two-beat PutM. The entry
 // keeps its line until PutAck, so that the miss unit holds back any Get for
-// that line. The stale states belong to the snoop path: a snoop answered from
-// an entry makes its later PutM stale, and the entry then only waits to free.
+// that line. A snoop that finds an entry takes its data once and makes the
+// PutM stale; the stale entry still sends its PutM and waits for PutAck.
 module sp_miss_unit_wb
   import sp_lsu_pkg::*;
 #(
@@ -32,7 +32,13 @@ module sp_miss_unit_wb
 
     // PutAck from the response channel
     input logic               i_put_ack_valid,
-    input logic [ENTRY_W-1:0] i_put_ack_id
+    input logic [ENTRY_W-1:0] i_put_ack_id,
+
+    // Snoop lookup, in the cycle of the line pipe's answer
+    input  logic       i_snoop_valid,
+    input  line_addr_t i_snoop_line,
+    output logic       o_snoop_hit,
+    output line_data_t o_snoop_data
 );
 
   typedef enum logic [2:0] {
@@ -54,6 +60,8 @@ module sp_miss_unit_wb
   entry_t                      alloc_id;
   logic                        alloc_found;
   entry_t                      put_id;
+  logic       [WB_ENTRIES-1:0] snoop_match;
+  logic       [WB_ENTRIES-1:0] snoop_take;
 
   // Free entry and next PutM, lowest index first
   always_comb begin
@@ -76,12 +84,32 @@ module sp_miss_unit_wb
   assign alloc    = i_evict.valid && i_evict.dirty;
   assign o_put_id = put_id;
 
+  // Snoop lookup: an entry that a snoop has not yet answered from
+  always_comb begin
+    o_snoop_data = '0;
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      snoop_match[e] = (state_r[e] == WB_PUT || state_r[e] == WB_WAIT) && line_r[e] == i_snoop_line;
+      if (snoop_match[e]) begin
+        o_snoop_data = data_r[e];
+      end
+    end
+  end
+
+  assign o_snoop_hit = snoop_match != '0;
+  assign snoop_take  = i_snoop_valid ? snoop_match : '0;
+
   // Entry states
   always_comb begin
     state_nxt = state_r;
 
     if (i_put_take) begin
       state_nxt[put_id] = (state_r[put_id] == WB_PUT_STALE) ? WB_WAIT_STALE : WB_WAIT;
+    end
+
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      if (snoop_take[e]) begin
+        state_nxt[e] = (state_nxt[e] == WB_WAIT) ? WB_WAIT_STALE : WB_PUT_STALE;
+      end
     end
 
     if (i_put_ack_valid) begin
@@ -131,6 +159,14 @@ module sp_miss_unit_wb
   // A dirty victim always finds a free entry
   a_victim_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> alloc_found);
+
+  // A snoop finds one entry at most, and a PutAck never meets it
+  a_snoop_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(snoop_match));
+
+  a_snoop_not_acked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snoop_valid && i_put_ack_valid |-> !snoop_take[i_put_ack_id]);
 
   a_take_has_put :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_put_take |-> o_put_valid);

@@ -5,7 +5,9 @@
 // data, and the line images from before each drain that is not yet done (a
 // load may see any of those values in the drain's bytes). The design picks victims; the model checks
 // each victim (present, in the install's set, not pinned, evicted only from
-// a full set, dirty data equal to the model) and then follows it.
+// a full set, dirty data equal to the model) and then follows it. Snoops
+// are checked against the model's line at the snoop's P0, and every cycle's
+// mark against the snoop state changes and victims the model expects.
 // Testbench integers index small arrays, so their upper bits go unused
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_dcache
@@ -64,6 +66,18 @@ module tb_dcache
     int            since;
   } wc_slot_t;
 
+  // A snoop in the line pipe and the answer the model expects at its P4
+  typedef struct {
+    bit         valid;
+    line_addr_t line;
+    bit         invalidate;
+    int         answer_cycle;
+    bit         hit;
+    bit         dirty;
+    mesi_e      new_state;
+    line_data_t data;
+  } snoop_flight_t;
+
   typedef struct {
     bit         valid;
     line_addr_t line;
@@ -93,6 +107,11 @@ module tb_dcache
   drain_rsp_t                  drain_rsp;
   logic                        drain_done_valid;
   wc_id_t                      drain_done_id;
+  snoop_req_t                  snoop;
+  logic                        snoop_ready;
+  snoop_rsp_t                  snoop_rsp;
+  snp_hold_t                   snp_hold;
+  line_mark_t                  mark;
 
   sp_dcache #(
       .L1_KIB  (L1_KIB),
@@ -116,7 +135,12 @@ module tb_dcache
       .o_drain_ready       (drain_ready),
       .o_drain_rsp         (drain_rsp),
       .o_drain_done_valid  (drain_done_valid),
-      .o_drain_done_id     (drain_done_id)
+      .o_drain_done_id     (drain_done_id),
+      .i_snoop             (snoop),
+      .o_snoop_ready       (snoop_ready),
+      .o_snoop_rsp         (snoop_rsp),
+      .i_snp_hold          (snp_hold),
+      .o_mark              (mark)
   );
 
   // Model and testbench state
@@ -148,6 +172,17 @@ module tb_dcache
   bit                           probe_drain;
   int unsigned                  probes_refused;
   int unsigned                  directed_cases;
+
+  // Snoops and marks
+  bit                           allow_snoops;
+  bit                           snoop_presenting;
+  snoop_req_t                   snoop_next;
+  snoop_flight_t                snoop_flight;
+  line_addr_t                   mark_expect        [int];
+  int unsigned                  snoops_done;
+  int unsigned                  snoops_dirty;
+  int unsigned                  snoops_refused;
+  int unsigned                  marks_seen;
 
   int unsigned                  cycle;
   int unsigned                  errors;
@@ -402,13 +437,113 @@ module tb_dcache
       end
     end
     drain = (wc_presenting >= 0) ? wc[wc_presenting].req : '0;
+
+    // L2 snoops: one at a time, never for a line with a fill or an
+    // ownership request of its own on the way
+    if (allow_snoops && !snoop_presenting && !snoop_flight.valid && pool.size() != 0
+        && $urandom_range(
+            0, 99
+        ) < 5) begin
+      line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+      if (!line_busy.exists(line) && !pinned_line(line)) begin
+        snoop_presenting      = 1'b1;
+        snoop_next            = '0;
+        snoop_next.valid      = 1'b1;
+        snoop_next.line       = line;
+        snoop_next.invalidate = $urandom_range(0, 1) != 0;
+      end
+    end
+    snoop = snoop_presenting ? snoop_next : '0;
   endfunction
 
   //--------------------------------------------------------------------
   // Outcomes of this cycle, in the order the cache makes them visible
   //--------------------------------------------------------------------
 
+  // The model's line as a snoop finds it at P0. Nothing can change it
+  // before P4, because P0 keeps every other op of that line out meanwhile.
+  function automatic void snoop_accepted(snoop_req_t req);
+    snoop_flight.valid        = 1'b1;
+    snoop_flight.line         = req.line;
+    snoop_flight.invalidate   = req.invalidate;
+    snoop_flight.answer_cycle = int'(cycle) + 4;
+    snoop_flight.hit          = cache.exists(req.line);
+    snoop_flight.dirty        = snoop_flight.hit && cache[req.line].state == MESI_M;
+    snoop_flight.data         = snoop_flight.hit ? cache[req.line].data : '0;
+    snoop_flight.new_state    = req.invalidate ? MESI_I : MESI_S;
+    if (snoop_flight.hit && snoop_flight.new_state != cache[req.line].state) begin
+      mark_expect[int'(cycle)+4] = req.line;
+    end
+    // An Upgrade held back for a line that a SnpUnique takes gets Data in M
+    if (req.invalidate) begin
+      foreach (held_jobs[i]) begin
+        if (held_jobs[i].req.line == req.line) begin
+          held_jobs[i].req.has_data = 1'b1;
+          held_jobs[i].req.data     = memory_line(req.line);
+          if (snoop_flight.hit) held_jobs[i].req.data = cache[req.line].data;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void observe_snoop();
+    // Mark of this cycle
+    if (mark_expect.exists(int'(cycle))) begin
+      if (!mark.valid || mark.line != mark_expect[int'(cycle)]) begin
+        fail($sformatf(
+             "mark %0b line %0h, expected line %0h", mark.valid, mark.line, mark_expect[int'(cycle)]
+             ));
+      end
+      mark_expect.delete(int'(cycle));
+      marks_seen++;
+      checks++;
+    end else if (mark.valid) begin
+      fail($sformatf("mark of line %0h the model does not expect", mark.line));
+    end
+
+    // Snoop answer in P4, and the new state from the next cycle on
+    if (snoop_rsp.valid) begin
+      if (!snoop_flight.valid || int'(cycle) != snoop_flight.answer_cycle) begin
+        fail($sformatf(
+             "snoop answer in cycle %0d, expected in %0d",
+             cycle,
+             snoop_flight.valid ? snoop_flight.answer_cycle : -1
+             ));
+      end else begin
+        line_addr_t line = snoop_flight.line;
+        checks++;
+        if (snoop_rsp.hit != snoop_flight.hit || snoop_rsp.dirty != snoop_flight.dirty) begin
+          fail($sformatf(
+               "snoop %0h: hit %0b dirty %0b, model %0b %0b",
+               line,
+               snoop_rsp.hit,
+               snoop_rsp.dirty,
+               snoop_flight.hit,
+               snoop_flight.dirty
+               ));
+        end else if (snoop_rsp.dirty && snoop_rsp.data != snoop_flight.data) begin
+          fail($sformatf("snoop %0h: data differs from the model", line));
+        end
+        if (snoop_flight.dirty) begin
+          memory[line] = snoop_flight.data;
+          snoops_dirty++;
+        end
+        if (snoop_flight.hit) begin
+          if (snoop_flight.invalidate) cache.delete(line);
+          else cache[line].state = MESI_S;
+        end
+        snoops_done++;
+        last_progress = cycle;
+      end
+      snoop_flight.valid = 1'b0;
+    end else if (snoop_flight.valid && int'(cycle) >= snoop_flight.answer_cycle) begin
+      fail($sformatf("snoop %0h not answered in its P4", snoop_flight.line));
+      snoop_flight.valid = 1'b0;
+    end
+  endfunction
+
   function automatic void observe();
+    observe_snoop();
     // Install done: the line, and the loss of its victim, are visible to
     // loads whose stage 1 is in this cycle or later
     if (install_done_valid) begin
@@ -419,7 +554,11 @@ module tb_dcache
         install_flight_t flight = install_flight[f];
         line_addr_t line = flight.job.req.line;
         if (flight.job.kind == JOB_UPGRADE) begin
-          if (!cache.exists(line)) fail("upgrade done for a line the model lost");
+          if (!cache.exists(line) && flight.job.req.has_data) begin
+            cache[line].state = MESI_M;
+            cache[line].data  = flight.job.req.data;
+            cache[line].way   = -1;
+          end else if (!cache.exists(line)) fail("upgrade done for a line the model lost");
           else begin
             cache[line].state = MESI_M;
             if (flight.job.req.has_data) cache[line].data = flight.job.req.data;
@@ -555,6 +694,7 @@ module tb_dcache
       end else begin
         install_flight[found].evicted = 1'b1;
         install_flight[found].victim  = evict.line;
+        mark_expect[int'(cycle)+1]    = evict.line;
         if (victim_expected && !victim_seen && set_of(evict.line) == set_of(victim_line)) begin
           if (evict.line != victim_line) begin
             fail($sformatf("victim %0h, but only %0h may leave its set", evict.line, victim_line));
@@ -718,6 +858,14 @@ module tb_dcache
       wc[id].since  = int'(cycle);
       wc_presenting = -1;
     end
+
+    // Snoop accepted
+    if (snoop_presenting && snoop_ready) begin
+      snoop_accepted(snoop_next);
+      snoop_presenting = 1'b0;
+    end else if (snoop_presenting) begin
+      snoops_refused++;
+    end
   endfunction
 
   // Outcomes are taken at the clock edge that ends the cycle, and requests
@@ -734,6 +882,7 @@ module tb_dcache
     if (install_queue.size() != 0 || install_presenting || held_jobs.size() != 0) return 1'b0;
     foreach (fb_used[f]) if (fb_used[f]) return 1'b0;
     foreach (wc[id]) if (wc[id].phase != WC_IDLE) return 1'b0;
+    if (snoop_presenting || snoop_flight.valid) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -775,6 +924,7 @@ module tb_dcache
   task automatic quiesce(string name);
     allow_fills   = 1'b0;
     allow_drains  = 1'b0;
+    allow_snoops  = 1'b0;
     last_progress = cycle;
     while (!idle()) begin
       @(posedge clk);
@@ -840,6 +990,10 @@ module tb_dcache
     install = '0;
     drain = '0;
     pin = '0;
+    snoop = '0;
+    snoop_presenting = 1'b0;
+    snoop_flight.valid = 1'b0;
+    mark_expect.delete();
     // Loads go in from the first cycle after reset
     repeat (2) @(posedge clk);
     #2;
@@ -993,6 +1147,7 @@ module tb_dcache
   task automatic directed_begin(string name);
     allow_fills  = 1'b0;
     allow_drains = 1'b0;
+    allow_snoops = 1'b0;
     hot_banks    = 1'b0;
     load_percent = 0;
     quiesce(name);
@@ -1291,6 +1446,197 @@ module tb_dcache
     directed_end(name);
   endtask
 
+  //--------------------------------------------------------------------
+  // Directed snoop cases
+  //--------------------------------------------------------------------
+
+  task automatic present_snoop(line_addr_t line, bit invalidate);
+    @(negedge clk);
+    snoop_presenting      = 1'b1;
+    snoop_next            = '0;
+    snoop_next.valid      = 1'b1;
+    snoop_next.line       = line;
+    snoop_next.invalidate = invalidate;
+    snoop                 = snoop_next;
+  endtask
+
+  task automatic wait_snoop(string name);
+    int unsigned start = cycle;
+    while (snoop_presenting || snoop_flight.valid) begin
+      @(posedge clk);
+      #2;
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%s: snoop never answered", name));
+        return;
+      end
+    end
+  endtask
+
+  // Both snoops on a line in M, E, S and I
+  task automatic case_snoop_states();
+    string name = "snoop states";
+    directed_begin(name);
+    for (int round = 0; round < 8; round++) begin
+      logic [SET_BITS-1:0] set = empty_set('0);
+      line_addr_t line = new_line(set);
+      bit invalidate = round % 2 != 0;
+      int state = round / 2;
+      if (state != 3) fill_line(name, line, state == 2 ? MESI_S : MESI_E);
+      if (state == 0) begin
+        start_drain(0, random_drain(line, 0));
+        wait_phase(name, 0, WC_IDLE);
+        if (cache[line].state != MESI_M) fail($sformatf("%s: line not in M", name));
+      end
+      present_snoop(line, invalidate);
+      wait_snoop(name);
+      if (state != 3 && (invalidate ? cache.exists(line) : cache[line].state != MESI_S)) begin
+        fail($sformatf("%s: round %0d left the model line in the wrong state", name, round));
+      end
+    end
+    directed_end(name);
+  endtask
+
+  // A snoop behind a drain of its line whose partial word is parked (round
+  // 0) or whose merged word waits in the write queue (round 1), with loads
+  // on that bank every cycle
+  task automatic case_snoop_behind_queued_write();
+    string name = "snoop behind queued write";
+    for (int round = 0; round < 2; round++) begin
+      logic [SET_BITS-1:0] set;
+      line_addr_t target;
+      line_addr_t others[$];
+      int unsigned refused;
+      directed_begin(name);
+      set = empty_set('0);
+      target = new_line(set);
+      fill_line(name, target, MESI_E);
+      others.push_back(new_line(empty_set(set)));
+      fill_line(name, others[$], MESI_E);
+      pool.delete();
+      pool.push_back(target);
+      pool.push_back(others[0]);
+      hot_banks    = 1'b1;
+      load_percent = 100;
+      repeat (4) @(posedge clk);
+      #2;
+      start_drain(0, bank0_drain(target, 0));
+      wait_phase(name, 0, round == 0 ? WC_SENT : WC_WRITTEN);
+      if (round == 1) begin
+        @(posedge clk);
+        #2;
+      end
+      refused = snoops_refused;
+      present_snoop(target, 1'b0);
+      wait_snoop(name);
+      if (snoops_refused == refused)
+        fail($sformatf("%s: round %0d snoop never refused", name, round));
+      if (snoop_flight.dirty != 1'b1) fail($sformatf("%s: drained line not dirty", name));
+      directed_end(name);
+    end
+  endtask
+
+  // A snoop meets an install whose only victim is the snooped dirty line:
+  // in round 0 the install goes first and the snoop finds the line gone, in
+  // round 1 the snoop goes first and the install takes the invalid way
+  task automatic case_snoop_meets_install();
+    string name = "snoop meets install";
+    for (int round = 0; round < 2; round++) begin
+      logic [SET_BITS-1:0] set;
+      line_addr_t target;
+      line_addr_t incoming;
+      line_addr_t others[$];
+      directed_begin(name);
+      set = empty_set('0);
+      target = new_line(set);
+      fill_line(name, target, MESI_E);
+      start_drain(0, random_drain(target, 0));
+      wait_phase(name, 0, WC_IDLE);
+      for (int w = 1; w < int'(L1_WAYS); w++) begin
+        others.push_back(new_line(set));
+        fill_line(name, others[$], MESI_S);
+      end
+      pin_lines(name, others, 1);
+      incoming = new_line(set);
+      if (round == 0) begin
+        expect_victim(target);
+        push_fill(incoming, MESI_E);
+        while (install_presenting || install_queue.size() != 0) begin
+          @(posedge clk);
+          #2;
+        end
+        present_snoop(target, 1'b1);
+        wait_snoop(name);
+        if (snoop_flight.hit) fail($sformatf("%s: snoop found the evicted line", name));
+      end else begin
+        present_snoop(target, 1'b1);
+        while (!snoop_flight.valid) begin
+          @(posedge clk);
+          #2;
+        end
+        push_fill(incoming, MESI_E);
+        wait_snoop(name);
+        if (!snoop_flight.dirty) fail($sformatf("%s: snoop missed the dirty line", name));
+      end
+      foreach (others[i]) release_line(others[i]);
+      wait_idle(name);
+      if (round == 0) check_victim(name);
+      if (!cache.exists(incoming)) fail($sformatf("%s: install did not go in", name));
+      directed_end(name);
+    end
+  endtask
+
+  // A snoop to a line under the atomic hold waits outside the pipe while a
+  // drain of that very line goes past it; it enters once the hold ends
+  task automatic case_snoop_hold();
+    string name = "snoop hold";
+    logic [SET_BITS-1:0] set;
+    line_addr_t target;
+    int unsigned start;
+    directed_begin(name);
+    set = empty_set('0);
+    target = new_line(set);
+    fill_line(name, target, MESI_E);
+    snp_hold.valid = 1'b1;
+    snp_hold.line  = target;
+    present_snoop(target, 1'b1);
+    start_drain(0, random_drain(target, 0));
+    wait_phase(name, 0, WC_IDLE);
+    start = cycle;
+    while (cycle - start < 20) begin
+      @(posedge clk);
+      #2;
+      if (snoop_flight.valid || !snoop_presenting) fail($sformatf("%s: held snoop entered", name));
+    end
+    snp_hold = '0;
+    wait_snoop(name);
+    if (!snoop_flight.dirty) fail($sformatf("%s: snoop missed the drained data", name));
+    directed_end(name);
+  endtask
+
+  // A SnpUnique takes a shared line whose Upgrade is in flight; the Upgrade
+  // is then answered with Data in M and the store drains into it
+  task automatic case_upgrade_lost_copy();
+    string name = "upgrade after losing the copy";
+    logic [SET_BITS-1:0] set;
+    line_addr_t target;
+    line_addr_t lines[$];
+    directed_begin(name);
+    set = empty_set('0);
+    target = new_line(set);
+    fill_line(name, target, MESI_S);
+    lines.push_back(target);
+    pin_lines(name, lines, 0);
+    present_snoop(target, 1'b1);
+    wait_snoop(name);
+    if (cache.exists(target)) fail($sformatf("%s: line still held", name));
+    release_line(target);
+    wait_phase(name, 0, WC_IDLE);
+    if (!cache.exists(target) || cache[target].state != MESI_M) begin
+      fail($sformatf("%s: line not in M after its store", name));
+    end
+    directed_end(name);
+  endtask
+
   string phase_names[5] = '{"conflict", "hot banks", "reset", "spread", "throughput"};
 
   task automatic make_pool(int sets_used, int tags_per_set);
@@ -1351,6 +1697,15 @@ module tb_dcache
     probe_drain = 1'b0;
     probes_refused = 0;
     directed_cases = 0;
+    allow_snoops = 1'b0;
+    snoop_presenting = 1'b0;
+    snoop_flight.valid = 1'b0;
+    snoop = '0;
+    snp_hold = '0;
+    snoops_done = 0;
+    snoops_dirty = 0;
+    snoops_refused = 0;
+    marks_seen = 0;
 
     sweep_valid = 1'b0;
     run = 1'b0;
@@ -1377,6 +1732,7 @@ module tb_dcache
       length = (phase == 2) ? cycles / 4 : cycles / 2;
       allow_fills  = phase != 4;
       allow_drains = 1'b1;
+      allow_snoops = phase != 4;
       hot_banks    = phase == 1;
       load_percent = (phase == 0) ? 60 : (phase == 3) ? 70 : (phase == 2) ? 80 : 100;
       if (phase == 4) begin
@@ -1411,6 +1767,11 @@ module tb_dcache
     case_install_same_way();
     case_tag_port();
     case_write_queue_full();
+    case_snoop_states();
+    case_snoop_behind_queued_write();
+    case_snoop_meets_install();
+    case_snoop_hold();
+    case_upgrade_lost_copy();
 
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
@@ -1422,8 +1783,11 @@ module tb_dcache
              measure_cycles, load_rate, LD_PIPES, drain_rate);
     $display("  pool of %0d lines, %0.2f loads offered a cycle", pool.size(), offered);
     $display("  directed runs %0d, probe ops refused %0d", directed_cases, probes_refused);
+    $display("  snoops %0d (dirty %0d, refused cycles %0d), marks %0d", snoops_done, snoops_dirty,
+             snoops_refused, marks_seen);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 8 || probes_refused != 3) begin
+        || resets == 0 || directed_cases != 15 || probes_refused != 3 || snoops_done < 50
+        || snoops_dirty == 0 || marks_seen == 0) begin
       fail("the run missed a main case");
     end
     if (errors != 0) begin

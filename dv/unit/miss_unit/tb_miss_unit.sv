@@ -1,0 +1,717 @@
+// Directed tests of sp_miss_unit: the protocol cases at the miss unit's ports
+//
+// The testbench plays the line pipe, with a model of the lines the cache
+// holds, and the L2, one scripted step at a time. Every expected message and
+// data value comes from the script and the model.
+// Testbench integers index small arrays, so their upper bits go unused
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_miss_unit
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned WB_ENTRIES   = 4,
+    parameter int unsigned LD_PIPES     = 2
+);
+
+  localparam int unsigned TIMEOUT = 200;
+  localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
+
+  typedef struct {
+    mesi_e      state;
+    line_data_t data;
+  } model_line_t;
+
+  typedef struct {
+    l2_req_op_e op;
+    line_addr_t line;
+    logic [L2_ID_W-1:0] id;
+    line_data_t data;
+  } req_msg_t;
+
+  typedef struct {
+    l2_ack_op_e         op;
+    logic [L2_ID_W-1:0] id;
+    line_data_t         data;
+  } ack_msg_t;
+
+  typedef struct {
+    install_req_t req;
+    int           done_cycle;
+  } install_flight_t;
+
+  logic                        clk;
+  logic                        rst_n;
+
+  ld_miss_req_t [LD_PIPES-1:0] ld_miss;
+  ld_miss_rsp_t [LD_PIPES-1:0] ld_miss_rsp;
+  own_req_t                    own_req;
+  logic                        own_ack;
+  fb_id_t                      own_fb_id;
+  install_req_t                install;
+  logic                        install_ready;
+  logic                        install_done_valid;
+  fb_id_t                      install_done_id;
+  evict_t                      evict;
+  snoop_req_t                  snoop;
+  logic                        snoop_ready;
+  snoop_rsp_t                  snoop_rsp;
+  logic         [  FB_MAX-1:0] fb_busy;
+  logic                        fb_full;
+  pin_t         [  FB_MAX-1:0] pin;
+  logic                        req_valid;
+  logic                        req_ready;
+  l2_req_op_e                  req_op;
+  line_addr_t                  req_line;
+  logic         [ L2_ID_W-1:0] req_id;
+  beat_t                       req_data;
+  logic                        req_last;
+  logic                        rsp_valid;
+  logic                        rsp_ready;
+  l2_rsp_op_e                  rsp_op;
+  logic         [ L2_ID_W-1:0] rsp_id;
+  mesi_e                       rsp_state;
+  beat_t                       rsp_data;
+  logic                        rsp_last;
+  logic                        snp_valid;
+  logic                        snp_ready;
+  l2_snp_op_e                  snp_op;
+  line_addr_t                  snp_line;
+  logic         [SNP_ID_W-1:0] snp_id;
+  logic                        ack_valid;
+  logic                        ack_ready;
+  l2_ack_op_e                  ack_op;
+  logic         [ L2_ID_W-1:0] ack_id;
+  beat_t                       ack_data;
+  logic                        ack_last;
+
+  sp_miss_unit #(
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WB_ENTRIES  (WB_ENTRIES),
+      .LD_PIPES    (LD_PIPES)
+  ) dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_ld_miss           (ld_miss),
+      .o_ld_miss_rsp       (ld_miss_rsp),
+      .i_own_req           (own_req),
+      .o_own_ack           (own_ack),
+      .o_own_fb_id         (own_fb_id),
+      .o_install           (install),
+      .i_install_ready     (install_ready),
+      .i_install_done_valid(install_done_valid),
+      .i_install_done_id   (install_done_id),
+      .i_evict             (evict),
+      .o_snoop             (snoop),
+      .i_snoop_ready       (snoop_ready),
+      .i_snoop_rsp         (snoop_rsp),
+      .o_fb_busy           (fb_busy),
+      .o_fb_full           (fb_full),
+      .o_pin               (pin),
+      .o_l2_req_valid      (req_valid),
+      .i_l2_req_ready      (req_ready),
+      .o_l2_req_op         (req_op),
+      .o_l2_req_line       (req_line),
+      .o_l2_req_id         (req_id),
+      .o_l2_req_data       (req_data),
+      .o_l2_req_last       (req_last),
+      .i_l2_rsp_valid      (rsp_valid),
+      .o_l2_rsp_ready      (rsp_ready),
+      .i_l2_rsp_op         (rsp_op),
+      .i_l2_rsp_id         (rsp_id),
+      .i_l2_rsp_state      (rsp_state),
+      .i_l2_rsp_data       (rsp_data),
+      .i_l2_rsp_last       (rsp_last),
+      .i_l2_snp_valid      (snp_valid),
+      .o_l2_snp_ready      (snp_ready),
+      .i_l2_snp_op         (snp_op),
+      .i_l2_snp_line       (snp_line),
+      .i_l2_snp_id         (snp_id),
+      .o_l2_ack_valid      (ack_valid),
+      .i_l2_ack_ready      (ack_ready),
+      .o_l2_ack_op         (ack_op),
+      .o_l2_ack_id         (ack_id),
+      .o_l2_ack_data       (ack_data),
+      .o_l2_ack_last       (ack_last)
+  );
+
+  // Model and testbench state
+  model_line_t     cache              [line_addr_t];
+  req_msg_t        req_log            [          $];
+  ack_msg_t        ack_log            [          $];
+  install_flight_t install_queue      [          $];
+  int              snoop_answer_cycle;
+  bit              snoop_in_pipe;
+  line_addr_t      snoop_pipe_line;
+  bit              snoop_pipe_unique;
+  bit              req_high;
+  req_msg_t        req_partial;
+  bit              ack_high;
+  ack_msg_t        ack_partial;
+  bit              install_block;
+  int              ack_stall_percent;
+  int unsigned     cycle;
+  int unsigned     errors;
+  int unsigned     checks;
+  int unsigned     cases_run;
+  int              seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic line_data_t random_line();
+    /* verilator no_inline_task */
+    line_data_t data;
+    for (int i = 0; i < int'(LINE_W / 32); i++) data[32*i+:32] = $urandom();
+    return data;
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Line-pipe model and channel monitors, sampled at the rising edge
+  //--------------------------------------------------------------------
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) monitor();
+
+  function automatic void monitor();
+    if (rst_n) begin
+      // Install accepted: done four cycles later, as the line pipe's P4
+      if (install.valid && install_ready) begin
+        install_flight_t flight;
+        flight.req = install;
+        flight.done_cycle = int'(cycle) + 4;
+        install_queue.push_back(flight);
+      end
+
+      // Snoop accepted: answered in its P4
+      if (snoop.valid && snoop_ready) begin
+        if (snoop_in_pipe) fail("second snoop in the line pipe");
+        snoop_in_pipe      = 1'b1;
+        snoop_pipe_line    = snoop.line;
+        snoop_pipe_unique  = snoop.invalidate;
+        snoop_answer_cycle = int'(cycle) + 4;
+      end
+
+      // Requests
+      if (req_valid && req_ready) begin
+        if (!req_high) begin
+          req_partial.op = req_op;
+          req_partial.line = req_line;
+          req_partial.id = req_id;
+          req_partial.data = '0;
+          req_partial.data[BEAT_W-1:0] = req_data;
+        end else begin
+          req_partial.data[LINE_W-1:BEAT_W] = req_data;
+          if (req_op != req_partial.op || req_id != req_partial.id)
+            fail("PutM changed between beats");
+        end
+        if (req_op == L2_PUTM && !req_high) begin
+          if (req_last) fail("PutM first beat with last");
+          req_high = 1'b1;
+        end else begin
+          if (!req_last) fail("request beat without last");
+          if (req_op != L2_PUTM && req_data != '0) fail("request without data has data bits");
+          req_high = 1'b0;
+          req_log.push_back(req_partial);
+        end
+      end
+
+      // Acknowledges
+      if (ack_valid && ack_ready) begin
+        if (!ack_high) begin
+          ack_partial.op = ack_op;
+          ack_partial.id = ack_id;
+          ack_partial.data = '0;
+          ack_partial.data[BEAT_W-1:0] = ack_data;
+        end else begin
+          ack_partial.data[LINE_W-1:BEAT_W] = ack_data;
+          if (ack_op != ack_partial.op || ack_id != ack_partial.id)
+            fail("SnoopAckData changed between beats");
+        end
+        if (ack_op == L2_SNOOP_ACK_DATA && !ack_high) begin
+          if (ack_last) fail("SnoopAckData first beat with last");
+          ack_high = 1'b1;
+        end else begin
+          if (!ack_last) fail("acknowledge beat without last");
+          if (ack_op != L2_SNOOP_ACK_DATA && ack_data != '0)
+            fail("acknowledge without data has data bits");
+          ack_high = 1'b0;
+          ack_log.push_back(ack_partial);
+        end
+      end
+    end
+  endfunction
+
+  // Drive the line-pipe side for the next cycle
+  always @(posedge clk) begin
+    #1;
+    drive_line_pipe();
+  end
+
+  function automatic void drive_line_pipe();
+    install_done_valid = 1'b0;
+    install_done_id    = '0;
+    snoop_rsp          = '0;
+    if (!rst_n) begin
+      install_queue.delete();
+      snoop_in_pipe = 1'b0;
+      req_high = 1'b0;
+      ack_high = 1'b0;
+    end else begin
+      if (install_queue.size() != 0 && install_queue[0].done_cycle == int'(cycle)) begin
+        install_flight_t flight;
+        line_addr_t line;
+        flight = install_queue.pop_front();
+        line = flight.req.line;
+        install_done_valid = 1'b1;
+        install_done_id = flight.req.fb_id;
+        if (flight.req.upgrade && !flight.req.has_data) begin
+          if (!cache.exists(line)) fail($sformatf("UpgradeAck for line %0h the cache lost", line));
+          else cache[line].state = MESI_M;
+        end else begin
+          cache[line].state = flight.req.state;
+          cache[line].data  = flight.req.data;
+        end
+      end
+      if (snoop_in_pipe && snoop_answer_cycle == int'(cycle)) begin
+        line_addr_t line;
+        line = snoop_pipe_line;
+        snoop_rsp.valid = 1'b1;
+        snoop_rsp.hit = cache.exists(line);
+        if (snoop_rsp.hit) begin
+          snoop_rsp.dirty = cache[line].state == MESI_M;
+          snoop_rsp.data  = snoop_rsp.dirty ? cache[line].data : '0;
+          if (snoop_pipe_unique) cache.delete(line);
+          else cache[line].state = MESI_S;
+        end
+        snoop_in_pipe = 1'b0;
+      end
+    end
+    install_ready = rst_n && !install_block && install_queue.size() < 2;
+    snoop_ready   = rst_n && $urandom_range(0, 2) != 0;
+    ack_ready     = $urandom_range(0, 99) >= ack_stall_percent;
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Steps
+  //--------------------------------------------------------------------
+
+  task automatic step();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic do_reset();
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    ld_miss = '0;
+    own_req = '0;
+    evict = '0;
+    rsp_valid = 1'b0;
+    snp_valid = 1'b0;
+    req_ready = 1'b1;
+    cache.delete();
+    req_log.delete();
+    ack_log.delete();
+    repeat (3) step();
+    rst_n = 1'b1;
+    // No transfer in the cycle after reset
+    if (snp_ready || rsp_ready) fail("snoop or response ready in the cycle after reset");
+    step();
+  endtask
+
+  task automatic load_miss(line_addr_t line, output int fb);
+    ld_miss[0].valid = 1'b1;
+    ld_miss[0].line  = line;
+    #1;
+    if (!ld_miss_rsp[0].ack) fail($sformatf("load miss %0h not taken", line));
+    fb = int'(ld_miss_rsp[0].fb_id);
+    step();
+    ld_miss = '0;
+  endtask
+
+  task automatic own(line_addr_t line, bit upgrade, way_t way, output int fb);
+    int unsigned start = cycle;
+    own_req.valid   = 1'b1;
+    own_req.line    = line;
+    own_req.upgrade = upgrade;
+    own_req.way     = way;
+    #1;
+    while (!own_ack) begin
+      step();
+      #1;
+      if (cycle - start > TIMEOUT) begin
+        fail("ownership request never taken");
+        break;
+      end
+    end
+    fb = int'(own_fb_id);
+    step();
+    own_req = '0;
+  endtask
+
+  task automatic expect_req(l2_req_op_e op, line_addr_t line, output req_msg_t msg);
+    int unsigned start = cycle;
+    while (req_log.size() == 0) begin
+      step();
+      if (cycle - start > TIMEOUT) begin
+        fail($sformatf("no %s for line %0h", op.name(), line));
+        msg.op   = L2_GETS;
+        msg.line = '0;
+        msg.id   = '0;
+        msg.data = '0;
+        return;
+      end
+    end
+    msg = req_log.pop_front();
+    checks++;
+    if (msg.op != op || msg.line != line) begin
+      fail($sformatf("request %s %0h, expected %s %0h", msg.op.name(), msg.line, op.name(), line));
+    end
+  endtask
+
+  task automatic expect_ack(l2_ack_op_e op, int id, output ack_msg_t msg);
+    int unsigned start = cycle;
+    while (ack_log.size() == 0) begin
+      step();
+      if (cycle - start > TIMEOUT) begin
+        fail($sformatf("no %s id %0d", op.name(), id));
+        msg.op   = L2_COMP_ACK;
+        msg.id   = '0;
+        msg.data = '0;
+        return;
+      end
+    end
+    msg = ack_log.pop_front();
+    checks++;
+    if (msg.op != op || int'(msg.id) != id) begin
+      fail($sformatf(
+           "acknowledge %s id %0d, expected %s id %0d", msg.op.name(), msg.id, op.name(), id));
+    end
+  endtask
+
+  task automatic expect_quiet(int cycles);
+    repeat (cycles) step();
+    checks++;
+    if (ack_log.size() != 0) fail($sformatf("unexpected %s", ack_log[0].op.name()));
+    if (req_log.size() != 0) fail($sformatf("unexpected %s", req_log[0].op.name()));
+  endtask
+
+  task automatic respond(l2_rsp_op_e op, int id, mesi_e state, line_data_t data);
+    int beats = (op == L2_DATA) ? 2 : 1;
+    for (int beat = 0; beat < beats; beat++) begin
+      rsp_valid = 1'b1;
+      rsp_op    = op;
+      rsp_id    = L2_ID_W'(id);
+      rsp_state = state;
+      rsp_data  = (op == L2_DATA) ? data[beat*BEAT_W+:BEAT_W] : '0;
+      rsp_last  = beat == beats - 1;
+      #1;
+      if (!rsp_ready) fail("response not ready");
+      step();
+    end
+    rsp_valid = 1'b0;
+  endtask
+
+  task automatic send_snoop(l2_snp_op_e op, line_addr_t line, int id);
+    int unsigned start = cycle;
+    snp_valid = 1'b1;
+    snp_op    = op;
+    snp_line  = line;
+    snp_id    = SNP_ID_W'(id);
+    #1;
+    while (!snp_ready) begin
+      step();
+      #1;
+      if (cycle - start > TIMEOUT) begin
+        fail("snoop never taken");
+        break;
+      end
+    end
+    step();
+    snp_valid = 1'b0;
+  endtask
+
+  // The line pipe moves a line to the write-back buffer
+  task automatic evict_line(line_addr_t line);
+    evict.valid = 1'b1;
+    evict.line  = line;
+    evict.dirty = cache[line].state == MESI_M;
+    evict.data  = evict.dirty ? cache[line].data : '0;
+    cache.delete(line);
+    step();
+    evict = '0;
+  endtask
+
+  // A fill from load miss to CompAck, granted the given state
+  task automatic fill(line_addr_t line, mesi_e state, line_data_t data);
+    int fb;
+    req_msg_t req;
+    ack_msg_t ack;
+    load_miss(line, fb);
+    expect_req(L2_GETS, line, req);
+    if (int'(req.id) != fb) fail($sformatf("GetS id %0d, fill buffer %0d", req.id, fb));
+    respond(L2_DATA, fb, state, data);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    if (!cache.exists(line) || cache[line].data != data) fail("fill not installed with its data");
+  endtask
+
+  function automatic line_addr_t some_line(int k);
+    return line_addr_t'({$urandom_range(0, 'hffff), 4'(k)});
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Cases
+  //--------------------------------------------------------------------
+
+  // Snoops on a line in M, E, S and not held
+  task automatic case_snoop_states();
+    line_addr_t x = some_line(1);
+    line_addr_t y = some_line(2);
+    line_data_t d0 = random_line();
+    line_data_t d1 = random_line();
+    ack_msg_t   ack;
+    do_reset();
+    fill(x, MESI_E, d0);
+    cache[x].state = MESI_M;
+    cache[x].data  = d1;
+    send_snoop(L2_SNP_SHARED, x, 5);
+    expect_ack(L2_SNOOP_ACK_DATA, 5, ack);
+    if (ack.data != d1) fail("SnoopAckData from M carries other data");
+    if (cache[x].state != MESI_S) fail("SnpShared left M");
+    send_snoop(L2_SNP_SHARED, x, 6);
+    expect_ack(L2_SNOOP_ACK, 6, ack);
+    send_snoop(L2_SNP_UNIQUE, x, 7);
+    expect_ack(L2_SNOOP_ACK, 7, ack);
+    if (cache.exists(x)) fail("SnpUnique left the line");
+    send_snoop(L2_SNP_UNIQUE, y, 15);
+    expect_ack(L2_SNOOP_ACK, 15, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // Snoop finds the dirty line in the write-back buffer; the PutM is then
+  // stale, and a second snoop there gets SnoopAck
+  task automatic case_snoop_hits_writeback(bit unique_snoop);
+    line_addr_t x = some_line(3);
+    line_data_t d0 = random_line();
+    line_data_t d1 = random_line();
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    do_reset();
+    fill(x, MESI_E, d0);
+    cache[x].state = MESI_M;
+    cache[x].data = d1;
+    req_ready = 1'b0;
+    evict_line(x);
+    send_snoop(unique_snoop ? L2_SNP_UNIQUE : L2_SNP_SHARED, x, 2);
+    expect_ack(L2_SNOOP_ACK_DATA, 2, ack);
+    if (ack.data != d1) fail("SnoopAckData from the write-back buffer carries other data");
+    send_snoop(L2_SNP_UNIQUE, x, 3);
+    expect_ack(L2_SNOOP_ACK, 3, ack);
+
+    // No Get for the line until PutAck
+    load_miss(x, fb);
+    req_ready = 1'b1;
+    expect_req(L2_PUTM, x, req);
+    if (req.data != d1) fail("PutM carries other data");
+    if (req.id < WB_ID_BASE || req.id >= WB_ID_BASE + L2_ID_W'(WB_ENTRIES)) begin
+      fail($sformatf("PutM id %0d outside the write-back ids", req.id));
+    end
+    expect_quiet(10);
+    respond(L2_PUT_ACK, int'(req.id), MESI_I, '0);
+    expect_req(L2_GETS, x, req);
+    respond(L2_DATA, fb, MESI_E, d1);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // An Upgrade whose shared copy a SnpUnique took gets Data in M
+  task automatic case_upgrade_after_losing_copy();
+    line_addr_t x = some_line(4);
+    line_data_t d0 = random_line();
+    line_data_t d2 = random_line();
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    do_reset();
+    fill(x, MESI_E, d0);
+    send_snoop(L2_SNP_SHARED, x, 1);
+    expect_ack(L2_SNOOP_ACK, 1, ack);
+    own(x, 1'b1, way_t'(1), fb);
+    expect_req(L2_UPGRADE, x, req);
+    step();
+    if (!pin[fb].valid || pin[fb].way != way_t'(1)) fail("Upgrade does not pin its way");
+    send_snoop(L2_SNP_UNIQUE, x, 9);
+    expect_ack(L2_SNOOP_ACK, 9, ack);
+    if (cache.exists(x)) fail("SnpUnique left the shared copy");
+    respond(L2_DATA, fb, MESI_M, d2);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    if (!cache.exists(x) || cache[x].state != MESI_M || cache[x].data != d2) begin
+      fail("Upgrade answered with Data did not install the data in M");
+    end
+    if (pin[fb].valid) fail("pin left after the Upgrade");
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // A snoop meets a fill buffer that has no data yet, and after CompAck
+  // the line itself
+  task automatic case_snoop_around_fill();
+    line_addr_t x = some_line(5);
+    line_data_t d0 = random_line();
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    do_reset();
+    load_miss(x, fb);
+    expect_req(L2_GETS, x, req);
+    send_snoop(L2_SNP_UNIQUE, x, 4);
+    expect_ack(L2_SNOOP_ACK, 4, ack);
+    install_block = 1'b1;
+    respond(L2_DATA, fb, MESI_E, d0);
+    expect_quiet(20);
+    install_block = 1'b0;
+    expect_ack(L2_COMP_ACK, fb, ack);
+    send_snoop(L2_SNP_SHARED, x, 8);
+    expect_ack(L2_SNOOP_ACK, 8, ack);
+    if (cache[x].state != MESI_S) fail("SnpShared left E");
+    cases_run++;
+  endtask
+
+  // Snoop answers and CompAcks share the channel under back-pressure
+  task automatic case_ack_mix();
+    line_addr_t lines[4];
+    line_data_t data[4];
+    ack_msg_t ack;
+    int fbs[4];
+    req_msg_t req;
+    int snoop_seen;
+    int comp_seen;
+    do_reset();
+    for (int i = 0; i < 4; i++) begin
+      lines[i] = some_line(6 + i);
+      data[i]  = random_line();
+      fill(lines[i], MESI_E, data[i]);
+      cache[lines[i]].state = MESI_M;
+    end
+    ack_stall_percent = 50;
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t other = some_line(10 + i);
+      load_miss(other, fbs[i]);
+      expect_req(L2_GETS, other, req);
+    end
+    fork
+      for (int i = 0; i < 4; i++) respond(L2_DATA, fbs[i], MESI_S, random_line());
+      for (int i = 0; i < 4; i++) send_snoop(L2_SNP_UNIQUE, lines[i], i);
+    join
+    snoop_seen = 0;
+    comp_seen  = 0;
+    for (int k = 0; k < 8; k++) begin
+      int unsigned start = cycle;
+      while (ack_log.size() == 0 && cycle - start < TIMEOUT) step();
+      if (ack_log.size() == 0) begin
+        fail("acknowledges missing under back-pressure");
+        break;
+      end
+      ack = ack_log.pop_front();
+      if (ack.op == L2_COMP_ACK) comp_seen++;
+      else if (ack.op == L2_SNOOP_ACK_DATA && ack.data == data[ack.id[1:0]]) snoop_seen++;
+      else fail($sformatf("%s id %0d unexpected or with other data", ack.op.name(), ack.id));
+    end
+    checks++;
+    if (snoop_seen != 4 || comp_seen != 4) fail("back-pressure lost acknowledges");
+    ack_stall_percent = 0;
+    cases_run++;
+  endtask
+
+  // Reset with a snoop in the line pipe, and a snoop in the first cycle
+  // the port is ready again
+  task automatic case_reset_during_snoop();
+    line_addr_t x = some_line(14);
+    ack_msg_t   ack;
+    do_reset();
+    fill(x, MESI_E, random_line());
+    snp_valid = 1'b1;
+    snp_op    = L2_SNP_SHARED;
+    snp_line  = x;
+    snp_id    = 4'd3;
+    step();
+    snp_valid = 1'b0;
+    step();
+    rst_n = 1'b0;
+    cache.delete();
+    repeat (2) step();
+    rst_n = 1'b1;
+    if (snp_ready) fail("snoop ready in the cycle after reset");
+    step();
+    req_log.delete();
+    ack_log.delete();
+    if (!snp_ready) fail("snoop not ready two cycles after reset");
+    send_snoop(L2_SNP_UNIQUE, x, 12);
+    expect_ack(L2_SNOOP_ACK, 12, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    cases_run = 0;
+    install_block = 1'b0;
+    ack_stall_percent = 0;
+    rst_n = 1'b0;
+    ld_miss = '0;
+    own_req = '0;
+    evict = '0;
+    rsp_valid = 1'b0;
+    rsp_op = L2_DATA;
+    rsp_id = '0;
+    rsp_state = MESI_I;
+    rsp_data = '0;
+    rsp_last = 1'b0;
+    snp_valid = 1'b0;
+    snp_op = L2_SNP_SHARED;
+    snp_line = '0;
+    snp_id = '0;
+    req_ready = 1'b1;
+
+    for (int round = 0; round < 2; round++) begin
+      // The second round adds acknowledge back-pressure throughout
+      ack_stall_percent = round * 30;
+      case_snoop_states();
+      case_snoop_hits_writeback(1'b0);
+      case_snoop_hits_writeback(1'b1);
+      case_upgrade_after_losing_copy();
+      case_snoop_around_fill();
+      case_reset_during_snoop();
+    end
+    case_ack_mix();
+
+    $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
+             WB_ENTRIES, seed);
+    $display("  cases %0d, checks %0d", cases_run, checks);
+    if (cases_run != 13 || checks < 50) fail("the run missed a case");
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -7,6 +7,8 @@ common/sp_fifo.sv
 common/sp_ram_1rw.sv
 sp_dcache.sv
 sp_dcache_bank_queue.sv
+sp_dcache_lp_victim.sv
+sp_dcache_lp_drain_done.sv
 sp_dcache_line_pipe.sv
 sp_dcache_state.sv
 sp_dispatch.sv
@@ -16,6 +18,7 @@ sp_load_pipe_align.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
 sp_miss_unit.sv
+sp_miss_unit_snoop.sv
 sp_miss_unit_wb.sv
 sp_sta_pipe.sv
 sp_store_drain.sv

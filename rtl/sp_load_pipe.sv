@@ -27,6 +27,7 @@ module sp_load_pipe
     // Load queue read and replay
     output logic       [LQ_IDX_W-1:0] o_lq_rd_idx,
     input  lq_static_t                i_lq_rd_info,
+    input  wait_e                     i_lq_rd_hold,
     input  lq_replay_t                i_replay,
     input  logic                      i_replay_nxt_valid,
     output logic                      o_replay_take,
@@ -64,9 +65,13 @@ module sp_load_pipe
     output ld_miss_req_t o_miss_req,
     input  ld_miss_rsp_t i_miss_rsp,
 
+    // Snoop and eviction marks
+    input line_mark_t i_mark,
+
     // Load queue updates
     output lq_exec_t   o_exec,
     output lq_report_t o_report,
+    output lq_wb_t     o_lq_wb,
 
     // Writeback
     output logic                  o_wb_valid,
@@ -93,6 +98,7 @@ module sp_load_pipe
     logic                split;
     logic                half;
     byte_mask_t          mask;
+    wait_e               hold;
   } op_t;
 
   // Translation and bank grant, from stage 1
@@ -135,6 +141,7 @@ module sp_load_pipe
     logic                src_cache;
     logic                any_store;
     sq_pos_t             src_oldest;
+    logic                marked;
   } result_t;
 
   function automatic logic flushed(logic flush_valid, age_t flush_age, age_t age);
@@ -198,12 +205,14 @@ module sp_load_pipe
       s0_op.addr    = replay_addr;
       s0_op.load_addr = PA_W'(replay_addr);
       s0_op.half    = 1'b0;
+      s0_op.hold    = WAIT_NONE;
     end else begin
       s0_op.lq_idx  = i_issue_lq_idx;
       s0_op.info    = i_lq_rd_info;
       s0_op.addr    = core_addr;
       s0_op.load_addr = core_addr[PA_W-1:0];
       s0_op.half    = 1'b0;
+      s0_op.hold    = i_lq_rd_hold;
     end
 
     // Split at the 8-byte boundary
@@ -286,6 +295,8 @@ module sp_load_pipe
   xlate_t s2_xlate_r;
   logic   s2_kill;
   logic   s2_read;
+  logic   s2_mark;
+  line_addr_t s2_line;
   cache_t s2_cache;
 
   assign s2_kill = flushed(i_flush_valid, i_flush_age, s2_r.info.age);
@@ -305,14 +316,19 @@ module sp_load_pipe
   assign o_fwd_req.mask = s2_r.mask;
 
   // A half without a physical address is recorded with an empty mask so that
-  // no violation search can match it.
+  // no violation search can match it. So is a held load, which will sleep.
   assign o_exec.valid = s2_valid_r && !s2_kill;
   assign o_exec.lq_idx = s2_r.lq_idx;
   assign o_exec.half = s2_r.half;
   assign o_exec.split = s2_r.split;
   assign o_exec.va = LQ_VA_W'(s2_r.load_addr);
   assign o_exec.word_addr = s2_xlate_r.word_addr;
-  assign o_exec.mask = s2_xlate_r.status.ok ? s2_r.mask : '0;
+  assign o_exec.mask = s2_xlate_r.status.ok && s2_r.hold == WAIT_NONE ? s2_r.mask : '0;
+
+  assign s2_line = s2_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
+
+  // A mark in this cycle changes the state after our tag compare
+  assign s2_mark = i_mark.valid && i_mark.line == s2_line;
 
   //--------------------------------------------------------------------
   // Stage 3
@@ -323,6 +339,9 @@ module sp_load_pipe
   xlate_t s3_xlate_r;
   cache_t s3_cache_r;
   logic   s3_kill;
+  logic   s3_marked_r;
+  logic   s3_mark;
+  line_addr_t s3_line;
   logic   s3_fwd_hit;
   logic   s3_plain;
   logic   s3_wb_ready;
@@ -334,10 +353,13 @@ module sp_load_pipe
 
   assign s3_kill = flushed(i_flush_valid, i_flush_age, s3_r.info.age);
   assign s3_fwd_hit = i_fwd_hit && s3_xlate_r.status.ok;
+  assign s3_line = s3_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
+  assign s3_mark = s3_marked_r || (i_mark.valid && i_mark.line == s3_line);
 
   // Miss request, also when stores may cover every byte
   assign o_miss_req.valid = s3_valid_r && !s3_kill && s3_xlate_r.status.ok &&
-                            s3_xlate_r.status.granted && !s3_cache_r.hit;
+                            s3_xlate_r.status.granted && !s3_cache_r.hit &&
+                            s3_r.hold == WAIT_NONE;
   assign o_miss_req.line = s3_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
 
   assign s3_late.fwd_hit = s3_fwd_hit;
@@ -350,6 +372,11 @@ module sp_load_pipe
 
   logic                       s4_valid_r;
   op_t                        s4_r;
+  line_addr_t                 s4_line_r;
+  logic                       s4_marked_r;
+  logic                       s4_mark;
+  logic                       h0_mark;
+  line_addr_t                 h0_line_r;
   status_t                    s4_status_r;
   cache_t                     s4_cache_r;
   late_t                      s4_late_r;
@@ -372,6 +399,11 @@ module sp_load_pipe
   result_t                    h0_r;
 
   assign s4_kill = flushed(i_flush_valid, i_flush_age, s4_r.info.age);
+  assign s4_mark = s4_marked_r || (i_mark.valid && i_mark.line == s4_line_r);
+
+  // Half 0 of a split load read the cache two cycles before half 1 reports,
+  // so it keeps collecting marks while it waits.
+  assign h0_mark = h0_r.marked || (i_mark.valid && i_mark.line == h0_line_r);
   assign s4_last = !s4_r.split || s4_r.half;
 
   assign s4_fwd_mask = s4_late_r.fwd_hit ? i_fwd_rsp.fwd_mask : '0;
@@ -391,6 +423,7 @@ module sp_load_pipe
     s4_half.src_cache  = s4_needs_cache;
     s4_half.any_store  = s4_late_r.fwd_hit && i_fwd_rsp.any_store;
     s4_half.src_oldest = i_fwd_rsp.src_oldest;
+    s4_half.marked     = s4_mark;
 
     if (s4_status_r.fault) begin
       s4_half.outcome = OUT_FAULT;
@@ -404,6 +437,9 @@ module sp_load_pipe
       s4_half.outcome  = OUT_SLEEP;
       s4_half.reason   = WAIT_TLB_FULL;
       s4_half.tlb_wait = 1'b1;
+    end else if (s4_r.hold != WAIT_NONE) begin
+      s4_half.outcome = OUT_SLEEP;
+      s4_half.reason  = s4_r.hold;
     end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_atomic) begin
       // The load queue has no wake-up for atomics yet, so we retry instead
       s4_half.outcome = OUT_SLEEP;
@@ -481,6 +517,7 @@ module sp_load_pipe
   assign o_report.wait_id = s4_wait_id;
   assign o_report.src_cache = s4_src_cache;
   assign o_report.src_oldest = s4_src_oldest;
+  assign o_report.marked = s4_mark || (s4_r.split && h0_mark);
 
   // Half 0 waits here for half 1, which is always one stage behind
   assign h0_valid_nxt = s4_valid_r && !s4_kill && s4_r.split && !s4_r.half;
@@ -489,6 +526,7 @@ module sp_load_pipe
     if (h0_valid_nxt) begin
       h0_r        <= s4_half;
       h0_lq_idx_r <= s4_r.lq_idx;
+      h0_line_r   <= s4_line_r;
     end
   end
 
@@ -519,10 +557,13 @@ module sp_load_pipe
     s3_r        <= s2_r;
     s3_xlate_r  <= s2_xlate_r;
     s3_cache_r  <= s2_cache;
+    s3_marked_r <= s2_mark;
     s4_r        <= s3_r;
     s4_status_r <= s3_xlate_r.status;
     s4_cache_r  <= s3_cache_r;
     s4_late_r   <= s3_late;
+    s4_line_r   <= s3_line;
+    s4_marked_r <= s3_mark;
   end
 
   //--------------------------------------------------------------------
@@ -532,7 +573,8 @@ module sp_load_pipe
   // A hit without forwarding, or a fault, can finish in stage 3. Half 1 of a
   // split load finishes here too when half 0, now in stage 4, is done or
   // faulted, so line-crossing hits do not hold up the hits behind them.
-  assign s3_plain = s3_xlate_r.status.fault || (s3_cache_r.hit && !s3_fwd_hit);
+  assign s3_plain = s3_xlate_r.status.fault ||
+                    (s3_cache_r.hit && !s3_fwd_hit && s3_r.hold == WAIT_NONE);
   assign s3_h0_fault = s4_half.outcome == OUT_FAULT;
 
   always_comb begin
@@ -561,7 +603,14 @@ module sp_load_pipe
   // Writeback register
   //--------------------------------------------------------------------
 
-  logic wb_valid_r;
+  logic       wb_valid_r;
+  line_addr_t wb_line_r;
+  logic       wb_split_r;
+  logic       wb_acquire_r;
+
+  function automatic logic acquire_class(ord_class_e ord);
+    return ord == ORD_ACQ_PC || ord == ORD_ACQ_SC || ord == ORD_ACQ_REL;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -570,6 +619,27 @@ module sp_load_pipe
       wb_valid_r <= s3_wb || s4_wb;
     end
   end
+
+  // Line and class for the load queue's searches, beside the data path
+  always_ff @(posedge i_clk) begin
+    if (s4_wb) begin
+      wb_line_r    <= s4_line_r;
+      wb_split_r   <= s4_r.split;
+      wb_acquire_r <= acquire_class(s4_r.info.ord);
+    end else if (s3_wb) begin
+      wb_line_r    <= s3_line;
+      wb_split_r   <= s3_r.split;
+      wb_acquire_r <= acquire_class(s3_r.info.ord);
+    end
+  end
+
+  assign o_lq_wb.valid   = wb_valid_r;
+  assign o_lq_wb.fault   = o_wb_fault;
+  assign o_lq_wb.lq_idx  = o_wb_lq_idx;
+  assign o_lq_wb.age     = o_wb_age;
+  assign o_lq_wb.line    = wb_line_r;
+  assign o_lq_wb.split   = wb_split_r;
+  assign o_lq_wb.acquire = wb_acquire_r;
 
   always_ff @(posedge i_clk) begin
     if (s4_wb) begin

@@ -3,9 +3,9 @@
 // Every dispatched load holds an entry from dispatch until it retires. The
 // entry follows the load through its trips down a load pipe: it waits for the
 // core's issue, is in flight, and then either is done or sleeps until the
-// level it waits on clears and it becomes a replay candidate. A store-address
-// search each cycle compares the store's word and bytes with every executed
-// load and reports the oldest younger load that may have read stale bytes.
+// level it waits on clears and it becomes a replay candidate. The wait table,
+// the violation searches with the snoop marks, and the perform count are in
+// modules of their own.
 module sp_load_queue
   import sp_lsu_pkg::*;
 #(
@@ -17,10 +17,8 @@ module sp_load_queue
     input logic i_rst_n,
 
     // Allocation, flush and retire
-    // verilator lint_off UNUSEDSIGNAL
-    // The PC field is only read once the dependence predictor is built.
     input  lq_alloc_t [DISP_SLOTS-1:0] i_alloc,
-    // verilator lint_on UNUSEDSIGNAL
+    input  mdp_dep_t  [DISP_SLOTS-1:0] i_alloc_dep,
     input  logic                       i_flush_valid,
     input  age_t                       i_flush_age,
     input  age_t                       i_retire_age,
@@ -31,34 +29,38 @@ module sp_load_queue
     // Core issue and replay
     input  logic       [LD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
     output lq_static_t [LD_PIPES-1:0]               o_rd_info,
+    output wait_e      [LD_PIPES-1:0]               o_rd_hold,
     output lq_replay_t [LD_PIPES-1:0]               o_replay,
     output logic       [LD_PIPES-1:0]               o_replay_nxt_valid,
     input  logic       [LD_PIPES-1:0]               i_replay_take,
     input  logic       [LD_PIPES-1:0]               i_issue_valid,
     input  logic       [LD_PIPES-1:0][LQ_IDX_W-1:0] i_issue_idx,
 
-    // Load pipe stage 2 and stage 4
-    // verilator lint_off UNUSEDSIGNAL
-    // The split flag is not kept because the executed flag of each half says
-    // enough for the search.
+    // Load pipe stage 2, stage 4 and writeback
     input lq_exec_t   [LD_PIPES-1:0] i_exec,
-    // verilator lint_on UNUSEDSIGNAL
     input lq_report_t [LD_PIPES-1:0] i_report,
+    input lq_wb_t     [LD_PIPES-1:0] i_wb,
 
-    // Violation search
-    // verilator lint_off UNUSEDSIGNAL
-    // Every half is searched alike, so the last-half flag is not needed here.
+    // Marks, violation searches and re-execution
+    input  line_mark_t   i_mark,
     input  viol_search_t i_viol_search,
-    // verilator lint_on UNUSEDSIGNAL
+    input  reexec_req_t  i_reexec,
+    output logic         o_reexec_ready,
     output logic         o_viol_valid,
     output age_t         o_viol_age,
+    output mdp_train_t   o_mdp_train,
+
+    // Perform events
+    output ld_perf_t [LD_PIPES-1:0] o_ld_perf,
+    output logic     [  LQ_IDX_W:0] o_unperf_cnt,
 
     // Wake-up levels
-    input logic [PTW_SLOTS-1:0] i_tlb_miss_busy,
-    input logic [   FB_MAX-1:0] i_fb_busy,
-    input logic                 i_fb_full,
-    input logic [   SQ_MAX-1:0] i_sq_data_valid,
-    input logic [   SQ_MAX-1:0] i_sq_addr_valid
+    input sq_pos_t                 i_sq_head,
+    input logic    [PTW_SLOTS-1:0] i_tlb_miss_busy,
+    input logic    [   FB_MAX-1:0] i_fb_busy,
+    input logic                    i_fb_full,
+    input logic    [   SQ_MAX-1:0] i_sq_data_valid,
+    input logic    [   SQ_MAX-1:0] i_sq_addr_valid
 );
 
   localparam int unsigned N = LQ_ENTRIES;
@@ -94,11 +96,6 @@ module sp_load_queue
   lq_static_t   [       N-1:0]                info_r;
   logic         [       N-1:0]                wrap_r;
   logic         [       N-1:0][VA_KEEP_W-1:0] va_r;
-  word_addr_t   [       N-1:0][   HALVES-1:0] word_addr_r;
-  byte_mask_t   [       N-1:0][   HALVES-1:0] mask_r;
-  sq_pos_t      [       N-1:0]                src_oldest_r;
-  wait_e        [       N-1:0]                reason_r;
-  logic         [       N-1:0][ SQ_IDX_W-1:0] wait_id_r;
 
   // Head
   lq_pos_t                                    head_r;
@@ -112,12 +109,6 @@ module sp_load_queue
   lq_replay_t   [LD_PIPES-1:0]                cand_r;
   lq_replay_t   [LD_PIPES-1:0]                cand_nxt;
 
-  // Violation report
-  logic                                       viol_valid_r;
-  logic                                       viol_valid_nxt;
-  age_t                                       viol_age_r;
-  age_t                                       viol_age_nxt;
-
   // Per-entry events of this cycle
   logic         [       N-1:0]                valid;
   logic         [       N-1:0]                alloc_hit;
@@ -127,36 +118,14 @@ module sp_load_queue
   logic         [       N-1:0]                free_mask;
   logic         [       N-1:0]                wake;
   logic         [       N-1:0]                report_wake;
-
-  // Levels a sleeping load waits on, true when it may replay
-  function automatic logic wait_over(
-      wait_e reason, logic [SQ_IDX_W-1:0] id, logic [PTW_SLOTS-1:0] tlb_miss_busy,
-      logic [FB_MAX-1:0] fb_busy, logic fb_full, logic [SQ_MAX-1:0] sq_data_valid,
-      logic [SQ_MAX-1:0] sq_addr_valid);
-    case (reason)
-      WAIT_TLB_MISS: return !tlb_miss_busy[id[PTW_ID_W-1:0]];
-      WAIT_TLB_FULL: return !(&tlb_miss_busy);
-      WAIT_FILL:     return !fb_busy[id[FB_ID_W-1:0]];
-      WAIT_FB_FULL:  return !fb_full;
-      WAIT_ST_DATA:  return sq_data_valid[id];
-      WAIT_ST_ADDR:  return sq_addr_valid[id];
-      // Nothing drives the atomic and release levels yet, so these and a
-      // plain replay go again at once.
-      default:       return 1'b1;
-    endcase
-  endfunction
-
-  // Store s is older than a load that saw store tail p at dispatch. The two
-  // can be a whole queue apart (the queue was full when the load came), so
-  // equal indices with different wrap bits count as older.
-  function automatic logic store_before_load(sq_pos_t s, sq_pos_t p);
-    if (s.wrap == p.wrap) return s.idx < p.idx;
-    return s.idx >= p.idx;
-  endfunction
+  logic         [       N-1:0]                held;
+  logic         [       N-1:0]                live;
+  logic         [       N-1:0]                done;
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       valid[i] = state_r[i] != ST_FREE;
+      done[i]  = state_r[i] == ST_DONE;
     end
   end
 
@@ -188,34 +157,28 @@ module sp_load_queue
     end
   end
 
-  // Wake-up, from levels every cycle and at the report itself
-  always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      wake[i] = wait_over(
-        reason_r[i],
-        wait_id_r[i],
-        i_tlb_miss_busy,
-        i_fb_busy,
-        i_fb_full,
-        i_sq_data_valid,
-        i_sq_addr_valid
-      );
-      report_wake[i] = 1'b0;
-      for (int unsigned p = 0; p < LD_PIPES; p++) begin
-        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
-          report_wake[i] = wait_over(
-            i_report[p].reason,
-            i_report[p].wait_id,
-            i_tlb_miss_busy,
-            i_fb_busy,
-            i_fb_full,
-            i_sq_data_valid,
-            i_sq_addr_valid
-          );
-        end
-      end
-    end
-  end
+  // Wait table
+  sp_load_queue_wait #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LD_PIPES  (LD_PIPES)
+  ) u_wait (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc        (i_alloc),
+      .i_alloc_dep    (i_alloc_dep),
+      .i_report       (i_report),
+      .i_rd_idx       (i_rd_idx),
+      .o_rd_hold      (o_rd_hold),
+      .i_sq_head      (i_sq_head),
+      .i_tlb_miss_busy(i_tlb_miss_busy),
+      .i_fb_busy      (i_fb_busy),
+      .i_fb_full      (i_fb_full),
+      .i_sq_data_valid(i_sq_data_valid),
+      .i_sq_addr_valid(i_sq_addr_valid),
+      .o_wake         (wake),
+      .o_report_wake  (report_wake),
+      .o_held         (held)
+  );
 
   //--------------------------------------------------------------------
   // Head and retire
@@ -351,14 +314,6 @@ module sp_load_queue
           if (!i_exec[p].half) begin
             va_r[i] <= i_exec[p].va;
           end
-          word_addr_r[i][i_exec[p].half] <= i_exec[p].word_addr;
-          mask_r[i][i_exec[p].half] <= i_exec[p].mask;
-        end
-
-        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
-          src_oldest_r[i] <= i_report[p].src_oldest;
-          reason_r[i] <= i_report[p].reason;
-          wait_id_r[i] <= i_report[p].wait_id;
         end
       end
     end
@@ -409,7 +364,7 @@ module sp_load_queue
   always_comb begin
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
       for (int unsigned i = 0; i < N; i++) begin
-        replay_req[p][i] = i % LD_PIPES == p && state_r[i] == ST_READY && !take_hit[i];
+        replay_req[p][i] = i % LD_PIPES == p && state_r[i] == ST_READY && !take_hit[i] && !held[i];
       end
     end
   end
@@ -474,61 +429,53 @@ module sp_load_queue
   end
 
   //--------------------------------------------------------------------
-  // Violation search
+  // Violation searches and perform events
   //--------------------------------------------------------------------
 
-  logic [N-1:0] viol_hit;
-  logic [N-1:0] viol_grant;
-  logic viol_any;
+  assign live = valid & ~retired_r & ~kill;
 
-  always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      logic overlap;
-      logic younger;
-      logic stale_source;
-      overlap = 1'b0;
-      for (int unsigned h = 0; h < HALVES; h++) begin
-        overlap |= executed_r[i][h] && word_addr_r[i][h] == i_viol_search.word_addr &&
-            |(mask_r[i][h] & i_viol_search.mask);
-      end
-      younger = store_before_load(i_viol_search.sq_pos, info_r[i].sq_pos);
-      stale_source = src_cache_r[i] || sq_older(src_oldest_r[i], i_viol_search.sq_pos);
-      viol_hit[i] = i_viol_search.valid && valid[i] && !retired_r[i] && !kill[i] && overlap &&
-          younger && stale_source;
-    end
-  end
-
-  sp_load_queue_pick #(
-      .N(N)
-  ) u_viol_pick (
-      .i_req      (viol_hit),
-      .i_from_head(from_head_r),
-      .o_grant    (viol_grant),
-      .o_valid    (viol_any)
+  sp_load_queue_viol #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LD_PIPES  (LD_PIPES)
+  ) u_viol (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc       (i_alloc),
+      .i_exec        (i_exec),
+      .i_report      (i_report),
+      .i_live        (live),
+      .i_done        (done),
+      .i_executed    (executed_r),
+      .i_src_cache   (src_cache_r),
+      .i_wrap        (wrap_r),
+      .i_info        (info_r),
+      .i_from_head   (from_head_r),
+      .i_mark        (i_mark),
+      .i_viol_search (i_viol_search),
+      .i_wb          (i_wb),
+      .i_reexec      (i_reexec),
+      .o_reexec_ready(o_reexec_ready),
+      .o_viol_valid  (o_viol_valid),
+      .o_viol_age    (o_viol_age),
+      .o_mdp_train   (o_mdp_train)
   );
 
-  always_comb begin
-    viol_valid_nxt = viol_any;
-    viol_age_nxt   = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      viol_age_nxt |= viol_grant[i] ? info_r[i].age : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      viol_valid_r <= 1'b0;
-    end else begin
-      viol_valid_r <= viol_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    viol_age_r <= viol_age_nxt;
-  end
-
-  assign o_viol_valid = viol_valid_r;
-  assign o_viol_age   = viol_age_r;
+  sp_load_queue_perf #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LD_PIPES  (LD_PIPES)
+  ) u_perf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (i_alloc),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_age  (i_flush_age),
+      .i_kill       (kill),
+      .i_free       (free_mask),
+      .i_wrap       (wrap_r),
+      .i_wb         (i_wb),
+      .o_ld_perf    (o_ld_perf),
+      .o_unperf_cnt (o_unperf_cnt)
+  );
 
   //--------------------------------------------------------------------
   // Assertions
@@ -554,6 +501,7 @@ module sp_load_queue
   logic [DISP_SLOTS-1:0] alloc_out_of_order;
   logic [LD_PIPES-1:0] cand_valid;
   logic [LD_PIPES-1:0] cand_not_ready;
+  logic [LD_PIPES-1:0] cand_held;
   logic [N-1:0] replay_ready;
   logic [LD_PIPES-1:0] take_without_cand;
   logic [LD_PIPES-1:0] report_reason_unknown;
@@ -601,9 +549,10 @@ module sp_load_queue
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
       cand_valid[p] = cand_r[p].valid;
       cand_not_ready[p] = cand_r[p].valid && !(|(replay_ready & decode_lq(cand_r[p].lq_idx)));
+      cand_held[p] = cand_r[p].valid && |(held & decode_lq(cand_r[p].lq_idx));
       take_without_cand[p] = i_replay_take[p] && !cand_r[p].valid;
       report_reason_unknown[p] = i_report[p].valid && i_report[p].outcome == OUT_SLEEP &&
-          (i_report[p].reason == WAIT_ATOMIC || i_report[p].reason == WAIT_RELEASE);
+          i_report[p].reason == WAIT_ATOMIC;
     end
 
     // The head is the oldest live entry whenever the queue holds any
@@ -669,9 +618,9 @@ module sp_load_queue
   a_no_cand_after_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |=> cand_valid == '0);
 
-  // Violation output
-  a_viol_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_viol_valid));
+  // A dispatch wait only clears, so a candidate picked without one keeps it clear
+  a_cand_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_held == '0);
 `endif
 
 endmodule

@@ -161,6 +161,7 @@ module sp_lsu
   // Load pipe to load queue
   logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_rd_idx;
   lq_static_t   [  LD_PIPES-1:0]               lq_rd_info;
+  wait_e        [  LD_PIPES-1:0]               lq_rd_hold;
   lq_replay_t   [  LD_PIPES-1:0]               lq_replay;
   logic         [  LD_PIPES-1:0]               lq_replay_nxt_valid;
   logic         [  LD_PIPES-1:0]               lq_replay_take;
@@ -168,6 +169,12 @@ module sp_lsu
   logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_issue_idx;
   lq_exec_t     [  LD_PIPES-1:0]               lq_exec;
   lq_report_t   [  LD_PIPES-1:0]               lq_report;
+  lq_wb_t       [  LD_PIPES-1:0]               lq_wb;
+
+  // Load queue ordering inputs
+  line_mark_t                                  dc_mark;
+  mdp_dep_t     [DISP_SLOTS-1:0]               lq_alloc_dep;
+  reexec_req_t                                 lq_reexec;
 
   // Translation
   tlb_req_t     [ TLB_PORTS-1:0]               tlb_req;
@@ -261,6 +268,7 @@ module sp_lsu
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_alloc           (lq_alloc),
+      .i_alloc_dep       (lq_alloc_dep),
       .i_flush_valid     (i_flush_valid),
       .i_flush_age       (i_flush_age),
       .i_retire_age      (i_retire_age),
@@ -269,6 +277,7 @@ module sp_lsu
       .o_flush_tail      (lq_flush_tail),
       .i_rd_idx          (lq_rd_idx),
       .o_rd_info         (lq_rd_info),
+      .o_rd_hold         (lq_rd_hold),
       .o_replay          (lq_replay),
       .o_replay_nxt_valid(lq_replay_nxt_valid),
       .i_replay_take     (lq_replay_take),
@@ -276,9 +285,17 @@ module sp_lsu
       .i_issue_idx       (lq_issue_idx),
       .i_exec            (lq_exec),
       .i_report          (lq_report),
+      .i_wb              (lq_wb),
+      .i_mark            (dc_mark),
       .i_viol_search     (viol_search),
+      .i_reexec          (lq_reexec),
+      .o_reexec_ready    (),
       .o_viol_valid      (o_viol_valid),
       .o_viol_age        (o_viol_age),
+      .o_mdp_train       (),
+      .o_ld_perf         (),
+      .o_unperf_cnt      (),
+      .i_sq_head         (sq_head),
       .i_tlb_miss_busy   (tlb_miss_busy),
       .i_fb_busy         (fb_busy),
       .i_fb_full         (fb_full),
@@ -339,6 +356,7 @@ module sp_lsu
         .i_issue_offset    (i_ld_offset[p]),
         .o_lq_rd_idx       (lq_rd_idx[p]),
         .i_lq_rd_info      (lq_rd_info[p]),
+        .i_lq_rd_hold      (lq_rd_hold[p]),
         .i_replay          (lq_replay[p]),
         .i_replay_nxt_valid(lq_replay_nxt_valid[p]),
         .o_replay_take     (lq_replay_take[p]),
@@ -359,8 +377,10 @@ module sp_lsu
         .i_fwd_rsp         (fwd_rsp[p]),
         .o_miss_req        (ld_miss_req[p]),
         .i_miss_rsp        (ld_miss_rsp[p]),
+        .i_mark            (dc_mark),
         .o_exec            (lq_exec[p]),
         .o_report          (lq_report[p]),
+        .o_lq_wb           (lq_wb[p]),
         .o_wb_valid        (o_wb_valid[p]),
         .o_wb_lq_idx       (o_wb_lq_idx[p]),
         .o_wb_age          (o_wb_age[p]),
@@ -513,6 +533,12 @@ module sp_lsu
 
   // Snoops are not accepted until the snoop path is built
   assign o_l2_snp_ready = 1'b0;
+
+  // No marks, predictions or re-execution requests until the snoop path,
+  // the predictor and the ordering unit drive them
+  assign dc_mark = '0;
+  assign lq_alloc_dep = '0;
+  assign lq_reexec = '0;
 
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;

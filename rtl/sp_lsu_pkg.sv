@@ -314,6 +314,7 @@ package sp_lsu_pkg;
     logic [SQ_IDX_W-1:0] wait_id;
     logic                src_cache;
     sq_pos_t             src_oldest;
+    logic                marked;
   } lq_report_t;
 
   // Store-queue forwarding search, stage 2 request
@@ -543,6 +544,23 @@ package sp_lsu_pkg;
     va_t                 load_pc;
     logic [SQ_IDX_W-1:0] store_idx;
   } mdp_train_t;
+
+  //--------------------------------------------------------------------
+  // Load pipes to load queue
+  //--------------------------------------------------------------------
+
+  // Load on a pipe's writeback port, for the perform events and the
+  // same-address and acquire searches. The line is that of the half that
+  // finished last.
+  typedef struct packed {
+    logic                valid;
+    logic                fault;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    age_t                age;
+    line_addr_t          line;
+    logic                split;
+    logic                acquire;
+  } lq_wb_t;
 
   //--------------------------------------------------------------------
   // Age and position compares

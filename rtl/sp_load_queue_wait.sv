@@ -1,0 +1,217 @@
+// Load queue wait table
+//
+// Each entry keeps the reason and id of its last sleep, and two waits that it
+// carries from dispatch: a predicted store whose address must be known, and an
+// RCsc release store that must drain. Every wait is a level, so a sleeping
+// entry wakes in the first cycle its level is over, and a load that reports a
+// sleep in a cycle where the level is already over goes straight to ready.
+module sp_load_queue_wait
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned LQ_ENTRIES = 72,
+    parameter int unsigned LD_PIPES   = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation
+    input lq_alloc_t [DISP_SLOTS-1:0] i_alloc,
+    input mdp_dep_t  [DISP_SLOTS-1:0] i_alloc_dep,
+
+    // Reports and core issue reads
+    input  lq_report_t [LD_PIPES-1:0]               i_report,
+    input  logic       [LD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
+    output wait_e      [LD_PIPES-1:0]               o_rd_hold,
+
+    // Levels
+    input sq_pos_t                 i_sq_head,
+    input logic    [PTW_SLOTS-1:0] i_tlb_miss_busy,
+    input logic    [   FB_MAX-1:0] i_fb_busy,
+    input logic                    i_fb_full,
+    input logic    [   SQ_MAX-1:0] i_sq_data_valid,
+    input logic    [   SQ_MAX-1:0] i_sq_addr_valid,
+
+    // Per entry
+    output logic [LQ_ENTRIES-1:0] o_wake,
+    output logic [LQ_ENTRIES-1:0] o_report_wake,
+    output logic [LQ_ENTRIES-1:0] o_held
+);
+
+  localparam int unsigned N = LQ_ENTRIES;
+
+  wait_e   [N-1:0]               reason_r;
+  logic    [N-1:0][SQ_IDX_W-1:0] wait_id_r;
+  logic    [N-1:0]               dep_wait_r;
+  logic    [N-1:0]               dep_wait_nxt;
+  sq_pos_t [N-1:0]               dep_pos_r;
+  logic    [N-1:0]               rel_wait_r;
+  logic    [N-1:0]               rel_wait_nxt;
+  sq_pos_t [N-1:0]               rel_pos_r;
+  logic    [N-1:0]               held_nxt;
+
+  // Levels a sleeping load waits on, true when it may replay. The dependence
+  // and release waits are the entry's own and come in as held.
+  function automatic logic wait_over(
+      wait_e reason, logic [SQ_IDX_W-1:0] id, logic held, logic [PTW_SLOTS-1:0] tlb_miss_busy,
+      logic [FB_MAX-1:0] fb_busy, logic fb_full, logic [SQ_MAX-1:0] sq_data_valid);
+    case (reason)
+      WAIT_TLB_MISS: return !tlb_miss_busy[id[PTW_ID_W-1:0]];
+      WAIT_TLB_FULL: return !(&tlb_miss_busy);
+      WAIT_FILL:     return !fb_busy[id[FB_ID_W-1:0]];
+      WAIT_FB_FULL:  return !fb_full;
+      WAIT_ST_DATA:  return sq_data_valid[id];
+      WAIT_ST_ADDR:  return !held;
+      WAIT_RELEASE:  return !held;
+      // Nothing drives the atomic level yet, so it and a plain replay go
+      // again at once.
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Dispatch waits
+  //--------------------------------------------------------------------
+
+  // A predicted store is done when its address is known or it has left the
+  // store queue. The second test matters because a freed entry can be taken
+  // by a younger store whose address is not known yet.
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      dep_wait_nxt[i] = dep_wait_r[i] && !i_sq_addr_valid[dep_pos_r[i].idx] &&
+          !sq_older(dep_pos_r[i], i_sq_head);
+      rel_wait_nxt[i] = rel_wait_r[i] && !sq_older(rel_pos_r[i], i_sq_head);
+      held_nxt[i] = dep_wait_nxt[i] || rel_wait_nxt[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dep_wait_r <= '0;
+      rel_wait_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        dep_wait_r[i] <= dep_wait_nxt[i];
+        rel_wait_r[i] <= rel_wait_nxt[i];
+        for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+          if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
+            dep_wait_r[i] <= i_alloc_dep[k].valid;
+            rel_wait_r[i] <= i_alloc[k].rel_wait;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
+          dep_pos_r[i] <= i_alloc_dep[k].pos;
+          rel_pos_r[i] <= i_alloc[k].rel_pos;
+        end
+      end
+    end
+  end
+
+  // Hold for a load the core issues. A wait only ever clears after
+  // dispatch, so a hold read at stage 0 is at worst one cycle stale, and a
+  // stale hold costs one sleep that wakes at once.
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      o_rd_hold[p] = WAIT_NONE;
+      for (int unsigned i = 0; i < N; i++) begin
+        if (32'(i_rd_idx[p]) == i) begin
+          if (rel_wait_r[i]) begin
+            o_rd_hold[p] = WAIT_RELEASE;
+          end else if (dep_wait_r[i]) begin
+            o_rd_hold[p] = WAIT_ST_ADDR;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_held = dep_wait_r | rel_wait_r;
+
+  //--------------------------------------------------------------------
+  // Sleep reasons
+  //--------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
+          reason_r[i]  <= i_report[p].reason;
+          wait_id_r[i] <= i_report[p].wait_id;
+        end
+      end
+    end
+  end
+
+  // Wake-up, from levels every cycle and at the report itself
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      o_wake[i] = wait_over(
+        reason_r[i],
+        wait_id_r[i],
+        held_nxt[i],
+        i_tlb_miss_busy,
+        i_fb_busy,
+        i_fb_full,
+        i_sq_data_valid
+      );
+      o_report_wake[i] = 1'b0;
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
+          o_report_wake[i] = wait_over(
+            i_report[p].reason,
+            i_report[p].wait_id,
+            held_nxt[i],
+            i_tlb_miss_busy,
+            i_fb_busy,
+            i_fb_full,
+            i_sq_data_valid
+          );
+        end
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [LD_PIPES-1:0] hold_reason_bad;
+
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      hold_reason_bad[p] = !(o_rd_hold[p] inside {WAIT_NONE, WAIT_ST_ADDR, WAIT_RELEASE});
+    end
+  end
+
+  a_hold_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_reason_bad == '0);
+
+  // A wait set at dispatch only clears
+  a_dep_only_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dep_wait_nxt & ~dep_wait_r) == '0);
+
+  a_rel_only_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel_wait_nxt & ~rel_wait_r) == '0);
+
+  // A prediction comes only with a load, and names an older store
+  logic [DISP_SLOTS-1:0] dep_bad;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      dep_bad[k] = i_alloc_dep[k].valid &&
+          (!i_alloc[k].valid || !sq_older(i_alloc_dep[k].pos, i_alloc[k].info.sq_pos));
+    end
+  end
+
+  a_dep_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_bad == '0);
+`endif
+
+endmodule

@@ -6,6 +6,8 @@
 // load-queue tail, which is how the two queues order loads against stores. The
 // credits are registered and read zero in reset, the cycle after it, and the
 // cycle after a flush, when both tails roll back to the oldest removed entry.
+// Fences go to the barrier table with both tails, and RCsc acquire loads are
+// told the position of the youngest RCsc release store that may be undrained.
 module sp_dispatch
   import sp_lsu_pkg::*;
 #(
@@ -31,14 +33,14 @@ module sp_dispatch
     input logic    i_sq_flush_hit,
     input sq_pos_t i_sq_flush_tail,
 
-    output lq_alloc_t [DISP_SLOTS-1:0] o_lq_alloc,
-    output sq_alloc_t [DISP_SLOTS-1:0] o_sq_alloc,
+    output lq_alloc_t  [DISP_SLOTS-1:0] o_lq_alloc,
+    output sq_alloc_t  [DISP_SLOTS-1:0] o_sq_alloc,
+    output bar_alloc_t [DISP_SLOTS-1:0] o_bar_alloc,
 
-    output logic    [ LQ_IDX_W-1:0] o_lq_free,
-    output logic    [   SQ_IDX_W:0] o_sq_free,
-    output lq_pos_t                 o_lq_tail,
-    output sq_pos_t                 o_sq_tail,
-    output logic    [BAR_CNT_W-1:0] o_bar_free
+    output logic    [LQ_IDX_W-1:0] o_lq_free,
+    output logic    [  SQ_IDX_W:0] o_sq_free,
+    output lq_pos_t                o_lq_tail,
+    output sq_pos_t                o_sq_tail
 );
 
   localparam int unsigned SLOT_CNT_W = $clog2(DISP_SLOTS + 1);
@@ -56,6 +58,7 @@ module sp_dispatch
 
   logic [DISP_SLOTS-1:0] is_load;
   logic [DISP_SLOTS-1:0] is_store;
+  logic [DISP_SLOTS-1:0] is_fence;
   logic [DISP_SLOTS:0][SLOT_CNT_W-1:0] loads_before;
   logic [DISP_SLOTS:0][SLOT_CNT_W-1:0] stores_before;
 
@@ -75,6 +78,7 @@ module sp_dispatch
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       is_load[k]  = i_disp_valid[k] && i_disp_op[k].kind == KIND_LOAD;
       is_store[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_STORE;
+      is_fence[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_FENCE;
     end
   end
 
@@ -89,32 +93,108 @@ module sp_dispatch
     end
   end
 
+  // Youngest RCsc release store
+  //
+  // When a flush removes the recorded store while an older one may still be
+  // undrained, we fall back to the youngest store that stays. That waits for
+  // more stores than needed, but only after a flush.
+  logic    rel_valid_r;
+  logic    rel_valid_nxt;
+  logic    rel_older_r;
+  logic    rel_older_nxt;
+  sq_pos_t rel_pos_r;
+  sq_pos_t rel_pos_nxt;
+  logic    [DISP_SLOTS:0] rel_valid_slot;
+  sq_pos_t [DISP_SLOTS:0] rel_pos_slot;
+  logic    rel_live;
+  logic    rel_removed;
+
+  assign rel_live = rel_valid_r && !sq_older(rel_pos_r, i_sq_head);
+  assign rel_removed = i_flush_valid && i_sq_flush_hit && !sq_older(rel_pos_r, i_sq_flush_tail);
+
+  logic [DISP_SLOTS-1:0] is_release_sc;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      is_release_sc[k] = is_store[k] && i_disp_op[k].ord inside {ORD_REL_SC, ORD_ACQ_REL};
+    end
+  end
+
+  // What a slot sees: the record, or the last RCsc release ahead of it in the group
+  always_comb begin
+    for (int unsigned k = 0; k <= DISP_SLOTS; k++) begin
+      rel_valid_slot[k] = rel_live;
+      rel_pos_slot[k]   = rel_pos_r;
+      for (int unsigned j = 0; j < k; j++) begin
+        if (is_release_sc[j]) begin
+          rel_valid_slot[k] = 1'b1;
+          rel_pos_slot[k]   = sq_add(sq_tail_r, int'(stores_before[j]), SQ_ENTRIES);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rel_valid_nxt = rel_valid_slot[DISP_SLOTS];
+    rel_pos_nxt   = rel_pos_slot[DISP_SLOTS];
+    rel_older_nxt = rel_live && rel_older_r;
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      if (rel_valid_slot[k] && is_release_sc[k]) rel_older_nxt = 1'b1;
+    end
+    if (rel_live && rel_removed) begin
+      rel_valid_nxt = rel_older_r && i_sq_flush_tail != i_sq_head;
+      rel_pos_nxt   = sq_add(i_sq_flush_tail, SQ_ENTRIES - 1, SQ_ENTRIES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+      rel_older_r <= 1'b0;
+    end else begin
+      rel_valid_r <= rel_valid_nxt;
+      rel_older_r <= rel_older_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_pos_r <= rel_pos_nxt;
+  end
+
   // Queue writes
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      o_lq_alloc[k].valid       = is_load[k];
-      o_lq_alloc[k].pos         = lq_add(lq_tail_r, int'(loads_before[k]), LQ_ENTRIES);
-      o_lq_alloc[k].info.age    = i_disp_op[k].age;
-      o_lq_alloc[k].info.kind   = i_disp_op[k].kind;
-      o_lq_alloc[k].info.size   = i_disp_op[k].size;
-      o_lq_alloc[k].info.sign   = i_disp_op[k].sign;
-      o_lq_alloc[k].info.ord    = i_disp_op[k].ord;
-      o_lq_alloc[k].info.rd     = i_disp_op[k].rd;
+      o_lq_alloc[k].valid = is_load[k];
+      o_lq_alloc[k].pos = lq_add(lq_tail_r, int'(loads_before[k]), LQ_ENTRIES);
+      o_lq_alloc[k].info.age = i_disp_op[k].age;
+      o_lq_alloc[k].info.kind = i_disp_op[k].kind;
+      o_lq_alloc[k].info.size = i_disp_op[k].size;
+      o_lq_alloc[k].info.sign = i_disp_op[k].sign;
+      o_lq_alloc[k].info.ord = i_disp_op[k].ord;
+      o_lq_alloc[k].info.rd = i_disp_op[k].rd;
       o_lq_alloc[k].info.sq_pos = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
-      o_lq_alloc[k].pc          = i_disp_op[k].pc;
-      o_lq_alloc[k].rel_wait    = 1'b0;
-      o_lq_alloc[k].rel_pos     = '0;
+      o_lq_alloc[k].pc = i_disp_op[k].pc;
+      o_lq_alloc[k].rel_wait    = rel_valid_slot[k] &&
+          i_disp_op[k].ord inside {ORD_ACQ_SC, ORD_ACQ_REL};
+      o_lq_alloc[k].rel_pos = rel_pos_slot[k];
 
-      o_sq_alloc[k].valid       = is_store[k];
-      o_sq_alloc[k].pos         = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
-      o_sq_alloc[k].age         = i_disp_op[k].age;
-      o_sq_alloc[k].kind        = i_disp_op[k].kind;
-      o_sq_alloc[k].size        = i_disp_op[k].size;
-      o_sq_alloc[k].ord         = i_disp_op[k].ord;
-      o_sq_alloc[k].amo_op      = i_disp_op[k].amo_op;
-      o_sq_alloc[k].rd          = i_disp_op[k].rd;
-      o_sq_alloc[k].lq_pos      = lq_add(lq_tail_r, int'(loads_before[k]), LQ_ENTRIES);
-      o_sq_alloc[k].pc          = i_disp_op[k].pc;
+      o_sq_alloc[k].valid = is_store[k];
+      o_sq_alloc[k].pos = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
+      o_sq_alloc[k].age = i_disp_op[k].age;
+      o_sq_alloc[k].kind = i_disp_op[k].kind;
+      o_sq_alloc[k].size = i_disp_op[k].size;
+      o_sq_alloc[k].ord = i_disp_op[k].ord;
+      o_sq_alloc[k].amo_op = i_disp_op[k].amo_op;
+      o_sq_alloc[k].rd = i_disp_op[k].rd;
+      o_sq_alloc[k].lq_pos = lq_add(lq_tail_r, int'(loads_before[k]), LQ_ENTRIES);
+      o_sq_alloc[k].pc = i_disp_op[k].pc;
+
+      o_bar_alloc[k].valid = is_fence[k];
+      o_bar_alloc[k].age = i_disp_op[k].age;
+      o_bar_alloc[k].pred = i_disp_op[k].pred;
+      o_bar_alloc[k].succ = i_disp_op[k].succ;
+      o_bar_alloc[k].lq_pos = lq_add(lq_tail_r, int'(loads_before[k]), LQ_ENTRIES);
+      o_bar_alloc[k].sq_pos = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
     end
   end
 
@@ -155,13 +235,10 @@ module sp_dispatch
     end
   end
 
-  assign o_lq_tail  = lq_tail_r;
-  assign o_sq_tail  = sq_tail_r;
-  assign o_lq_free  = lq_free_r;
-  assign o_sq_free  = sq_free_r;
-
-  // Fences wait for the ordering unit
-  assign o_bar_free = '0;
+  assign o_lq_tail = lq_tail_r;
+  assign o_sq_tail = sq_tail_r;
+  assign o_lq_free = lq_free_r;
+  assign o_sq_free = sq_free_r;
 
 `ifndef SYNTHESIS
   if (LQ_ENTRIES < 16 || LQ_ENTRIES > LQ_MAX) begin : g_bad_lq_entries
@@ -180,7 +257,7 @@ module sp_dispatch
       slot_packed[k] = k == 0 || !i_disp_valid[k] || i_disp_valid[k-1];
       slot_in_order[k] = k == 0 || !i_disp_valid[k] ||
           age_older(i_disp_op[k-1].age, i_disp_op[k].age);
-      slot_kind_ok[k] = !i_disp_valid[k] || is_load[k] || is_store[k];
+      slot_kind_ok[k] = !i_disp_valid[k] || is_load[k] || is_store[k] || is_fence[k];
     end
   end
 
@@ -236,6 +313,12 @@ module sp_dispatch
       i_flush_valid && i_sq_flush_hit |-> 32'(sq_used(
       i_sq_flush_tail, i_sq_head
   )) <= SQ_ENTRIES);
+
+  // The RCsc record stays between the head and the tail
+  a_release_record_in_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_live |-> sq_older(
+      rel_pos_r, sq_tail_r
+  ));
 
   // Credits read zero in the cycle after reset and after a flush
   a_credits_zero_after_reset :

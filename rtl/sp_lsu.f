@@ -17,8 +17,10 @@ sp_load_queue.sv
 sp_load_queue_pick.sv
 sp_miss_unit.sv
 sp_miss_unit_wb.sv
+sp_ordering.sv
 sp_sta_pipe.sv
 sp_store_drain.sv
 sp_store_queue.sv
+sp_store_queue_count.sv
 sp_store_queue_fwd.sv
 sp_lsu.sv

@@ -10,7 +10,8 @@ module sp_lsu
     parameter int unsigned L1_KIB       = 64,
     parameter int unsigned L1_WAYS      = 4,
     parameter int unsigned WC_ENTRIES   = 8,
-    parameter int unsigned WB_ENTRIES   = 4
+    parameter int unsigned WB_ENTRIES   = 4,
+    parameter int unsigned BAR_ENTRIES  = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -204,6 +205,21 @@ module sp_lsu
   logic         [    SQ_MAX-1:0]               sq_data_valid;
   logic         [    SQ_MAX-1:0]               sq_addr_valid;
 
+  // Ordering unit
+  bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc;
+  cmpl_t                                       bar_cmpl;
+  // verilator lint_off UNUSEDSIGNAL
+  // No reader until the load queue takes re-execution requests
+  reexec_req_t                                 reexec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                        reexec_ready;
+  logic         [    LQ_IDX_W:0]               ld_unperf;
+  ld_perf_t     [  LD_PIPES-1:0]               ld_perf;
+  logic         [    SQ_IDX_W:0]               st_uncommitted;
+  logic         [    SQ_IDX_W:0]               st_undrained;
+  logic         [    SQ_IDX_W:0]               st_commit_cnt;
+  logic         [    SQ_IDX_W:0]               st_drain_cnt;
+
   // Store drain
   drain_store_t [           1:0]               drain_store;
   logic         [           1:0]               drain_store_ready;
@@ -246,12 +262,44 @@ module sp_lsu
       .i_sq_flush_tail(sq_flush_tail),
       .o_lq_alloc     (lq_alloc),
       .o_sq_alloc     (sq_alloc),
+      .o_bar_alloc    (bar_alloc),
       .o_lq_free      (o_lq_free),
       .o_sq_free      (o_sq_free),
       .o_lq_tail      (o_lq_tail),
-      .o_sq_tail      (o_sq_tail),
-      .o_bar_free     (o_bar_free)
+      .o_sq_tail      (o_sq_tail)
   );
+
+  sp_ordering #(
+      .BAR_ENTRIES(BAR_ENTRIES),
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .SQ_ENTRIES (SQ_ENTRIES),
+      .LD_PIPES   (LD_PIPES)
+  ) u_ordering (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bar_alloc     (bar_alloc),
+      .i_lq_tail       (o_lq_tail),
+      .i_sq_tail       (o_sq_tail),
+      .i_flush_valid   (i_flush_valid),
+      .i_flush_age     (i_flush_age),
+      .i_ld_unperf     (ld_unperf),
+      .i_ld_perf       (ld_perf),
+      .i_st_uncommitted(st_uncommitted),
+      .i_st_undrained  (st_undrained),
+      .i_st_commit_cnt (st_commit_cnt),
+      .i_st_drain_cnt  (st_drain_cnt),
+      .o_reexec        (reexec),
+      .i_reexec_ready  (reexec_ready),
+      .o_cmpl          (bar_cmpl),
+      .o_bar_free      (o_bar_free)
+  );
+
+  // The load queue does not yet count unperformed loads, report performs or
+  // take re-execution requests. Until it does, a fence's R predecessor set is
+  // met at once and its R successor set re-executes nothing.
+  assign ld_unperf = '0;
+  assign ld_perf = '0;
+  assign reexec_ready = 1'b1;
 
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -314,7 +362,12 @@ module sp_lsu
       .i_fwd_req        (fwd_req),
       .o_fwd_hit        (fwd_hit),
       .o_fwd_rsp        (fwd_rsp),
+      .i_bar_cmpl       (bar_cmpl),
       .o_cmpl           (o_cmpl),
+      .o_uncommitted    (st_uncommitted),
+      .o_undrained      (st_undrained),
+      .o_commit_cnt     (st_commit_cnt),
+      .o_drain_cnt      (st_drain_cnt),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_store_ready),
       .i_drain_slot     (drain_store_slot),

@@ -50,8 +50,15 @@ module sp_store_queue
     output logic     [LD_PIPES-1:0] o_fwd_hit,
     output fwd_rsp_t [LD_PIPES-1:0] o_fwd_rsp,
 
-    // Completion
+    // Completion, with a fence's ahead of the stores'
+    input  cmpl_t       i_bar_cmpl,
     output cmpl_t [1:0] o_cmpl,
+
+    // Totals for the barrier counters
+    output logic [SQ_IDX_W:0] o_uncommitted,
+    output logic [SQ_IDX_W:0] o_undrained,
+    output logic [SQ_IDX_W:0] o_commit_cnt,
+    output logic [SQ_IDX_W:0] o_drain_cnt,
 
     // Drain
     output drain_store_t [       1:0] o_drain_store,
@@ -182,6 +189,7 @@ module sp_store_queue
   entry_vec_t cmpl_pick;
   entry_vec_t hand_now;
   entry_vec_t free_now;
+  entry_vec_t drained_now;
   wc_id_t [SQ_ENTRIES-1:0] hand_wc0;
   wc_id_t [SQ_ENTRIES-1:0] hand_wc1;
   sq_alloc_t alloc_sel[SQ_ENTRIES];
@@ -388,7 +396,8 @@ module sp_store_queue
       .o_index (cmpl_entry1)
   );
 
-  assign cmpl_pick = cmpl_grant0 | cmpl_grant1;
+  // A fence completion takes the first slot and pushes the second store back
+  assign cmpl_pick = cmpl_grant0 | (i_bar_cmpl.valid ? '0 : cmpl_grant1);
 
   always_comb begin
     cmpl_nxt[0].valid = cmpl_any0;
@@ -401,6 +410,10 @@ module sp_store_queue
     cmpl_nxt[1].fault = ctrl_r[cmpl_entry1].fault;
     cmpl_nxt[1].cause = info_r[cmpl_entry1].cause;
     cmpl_nxt[1].tval  = info_r[cmpl_entry1].tval;
+    if (i_bar_cmpl.valid) begin
+      cmpl_nxt[1] = cmpl_nxt[0];
+      cmpl_nxt[0] = i_bar_cmpl;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -492,6 +505,10 @@ module sp_store_queue
       if (kill[i] || free_now[i]) ctrl_nxt.valid = 1'b0;
     end
 
+    assign drained_now[i] = ctrl_r[i].valid && ctrl_r[i].handed &&
+        !(ctrl_r[i].drained0 && (ctrl_r[i].drained1 || !ctrl_r[i].split)) &&
+        ctrl_nxt.drained0 && (ctrl_nxt.drained1 || !ctrl_r[i].split);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ctrl_r[i] <= '0;
@@ -505,6 +522,38 @@ module sp_store_queue
       data_r[i] <= data_nxt;
     end
   end
+
+  //--------------------------------------------------------------------
+  // Totals
+  //--------------------------------------------------------------------
+
+  entry_vec_t is_uncommitted;
+  entry_vec_t is_undrained;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      is_uncommitted[i] = ctrl_r[i].valid && !ctrl_r[i].committed;
+      is_undrained[i] = ctrl_r[i].valid &&
+          !(ctrl_r[i].handed && ctrl_r[i].drained0 && (ctrl_r[i].drained1 || !ctrl_r[i].split));
+    end
+  end
+
+  sp_store_queue_count #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_count (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alloc         (i_alloc),
+      .i_kill          (kill),
+      .i_commit        (commit_now),
+      .i_drained       (drained_now),
+      .i_is_uncommitted(is_uncommitted),
+      .i_is_undrained  (is_undrained),
+      .o_uncommitted   (o_uncommitted),
+      .o_undrained     (o_undrained),
+      .o_commit_cnt    (o_commit_cnt),
+      .o_drain_cnt     (o_drain_cnt)
+  );
 
   //--------------------------------------------------------------------
   // Flush roll-back: the oldest removed entry follows one that stays
@@ -650,6 +699,8 @@ module sp_store_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       kill_first
   ) && (o_flush_hit == |kill_first));
+  a_bar_cmpl_not_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bar_cmpl.valid |-> !i_bar_cmpl.fault);
   a_cmpl_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cmpl[1].valid |-> o_cmpl[0].valid && o_cmpl[0].age != o_cmpl[1].age);

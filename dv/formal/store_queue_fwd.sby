@@ -13,7 +13,7 @@ cover: smtbmc yices
 induction: smtbmc bitwuzla
 
 [script]
-read_slang --top sp_store_queue_formal -G SQ_ENTRIES=4 sp_lsu_pkg.sv sp_prio_pick.sv sp_onehot_enc.sv sp_store_queue_fwd.sv sp_store_queue.sv sp_store_queue_formal.sv
+read_slang --top sp_store_queue_formal -G SQ_ENTRIES=4 sp_lsu_pkg.sv sp_prio_pick.sv sp_onehot_enc.sv sp_store_queue_fwd.sv sp_store_queue_count.sv sp_store_queue.sv sp_store_queue_formal.sv
 prep -top sp_store_queue_formal
 memory_map
 opt -fast
@@ -24,5 +24,6 @@ rtl/sp_lsu_pkg.sv
 rtl/common/sp_prio_pick.sv
 rtl/common/sp_onehot_enc.sv
 rtl/sp_store_queue_fwd.sv
+rtl/sp_store_queue_count.sv
 rtl/sp_store_queue.sv
 dv/formal/sp_store_queue_formal.sv

@@ -41,7 +41,12 @@ module tb_store_queue;
   fwd_req_t [LD_PIPES-1:0] fwd_req;
   logic [LD_PIPES-1:0] fwd_hit;
   fwd_rsp_t [LD_PIPES-1:0] fwd_rsp;
+  cmpl_t bar_cmpl;
   cmpl_t [1:0] cmpl;
+  logic [SQ_IDX_W:0] uncommitted;
+  logic [SQ_IDX_W:0] undrained;
+  logic [SQ_IDX_W:0] commit_cnt;
+  logic [SQ_IDX_W:0] drain_cnt;
   drain_store_t [1:0] drain_store;
   logic [1:0] drain_ready;
   drain_slot_t [1:0] drain_slot;
@@ -77,7 +82,12 @@ module tb_store_queue;
       .i_fwd_req        (fwd_req),
       .o_fwd_hit        (fwd_hit),
       .o_fwd_rsp        (fwd_rsp),
+      .i_bar_cmpl       (bar_cmpl),
       .o_cmpl           (cmpl),
+      .o_uncommitted    (uncommitted),
+      .o_undrained      (undrained),
+      .o_commit_cnt     (commit_cnt),
+      .o_drain_cnt      (drain_cnt),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
       .i_drain_slot     (drain_slot),
@@ -135,6 +145,13 @@ module tb_store_queue;
   int held_loads;
   int checked_loads;
   int completions;
+  int fence_completions;
+  int counted_commits;
+  int counted_drains;
+
+  // Fence completions handed in, by cycle, expected in the first slot one
+  // cycle later
+  int fence_age[int];
 
   // Halves handed to each write-combine id and not yet reported done
   int wc_pending_serial[WC_IDS][$];
@@ -214,6 +231,7 @@ module tb_store_queue;
     drain_slot = '0;
     wc_done = '0;
     rd_idx = '0;
+    bar_cmpl = '0;
   endtask
 
   function automatic int retire_age_now();
@@ -459,9 +477,18 @@ module tb_store_queue;
   endtask
 
   task automatic check_completions();
+    bit fence_due;
+    fence_due = fence_age.exists(cycle - 1);
+    if (fence_due) begin
+      if (!cmpl[0].valid || int'(cmpl[0].age) != fence_age[cycle-1] || cmpl[0].fault) begin
+        fail($sformatf("fence completion age %0d not in the first slot", fence_age[cycle-1]));
+      end else begin
+        fence_completions++;
+      end
+    end
     for (int k = 0; k < 2; k++) begin
       int match;
-      if (!cmpl[k].valid) continue;
+      if (!cmpl[k].valid || (k == 0 && fence_due)) continue;
       match = -1;
       for (int s = retire_serial; s < tail_serial; s++) begin
         if (st[s].cmpl_cycle < 0 && age_t'(st[s].age) == cmpl[k].age && seen(
@@ -555,6 +582,45 @@ module tb_store_queue;
     end
     head_serial = dut_head;
     if (hand_serial < head_serial) fail("head passed the drain pointer");
+  endtask
+
+  // Totals for the barrier counters, from the model's stamps. The event
+  // counts are those of this cycle, the totals those of the cycle's start.
+  function automatic bit drained_by(int serial, int now);
+    return seen_by(st[serial].drain0_cycle, now) &&
+        (!st[serial].split || seen_by(st[serial].drain1_cycle, now));
+  endfunction
+
+  task automatic check_counts();
+    int exp_uncommitted;
+    int exp_undrained;
+    int exp_commits;
+    int exp_drains;
+    exp_uncommitted = 0;
+    exp_undrained = 0;
+    exp_commits = 0;
+    exp_drains = 0;
+    for (int s = head_serial; s < tail_serial; s++) begin
+      if (!seen(st[s].alloc_cycle, cycle)) continue;
+      if (!seen(st[s].retire_cycle, cycle)) exp_uncommitted++;
+      if (!drained_by(s, cycle - 1)) exp_undrained++;
+      if (st[s].retire_cycle == cycle) exp_commits++;
+      if (drained_by(s, cycle) && !drained_by(s, cycle - 1)) exp_drains++;
+    end
+    if (int'(uncommitted) != exp_uncommitted) begin
+      fail($sformatf("uncommitted total %0d, expected %0d", uncommitted, exp_uncommitted));
+    end
+    if (int'(undrained) != exp_undrained) begin
+      fail($sformatf("undrained total %0d, expected %0d", undrained, exp_undrained));
+    end
+    if (int'(commit_cnt) != exp_commits) begin
+      fail($sformatf("commits %0d, expected %0d", commit_cnt, exp_commits));
+    end
+    if (int'(drain_cnt) != exp_drains) begin
+      fail($sformatf("drains %0d, expected %0d", drain_cnt, exp_drains));
+    end
+    counted_commits += exp_commits;
+    counted_drains += exp_drains;
   endtask
 
   task automatic check_levels();
@@ -662,6 +728,7 @@ module tb_store_queue;
       check_levels();
       check_read_port();
       apply_drain_and_done();
+      check_counts();
       if (flush_first_now >= 0) apply_flush(flush_first_now);
       retire_age = age_t'(retire_age_now());
       cycle++;
@@ -979,6 +1046,13 @@ module tb_store_queue;
       end
     end
 
+    // A fence completion now and then, at an age no live store has
+    if ($urandom_range(0, 15) == 0) begin
+      fence_age[cycle] = (next_age + 300) % 512;
+      bar_cmpl.valid = 1'b1;
+      bar_cmpl.age = age_t'(fence_age[cycle]);
+    end
+
     rd_idx = SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1));
     step(flush_first);
   endtask
@@ -1002,6 +1076,7 @@ module tb_store_queue;
     tail_serial = 0;
     retire_serial = 0;
     hand_serial = 0;
+    fence_age.delete();
     retire_age = age_t'(next_age);
     rst_n = 1'b1;
     #1;
@@ -1033,6 +1108,9 @@ module tb_store_queue;
     held_loads = 0;
     checked_loads = 0;
     completions = 0;
+    fence_completions = 0;
+    counted_commits = 0;
+    counted_drains = 0;
     checker_on = 1'b0;
     clear_inputs();
     retire_age = '0;
@@ -1087,7 +1165,10 @@ module tb_store_queue;
     $display(
         "tb_store_queue: %0d cycles, %0d loads checked, %0d bytes forwarded, %0d waits, %0d atomic holds, %0d completions",
         cycle, checked_loads, forwarded_bytes, waited_loads, held_loads, completions);
-    if (checked_loads < 1000 || forwarded_bytes < 1000 || waited_loads < 50 || held_loads < 5) begin
+    $display("tb_store_queue: %0d fence completions merged, %0d commits and %0d drains counted",
+             fence_completions, counted_commits, counted_drains);
+    if (checked_loads < 1000 || forwarded_bytes < 1000 || waited_loads < 50 || held_loads < 5 ||
+        fence_completions < 100 || counted_commits < 1000 || counted_drains < 1000) begin
       fail("random traffic too thin to mean anything");
     end
     if (errors != 0) $fatal(1, "tb_store_queue: %0d errors", errors);

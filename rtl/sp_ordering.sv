@@ -1,0 +1,418 @@
+// Ordering unit: the barrier table of dispatched fences
+//
+// Each fence takes a table entry in age order and keeps three counters, older
+// loads not yet performed, older stores not yet committed and older stores not
+// yet drained, started from the queues' totals at dispatch and counted down by
+// the perform, commit and drain events that follow. The oldest entry completes
+// once its predecessor set is met. With R in its successor set it first asks
+// the load queue to re-execute marked younger loads and completes in the cycle
+// after the request is taken.
+module sp_ordering
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned BAR_ENTRIES = 4,
+    parameter int unsigned LQ_ENTRIES  = 72,
+    parameter int unsigned SQ_ENTRIES  = 56,
+    parameter int unsigned LD_PIPES    = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatch
+    input bar_alloc_t [DISP_SLOTS-1:0] i_bar_alloc,
+    input lq_pos_t                     i_lq_tail,
+    input sq_pos_t                     i_sq_tail,
+
+    // Flush
+    input logic i_flush_valid,
+    input age_t i_flush_age,
+
+    // Load events
+    input logic     [  LQ_IDX_W:0] i_ld_unperf,
+    input ld_perf_t [LD_PIPES-1:0] i_ld_perf,
+
+    // Store events
+    input logic [SQ_IDX_W:0] i_st_uncommitted,
+    input logic [SQ_IDX_W:0] i_st_undrained,
+    input logic [SQ_IDX_W:0] i_st_commit_cnt,
+    input logic [SQ_IDX_W:0] i_st_drain_cnt,
+
+    // Re-execution
+    output reexec_req_t o_reexec,
+    input  logic        i_reexec_ready,
+
+    // Completion, taken in the cycle it is valid
+    output cmpl_t o_cmpl,
+
+    // Credit
+    output logic [BAR_CNT_W-1:0] o_bar_free
+);
+
+  localparam int unsigned ENTRY_W = (BAR_ENTRIES > 1) ? $clog2(BAR_ENTRIES) : 1;
+  localparam int unsigned SLOT_CNT_W = $clog2(DISP_SLOTS + 1);
+  localparam int unsigned LD_CNT_W = LQ_IDX_W + 1;
+  localparam int unsigned ST_CNT_W = SQ_IDX_W + 1;
+  localparam int unsigned PERF_CNT_W = $clog2(LD_PIPES + 1);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [BAR_ENTRIES-1:0] bar_vec_t;
+
+  typedef enum logic [1:0] {
+    BAR_WAIT   = 2'd0,
+    BAR_REEXEC = 2'd1,
+    BAR_DONE   = 2'd2
+  } bar_state_e;
+
+  typedef struct packed {
+    age_t    age;
+    rw_set_t pred;
+    rw_set_t succ;
+    lq_pos_t lq_pos;
+  } bar_info_t;
+
+  typedef struct packed {
+    logic [LD_CNT_W-1:0] loads;
+    logic [ST_CNT_W-1:0] uncommitted;
+    logic [ST_CNT_W-1:0] undrained;
+  } bar_cnt_t;
+
+  // Index n entries after a given one
+  function automatic entry_t step(entry_t entry, int unsigned n);
+    int unsigned sum;
+    sum = int'(entry) + n;
+    if (sum >= BAR_ENTRIES) sum = sum - BAR_ENTRIES;
+    return ENTRY_W'(sum);
+  endfunction
+
+  // Entries of a queue from one position up to a later one, at most one lap
+  function automatic logic [LD_CNT_W-1:0] lq_span(lq_pos_t from, lq_pos_t upto);
+    if (from.wrap == upto.wrap) return LD_CNT_W'(upto.idx) - LD_CNT_W'(from.idx);
+    return LD_CNT_W'(LQ_ENTRIES) - LD_CNT_W'(from.idx) + LD_CNT_W'(upto.idx);
+  endfunction
+
+  function automatic logic [ST_CNT_W-1:0] sq_span(sq_pos_t from, sq_pos_t upto);
+    if (from.wrap == upto.wrap) return ST_CNT_W'(upto.idx) - ST_CNT_W'(from.idx);
+    return ST_CNT_W'(SQ_ENTRIES) - ST_CNT_W'(from.idx) + ST_CNT_W'(upto.idx);
+  endfunction
+
+  logic       [BAR_ENTRIES-1:0]                 valid_r;
+  logic       [BAR_ENTRIES-1:0]                 valid_nxt;
+  bar_state_e [BAR_ENTRIES-1:0]                 state_r;
+  bar_state_e [BAR_ENTRIES-1:0]                 state_nxt;
+  bar_info_t  [BAR_ENTRIES-1:0]                 info_r;
+  bar_info_t  [BAR_ENTRIES-1:0]                 info_nxt;
+  bar_cnt_t   [BAR_ENTRIES-1:0]                 cnt_r;
+  bar_cnt_t   [BAR_ENTRIES-1:0]                 cnt_nxt;
+
+  entry_t                                       head_r;
+  entry_t                                       head_nxt;
+  entry_t                                       tail_r;
+  entry_t                                       tail_nxt;
+  logic       [  BAR_CNT_W-1:0]                 used_r;
+  logic       [  BAR_CNT_W-1:0]                 used_nxt;
+  logic       [  BAR_CNT_W-1:0]                 free_r;
+  logic       [  BAR_CNT_W-1:0]                 free_nxt;
+
+  logic                                         req_valid_r;
+  logic                                         req_valid_nxt;
+
+  //--------------------------------------------------------------------
+  // Dispatch slots
+  //--------------------------------------------------------------------
+
+  logic       [ DISP_SLOTS-1:0]                 is_fence;
+  logic       [   DISP_SLOTS:0][SLOT_CNT_W-1:0] fences_before;
+  bar_cnt_t   [ DISP_SLOTS-1:0]                 alloc_cnt;
+  logic       [ PERF_CNT_W-1:0]                 perf_all;
+  logic       [BAR_ENTRIES-1:0][PERF_CNT_W-1:0] perf_older;
+  entry_t     [ DISP_SLOTS-1:0]                 alloc_entry;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      is_fence[k] = i_bar_alloc[k].valid;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k <= DISP_SLOTS; k++) begin
+      fences_before[k] = '0;
+      for (int unsigned j = 0; j < k; j++) begin
+        fences_before[k] += SLOT_CNT_W'(is_fence[j]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      alloc_entry[k] = step(tail_r, int'(fences_before[k]));
+    end
+  end
+
+  // Every load performing now was dispatched before this cycle, so it is
+  // older than a fence of this cycle's group
+  always_comb begin
+    perf_all = '0;
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      perf_all = perf_all + PERF_CNT_W'(i_ld_perf[p].valid);
+    end
+  end
+
+  // Performs of loads older than each entry
+  always_comb begin
+    for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+      perf_older[e] = '0;
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        perf_older[e] = perf_older[e] +
+            PERF_CNT_W'(i_ld_perf[p].valid && lq_older(i_ld_perf[p].pos, info_r[e].lq_pos));
+      end
+    end
+  end
+
+  // Starting counts: the queue totals of this cycle, the loads and stores
+  // ahead of the fence in its own group, less this cycle's events
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      alloc_cnt[k].loads = i_ld_unperf + lq_span(i_lq_tail, i_bar_alloc[k].lq_pos) -
+          LD_CNT_W'(perf_all);
+      alloc_cnt[k].uncommitted = i_st_uncommitted + sq_span(i_sq_tail, i_bar_alloc[k].sq_pos) -
+          i_st_commit_cnt;
+      alloc_cnt[k].undrained = i_st_undrained + sq_span(i_sq_tail, i_bar_alloc[k].sq_pos) -
+          i_st_drain_cnt;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Flush and head progress
+  //--------------------------------------------------------------------
+
+  bar_vec_t kill;
+  logic [BAR_CNT_W-1:0] keep_count;
+
+  always_comb begin
+    keep_count = '0;
+    for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+      kill[e] = i_flush_valid && valid_r[e] && !age_older(info_r[e].age, i_flush_age);
+      keep_count = keep_count + BAR_CNT_W'(valid_r[e] && !kill[e]);
+    end
+  end
+
+  bar_info_t head_info;
+  bar_cnt_t head_cnt;
+  logic head_live;
+  logic head_met;
+  logic cmpl_now;
+  logic reexec_take;
+
+  assign head_info = info_r[head_r];
+  assign head_cnt = cnt_r[head_r];
+  assign head_live = valid_r[head_r] && !kill[head_r];
+
+  // Predecessor set met: R waits for older loads, W for older stores to drain
+  assign head_met = (!head_info.pred.r || head_cnt.loads == '0) &&
+      (!head_info.pred.w || (head_cnt.uncommitted == '0 && head_cnt.undrained == '0));
+
+  assign reexec_take = o_reexec.valid && i_reexec_ready;
+
+  assign cmpl_now = head_live && ((state_r[head_r] == BAR_WAIT && head_met && !head_info.succ.r) ||
+                                  state_r[head_r] == BAR_DONE);
+
+  assign o_cmpl.valid = cmpl_now;
+  assign o_cmpl.age = head_info.age;
+  assign o_cmpl.fault = 1'b0;
+  assign o_cmpl.cause = CAUSE_LD_MISALIGNED;
+  assign o_cmpl.tval = '0;
+
+  // The request is withdrawn in the cycle its fence is flushed
+  assign o_reexec.valid = req_valid_r && head_live;
+  assign o_reexec.pos = head_info.lq_pos;
+
+  //--------------------------------------------------------------------
+  // Entry updates
+  //--------------------------------------------------------------------
+
+  always_comb begin
+    valid_nxt = valid_r;
+    state_nxt = state_r;
+    info_nxt = info_r;
+    cnt_nxt = cnt_r;
+    req_valid_nxt = req_valid_r && !reexec_take && head_live;
+
+    // Count down by this cycle's events
+    for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+      cnt_nxt[e].loads = cnt_r[e].loads - LD_CNT_W'(perf_older[e]);
+      cnt_nxt[e].uncommitted = cnt_r[e].uncommitted - i_st_commit_cnt;
+      cnt_nxt[e].undrained = cnt_r[e].undrained - i_st_drain_cnt;
+    end
+
+    // Oldest entry: re-execution request, then completion
+    if (head_live && state_r[head_r] == BAR_WAIT && head_met && head_info.succ.r) begin
+      state_nxt[head_r] = BAR_REEXEC;
+      req_valid_nxt = 1'b1;
+    end
+    if (reexec_take) state_nxt[head_r] = BAR_DONE;
+    if (cmpl_now) valid_nxt[head_r] = 1'b0;
+
+    for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+      if (kill[e]) valid_nxt[e] = 1'b0;
+    end
+
+    // New fences, never in a flush cycle
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      if (is_fence[k]) begin
+        valid_nxt[alloc_entry[k]] = 1'b1;
+        state_nxt[alloc_entry[k]] = BAR_WAIT;
+        info_nxt[alloc_entry[k]].age = i_bar_alloc[k].age;
+        info_nxt[alloc_entry[k]].pred = i_bar_alloc[k].pred;
+        info_nxt[alloc_entry[k]].succ = i_bar_alloc[k].succ;
+        info_nxt[alloc_entry[k]].lq_pos = i_bar_alloc[k].lq_pos;
+        cnt_nxt[alloc_entry[k]] = alloc_cnt[k];
+      end
+    end
+  end
+
+  // Pointers and the credit
+  always_comb begin
+    head_nxt = cmpl_now ? step(head_r, 1) : head_r;
+    if (i_flush_valid) begin
+      used_nxt = keep_count - BAR_CNT_W'(cmpl_now);
+      tail_nxt = step(head_r, int'(keep_count));
+    end else begin
+      used_nxt = used_r + BAR_CNT_W'(fences_before[DISP_SLOTS]) - BAR_CNT_W'(cmpl_now);
+      tail_nxt = step(tail_r, int'(fences_before[DISP_SLOTS]));
+    end
+    free_nxt = i_flush_valid ? '0 : BAR_CNT_W'(BAR_ENTRIES) - used_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+        state_r[e] <= BAR_WAIT;
+      end
+      head_r      <= '0;
+      tail_r      <= '0;
+      used_r      <= '0;
+      free_r      <= '0;
+      req_valid_r <= 1'b0;
+    end else begin
+      valid_r     <= valid_nxt;
+      state_r     <= state_nxt;
+      head_r      <= head_nxt;
+      tail_r      <= tail_nxt;
+      used_r      <= used_nxt;
+      free_r      <= free_nxt;
+      req_valid_r <= req_valid_nxt;
+    end
+  end
+
+  // Payload and counters, meaningful only while the entry is valid
+  always_ff @(posedge i_clk) begin
+    info_r <= info_nxt;
+    cnt_r  <= cnt_nxt;
+  end
+
+  assign o_bar_free = i_rst_n ? free_r : '0;
+
+  //--------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  if (BAR_ENTRIES < 2 || BAR_ENTRIES > BAR_MAX) begin : g_bad_entries
+    $error("sp_ordering: BAR_ENTRIES %0d is outside 2 to %0d", BAR_ENTRIES, BAR_MAX);
+  end
+
+  logic [BAR_CNT_W-1:0] valid_count;
+  logic                 counts_ok;
+  logic                 order_ok;
+
+  always_comb begin
+    valid_count = '0;
+    counts_ok = 1'b1;
+    order_ok = 1'b1;
+    for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+      valid_count = valid_count + BAR_CNT_W'(valid_r[e]);
+      if (valid_r[e]) begin
+        if (cnt_r[e].loads < LD_CNT_W'(perf_older[e])) counts_ok = 1'b0;
+        if (cnt_r[e].uncommitted < i_st_commit_cnt) counts_ok = 1'b0;
+        if (cnt_r[e].undrained < i_st_drain_cnt) counts_ok = 1'b0;
+        if (cnt_r[e].uncommitted > cnt_r[e].undrained) counts_ok = 1'b0;
+      end
+      // Entries from the head on are in age order
+      if (valid_r[step(
+              head_r, e
+          )] && e > 0 && !age_older(
+              info_r[step(head_r, e-1)].age, info_r[step(head_r, e)].age
+          )) begin
+        order_ok = 1'b0;
+      end
+      if (32'(e) < 32'(used_r) && !valid_r[step(head_r, e)]) order_ok = 1'b0;
+      if (32'(e) >= 32'(used_r) && valid_r[step(head_r, e)]) order_ok = 1'b0;
+    end
+  end
+
+  // Dispatch side
+  a_credit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      BAR_CNT_W'(fences_before[DISP_SLOTS]) <= free_r);
+
+  a_no_fence_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> is_fence == '0);
+
+  // Table state
+  a_used_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_count == used_r);
+
+  a_in_age_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);
+
+  a_tail_follows_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == step(
+      head_r, int'(used_r) % BAR_ENTRIES
+  ));
+
+  a_free_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(free_r) + 32'(used_r) <= BAR_ENTRIES);
+
+  a_counts_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_ok);
+
+  // Re-execution handshake: held until taken or flushed, only for the head
+  a_reexec_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reexec.valid && !i_reexec_ready |=> o_reexec.valid || i_flush_valid);
+
+  a_reexec_pos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reexec.valid && !i_reexec_ready ##1 o_reexec.valid |-> $stable(
+      o_reexec.pos
+  ));
+
+  a_reexec_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reexec.valid |-> state_r[head_r] == BAR_REEXEC && head_info.succ.r);
+
+  // Completion comes no earlier than the cycle after the request is taken
+  a_cmpl_after_reexec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl.valid && head_info.succ.r |-> state_r[head_r] == BAR_DONE);
+
+  a_cmpl_not_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl.valid && i_flush_valid |-> age_older(
+      o_cmpl.age, i_flush_age
+  ));
+
+  // Credits read zero in the cycle after reset and after a flush
+  a_free_zero_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> free_r == '0);
+
+  a_free_zero_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |=> free_r == '0);
+
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_cmpl.valid && !o_reexec.valid);
+`endif
+
+endmodule

@@ -3,10 +3,12 @@
 // Up to two committed stores a cycle merge into line-sized entries, and each
 // entry later drains into the line pipe as one masked line write. There is at
 // most one open entry per line, so a store half either merges into that one or
-// allocates a new entry that drains after every older entry of the line. An
-// entry holding a release drains after every older entry. When a drain finds
-// the line without ownership, we ask the miss unit for it, wait until its fill
-// buffer is done and send the drain again.
+// allocates a new entry that drains after every older entry of the line. A
+// release opens an entry of its own that drains after every older entry and
+// closes every open entry, so younger stores merge only into the release's
+// entry or newer ones, which wait for the release's predecessors. When a drain
+// finds the line without ownership, we ask the miss unit for it, wait until its
+// fill buffer is done and send the drain again.
 module sp_store_drain
   import sp_lsu_pkg::*;
 #(
@@ -88,6 +90,10 @@ module sp_store_drain
   wc_vec_t    [WC_ENTRIES-1:0]                 wait_r;
   wc_vec_t    [WC_ENTRIES-1:0]                 wait_nxt;
 
+  // Entry opened by a release
+  wc_vec_t                                     release_r;
+  wc_vec_t                                     release_nxt;
+
   // Drain request register
   logic                                        req_valid_r;
   logic                                        req_valid_nxt;
@@ -137,6 +143,22 @@ module sp_store_drain
     end
   end
 
+  // A release taken now comes first of the pair, so every live entry is older
+  // than it and the store behind it may not merge into one of them
+  logic release_now;
+
+  assign release_now = i_store[0].valid && i_store[0].release_store;
+
+  // Entries older than an undrained release, which newer entries wait for
+  wc_vec_t release_pred;
+
+  always_comb begin
+    release_pred = '0;
+    for (int unsigned e = 0; e < WC_ENTRIES; e++) begin
+      if (release_r[e] && state_r[e] != WC_FREE) release_pred = release_pred | wait_r[e];
+    end
+  end
+
   // Line matches against entries and against earlier halves
   logic    [HALVES-1:0][WC_ENTRIES-1:0] line_eq;
   logic    [HALVES-1:0][WC_ENTRIES-1:0] merge_hit;
@@ -148,8 +170,9 @@ module sp_store_drain
     hit_any = '0;
     for (int unsigned q = 0; q < HALVES; q++) begin
       for (int unsigned e = 0; e < WC_ENTRIES; e++) begin
-        line_eq[q][e]   = line_r[e] == half_line[q];
-        merge_hit[q][e] = half_valid[q] && !half_release[q] && mergeable[e] && line_eq[q][e];
+        line_eq[q][e] = line_r[e] == half_line[q];
+        merge_hit[q][e] = half_valid[q] && !half_release[q] && mergeable[e] && line_eq[q][e] &&
+            !(q >= 2 && release_now);
       end
       hit_any = hit_any | merge_hit[q];
 
@@ -256,6 +279,7 @@ module sp_store_drain
   logic       [1:0] alloc_use;
   line_addr_t [1:0] alloc_line;
   logic       [1:0] alloc_release;
+  logic       [1:0] alloc_behind;
   wc_vec_t    [1:0] alloc_same_line;
 
   always_comb begin
@@ -263,12 +287,14 @@ module sp_store_drain
       alloc_use[s]       = 1'b0;
       alloc_line[s]      = '0;
       alloc_release[s]   = 1'b0;
+      alloc_behind[s]    = 1'b0;
       alloc_same_line[s] = '0;
       for (int unsigned q = 0; q < HALVES; q++) begin
         if (half_take[q] && need_alloc[q] && alloc_rank[q] == 2'(s)) begin
           alloc_use[s]       = 1'b1;
           alloc_line[s]      = half_line[q];
           alloc_release[s]   = half_release[q];
+          alloc_behind[s]    = q >= 2 && release_now;
           alloc_same_line[s] = line_eq[q];
         end
       end
@@ -340,6 +366,7 @@ module sp_store_drain
     fb_nxt       = fb_r;
     older_nxt    = older_r;
     wait_nxt     = wait_r;
+    release_nxt  = release_r;
 
     for (int unsigned e = 0; e < WC_ENTRIES; e++) begin
       // Open time
@@ -372,17 +399,21 @@ module sp_store_drain
         state_nxt[e] = WC_ISSUE;
       end
 
-      // A release opens a new entry, so the older open entry of its line
-      // takes no more stores.
+      // A new entry of a line closes the older open one, and a release
+      // closes every open entry
       for (int unsigned s = 0; s < 2; s++) begin
         if (alloc_use[s] && alloc_same_line[s][e] && mergeable[e] && !drain_pick[e]) begin
           state_nxt[e] = WC_CLOSED;
         end
       end
+      if (release_now && store_take[0] && state_r[e] == WC_OPEN && !drain_pick[e]) begin
+        state_nxt[e] = WC_CLOSED;
+      end
 
       // Freed entries drop out of every order vector
       if (done_now[e]) begin
-        state_nxt[e] = WC_FREE;
+        state_nxt[e]   = WC_FREE;
+        release_nxt[e] = 1'b0;
       end
       for (int unsigned i = 0; i < WC_ENTRIES; i++) begin
         if (done_now[e]) begin
@@ -400,7 +431,12 @@ module sp_store_drain
         mask_nxt[alloc_id[s]]     = '0;
         open_cnt_nxt[alloc_id[s]] = '0;
         older_nxt[alloc_id[s]]    = live;
-        wait_nxt[alloc_id[s]]     = live & (alloc_release[s] ? '1 : alloc_same_line[s]);
+        release_nxt[alloc_id[s]]  = alloc_release[s];
+        if (alloc_release[s] || alloc_behind[s]) begin
+          wait_nxt[alloc_id[s]] = live;
+        end else begin
+          wait_nxt[alloc_id[s]] = live & (alloc_same_line[s] | release_pred);
+        end
       end
     end
     if (alloc_use[0] && alloc_use[1]) begin
@@ -437,6 +473,7 @@ module sp_store_drain
       end
       older_r     <= '0;
       wait_r      <= '0;
+      release_r   <= '0;
       open_cnt_r  <= '0;
       req_valid_r <= 1'b0;
       req_id_r    <= '0;
@@ -444,6 +481,7 @@ module sp_store_drain
       state_r     <= state_nxt;
       older_r     <= older_nxt;
       wait_r      <= wait_nxt;
+      release_r   <= release_nxt;
       open_cnt_r  <= open_cnt_nxt;
       req_valid_r <= req_valid_nxt;
       req_id_r    <= req_id_nxt;

@@ -5,7 +5,10 @@
 // and follows every accepted store half into its write-combine entry. It checks
 // that same-line stores are written in program order, that every half is
 // written exactly once, and that a half never merges into an entry older than
-// the youngest live entry of its line.
+// the youngest live entry of its line. For releases it checks that no entry
+// holding a release, or a store after one, is written while a half older than
+// that release is unwritten, and that nothing at or after a release merges
+// into an entry that holds a half older than it.
 module sp_store_drain_formal
   import sp_lsu_pkg::*;
 #(
@@ -114,8 +117,12 @@ module sp_store_drain_formal
 
   // older_r[a][b]: entry a holds a half older than some half of entry b.
   // after_r[a][b]: entry a was allocated after entry b.
+  // fenced_r[b]: entry b holds a half older than a release already taken.
+  // pred_r[a][b]: entry a holds a half at or after a release that entry b
+  // holds an older half of, so a may only be written after b.
   typedef struct packed {
     logic       live;
+    logic       release_entry;
     logic       inflight;
     logic       written;
     logic       late;
@@ -130,6 +137,10 @@ module sp_store_drain_formal
   logic [E-1:0][E-1:0] older_nxt;
   logic [E-1:0][E-1:0] after_r;
   logic [E-1:0][E-1:0] after_nxt;
+  logic [E-1:0] fenced_r;
+  logic [E-1:0] fenced_nxt;
+  logic [E-1:0][E-1:0] pred_r;
+  logic [E-1:0][E-1:0] pred_nxt;
 
   // Data is followed for one byte of the line, chosen freely in reset and
   // then fixed, so that the proof need not carry two copies of every line
@@ -190,15 +201,19 @@ module sp_store_drain_formal
   logic [HALVES-1:0] merge_line_ok;
   logic [HALVES-1:0] merge_youngest_ok;
   logic [HALVES-1:0] merge_open_ok;
+  logic [HALVES-1:0] merge_release_ok;
 
   always_comb begin
     for (int unsigned i = 0; i < E; i++) shadow_nxt[i] = shadow_r[i];
     older_nxt = older_r;
     after_nxt = after_r;
+    fenced_nxt = fenced_r;
+    pred_nxt = pred_r;
     slot_ok = '1;
     merge_line_ok = '1;
     merge_youngest_ok = '1;
     merge_open_ok = '1;
+    merge_release_ok = '1;
 
     // Line pipe events on the state before this cycle's halves
     if (dc_rsp.valid) begin
@@ -207,11 +222,14 @@ module sp_store_drain_formal
     end
     if (done_valid) begin
       shadow_nxt[done_id] = '0;
+      fenced_nxt[done_id] = 1'b0;
       for (int unsigned i = 0; i < E; i++) begin
         older_nxt[i][done_id] = 1'b0;
         older_nxt[done_id][i] = 1'b0;
         after_nxt[i][done_id] = 1'b0;
         after_nxt[done_id][i] = 1'b0;
+        pred_nxt[i][done_id]  = 1'b0;
+        pred_nxt[done_id][i]  = 1'b0;
       end
     end
     if (accept) begin
@@ -220,6 +238,13 @@ module sp_store_drain_formal
     end
 
     for (int unsigned q = 0; q < HALVES; q++) begin
+      // A release orders every half placed before it
+      if (rst_n && half_take[q] && q % 2 == 0 && store[q/2].release_store) begin
+        for (int unsigned f = 0; f < E; f++) begin
+          if (shadow_nxt[f].live) fenced_nxt[f] = 1'b1;
+        end
+      end
+
       if (rst_n && half_take[q]) begin
         logic [WC_ID_W-1:0] t;
         t = half_target[q];
@@ -229,6 +254,7 @@ module sp_store_drain_formal
             // Merge
             merge_line_ok[q] = shadow_nxt[t].line == half_line[q];
             merge_open_ok[q] = !shadow_nxt[t].written;
+            merge_release_ok[q] = !fenced_nxt[t];
             for (int unsigned f = 0; f < E; f++) begin
               if (f != int'(t) && shadow_nxt[f].live && shadow_nxt[f].line == half_line[q] &&
                   after_nxt[f][t]) begin
@@ -239,13 +265,21 @@ module sp_store_drain_formal
             // Allocation
             shadow_nxt[t] = '0;
             shadow_nxt[t].live = 1'b1;
+            shadow_nxt[t].release_entry = store[q/2].release_store;
             shadow_nxt[t].line = half_line[q];
+            fenced_nxt[t] = 1'b0;
             for (int unsigned f = 0; f < E; f++) begin
               older_nxt[t][f] = 1'b0;
               older_nxt[f][t] = 1'b0;
               after_nxt[f][t] = 1'b0;
               after_nxt[t][f] = f != int'(t) && shadow_nxt[f].live;
+              pred_nxt[t][f]  = 1'b0;
+              pred_nxt[f][t]  = 1'b0;
             end
+          end
+
+          for (int unsigned f = 0; f < E; f++) begin
+            if (f != int'(t) && fenced_nxt[f]) pred_nxt[t][f] = 1'b1;
           end
 
           // Bytes after the request was taken by the line pipe are not in it
@@ -272,12 +306,16 @@ module sp_store_drain_formal
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < E; i++) shadow_r[i] <= '0;
-      older_r <= '0;
-      after_r <= '0;
+      older_r  <= '0;
+      after_r  <= '0;
+      fenced_r <= '0;
+      pred_r   <= '0;
     end else begin
       for (int unsigned i = 0; i < E; i++) shadow_r[i] <= shadow_nxt[i];
-      older_r <= older_nxt;
-      after_r <= after_nxt;
+      older_r  <= older_nxt;
+      after_r  <= after_nxt;
+      fenced_r <= fenced_nxt;
+      pred_r   <= pred_nxt;
     end
   end
 
@@ -315,6 +353,19 @@ module sp_store_drain_formal
 
   assign written_complete = !answered.late;
 
+  // Written: no half older than a release this entry follows is unwritten
+  logic written_after_release;
+
+  always_comb begin
+    written_after_release = 1'b1;
+    for (int unsigned f = 0; f < E; f++) begin
+      if (f != int'(dc_rsp.wc_id) && pred_r[dc_rsp.wc_id][f] && shadow_r[f].live &&
+          !shadow_r[f].written) begin
+        written_after_release = 1'b0;
+      end
+    end
+  end
+
   // The store queue hears of a drained entry exactly when the line pipe says so
   always_comb begin
     done_ok = 1'b1;
@@ -345,6 +396,10 @@ module sp_store_drain_formal
   assert property (@(posedge i_clk) !rst_n || merge_youngest_ok == '1);
   p_merge_not_written :
   assert property (@(posedge i_clk) !rst_n || merge_open_ok == '1);
+  p_merge_not_before_release :
+  assert property (@(posedge i_clk) !rst_n || merge_release_ok == '1);
+  p_written_after_release :
+  assert property (@(posedge i_clk) !written_now || written_after_release);
   p_request_exact :
   assert property (@(posedge i_clk) !accept || request_ok);
   p_written_in_order :
@@ -375,10 +430,26 @@ module sp_store_drain_formal
                          (!model.mask[watch_r] ||
                           u_dut.data_r[a][8*watch_r+:8] == model.watch_data))) &&
         ((state == 3'd3) == (u_dut.req_valid_r && int'(u_dut.req_id_r) == a)) &&
-        (state inside {3'd1, 3'd2} || u_dut.wait_r[a] == '0);
+        (state inside {3'd1, 3'd2} || u_dut.wait_r[a] == '0) &&
+        (!model.live || u_dut.release_r[a] == model.release_entry) &&
+        (!model.live || !fenced_r[a] || state != 3'd1) &&
+        (model.live || (!fenced_r[a] && pred_r[a] == '0));
 
     always_comb begin
-      order_ok = !older_r[a][a] && !after_r[a][a] && !u_dut.older_r[a][a];
+      order_ok = !older_r[a][a] && !after_r[a][a] && !u_dut.older_r[a][a] && !pred_r[a][a];
+
+      // An entry older than a release is waited for by a live release entry
+      if (model.live && fenced_r[a]) begin
+        logic held;
+        held = 1'b0;
+        for (int unsigned r = 0; r < E; r++) begin
+          if (r != a && shadow_r[r].live && shadow_r[r].release_entry && u_dut.wait_r[r][a]) begin
+            held = 1'b1;
+          end
+        end
+        if (!held) order_ok = 1'b0;
+      end
+
       for (int unsigned b = 0; b < E; b++) begin
         if (b != a) begin
           if (!model.live || !shadow_r[b].live) begin
@@ -386,6 +457,8 @@ module sp_store_drain_formal
             if (model.live && (u_dut.older_r[a][b] || u_dut.wait_r[a][b])) order_ok = 1'b0;
           end else begin
             if (after_r[a][b] == after_r[b][a]) order_ok = 1'b0;
+            if (pred_r[a][b] && !u_dut.wait_r[a][b]) order_ok = 1'b0;
+            if (pred_r[a][b] && !fenced_r[b]) order_ok = 1'b0;
             if (u_dut.older_r[a][b] != after_r[a][b]) order_ok = 1'b0;
             if (u_dut.wait_r[a][b] && !u_dut.older_r[a][b]) order_ok = 1'b0;
             if (model.line == shadow_r[b].line) begin
@@ -411,6 +484,10 @@ module sp_store_drain_formal
   cover property (@(posedge i_clk) half_take[0] && shadow_r[half_target[0]].live);
   c_write_after_ownership :
   cover property (@(posedge i_clk) written_now && own_seen_r);
+  c_release_held :
+  cover property (@(posedge i_clk) half_take[0] && !store[0].release_store && |(fenced_r));
+  c_release_written :
+  cover property (@(posedge i_clk) written_now && answered.release_entry);
 
   //--------------------------------------------------------------------
   // The same properties as concurrent assertions for the simulators
@@ -426,6 +503,11 @@ module sp_store_drain_formal
       half_take != '0 |-> merge_youngest_ok == '1);
   a_merge_not_written :
   assert property (@(posedge i_clk) disable iff (!rst_n) half_take != '0 |-> merge_open_ok == '1);
+  a_merge_not_before_release :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      half_take != '0 |-> merge_release_ok == '1);
+  a_written_after_release :
+  assert property (@(posedge i_clk) disable iff (!rst_n) written_now |-> written_after_release);
   a_request_exact :
   assert property (@(posedge i_clk) disable iff (!rst_n) accept |-> request_ok);
   a_written_in_order :

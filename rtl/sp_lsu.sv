@@ -175,7 +175,6 @@ module sp_lsu
   // Load queue ordering inputs
   line_mark_t                                  dc_mark;
   mdp_dep_t     [DISP_SLOTS-1:0]               lq_alloc_dep;
-  reexec_req_t                                 lq_reexec;
 
   // Translation
   tlb_req_t     [ TLB_PORTS-1:0]               tlb_req;
@@ -304,13 +303,6 @@ module sp_lsu
       .o_bar_free      (o_bar_free)
   );
 
-  // The load queue does not yet count unperformed loads, report performs or
-  // take re-execution requests. Until it does, a fence's R predecessor set is
-  // met at once and its R successor set re-executes nothing.
-  assign ld_unperf = '0;
-  assign ld_perf = '0;
-  assign reexec_ready = 1'b1;
-
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -339,13 +331,13 @@ module sp_lsu
       .i_wb              (lq_wb),
       .i_mark            (dc_mark),
       .i_viol_search     (viol_search),
-      .i_reexec          (lq_reexec),
-      .o_reexec_ready    (),
+      .i_reexec          (reexec),
+      .o_reexec_ready    (reexec_ready),
       .o_viol_valid      (o_viol_valid),
       .o_viol_age        (o_viol_age),
       .o_mdp_train       (),
-      .o_ld_perf         (),
-      .o_unperf_cnt      (),
+      .o_ld_perf         (ld_perf),
+      .o_unperf_cnt      (ld_unperf),
       .i_sq_head         (sq_head),
       .i_tlb_miss_busy   (tlb_miss_busy),
       .i_fb_busy         (fb_busy),
@@ -600,10 +592,8 @@ module sp_lsu
       .o_wc_done      (wc_done)
   );
 
-  // No predictions or re-execution requests until the predictor and the
-  // ordering unit drive them
+  // No predicted dependences until the predictor drives them
   assign lq_alloc_dep = '0;
-  assign lq_reexec = '0;
 
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;

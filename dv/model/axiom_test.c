@@ -57,7 +57,10 @@ static int list_files(const char *folder, const char *suffix, char ***names) {
 //   node                     starts the next node
 //   ld[.ORD] LOC[+OFFSET][/SIZE] VALUE
 //   st[.ORD] LOC[+OFFSET][/SIZE] VALUE
-//   amo LOC VALUE            an atomic, which the checker refuses to judge
+//   lr[.ORD] LOC READ
+//   sc[.ORD] LOC VALUE ok|fail
+//   amo[.ORD] LOC READ WRITTEN
+//   op KIND LOC VALUE        any kind through sp_ax_op
 //   fence PRED SUCC
 //   co NODE LOC VALUE        the L2 received LOC's value from NODE
 static char case_locations[MAX_LOCATIONS][32];
@@ -166,14 +169,40 @@ static int run_case_file(const char *path) {
       int pred = set_of(word[1]), succ = set_of(word[2]);
       bad = pred < 0 || succ < 0;
       sp_ax_op(node, SP_AX_FENCE, SP_AX_ORD_NONE, pred, succ, 0, 0, 0);
-    } else if ((!strncmp(word[0], "ld", 2) || !strncmp(word[0], "st", 2) ||
-                !strcmp(word[0], "amo")) && words == 3 && node >= 0) {
-      int kind = word[0][0] == 'l' ? SP_AX_LOAD : word[0][0] == 's' ? SP_AX_STORE : SP_AX_AMO;
-      int ord = kind == SP_AX_AMO ? 0 : ord_of(word[0] + 2);
+    } else if ((!strncmp(word[0], "ld", 2) || !strncmp(word[0], "st", 2)) && words == 3 &&
+               node >= 0) {
+      int kind = word[0][0] == 'l' ? SP_AX_LOAD : SP_AX_STORE;
+      int ord = ord_of(word[0] + 2);
       bad = ord < 0 || !case_location(word[1], &addr, &size);
       value = strtoull(word[2], &end, 0);
       bad |= *end != 0;
       sp_ax_op(node, kind, ord, 0, 0, addr, size, value);
+    } else if (!strcmp(word[0], "op") && words == 4 && node >= 0) {
+      int kind = (int)strtol(word[1], &end, 0);
+      bad = *end != 0 || !case_location(word[2], &addr, &size);
+      value = strtoull(word[3], &end, 0);
+      bad |= *end != 0;
+      sp_ax_op(node, kind, 0, 0, 0, addr, size, value);
+    } else if ((!strncmp(word[0], "lr", 2) || !strncmp(word[0], "sc", 2) ||
+                !strncmp(word[0], "amo", 3)) && node >= 0) {
+      int kind = word[0][0] == 'l' ? SP_AX_LR : word[0][0] == 's' ? SP_AX_SC : SP_AX_AMO;
+      int ord = ord_of(word[0] + (kind == SP_AX_AMO ? 3 : 2));
+      u64 second = 0;
+      int success = 1;
+      bad = ord < 0 || words != (kind == SP_AX_LR ? 3 : 4) || !case_location(word[1], &addr, &size);
+      if (!bad) {
+        value = strtoull(word[2], &end, 0);
+        bad = *end != 0;
+      }
+      if (!bad && kind == SP_AX_SC) {
+        success = !strcmp(word[3], "ok");
+        bad = !success && strcmp(word[3], "fail");
+      } else if (!bad && kind == SP_AX_AMO) {
+        second = strtoull(word[3], &end, 0);
+        bad = *end != 0;
+      }
+      if (kind == SP_AX_SC) sp_ax_atomic(node, kind, ord, addr, size, 0, value, success);
+      else sp_ax_atomic(node, kind, ord, addr, size, value, second, 1);
     } else {
       bad = 1;
     }
@@ -230,7 +259,8 @@ typedef struct {
   int pred;
   int succ;
   int location;
-  u64 value;
+  u64 value;     // written by a store, SC or AMO
+  int success;   // of an SC
 } lit_event_t;
 
 static lit_event_t events[MAX_EVENTS];
@@ -259,8 +289,26 @@ static u64 value_read(int e) {
   return 0;
 }
 
-static int in_set(int kind, int set) {
-  return kind == SP_AX_LOAD ? (set & SP_AX_SET_R) != 0 : (set & SP_AX_SET_W) != 0;
+static int reads(const lit_event_t *x) {
+  return x->kind == SP_AX_LOAD || x->kind == SP_AX_LR || x->kind == SP_AX_AMO;
+}
+
+static int writes(const lit_event_t *x) {
+  return x->kind == SP_AX_STORE || x->kind == SP_AX_AMO || (x->kind == SP_AX_SC && x->success);
+}
+
+static int in_set(const lit_event_t *x, int set) {
+  return (reads(x) && (set & SP_AX_SET_R)) || (writes(x) && (set & SP_AX_SET_W));
+}
+
+// LR paired with a successful SC, or -1
+static int paired_lr(int sc) {
+  if (events[sc].kind != SP_AX_SC || !events[sc].success) return -1;
+  for (int k = sc - 1; k >= 0 && events[k].node == events[sc].node; k--) {
+    if (events[k].kind == SP_AX_SC) return -1;
+    if (events[k].kind == SP_AX_LR) return k;
+  }
+  return -1;
 }
 
 // Pairwise ppo, one rule at a time
@@ -269,19 +317,24 @@ static void build_dense_ppo(void) {
   for (int a = 0; a < event_count; a++) {
     for (int b = a + 1; b < event_count; b++) {
       const lit_event_t *x = &events[a], *y = &events[b];
-      if (x->node != y->node || x->kind == SP_AX_FENCE || y->kind == SP_AX_FENCE) continue;
+      if (x->node != y->node || !(reads(x) || writes(x)) || !(reads(y) || writes(y))) continue;
       int same = x->location == y->location;
-      int ordered = same && y->kind == SP_AX_STORE;
-      if (same && x->kind == SP_AX_LOAD && y->kind == SP_AX_LOAD && value_read(a) != value_read(b)) {
+      int ordered = same && writes(y);
+      if (same && reads(x) && !writes(x) && reads(y) && !writes(y) && value_read(a) != value_read(b)) {
         int store_between = 0;
         for (int k = a + 1; k < b; k++) {
-          if (events[k].kind == SP_AX_STORE && events[k].location == x->location) store_between = 1;
+          if (writes(&events[k]) && events[k].location == x->location) store_between = 1;
         }
         ordered |= !store_between;
       }
+      if (same && (x->kind == SP_AX_SC || x->kind == SP_AX_AMO) && writes(x) && reads(y) &&
+          value_read(b) == x->value) {
+        ordered = 1;
+      }
+      ordered |= paired_lr(b) == a;
       for (int f = a + 1; f < b; f++) {
-        if (events[f].kind == SP_AX_FENCE && in_set(x->kind, events[f].pred) &&
-            in_set(y->kind, events[f].succ)) {
+        if (events[f].kind == SP_AX_FENCE && in_set(x, events[f].pred) &&
+            in_set(y, events[f].succ)) {
           ordered = 1;
         }
       }
@@ -316,38 +369,58 @@ static int search_order(u64 placed, int *memory_rank) {
     int ready = 1;
     for (int p = 0; p < e && ready; p++) ready = !ppo[p][e] || (placed >> p & 1);
     if (!ready) continue;
-    if (x->kind == SP_AX_STORE) {
-      if (co_rank[e] != memory_rank[x->location] + 1) continue;
-      memory_rank[x->location]++;
-      int found = search_order(placed | 1ull << e, memory_rank);
-      memory_rank[x->location]--;
-      if (found) return 1;
-      continue;
-    }
 
     // Load value axiom: a program-order-earlier store not yet placed wins
-    u64 value = memory_rank[x->location] < 0 ? 0 : events[co[x->location][memory_rank[x->location]]].value;
-    for (int p = 0; p < e; p++) {
-      if (events[p].node == x->node && events[p].kind == SP_AX_STORE &&
-          events[p].location == x->location && !(placed >> p & 1)) {
-        value = events[p].value;
+    if (reads(x)) {
+      u64 value = memory_rank[x->location] < 0 ? 0 : events[co[x->location][memory_rank[x->location]]].value;
+      for (int p = 0; p < e; p++) {
+        if (events[p].node == x->node && writes(&events[p]) && events[p].location == x->location &&
+            !(placed >> p & 1)) {
+          value = events[p].value;
+        }
       }
+      if (value != value_read(e)) continue;
     }
-    if (value == value_read(e) && search_order(placed | 1ull << e, memory_rank)) return 1;
+    if (writes(x)) {
+      if (co_rank[e] != memory_rank[x->location] + 1) continue;
+      memory_rank[x->location]++;
+    }
+    int found = search_order(placed | 1ull << e, memory_rank);
+    if (writes(x)) memory_rank[x->location]--;
+    if (found) return 1;
   }
   return 0;
+}
+
+// Atomicity of LR and SC: only the SC's own node may write between the LR's source and the SC
+static int reservations_hold(void) {
+  for (int sc = 0; sc < event_count; sc++) {
+    if (events[sc].kind != SP_AX_SC || !events[sc].success) continue;
+    int lr = paired_lr(sc);
+    if (lr < 0 || events[lr].location != events[sc].location) return 0;
+    int l = events[sc].location, source_rank = -1;
+    for (int i = 0; i < store_count[l]; i++) {
+      if (events[co[l][i]].value == value_read(lr)) source_rank = i;
+    }
+    if (source_rank >= co_rank[sc]) return 0;
+    for (int i = source_rank + 1; i < co_rank[sc]; i++) {
+      if (events[co[l][i]].node != events[sc].node) return 0;
+    }
+  }
+  return 1;
 }
 
 static int plain_model_allows(void) {
   int memory_rank[MAX_LOCATIONS];
   for (int l = 0; l < location_count; l++) memory_rank[l] = -1;
   memset(seen_used, 0, sizeof(seen_used));
+  if (!reservations_hold()) return 0;
   build_dense_ppo();
 
-  // Fences are not events of the global order
+  // Fences and failed SCs are not events of the global order
   u64 placed = 0;
   for (int e = 0; e < event_count; e++) {
-    if (events[e].kind == SP_AX_FENCE) placed |= 1ull << e;
+    if (!reads(&events[e]) && !writes(&events[e])) placed |= 1ull << e;
   }
   return search_order(placed, memory_rank);
 }
@@ -356,9 +429,13 @@ static int checker_answer(void) {
   sp_ax_init(node_count);
   for (int e = 0; e < event_count; e++) {
     const lit_event_t *x = &events[e];
+    u64 addr = CASE_BASE + 64ull * (u64)x->location;
+    if (x->kind == SP_AX_LR || x->kind == SP_AX_SC || x->kind == SP_AX_AMO) {
+      sp_ax_atomic(x->node, x->kind, x->ord, addr, 8, value_read(e), x->value, x->success);
+      continue;
+    }
     u64 value = x->kind == SP_AX_LOAD ? value_read(e) : x->value;
-    sp_ax_op(x->node, x->kind, x->ord, x->pred, x->succ, CASE_BASE + 64ull * (u64)x->location,
-             x->kind == SP_AX_FENCE ? 0 : 8, value);
+    sp_ax_op(x->node, x->kind, x->ord, x->pred, x->succ, addr, x->kind == SP_AX_FENCE ? 0 : 8, value);
   }
   for (int l = 0; l < location_count; l++) {
     for (int i = 0; i < store_count[l]; i++) {
@@ -387,7 +464,9 @@ static void record_execution(void) {
     return;
   }
   if ((answer == SP_AX_ALLOWED) != plain) {
-    if (disagreements++ < 5) {
+    static int printed;
+    disagreements++;
+    if (printed++ < 20) {
       printf("FAIL %s: the checker says %s and the plain model %s for loads", litmus_path,
              answer ? "forbidden" : "allowed", plain ? "allowed" : "forbidden");
       for (int i = 0; i < loads; i++) printf(" %llu", load_value[i]);
@@ -567,7 +646,7 @@ static u64 next_random(void) {
   return random_state;
 }
 
-static void random_programs(int programs) {
+static void random_programs(int programs, int with_atomics) {
   static const int ords[] = {SP_AX_ORD_NONE, SP_AX_ORD_NONE, SP_AX_ORD_NONE, SP_AX_ORD_ACQ_PC,
                              SP_AX_ORD_ACQ_SC, SP_AX_ORD_REL_PC, SP_AX_ORD_REL_SC, SP_AX_ORD_ACQ_REL};
   int before = failures, compared = 0, disagreeing = 0;
@@ -581,6 +660,7 @@ static void random_programs(int programs) {
     u64 next_value = 1;
     for (int n = 0; n < node_count; n++) {
       int ops = 1 + (int)(next_random() % 4);
+      int open_lr = -1;
       for (int i = 0; i < ops && event_count < 9; i++) {
         lit_event_t *x = &events[event_count];
         u64 choice = next_random();
@@ -588,12 +668,27 @@ static void random_programs(int programs) {
         x->node = n;
         x->location = (int)(choice % 2);
         x->ord = ords[(choice >> 4) % 8];
-        int pick = (int)((choice >> 8) % 8);
-        if (pick < 3 && loads < 5) {
-          x->kind = SP_AX_LOAD;
+        int pick = (int)((choice >> 8) % (with_atomics ? 12 : 8));
+
+        // An SC mostly follows an LR to its word, and now and then succeeds without one
+        if (pick == 9) {
+          x->kind = SP_AX_SC;
+          if (open_lr >= 0) x->location = events[open_lr].location;
+          x->success = open_lr >= 0 ? (int)((choice >> 16) % 2) : (choice >> 16) % 8 == 0;
+          open_lr = -1;
+          if (x->success && store_count[x->location] == 3) x->success = 0;
+          if (x->success) {
+            x->value = next_value++;
+            stores_of[x->location][store_count[x->location]++] = event_count;
+          }
+        } else if ((pick < 3 || pick == 8) && loads < 5) {
+          x->kind = pick == 8 ? SP_AX_LR : SP_AX_LOAD;
+          if (pick == 8) open_lr = event_count;
           load_event[loads++] = event_count;
-        } else if (pick < 6 && store_count[x->location] < 3) {
-          x->kind = SP_AX_STORE;
+        } else if ((pick < 6 || pick == 10) && store_count[x->location] < 3 &&
+                   (pick != 10 || loads < 5)) {
+          x->kind = pick == 10 ? SP_AX_AMO : SP_AX_STORE;
+          if (pick == 10) load_event[loads++] = event_count;
           x->value = next_value++;
           stores_of[x->location][store_count[x->location]++] = event_count;
         } else {
@@ -615,8 +710,8 @@ static void random_programs(int programs) {
     disagreeing += disagreements;
     if (undecided) fail("random program %d: %d executions undecided", program, undecided);
   }
-  printf("random programs: %d programs, %d executions against the plain model, %d disagree\n",
-         programs, compared, disagreeing);
+  printf("random programs%s: %d programs, %d executions against the plain model, %d disagree\n",
+         with_atomics ? " with LR, SC and AMO" : "", programs, compared, disagreeing);
   if (disagreeing && failures == before) failures++;
 }
 
@@ -712,7 +807,8 @@ int main(int argc, char **argv) {
   run_litmus(argv[2], &files, &outcomes);
   printf("litmus: %d files, %d outcomes, %d executions against the plain model\n", files, outcomes,
          total_executions);
-  random_programs(3000);
+  random_programs(3000, 0);
+  random_programs(3000, 1);
   timed_run(0);
   timed_run(1);
 

@@ -39,10 +39,14 @@ typedef struct {
   int succ;
   u64 pa;
   int size;
-  u64 value;
+  int reads;
+  int writes;
+  u64 read;      // value returned
+  u64 write;     // value written
   int word;      // judged word, or -1
   int source;    // store read from, INIT_STORE, or NO_EVENT
   int co_next;   // next store of the word in coherence order
+  int pair;      // LR of a successful SC
 } event_t;
 
 typedef struct {
@@ -128,6 +132,23 @@ static struct {
   char bad_reason[256];
 } ax;
 
+// Report
+static FILE *report;
+
+static int report_open(const char *path) {
+  report = path && *path ? fopen(path, "w") : NULL;
+  return report != NULL;
+}
+
+static void say(const char *format, ...) {
+  va_list args;
+  if (report) {
+    va_start(args, format);
+    vfprintf(report, format, args);
+    va_end(args);
+  }
+}
+
 static void note_bad_call(const char *format, ...) {
   if (ax.bad_call) return;
   ax.bad_call = 1;
@@ -174,12 +195,8 @@ void sp_ax_init(int nodes) {
   if (nodes < 1 || nodes > MAX_NODES) note_bad_call("sp_ax_init: %d nodes", nodes);
 }
 
-void sp_ax_op(int node, int kind, int ord, int pred, int succ, unsigned long long pa, int size,
-              unsigned long long value) {
-  if (node < 0 || node >= ax.nodes) {
-    note_bad_call("sp_ax_op: node %d of %d", node, ax.nodes);
-    return;
-  }
+static void add_event(int node, int kind, int ord, int pred, int succ, u64 pa, int size, int reads,
+                      int writes, u64 read, u64 write) {
   event_t event;
   memset(&event, 0, sizeof(event));
   event.node = node;
@@ -190,14 +207,14 @@ void sp_ax_op(int node, int kind, int ord, int pred, int succ, unsigned long lon
   event.succ = succ & 3;
   event.pa = pa;
   event.size = size;
-  event.value = value;
+  event.reads = reads;
+  event.writes = writes;
+  event.read = reads ? read : 0;
+  event.write = writes ? write : 0;
   event.word = -1;
   event.source = NO_EVENT;
   event.co_next = NO_EVENT;
-  if (kind != SP_AX_LOAD && kind != SP_AX_STORE && kind != SP_AX_FENCE) {
-    note_bad_call("node %d op %d: kind %d is not judged (only loads, stores and fences are)",
-                  node, event.index, kind);
-  }
+  event.pair = NO_EVENT;
   if (ord < SP_AX_ORD_NONE || ord > SP_AX_ORD_ACQ_REL) {
     note_bad_call("node %d op %d: ordering class %d", node, event.index, ord);
   }
@@ -205,6 +222,34 @@ void sp_ax_op(int node, int kind, int ord, int pred, int succ, unsigned long lon
     note_bad_call("node %d op %d: size %d", node, event.index, size);
   }
   VEC_PUSH(ax.events, event);
+}
+
+void sp_ax_op(int node, int kind, int ord, int pred, int succ, unsigned long long pa, int size,
+              unsigned long long value) {
+  if (node < 0 || node >= ax.nodes) {
+    note_bad_call("sp_ax_op: node %d of %d", node, ax.nodes);
+    return;
+  }
+  if (kind != SP_AX_LOAD && kind != SP_AX_STORE && kind != SP_AX_FENCE) {
+    note_bad_call("node %d op %d: kind %d must come through sp_ax_atomic", node, ax.op_count[node],
+                  kind);
+  }
+  add_event(node, kind, ord, pred, succ, pa, size, kind == SP_AX_LOAD, kind == SP_AX_STORE, value,
+            value);
+}
+
+void sp_ax_atomic(int node, int kind, int ord, unsigned long long pa, int size,
+                  unsigned long long loaded, unsigned long long stored, int success) {
+  if (node < 0 || node >= ax.nodes) {
+    note_bad_call("sp_ax_atomic: node %d of %d", node, ax.nodes);
+    return;
+  }
+  if (kind != SP_AX_LR && kind != SP_AX_SC && kind != SP_AX_AMO) {
+    note_bad_call("node %d op %d: kind %d is not an atomic", node, ax.op_count[node], kind);
+  }
+  add_event(node, kind, ord, 0, 0, pa, size, kind != SP_AX_SC,
+            kind == SP_AX_AMO || (kind == SP_AX_SC && success), loaded,
+            stored);
 }
 
 void sp_ax_coherence(int node, unsigned long long pa_word, unsigned long long value) {
@@ -228,7 +273,7 @@ void sp_ax_shared(unsigned long long lo, unsigned long long hi) {
 }
 
 // Ordering annotations
-static int is_access(const event_t *e) { return e->kind == SP_AX_LOAD || e->kind == SP_AX_STORE; }
+static int is_access(const event_t *e) { return e->reads || e->writes; }
 static int is_acquire(const event_t *e) {
   return e->ord == SP_AX_ORD_ACQ_PC || e->ord == SP_AX_ORD_ACQ_SC || e->ord == SP_AX_ORD_ACQ_REL;
 }
@@ -264,8 +309,11 @@ static void describe_event(FILE *out, int id) {
             set_name(e->succ));
     return;
   }
-  fprintf(out, "node %d op %d %s%s 0x%llx size %d value 0x%llx", e->node, e->index,
-          kind_name(e->kind), ord_name(e->ord), e->pa, e->size, e->value);
+  fprintf(out, "node %d op %d %s%s 0x%llx size %d", e->node, e->index, kind_name(e->kind),
+          ord_name(e->ord), e->pa, e->size);
+  if (e->reads) fprintf(out, " read 0x%llx", e->read);
+  if (e->writes) fprintf(out, " wrote 0x%llx", e->write);
+  if (e->kind == SP_AX_SC && !e->writes) fprintf(out, " failed");
 }
 
 // Graph with labelled edges, and extra nodes that stand for a fence or a group of loads
@@ -294,7 +342,9 @@ enum {
   RULE_FENCE,
   RULE_ACQUIRE,
   RULE_RELEASE,
-  RULE_RCSC
+  RULE_RCSC,
+  RULE_ATOMIC_READ,
+  RULE_PAIR
 };
 static const char *rule_names[] = {"",
                                    "same-address store",
@@ -302,7 +352,9 @@ static const char *rule_names[] = {"",
                                    "fence",
                                    "acquire",
                                    "release",
-                                   "RCsc release before RCsc acquire"};
+                                   "RCsc release before RCsc acquire",
+                                   "load of its own node's SC or AMO",
+                                   "LR before its paired SC"};
 
 static void graph_init(graph_t *graph) {
   memset(graph, 0, sizeof(*graph));
@@ -430,7 +482,7 @@ static void add_communication(graph_t *graph, int external_only) {
     for (int i = 0; i < word->accesses.count; i++) {
       int id = word->accesses.data[i];
       const event_t *e = &ax.events.data[id];
-      if (e->kind != SP_AX_LOAD) continue;
+      if (!e->reads) continue;
       int next;
       if (e->source == INIT_STORE) {
         next = word->co_first;
@@ -441,7 +493,8 @@ static void add_communication(graph_t *graph, int external_only) {
         }
         next = store->co_next;
       }
-      if (next != NO_EVENT) graph_edge(graph, id, next, EDGE_FR, RULE_NONE);
+      // An AMO that read its own coherence predecessor needs no fr edge to itself
+      if (next != NO_EVENT && next != id) graph_edge(graph, id, next, EDGE_FR, RULE_NONE);
     }
   }
 }
@@ -453,6 +506,63 @@ static void build_node_events(void) {
   node_events = calloc((size_t)ax.nodes, sizeof(int_vec_t));
   if (!node_events) abort();
   for (int i = 0; i < ax.events.count; i++) VEC_PUSH(node_events[ax.events.data[i].node], i);
+}
+
+// A successful SC pairs with its node's latest LR, unless another SC came between
+static void pair_reservations(void) {
+  for (int n = 0; n < ax.nodes; n++) {
+    int open_lr = NO_EVENT;
+    for (int i = 0; i < node_events[n].count; i++) {
+      event_t *e = &ax.events.data[node_events[n].data[i]];
+      if (e->kind == SP_AX_LR) open_lr = node_events[n].data[i];
+      if (e->kind != SP_AX_SC) continue;
+      if (e->writes) e->pair = open_lr;
+      open_lr = NO_EVENT;
+    }
+  }
+}
+
+// Atomicity of LR and SC: no other node's store between the LR's source and the SC
+static int check_reservations(void) {
+  for (int id = 0; id < ax.events.count; id++) {
+    const event_t *sc = &ax.events.data[id];
+    if (sc->kind != SP_AX_SC || !sc->writes) continue;
+    if (sc->pair == NO_EVENT) {
+      say("forbidden: an SC succeeded without a paired LR\n  ");
+      if (report) describe_event(report, id);
+      say("\n");
+      return SP_AX_FORBIDDEN;
+    }
+    const event_t *lr = &ax.events.data[sc->pair];
+    if (lr->word < 0 && sc->word < 0) continue;
+    if (lr->word != sc->word) {
+      say("undecided: an LR and its SC on different words are not judged\n  ");
+      if (report) describe_event(report, sc->pair);
+      say("\n  ");
+      if (report) describe_event(report, id);
+      say("\n");
+      return SP_AX_UNDECIDED;
+    }
+    const word_t *word = &ax.words.data[sc->word];
+    int x = lr->source == INIT_STORE ? word->co_first : ax.events.data[lr->source].co_next;
+    while (x != id) {
+      if (x == NO_EVENT || ax.events.data[x].node != sc->node) {
+        say("forbidden: atomicity axiom, a store of another node comes between the store the LR "
+            "read and the SC in coherence order\n  ");
+        if (report) describe_event(report, sc->pair);
+        say("\n  ");
+        if (report) describe_event(report, id);
+        if (x != NO_EVENT) {
+          say("\n  ");
+          if (report) describe_event(report, x);
+        }
+        say("\n");
+        return SP_AX_FORBIDDEN;
+      }
+      x = ax.events.data[x].co_next;
+    }
+  }
+  return SP_AX_ALLOWED;
 }
 
 static void free_node_events(void) {
@@ -533,15 +643,24 @@ static void add_ppo(graph_t *graph) {
         continue;
       }
       if (!is_access(e)) continue;
-      int is_store = e->kind == SP_AX_STORE;
 
-      // Fences before and after
-      for (int p = 0; p < 2; p++) {
-        if (fence_vertex[p][is_store] >= 0) {
-          graph_edge(graph, fence_vertex[p][is_store], id, EDGE_PPO, RULE_FENCE);
+      // Fences before and after, where an AMO counts as R and as W
+      for (int kind = 0; kind < 2; kind++) {
+        if (!(kind ? e->writes : e->reads)) continue;
+        for (int p = 0; p < 2; p++) {
+          if (fence_vertex[p][kind] >= 0) {
+            graph_edge(graph, fence_vertex[p][kind], id, EDGE_PPO, RULE_FENCE);
+          }
         }
+        for (int s = 0; s < 2; s++) VEC_PUSH(fence_pending[kind][s], id);
       }
-      for (int s = 0; s < 2; s++) VEC_PUSH(fence_pending[is_store][s], id);
+
+      // Reservation pair, and a load of an atomic write of its own node
+      if (e->pair != NO_EVENT) graph_edge(graph, e->pair, id, EDGE_PPO, RULE_PAIR);
+      if (e->reads && e->source >= 0 && ax.events.data[e->source].node == n &&
+          (ax.events.data[e->source].kind == SP_AX_SC || ax.events.data[e->source].kind == SP_AX_AMO)) {
+        graph_edge(graph, e->source, id, EDGE_PPO, RULE_ATOMIC_READ);
+      }
 
       // Acquire and release
       if (last_acquire != NO_EVENT) graph_edge(graph, last_acquire, id, EDGE_PPO, RULE_ACQUIRE);
@@ -564,7 +683,7 @@ static void add_ppo(graph_t *graph) {
       // Same address
       if (e->word < 0) continue;
       word_order_t *order = &per_word[e->word];
-      if (is_store) {
+      if (e->writes) {
         for (int k = 0; k < order->loads_since_store.count; k++) {
           graph_edge(graph, order->loads_since_store.data[k], id, EDGE_PPO, RULE_SAME_ADDR_STORE);
         }
@@ -609,22 +728,6 @@ static void add_ppo(graph_t *graph) {
 }
 
 // Checking
-static FILE *report;
-
-static int report_open(const char *path) {
-  report = path && *path ? fopen(path, "w") : NULL;
-  return report != NULL;
-}
-
-static void say(const char *format, ...) {
-  va_list args;
-  if (report) {
-    va_start(args, format);
-    vfprintf(report, format, args);
-    va_end(args);
-  }
-}
-
 static int in_shared(u64 addr) {
   for (int i = 0; i + 1 < ax.shared.count; i += 2) {
     if (addr >= ax.shared.data[i] && addr < ax.shared.data[i + 1]) return 1;
@@ -633,8 +736,8 @@ static int in_shared(u64 addr) {
 }
 
 static int compare_value(const void *a, const void *b) {
-  u64 x = ax.events.data[*(const int *)a].value;
-  u64 y = ax.events.data[*(const int *)b].value;
+  u64 x = ax.events.data[*(const int *)a].write;
+  u64 y = ax.events.data[*(const int *)b].write;
   return x < y ? -1 : x > y;
 }
 
@@ -642,7 +745,7 @@ static int store_with_value(const word_t *word, u64 value) {
   int lo = 0, hi = word->by_value.count - 1;
   while (lo <= hi) {
     int mid = (lo + hi) / 2;
-    u64 v = ax.events.data[word->by_value.data[mid]].value;
+    u64 v = ax.events.data[word->by_value.data[mid]].write;
     if (v == value) return word->by_value.data[mid];
     if (v < value) lo = mid + 1; else hi = mid - 1;
   }
@@ -674,18 +777,18 @@ static int classify_words(int *judged_count) {
     const char *reason = word->broken ? "it has a sub-word or unaligned access" : NULL;
     for (int i = 0; i < word->accesses.count; i++) {
       int id = word->accesses.data[i];
-      if (ax.events.data[id].kind == SP_AX_STORE) {
+      if (ax.events.data[id].writes) {
         VEC_PUSH(word->stores, id);
         VEC_PUSH(word->by_value, id);
-        if (ax.events.data[id].value == word->init) reason = "a store writes its initial value";
+        if (ax.events.data[id].write == word->init) reason = "a store writes its initial value";
       }
     }
     if (word->by_value.count) {
       qsort(word->by_value.data, (size_t)word->by_value.count, sizeof(int), compare_value);
     }
     for (int i = 1; i < word->by_value.count; i++) {
-      if (ax.events.data[word->by_value.data[i]].value ==
-          ax.events.data[word->by_value.data[i - 1]].value) {
+      if (ax.events.data[word->by_value.data[i]].write ==
+          ax.events.data[word->by_value.data[i - 1]].write) {
         reason = "two stores write the same value";
       }
     }
@@ -713,12 +816,12 @@ static int derive_reads_from(void) {
     for (int i = 0; i < word->accesses.count; i++) {
       int id = word->accesses.data[i];
       event_t *e = &ax.events.data[id];
-      if (e->kind != SP_AX_LOAD) continue;
-      if (e->value == word->init) {
+      if (!e->reads) continue;
+      if (e->read == word->init) {
         e->source = INIT_STORE;
         continue;
       }
-      e->source = store_with_value(word, e->value);
+      e->source = store_with_value(word, e->read);
       if (e->source == NO_EVENT) {
         say("forbidden: load value axiom\n  ");
         if (report) describe_event(report, id);
@@ -770,7 +873,7 @@ static int derive_coherence(void) {
     if (!slot || *slot < 0 || !ax.words.data[*slot].judged) continue;
     int w = *slot;
     word_t *word = &ax.words.data[w];
-    u64 last_value = word->co_last == NO_EVENT ? word->init : ax.events.data[word->co_last].value;
+    u64 last_value = word->co_last == NO_EVENT ? word->init : ax.events.data[word->co_last].write;
     if (message->value == last_value) continue;
 
     int store = message->value == word->init ? INIT_STORE : store_with_value(word, message->value);
@@ -839,6 +942,7 @@ static int check_axioms(int judged_words) {
     result = SP_AX_FORBIDDEN;
   }
   graph_free(&graph);
+  if (result == SP_AX_ALLOWED) result = check_reservations();
 
   // Global memory order: ppo, rfe, co and fr
   if (result == SP_AX_ALLOWED) {
@@ -901,6 +1005,7 @@ int sp_ax_check(const char *path) {
   if (result == SP_AX_ALLOWED) result = derive_coherence();
   if (result == SP_AX_ALLOWED) {
     build_node_events();
+    pair_reservations();
     result = check_axioms(judged);
     free_node_events();
   }

@@ -29,6 +29,10 @@ enum { SP_AX_ALLOWED = 0, SP_AX_FORBIDDEN = 1, SP_AX_UNDECIDED = 2 };
 // program order. pa is physical, size is 1, 2, 4 or 8 bytes, value is the
 // loaded or stored value, zero-extended. pred and succ matter for fences only.
 //
+// sp_ax_atomic is called instead of sp_ax_op for LR, SC and AMO. loaded is
+// the value an LR or AMO returned, stored the value an SC or AMO wrote, and
+// success is zero for an SC that failed (and wrote nothing).
+//
 // sp_ax_coherence says that the L2 took this 8-byte word's value from this
 // node (write-back data, snoop response data, or the final collection at the
 // end of a run), in the order in which the L2 serializes that line.
@@ -44,6 +48,8 @@ enum { SP_AX_ALLOWED = 0, SP_AX_FORBIDDEN = 1, SP_AX_UNDECIDED = 2 };
 void sp_ax_init(int nodes);
 void sp_ax_op(int node, int kind, int ord, int pred, int succ, unsigned long long pa, int size,
               unsigned long long value);
+void sp_ax_atomic(int node, int kind, int ord, unsigned long long pa, int size,
+                  unsigned long long loaded, unsigned long long stored, int success);
 void sp_ax_coherence(int node, unsigned long long pa_word, unsigned long long value);
 void sp_ax_init_word(unsigned long long pa_word, unsigned long long value);
 void sp_ax_shared(unsigned long long lo, unsigned long long hi);

@@ -22,8 +22,10 @@ Events
 
 Every retired memory operation of a node is one event. An event has a node,
 its index in that node's program order, a kind, an ordering class, an address,
-a size and a value (loaded or stored). Fences also carry a predecessor and a
-successor set.
+a size and the values it read and wrote. Fences also carry a predecessor and a
+successor set. An AMO is a single event that both reads and writes, and an SC
+that failed is no memory event at all. A successful SC is paired with its
+node's latest LR, provided no other SC lies between them.
 
 .. list-table:: Kinds and ordering classes, numbered as in ``sp_lsu_pkg``
    :header-rows: 1
@@ -31,7 +33,7 @@ successor set.
    * - Field
      - Values
    * - Kind
-     - 0 load, 1 store, 5 fence. LR (2), SC (3) and AMO (4) are reserved and not judged yet.
+     - 0 load, 1 store, 2 LR, 3 SC, 4 AMO, 5 fence
    * - Ordering class
      - 0 none, 1 acquire RCpc, 2 acquire RCsc, 3 release RCpc, 4 release RCsc, 5 acquire and release (both RCsc)
    * - Fence sets
@@ -64,6 +66,13 @@ holds.
      - *b* has a release class, RCpc or RCsc
    * - RCsc
      - *a* is an RCsc release and *b* an RCsc acquire
+   * - Atomic write read
+     - *a* is an SC or AMO, and *b* reads the value *a* wrote
+   * - Pair
+     - *a* is an LR and *b* the SC paired with it
+
+In these rules an LR counts as a load, a successful SC as a store and an AMO
+as both, also for the fence sets.
 
 The RCsc rule is the only difference between the two flavours. An RCpc
 release store followed by an RCpc acquire load of another address may be
@@ -78,9 +87,9 @@ more permissive than RVWMO for code with dependencies (load buffering with
 a data dependency, for example, is judged allowed), and never stricter.
 
 Note that whenever the coherence axiom below holds, every edge of the two
-same-address rules is already implied by coherence order or from-reads. We
-keep the rules so that the model matches RVWMO, but no execution can tell
-them apart.
+same-address rules, and of the pair rule for an LR and SC on one word, is
+already implied by coherence order or from-reads. We keep the rules so that
+the model matches RVWMO, but no execution can tell them apart.
 
 Relations between nodes
 -----------------------
@@ -107,7 +116,7 @@ value).
 Axioms
 ------
 
-An execution is allowed exactly when all three axioms hold.
+An execution is allowed exactly when all four axioms hold.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +127,8 @@ An execution is allowed exactly when all three axioms hold.
      - Every load returns the initial value or the value of a store to its word
    * - Coherence
      - po-loc ∪ rf ∪ co ∪ fr is acyclic, where po-loc is program order between accesses to the same word
+   * - Atomicity
+     - For an LR and its paired SC, no store of another node lies between the store the LR read and the SC in coherence order. A successful SC must have a paired LR.
    * - Global memory order
      - ppo ∪ rfe ∪ co ∪ fr is acyclic
 
@@ -127,7 +138,10 @@ than its own node's last store. The global axiom uses rfe rather than rf,
 because a load may take a value from its own node's store queue before the
 store is in the global order.
 
-The atomicity axiom of LR/SC pairs and AMOs is not part of the checker yet.
+Because an AMO is one event, its own atomicity follows from the coherence
+axiom. An AMO that read a store other than its coherence predecessor has an
+fr edge to a store that is older than itself in coherence order, which closes
+a cycle.
 
 What the checker judges
 -----------------------
@@ -148,9 +162,9 @@ orders the shared accesses around it.
    * - 0
      - Allowed
    * - 1
-     - Forbidden: a load returned a value that no store wrote, the L2 received a value older than the word's latest placed store (a lost store), a value that its sender never wrote or no store wrote, or one of the two cycles exists
+     - Forbidden: a load returned a value that no store wrote, an SC succeeded without a paired LR, the L2 received a value older than the word's latest placed store (a lost store), a value that its sender never wrote or no store wrote, or one of the two cycles exists
    * - 2
-     - Undecided, which is a failure: a store was never received by the L2, an LR, SC or AMO was seen, a shared word cannot be judged, no word was judged, or a call was out of range
+     - Undecided, which is a failure: a store was never received by the L2, an LR, SC or AMO came through ``sp_ax_op``, an LR and its SC are on different words, a shared word cannot be judged, no word was judged, or a call was out of range
 
 The report names the broken axiom. For a cycle it lists every event on it
 with node, program-order index, kind and class, address, size and value, and
@@ -171,6 +185,8 @@ The testbenches import these functions over DPI-C. Their C declarations are in
      - Start a new execution
    * - ``sp_ax_op(node, kind, ord, pred, succ, pa, size, value)``
      - One retired operation, in the node's program order. The value is zero-extended.
+   * - ``sp_ax_atomic(node, kind, ord, pa, size, loaded, stored, success)``
+     - An LR, SC or AMO in place of ``sp_ax_op``. ``loaded`` is what an LR or AMO returned, ``stored`` what an SC or AMO wrote, and ``success`` is zero for an SC that failed.
    * - ``sp_ax_coherence(node, pa_word, value)``
      - The L2 accepted this word's data from this node, in the order it serializes the line
    * - ``sp_ax_init_word(pa_word, value)``
@@ -216,6 +232,7 @@ optional ``final LOC...`` line, and then one ``allowed`` or ``forbidden`` line
 per outcome. An outcome lists the loads' values in file order, followed by the
 final value of each location of the final line. Every location is one 8-byte
 word in its own line, at 64 times its order of first use, and starts at zero.
+The format has no LR, SC or AMO yet.
 
 .. list-table::
    :header-rows: 1
@@ -269,10 +286,10 @@ and fails on any mismatch. It runs four parts.
    * - Part
      - Checks
    * - Labelled executions (``dv/tests/cases/axiom``)
-     - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule and the acquire-and-release class reject, allowed counterparts for each, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
+     - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule, the acquire-and-release class, the atomic-write-read rule, an AMO in a fence's R set and the LR and SC atomicity reject, allowed counterparts for most, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
    * - Litmus outcomes
      - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test: a search for a global memory order that keeps every ppo rule pair by pair, in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
    * - Random programs
-     - 3,000 small programs on two or three nodes and two words, with random classes and fences. Every execution of each (every choice of load values and every coherence order) is compared with the plain implementation, as for the litmus files.
+     - 3,000 small programs on two or three nodes and two words with loads, stores, fences and random classes, and 3,000 more that add LR, SC (successful or not) and AMO. Every execution of each (every choice of read values and every coherence order) is compared with the plain implementation, as for the litmus files. The plain implementation checks LR and SC atomicity on coherence order and performs an AMO at one point of its global memory order.
    * - Long run
      - 100,000 events on four nodes and 48 words, executed in one interleaving so that the model must allow it, then the same run with a forbidden message-passing pattern added. Both must be answered correctly within 5 s.

@@ -1,4 +1,4 @@
-// Self-test of the axiomatic checker: labelled executions, litmus outcomes and a long random run
+// Self-test of the axiomatic checker
 
 #include <dirent.h>
 #include <stdarg.h>
@@ -111,7 +111,7 @@ static int set_of(const char *text) {
   return -1;
 }
 
-// Reads one case into the checker; returns the expected answer, or -1
+// Feeds one case to the checker and returns its expected answer, or -1
 static int run_case_file(const char *path) {
   FILE *file = fopen(path, "r");
   if (!file) return -1;
@@ -119,7 +119,7 @@ static int run_case_file(const char *path) {
   int expect = -1, nodes = 0, line = 0, bad = 0;
   case_location_count = 0;
 
-  // Two passes: count the nodes, then feed the checker
+  // Node count first, because sp_ax_init needs it
   while (fgets(text, sizeof(text), file)) {
     if (!strncmp(text, "node", 4)) nodes++;
   }
@@ -249,8 +249,8 @@ static void run_cases(const char *folder, int *cases, int *counts) {
 // Litmus outcomes
 //
 // For every choice of load values and every coherence order, the checker's
-// answer is compared with a second, plain implementation of the model: a
-// search for a global memory order that keeps every pairwise ppo rule and in
+// answer is compared with a second, plain implementation of the model. It
+// searches for a global memory order that keeps every pairwise ppo rule and in
 // which each load returns the value that the load value axiom gives.
 typedef struct {
   int node;
@@ -370,7 +370,7 @@ static int search_order(u64 placed, int *memory_rank) {
     for (int p = 0; p < e && ready; p++) ready = !ppo[p][e] || (placed >> p & 1);
     if (!ready) continue;
 
-    // Load value axiom: a program-order-earlier store not yet placed wins
+    // Load value axiom, where a program-order-earlier store not yet placed wins
     if (reads(x)) {
       u64 value = memory_rank[x->location] < 0 ? 0 : events[co[x->location][memory_rank[x->location]]].value;
       for (int p = 0; p < e; p++) {
@@ -392,7 +392,7 @@ static int search_order(u64 placed, int *memory_rank) {
   return 0;
 }
 
-// Atomicity of LR and SC: only the SC's own node may write between the LR's source and the SC
+// LR and SC atomicity on coherence order
 static int reservations_hold(void) {
   for (int sc = 0; sc < event_count; sc++) {
     if (events[sc].kind != SP_AX_SC || !events[sc].success) continue;
@@ -503,7 +503,7 @@ static void each_interleaving(int location, int length, int *taken) {
     return;
   }
   for (int n = 0; n < node_count; n++) {
-    // the node's next store to the location, in program order
+    // Node's next store to the location
     int next = -1;
     int skipped = 0;
     for (int i = 0; i < store_count[location] && next < 0; i++) {

@@ -316,7 +316,7 @@ static void describe_event(FILE *out, int id) {
   if (e->kind == SP_AX_SC && !e->writes) fprintf(out, " failed");
 }
 
-// Graph with labelled edges, and extra nodes that stand for a fence or a group of loads
+// Graph with labelled edges. Extra vertices stand for a fence or a run of loads.
 enum { EDGE_PO_LOC, EDGE_RF, EDGE_RFE, EDGE_CO, EDGE_FR, EDGE_PPO };
 static const char *edge_names[] = {"po-loc", "rf", "rfe", "co", "fr", "ppo"};
 
@@ -393,7 +393,7 @@ static void graph_index(graph_t *graph) {
   free(fill);
 }
 
-// Iterative depth-first search; on a cycle, fills path with its edges in order
+// Iterative depth-first search. A cycle found leaves its edges in path, in order.
 static int graph_find_cycle(graph_t *graph, int_vec_t *path) {
   graph_index(graph);
   int n = graph->vertices;
@@ -470,7 +470,7 @@ static void write_cycle(FILE *out, const graph_t *graph, const int_vec_t *path) 
   fprintf(out, "  back to the first\n");
 }
 
-// Communication edges: rf or rfe, co and fr over the judged words
+// rf or rfe, co and fr of the judged words
 static void add_communication(graph_t *graph, int external_only) {
   for (int w = 0; w < ax.words.count; w++) {
     const word_t *word = &ax.words.data[w];
@@ -522,7 +522,7 @@ static void pair_reservations(void) {
   }
 }
 
-// Atomicity of LR and SC: no other node's store between the LR's source and the SC
+// LR and SC atomicity
 static int check_reservations(void) {
   for (int id = 0; id < ax.events.count; id++) {
     const event_t *sc = &ax.events.data[id];
@@ -587,9 +587,9 @@ static void add_po_loc(graph_t *graph) {
   free(last);
 }
 
-// Preserved program order, with few edges: each rule links an event only to
-// its nearest partners, and transitivity through real events or through an
-// extra vertex gives the rest.
+// Preserved program order. Each rule links an event only to its nearest
+// partners and leaves the rest to transitivity through real events or extra
+// vertices, which keeps the graph linear in the number of events.
 typedef struct {
   int last_store;
   int_vec_t loads_since_store;
@@ -752,7 +752,7 @@ static int store_with_value(const word_t *word, u64 value) {
   return NO_EVENT;
 }
 
-// Decide which words are judged; returns SP_AX_UNDECIDED when a shared word cannot be
+// Judged words
 static int classify_words(int *judged_count) {
   for (int i = 0; i < ax.events.count; i++) {
     event_t *e = &ax.events.data[i];

@@ -1,8 +1,8 @@
 Saltpan-LSU memory model
 ========================
 
-Saltpan-LSU implements a weak memory model that is other-multi-copy-atomic:
-a store becomes visible to every other node at once, although its own node may
+Saltpan-LSU implements a weak memory model that is other-multi-copy-atomic.
+A store becomes visible to every other node at once, although its own node may
 read it earlier from the store queue. Accesses to different addresses may be
 reordered freely, and order comes only from the same-address rules and from
 what the program asks for with acquire loads, release stores and fences. We
@@ -147,7 +147,7 @@ What the checker judges
 -----------------------
 
 Only aligned 8-byte accesses are judged. A word is judged when every access to
-it is an aligned 8-byte load or store and its store values are unique and
+it is aligned and 8 bytes wide and the values written to it are unique and
 differ from its initial value. When the testbench names the shared words, only
 those are judged, and a shared word that breaks these conditions makes the
 check undecided. Events on words that are not judged still take part in
@@ -167,7 +167,8 @@ orders the shared accesses around it.
      - Undecided, which is a failure: a store was never received by the L2, an LR, SC or AMO came through ``sp_ax_op``, an LR and its SC are on different words, a shared word cannot be judged, no word was judged, or a call was out of range
 
 The report names the broken axiom. For a cycle it lists every event on it
-with node, program-order index, kind and class, address, size and value, and
+with node, program-order index, kind and class, address, size and the values
+read and written, and
 the relation that leads to the next event (for ppo, with the rule).
 
 Checker interface
@@ -205,9 +206,9 @@ nodes check in well under a second. Preserved program order is not built pair
 by pair, because a fence or an acquire would then need an edge to every later
 event. Each rule instead links an event to its nearest partners and lets
 transitivity do the rest. An acquire links to every later event up to and
-including the next acquire, a release collects the events since the previous
-release and links from that release, and an RCsc acquire links from the latest
-RCsc release only.
+including the next acquire. A release is linked from every event since the
+previous release and from that release. An RCsc acquire is linked from the
+latest RCsc release only.
 
 Fences and the same-address load rule use extra vertices, which are not
 events. Each fence has one vertex for every pair of its predecessor and
@@ -218,7 +219,8 @@ of the successor kind up to that next fence. Loads of one word between two of
 the node's stores to it are grouped into runs that read from the same store,
 and an extra vertex between two runs orders every load of a run before every
 load of the next. A path through an extra vertex is always implied by the
-rules, so a cycle in the graph is a cycle of the model.
+rules, so a cycle in the graph is a cycle of the model. Every pair that a rule
+orders is still joined by a path, so no cycle of the model is missed.
 
 Litmus tests
 ------------
@@ -288,7 +290,7 @@ and fails on any mismatch. It runs four parts.
    * - Labelled executions (``dv/tests/cases/axiom``)
      - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule, the acquire-and-release class, the atomic-write-read rule, an AMO in a fence's R set and the LR and SC atomicity reject, allowed counterparts for most, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
    * - Litmus outcomes
-     - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test: a search for a global memory order that keeps every ppo rule pair by pair, in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
+     - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test, which searches for a global memory order that keeps every ppo rule pair by pair and in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
    * - Random programs
      - 3,000 small programs on two or three nodes and two words with loads, stores, fences and random classes, and 3,000 more that add LR, SC (successful or not) and AMO. Every execution of each (every choice of read values and every coherence order) is compared with the plain implementation, as for the litmus files. The plain implementation checks LR and SC atomicity on coherence order and performs an AMO at one point of its global memory order.
    * - Long run

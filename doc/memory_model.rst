@@ -228,13 +228,15 @@ Litmus tests
 The litmus tests in ``dv/tests/cases/litmus`` list, for every combination of
 values their loads can return, whether the model allows it. A file has a
 ``litmus NAME`` line, one ``node`` line before each node's operations
-(``ld[.CLASS] LOC``, ``st[.CLASS] LOC VALUE``, ``fence PRED SUCC``, with a
-class of ``acq_pc``, ``acq_sc``, ``rel_pc``, ``rel_sc`` or ``acq_rel``), an
+(``ld[.CLASS] LOC``, ``st[.CLASS] LOC VALUE``, ``amo[.CLASS] LOC VALUE``,
+``fence PRED SUCC``, with a class of ``acq_pc``, ``acq_sc``, ``rel_pc``,
+``rel_sc`` or ``acq_rel``), an
 optional ``final LOC...`` line, and then one ``allowed`` or ``forbidden`` line
-per outcome. An outcome lists the loads' values in file order, followed by the
+per outcome. An AMO is a swap, and the value it returns counts as a load. An
+outcome lists the loads' values in file order, followed by the
 final value of each location of the final line. Every location is one 8-byte
 word in its own line, at 64 times its order of first use, and starts at zero.
-The format has no LR, SC or AMO yet.
+The format has no LR or SC.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +271,12 @@ The format has no LR, SC or AMO yet.
    * - CoRR, CoWR, CoRW
      - plain
      - a load sees a word's stores go backwards
+   * - AMO swap
+     - two swaps on one word
+     - both swaps, or neither, read the initial value
+   * - SB and MP with AMOs
+     - AMO swaps in place of the stores, plain and with RCpc acquire, and a release AMO as the flag
+     - as for SB and MP
 
 The multi-node testbench reads a file through ``sp_lit_load`` and the other
 ``sp_lit_*`` functions of ``dv/model/sp_axiom.h``, maps each location's offset

@@ -564,7 +564,10 @@ static void run_litmus_file(const char *path, int *files, int *outcomes_checked)
       sp_lit_op(n, i, &x->kind, &x->ord, &x->pred, &x->succ, &addr, &x->value);
       x->location = (int)(addr / 64);
       if (x->location + 1 > location_count) location_count = x->location + 1;
-      if (x->kind == SP_AX_STORE) stores_of[x->location][store_count[x->location]++] = event_count;
+      x->success = 0;
+      if (x->kind == SP_AX_STORE || x->kind == SP_AX_AMO) {
+        stores_of[x->location][store_count[x->location]++] = event_count;
+      }
       event_count++;
     }
   }

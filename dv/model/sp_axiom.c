@@ -1183,16 +1183,22 @@ int sp_lit_load(const char *path) {
           lit.load_node[lit.loads] = node;
           lit.load_index[lit.loads++] = lit.ops[node];
         }
-      } else if (!strncmp(word[0], "st", 2)) {
-        op->kind = SP_AX_STORE;
-        ok = words == 3 && parse_ord(word[0] + 2, &op->ord) &&
+      } else if (!strncmp(word[0], "st", 2) || !strncmp(word[0], "amo", 3)) {
+        int amo = word[0][0] == 'a';
+        op->kind = amo ? SP_AX_AMO : SP_AX_STORE;
+        ok = words == 3 && parse_ord(word[0] + (amo ? 3 : 2), &op->ord) &&
              (op->location = lit_location(word[1])) >= 0 && parse_number(word[2], &op->value) &&
-             op->value != 0;
+             op->value != 0 && (!amo || lit.loads + lit.finals < SP_LIT_MAX_OUTCOME);
+        if (ok && amo) {
+          lit.load_node[lit.loads] = node;
+          lit.load_index[lit.loads++] = lit.ops[node];
+        }
       } else {
         ok = 0;
       }
       if (!ok) {
-        error = lit_error(path, line, "expected ld[.ORD] LOC, st[.ORD] LOC VALUE or fence SET SET");
+        error = lit_error(path, line,
+                          "expected ld[.ORD] LOC, st[.ORD] LOC VALUE, amo[.ORD] LOC VALUE or fence SET SET");
         break;
       }
       lit.ops[node]++;
@@ -1208,11 +1214,12 @@ int sp_lit_load(const char *path) {
   for (int n = 0; n < lit.nodes; n++) {
     for (int i = 0; i < lit.ops[n]; i++) {
       const lit_op_t *a = &lit.op[n][i];
-      if (a->kind != SP_AX_STORE) continue;
+      if (a->kind != SP_AX_STORE && a->kind != SP_AX_AMO) continue;
       for (int m = 0; m < lit.nodes; m++) {
         for (int j = 0; j < lit.ops[m]; j++) {
           const lit_op_t *b = &lit.op[m][j];
-          if ((m != n || j != i) && b->kind == SP_AX_STORE && b->location == a->location &&
+          if ((m != n || j != i) && (b->kind == SP_AX_STORE || b->kind == SP_AX_AMO) &&
+              b->location == a->location &&
               b->value == a->value) {
             return lit_error(path, line, "two stores to one location write the same value");
           }
@@ -1229,7 +1236,10 @@ int sp_lit_load(const char *path) {
       for (int n = 0; n < lit.nodes; n++) {
         for (int k = 0; k < lit.ops[n]; k++) {
           const lit_op_t *op = &lit.op[n][k];
-          if (op->kind == SP_AX_STORE && op->location == location && op->value == value) written = 1;
+          if ((op->kind == SP_AX_STORE || op->kind == SP_AX_AMO) && op->location == location &&
+              op->value == value) {
+            written = 1;
+          }
         }
       }
       if (!written) return lit_error(path, line, "an outcome holds a value no store writes");

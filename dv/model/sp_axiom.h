@@ -61,6 +61,9 @@ int sp_ax_check(const char *path);
 // multiple of 64 (its own line), which the testbench adds to a base of its
 // choice. Every location starts at zero. Store values are unique and non-zero.
 //
+// An AMO in a litmus file is a swap that writes its value and returns the old
+// one, which counts as a load in the outcome vector.
+//
 // The outcome vector holds the values of every load, in file order (node by
 // node, each in program order), then the final value of every location the
 // file names on its final line, in that order. sp_lit_is_forbidden and
@@ -74,7 +77,8 @@ int sp_ax_check(const char *path);
 // value at a time.
 //
 // sp_lit_load returns 0 once the file has been read and checked, non-zero
-// otherwise. sp_lit_op gives a store's value, and zero for loads and fences.
+// otherwise. sp_lit_op gives the value a store or AMO writes, and zero for
+// loads and fences.
 #define SP_LIT_MAX_NODES 4
 #define SP_LIT_MAX_OPS 16
 #define SP_LIT_MAX_OUTCOME 16

@@ -259,6 +259,12 @@ The format has no LR or SC.
    * - WRC
      - plain, fences, RCpc release and acquire
      - node 2 sees node 1's flag but not the store node 1 saw
+   * - RWC
+     - plain, fences
+     - node 1 sees node 0's store and misses node 2's, while node 2 misses node 0's
+   * - ISA2
+     - plain, RCpc release and acquire
+     - node 2 sees the flag node 1 set after it saw node 0's flag, but misses node 0's data
    * - 2+2W
      - plain, fences, release
      - each node's first store is last in coherence order

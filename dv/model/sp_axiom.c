@@ -247,9 +247,8 @@ void sp_ax_atomic(int node, int kind, int ord, unsigned long long pa, int size,
   if (kind != SP_AX_LR && kind != SP_AX_SC && kind != SP_AX_AMO) {
     note_bad_call("node %d op %d: kind %d is not an atomic", node, ax.op_count[node], kind);
   }
-  add_event(node, kind, ord, 0, 0, pa, size, kind != SP_AX_SC,
-            kind == SP_AX_AMO || (kind == SP_AX_SC && success), loaded,
-            stored);
+  int writes = kind == SP_AX_AMO || (kind == SP_AX_SC && success);
+  add_event(node, kind, ord, 0, 0, pa, size, kind != SP_AX_SC, writes, loaded, stored);
 }
 
 void sp_ax_coherence(int node, unsigned long long pa_word, unsigned long long value) {

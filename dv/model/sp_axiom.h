@@ -69,7 +69,7 @@ int sp_ax_check(const char *path);
 // file names on its final line, in that order. sp_lit_is_forbidden and
 // sp_lit_outcome_forbidden return 0 for an outcome the file lists as allowed,
 // 1 for one it lists as forbidden, and 2 for one it does not list at all
-// (a value that no store wrote).
+// (one that no execution can give, such as a value no store wrote).
 //
 // From SystemVerilog, sp_lit_is_forbidden takes
 //   input longint unsigned outcome[SP_LIT_MAX_OUTCOME]

@@ -28,3 +28,30 @@ run-ram_%_4state: rtl/common/sp_ram_1rw.sv $(MACRO_MODELS) dv/unit/ram/tb_ram.sv
                   dv/unit/ram/tb_ram_shapes.sv
 	$(POPPY) sim --top tb_ram_shapes --seed $(SEED) rtl/common/sp_ram_1rw.sv -F $(MACROS_F) \
 	  dv/unit/ram/tb_ram.sv dv/unit/ram/tb_ram_shapes.sv +seed=$(SEED) +shape=$*
+
+# Whole-design synthesis of one build against the slow corner, with the SRAM
+# macros as black boxes timed by their own libraries. Nothing is committed:
+# the netlist-free log and the per-unit slack summary stay in build/synth.
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                   SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_NAMES := fakeram7_256x32 fakeram7_128x64
+SYNTH_THREADS ?= $(NPROC)
+
+.PHONY: synth
+synth: build/synth/$(BUILD).summary
+	@cat $<
+	@! grep -q '^FAIL' $<
+
+build/synth/%.summary: $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/constraints.sdc
+	@mkdir -p $(@D)
+	@test -d $(ASAP7_LIB_DIR) || { echo "synth: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	SYNTH_LIBS="$(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CELL_LIBS)) \
+	  $(SYNTH_MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)" \
+	SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" \
+	SYNTH_MACROS="$(SYNTH_MACRO_NAMES)" SYNTH_SDC=syn/constraints.sdc \
+	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp \
+	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PARAMS_$*)) \
+	  > $(@D)/$*.log 2>&1 || { tail -20 $(@D)/$*.log; exit 1; }
+	awk -f tools/synth_summary.awk $(@D)/$*.log > $@

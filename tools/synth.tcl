@@ -1,0 +1,42 @@
+# Whole-design synthesis and timing estimate of one build
+# Words: output folder, file list of the design, then top parameters NAME=VALUE
+set out_dir [lindex $argv 0]
+set file_list [lindex $argv 1]
+set params [lrange $argv 2 end]
+
+# Cell libraries first, for their time unit, then the SRAM macros
+read_liberty $::env(SYNTH_LIBS)
+set_dont_use $::env(SYNTH_DONT_USE)
+
+# Sources from the file list, relative to its folder
+set list_dir [file dirname $file_list]
+set sources {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  lappend sources [file join $list_dir $line]
+}
+close $handle
+
+set read_args [list -top sp_lsu]
+foreach param $params {
+  lappend read_args -parameter $param
+}
+foreach macro $::env(SYNTH_MACROS) {
+  lappend read_args -blackbox $macro
+}
+read_rtl {*}$read_args {*}$sources
+set_design_rules -same_polarity
+set_thread_count $::env(SYNTH_THREADS)
+link_design sp_lsu
+read_sdc $::env(SYNTH_SDC)
+
+synthesize
+report_results
+report_cell_usage
+report_worst_slack -max
+report_checks -path_count 1
+report_checks -path_count 200000 -format end

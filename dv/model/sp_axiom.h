@@ -29,6 +29,10 @@ enum { SP_AX_ALLOWED = 0, SP_AX_FORBIDDEN = 1, SP_AX_UNDECIDED = 2 };
 // program order. pa is physical, size is 1, 2, 4 or 8 bytes, value is the
 // loaded or stored value, zero-extended. pred and succ matter for fences only.
 //
+// sp_ax_atomic is called instead of sp_ax_op for LR, SC and AMO. loaded is
+// the value an LR or AMO returned, stored the value an SC or AMO wrote, and
+// success is zero for an SC that failed (and wrote nothing).
+//
 // sp_ax_coherence says that the L2 took this 8-byte word's value from this
 // node (write-back data, snoop response data, or the final collection at the
 // end of a run), in the order in which the L2 serializes that line.
@@ -44,6 +48,8 @@ enum { SP_AX_ALLOWED = 0, SP_AX_FORBIDDEN = 1, SP_AX_UNDECIDED = 2 };
 void sp_ax_init(int nodes);
 void sp_ax_op(int node, int kind, int ord, int pred, int succ, unsigned long long pa, int size,
               unsigned long long value);
+void sp_ax_atomic(int node, int kind, int ord, unsigned long long pa, int size,
+                  unsigned long long loaded, unsigned long long stored, int success);
 void sp_ax_coherence(int node, unsigned long long pa_word, unsigned long long value);
 void sp_ax_init_word(unsigned long long pa_word, unsigned long long value);
 void sp_ax_shared(unsigned long long lo, unsigned long long hi);
@@ -55,12 +61,15 @@ int sp_ax_check(const char *path);
 // multiple of 64 (its own line), which the testbench adds to a base of its
 // choice. Every location starts at zero. Store values are unique and non-zero.
 //
+// An AMO in a litmus file is a swap that writes its value and returns the old
+// one, which counts as a load in the outcome vector.
+//
 // The outcome vector holds the values of every load, in file order (node by
 // node, each in program order), then the final value of every location the
 // file names on its final line, in that order. sp_lit_is_forbidden and
 // sp_lit_outcome_forbidden return 0 for an outcome the file lists as allowed,
 // 1 for one it lists as forbidden, and 2 for one it does not list at all
-// (a value that no store wrote).
+// (one that no execution can give, such as a value no store wrote).
 //
 // From SystemVerilog, sp_lit_is_forbidden takes
 //   input longint unsigned outcome[SP_LIT_MAX_OUTCOME]
@@ -68,7 +77,8 @@ int sp_ax_check(const char *path);
 // value at a time.
 //
 // sp_lit_load returns 0 once the file has been read and checked, non-zero
-// otherwise. sp_lit_op gives a store's value, and zero for loads and fences.
+// otherwise. sp_lit_op gives the value a store or AMO writes, and zero for
+// loads and fences.
 #define SP_LIT_MAX_NODES 4
 #define SP_LIT_MAX_OPS 16
 #define SP_LIT_MAX_OUTCOME 16

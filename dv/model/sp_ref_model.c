@@ -80,13 +80,16 @@ typedef struct {
 typedef struct {
   uint64_t seq;
   uint64_t cycle;
-  int is_store;
+  int kind;
   int fault;
   int cause;
   uint64_t va;
   uint64_t pa;
   int size;
   uint64_t value;
+  int ord;
+  int pred;
+  int succ;
 } event_t;
 
 typedef struct {
@@ -96,6 +99,7 @@ typedef struct {
   size_t log_capacity;
   uint64_t loads;
   uint64_t stores;
+  uint64_t fences;
   uint64_t faults;
 } core_t;
 
@@ -339,7 +343,8 @@ static core_t *core_of(int core) { return &model.core[core < 0 || core >= MAX_CO
 
 // Legal value of a load in program order: per byte, the youngest older store
 // of this core, else memory
-u64 sp_model_load(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, int sign, u64 seen) {
+u64 sp_model_load(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, int sign, u64 seen,
+                  int ord) {
   core_t *core = core_of(core_id);
   uint64_t pa[8], tval;
   int cause;
@@ -354,7 +359,7 @@ u64 sp_model_load(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, 
     value |= (uint64_t)byte << (8 * i);
   }
   if (sign && bytes < 8 && ((value >> (8 * bytes - 1)) & 1)) value |= ~0ull << (8 * bytes);
-  event_t event = {seq, cycle, 0, 0, 0, va, pa[0], size, seen};
+  event_t event = {seq, cycle, SP_KIND_LOAD, 0, 0, va, pa[0], size, seen, ord, 0, 0};
   log_event(core, &event);
   core->loads++;
   return value;
@@ -374,7 +379,7 @@ static void write_byte(map_t *map, uint64_t pa, uint8_t byte, int own, int64_t s
   line->writer[pa & 63] = seq;
 }
 
-void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, u64 data) {
+void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, u64 data, int ord) {
   core_t *core = core_of(core_id);
   uint64_t pa[8], tval;
   int cause;
@@ -386,14 +391,23 @@ void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size
     write_byte(&core->own, pa[i], byte, 1, (int64_t)seq);
     write_byte(&model.memory, pa[i], byte, 0, (int64_t)seq);
   }
-  event_t event = {seq, cycle, 1, 0, 0, va, pa[0], size, data};
+  event_t event = {seq, cycle, SP_KIND_STORE, 0, 0, va, pa[0], size, data, ord, 0, 0};
   log_event(core, &event);
   core->stores++;
 }
 
+// Fences change no value a single core sees, so they are only logged
+void sp_model_fence(int core_id, u64 seq, u64 cycle, int pred, int succ) {
+  core_t *core = core_of(core_id);
+  event_t event = {seq, cycle, SP_KIND_FENCE, 0, 0, 0, 0, 0, 0, 0, pred & 3, succ & 3};
+  log_event(core, &event);
+  core->fences++;
+}
+
 void sp_model_fault(int core_id, u64 seq, u64 cycle, int is_store, u64 va, int size, int cause) {
   core_t *core = core_of(core_id);
-  event_t event = {seq, cycle, is_store, 1, cause, va, 0, size, 0};
+  int kind = is_store ? SP_KIND_STORE : SP_KIND_LOAD;
+  event_t event = {seq, cycle, kind, 1, cause, va, 0, size, 0, 0, 0, 0};
   log_event(core, &event);
   core->faults++;
 }
@@ -450,13 +464,16 @@ int sp_model_dump_log(int core_id, const char *path) {
   core_t *core = core_of(core_id);
   FILE *file = fopen(path, "w");
   if (!file) return 1;
-  fprintf(file, "seq cycle kind va pa size value fault cause\n");
+  static const char *const set_names[4] = {"-", "w", "r", "rw"};
+  fprintf(file, "seq cycle kind va pa size value fault cause ord pred succ\n");
   for (size_t i = 0; i < core->log_count; i++) {
     event_t *e = &core->log[i];
-    fprintf(file, "%llu %llu %s 0x%llx 0x%llx %d 0x%016llx %d %d\n", (unsigned long long)e->seq,
-            (unsigned long long)e->cycle, e->is_store ? "st" : "ld", (unsigned long long)e->va,
-            (unsigned long long)e->pa, 1 << e->size, (unsigned long long)e->value, e->fault,
-            e->cause);
+    const char *kind = e->kind == SP_KIND_FENCE ? "fence" : e->kind == SP_KIND_STORE ? "st" : "ld";
+    fprintf(file, "%llu %llu %s 0x%llx 0x%llx %d 0x%016llx %d %d %d %s %s\n",
+            (unsigned long long)e->seq, (unsigned long long)e->cycle, kind,
+            (unsigned long long)e->va, (unsigned long long)e->pa,
+            e->kind == SP_KIND_FENCE ? 0 : 1 << e->size, (unsigned long long)e->value, e->fault,
+            e->cause, e->ord, set_names[e->pred & 3], set_names[e->succ & 3]);
   }
   fclose(file);
   return 0;

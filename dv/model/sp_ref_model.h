@@ -21,6 +21,9 @@ enum {
 };
 
 enum { SP_PAGE_4K = 0, SP_PAGE_2M = 1, SP_PAGE_1G = 2 };
+
+// Event kinds as sp_lsu_pkg numbers them; pred and succ sets have R in bit 1, W in bit 0
+enum { SP_KIND_LOAD = 0, SP_KIND_STORE = 1, SP_KIND_FENCE = 5 };
 enum { SP_PRIV_U = 0, SP_PRIV_S = 1, SP_PRIV_M = 3 };
 enum {
   SP_CAUSE_LD_ACCESS = 5,
@@ -37,8 +40,10 @@ void sp_model_pt_bad(int asid, u64 va, int level);
 int sp_model_walk(int asid, u64 vpn, u64 *ppn, int *size, int *perm);
 
 int sp_model_expect(int xlate, u64 va, int size, int is_store, int *cause, u64 *tval, u64 *pa);
-u64 sp_model_load(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, int sign, u64 seen);
-void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, u64 data);
+u64 sp_model_load(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, int sign, u64 seen,
+                  int ord);
+void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, u64 data, int ord);
+void sp_model_fence(int core_id, u64 seq, u64 cycle, int pred, int succ);
 void sp_model_fault(int core_id, u64 seq, u64 cycle, int is_store, u64 va, int size, int cause);
 
 int sp_model_touched_count(void);

@@ -17,6 +17,7 @@ module tb_core
     input  logic     [    SQ_IDX_W:0] i_sq_free,
     input  lq_pos_t                   i_lq_tail,
     input  sq_pos_t                   i_sq_tail,
+    input  logic     [ BAR_CNT_W-1:0] i_bar_free,
 
     output logic   [LD_PIPES-1:0]               o_ld_valid,
     input  logic   [LD_PIPES-1:0]               i_ld_ready,
@@ -57,6 +58,11 @@ module tb_core
 
   typedef struct {
     bit store;
+    bit fence;
+    ord_class_e ord;
+    rw_set_t pred;
+    rw_set_t succ;
+    longint pc;
     mem_size_e size;
     bit sign;
     longint unsigned va;
@@ -72,9 +78,13 @@ module tb_core
     int delay_std;
     bit retired;
     bit faulted;
+    bit skipped;
     longint unsigned value;
+    longint unsigned first_disp_cycle;
+    longint unsigned disp_cycle;
     longint unsigned issue_cycle;
     longint unsigned done_cycle;
+    longint unsigned retire_cycle;
     int dispatches;
   } prog_op_t;
 
@@ -82,6 +92,7 @@ module tb_core
     bit valid;
     int prog;
     bit store;
+    bit fence;
     rd_t rd;
     int qidx;
     longint unsigned disp_cycle;
@@ -119,6 +130,19 @@ module tb_core
   int core_id = 0;
   int force_flush_prog = NONE;
 
+  // Fences go out only against o_bar_free. With fences off they are dropped
+  // at dispatch and counted, because the barrier credit reads zero in a build
+  // without the ordering unit.
+  bit fences = 0;
+  int bar_entries = BAR_MAX;
+  int bar_stall_limit = 16;
+
+  // Checker hook: every retired op goes to the axiomatic checker in program
+  // order, and loads in [shared_lo, shared_hi) are not value-checked here
+  bit ax_log = 0;
+  longint unsigned shared_lo = 0;
+  longint unsigned shared_hi = 0;
+
   // Machine state
   inst_t inst[AGES];
   int lq_owner[LQ_MAX];
@@ -128,6 +152,10 @@ module tb_core
   age_t ret_age = '0;
   int live_loads = 0;
   int live_stores = 0;
+  int live_fences = 0;
+  int open_fences = 0;
+  int bar_size = NONE;
+  int bar_stall = 0;
   int ld_sel[LD_PIPES];
   int sta_sel = NONE;
   int std_sel = NONE;
@@ -151,6 +179,10 @@ module tb_core
   int violations = 0;
   int writebacks = 0;
   int completions = 0;
+  int fence_completions = 0;
+  int retired_fences = 0;
+  int fences_skipped = 0;
+  int unchecked_loads = 0;
   int resets = 0;
   longint unsigned first_dispatch = 0;
 
@@ -197,6 +229,11 @@ module tb_core
                                  longint unsigned data);
     prog_op_t op;
     op.store = store;
+    op.fence = 0;
+    op.ord = ORD_NONE;
+    op.pred = '0;
+    op.succ = '0;
+    op.pc = NONE;
     op.size = size;
     op.sign = sign;
     op.va = va;
@@ -213,9 +250,13 @@ module tb_core
     op.hold_retire = 0;
     op.retired = 0;
     op.faulted = 0;
+    op.skipped = 0;
     op.value = 0;
+    op.first_disp_cycle = 0;
+    op.disp_cycle = 0;
     op.issue_cycle = 0;
     op.done_cycle = 0;
+    op.retire_cycle = 0;
     op.dispatches = 0;
     prog.push_back(op);
     return prog.size() - 1;
@@ -227,6 +268,38 @@ module tb_core
 
   function automatic int push_store(mem_size_e size, longint unsigned va, longint unsigned data);
     return push_op(1, size, 0, va, data);
+  endfunction
+
+  function automatic int push_fence(rw_set_t pred, rw_set_t succ);
+    int p = push_op(0, SIZE_B, 0, 0, 0);
+    prog[p].fence = 1;
+    prog[p].pred = pred;
+    prog[p].succ = succ;
+    return p;
+  endfunction
+
+  function automatic int push_load_ord(mem_size_e size, bit sign, longint unsigned va,
+                                       ord_class_e ord);
+    int p = push_load(size, sign, va);
+    prog[p].ord = ord;
+    return p;
+  endfunction
+
+  function automatic int push_store_ord(mem_size_e size, longint unsigned va,
+                                        longint unsigned data, ord_class_e ord);
+    int p = push_store(size, va, data);
+    prog[p].ord = ord;
+    return p;
+  endfunction
+
+  function automatic mem_kind_e kind_of(int p);
+    if (prog[p].fence) return KIND_FENCE;
+    return prog[p].store ? KIND_STORE : KIND_LOAD;
+  endfunction
+
+  function automatic va_t pc_of(int p);
+    if (prog[p].pc != NONE) return va_t'(prog[p].pc);
+    return va_t'(39'h1000 + 39'(p) * 4);
   endfunction
 
   function automatic bit idle();
@@ -242,13 +315,14 @@ module tb_core
 
   function automatic bit op_done(int p);
     int a = find_live(p);
-    return prog[p].retired || prog[p].faulted || (a != NONE && inst[a].done);
+    return prog[p].retired || prog[p].faulted || prog[p].skipped || (a != NONE && inst[a].done);
   endfunction
 
   function automatic bit op_issued(int p);
     int a = find_live(p);
     if (prog[p].retired || prog[p].faulted) return 1;
     if (a == NONE) return 0;
+    if (prog[p].fence) return 1;
     return prog[p].store ? inst[a].sta_issued : inst[a].ld_issued;
   endfunction
 
@@ -263,14 +337,22 @@ module tb_core
 
   function automatic string op_text(int p);
     string kind = "load";
+    string ord = "";
+    if (prog[p].fence)
+      return $sformatf("op %0d (fence %s%s,%s%s)", p, prog[p].pred.r ? "r" : "", prog[p].pred.w ?
+                       "w" : "", prog[p].succ.r ? "r" : "", prog[p].succ.w ? "w" : "");
     if (prog[p].store) kind = "store";
-    return $sformatf("op %0d (%s %0dB va 0x%0h)", p, kind, 1 << prog[p].size, prog[p].va);
+    if (prog[p].ord != ORD_NONE) ord = $sformatf(" %s", prog[p].ord.name());
+    return $sformatf("op %0d (%s%s %0dB va 0x%0h)", p, kind, ord, 1 << prog[p].size, prog[p].va);
   endfunction
 
   // Removal of one micro-op
   function automatic void remove(age_t a);
     if (!inst[a].valid) return;
-    if (inst[a].store) begin
+    if (inst[a].fence) begin
+      live_fences--;
+      if (!inst[a].done) open_fences--;
+    end else if (inst[a].store) begin
       sq_owner[inst[a].qidx] = NONE;
       live_stores--;
     end else begin
@@ -303,6 +385,9 @@ module tb_core
     std_sel = NONE;
     live_loads = 0;
     live_stores = 0;
+    live_fences = 0;
+    open_fences = 0;
+    bar_stall = 0;
     if (first != NONE) disp_idx = first;
     ret_age = next_age;
     pend_valid = 0;
@@ -435,6 +520,37 @@ module tb_core
     end
   endfunction
 
+  // A fence completes once its predecessor set is met. Completion in cycle T
+  // is registered, so an older store must have been committed by cycle T-1.
+  longint unsigned last_store_retire = 0;
+
+  function automatic void take_fence_completion(age_t a, logic fault);
+    int p = inst[a].prog;
+    if (inst[a].done) begin
+      tb_error($sformatf("second completion for age %0d (%s)", a, op_text(p)));
+      return;
+    end
+    if (fault) tb_error($sformatf("fence age %0d completed with a fault", a));
+    for (age_t b = ret_age; b != a; b++) begin
+      if (!inst[b].valid || inst[b].fence) continue;
+      if (prog[p].pred.r && !inst[b].store && (!inst[b].done || inst[b].done_cycle > now - 1)) begin
+        tb_error($sformatf(
+                 "%s completed before the older %s had performed", op_text(p), op_text(inst[b].prog)));
+      end
+      if (prog[p].pred.w && inst[b].store) begin
+        tb_error($sformatf(
+                 "%s completed while the older %s was uncommitted", op_text(p), op_text(inst[b].prog)));
+      end
+    end
+    if (prog[p].pred.w && last_store_retire >= now - 1 && last_store_retire != 0) begin
+      tb_error($sformatf("%s completed in the cycle an older store was committed", op_text(p)));
+    end
+    inst[a].done = 1;
+    inst[a].done_cycle = now - 1;
+    open_fences--;
+    fence_completions++;
+  endfunction
+
   function automatic void take_completions();
     for (int k = 0; k < 2; k++) begin
       age_t a;
@@ -443,8 +559,10 @@ module tb_core
       if (trace) tb_note($sformatf("core: completion age %0d fault %0d", a, s_cmpl[k].fault));
       if (ignored_in_flush(a)) continue;
       completions++;
-      if (!inst[a].valid || !inst[a].store || !in_window(a)) begin
-        tb_error($sformatf("completion %0d for age %0d that names no live store", k, a));
+      if (!inst[a].valid || !(inst[a].store || inst[a].fence) || !in_window(a)) begin
+        tb_error($sformatf("completion %0d for age %0d that names no live store or fence", k, a));
+      end else if (inst[a].fence) begin
+        take_fence_completion(a, s_cmpl[k].fault);
       end else if (!inst[a].sta_issued || inst[a].sta_cycle >= now - 1 ||
                    (!s_cmpl[k].fault && (!inst[a].std_issued || inst[a].std_cycle >= now - 1))) begin
         tb_error($sformatf(
@@ -488,8 +606,17 @@ module tb_core
   endfunction
 
   function automatic void check_credits();
-    if (flush_cycle == now - 1 && (i_lq_free != 0 || i_sq_free != 0)) begin
-      tb_error($sformatf("credits %0d/%0d in the cycle after a flush", i_lq_free, i_sq_free));
+    if (flush_cycle == now - 1 && (i_lq_free != 0 || i_sq_free != 0 || i_bar_free != 0)) begin
+      tb_error($sformatf(
+               "credits %0d/%0d/%0d in the cycle after a flush", i_lq_free, i_sq_free, i_bar_free));
+    end
+    if (int'(i_bar_free) > bar_entries - open_fences) begin
+      tb_error($sformatf(
+               "o_bar_free %0d with %0d fences not yet complete in %0d entries",
+               i_bar_free,
+               open_fences,
+               bar_entries
+               ));
     end
     if (int'(i_lq_free) > LQ_ENTRIES - live_loads) begin
       tb_error($sformatf(
@@ -516,8 +643,16 @@ module tb_core
       longint unsigned exp_tval, exp_pa;
       if (pend_valid && !age_older(a, pend_age)) break;
       if (prog[p].hold_retire || !inst[a].done) break;
-      if (now < inst[a].done_cycle + (inst[a].store ? 1 : 2)) break;
+      if (now < inst[a].done_cycle + (inst[a].store || inst[a].fence ? 1 : 2)) break;
       if (chance(retire_stall_percent)) break;
+
+      if (inst[a].fence) begin
+        sp_model_fence(core_id, longint'(p), now, int'(prog[p].pred), int'(prog[p].succ));
+        log_axiom(p, 0, 0);
+        retired_fences++;
+        retire_op(a, p);
+        continue;
+      end
 
       exp_fault = sp_model_expect(xl, prog[p].va, int'(prog[p].size), int'(prog[p].store),
                                   exp_cause, exp_tval, exp_pa);
@@ -563,7 +698,9 @@ module tb_core
       end
 
       if (prog[p].store) begin
-        sp_model_store(core_id, longint'(p), now, xl, prog[p].va, int'(prog[p].size), prog[p].data);
+        sp_model_store(core_id, longint'(p), now, xl, prog[p].va, int'(prog[p].size), prog[p].data,
+                       int'(prog[p].ord));
+        log_axiom(p, exp_pa, prog[p].data);
         retired_stores++;
       end else begin
         longint unsigned expected = sp_model_load(
@@ -574,9 +711,13 @@ module tb_core
             prog[p].va,
             int'(prog[p].size),
             int'(prog[p].sign),
-            inst[a].data
+            inst[a].data,
+            int'(prog[p].ord)
         );
-        if (expected != inst[a].data) begin
+        log_axiom(p, exp_pa, inst[a].data);
+        if (in_shared(exp_pa, prog[p].size)) begin
+          unchecked_loads++;
+        end else if (expected != inst[a].data) begin
           int byte_index = 0;
           while (byte_index < 7 && expected[8*byte_index+:8] == inst[a].data[8*byte_index+:8])
           byte_index++;
@@ -600,14 +741,45 @@ module tb_core
         prog[p].value = inst[a].data;
         retired_loads++;
       end
-      if (trace) tb_note($sformatf("core: retired age %0d %s", a, op_text(p)));
-      prog[p].retired = 1;
-      prog[p].issue_cycle = inst[a].store ? inst[a].sta_cycle : inst[a].ld_cycle;
-      prog[p].done_cycle = inst[a].done_cycle;
-      remove(a);
-      advance_retire();
-      last_retire = now;
+      if (prog[p].store) last_store_retire = now;
+      retire_op(a, p);
     end
+  endfunction
+
+  function automatic void retire_op(age_t a, int p);
+    if (trace) tb_note($sformatf("core: retired age %0d %s", a, op_text(p)));
+    prog[p].retired = 1;
+    prog[p].issue_cycle = inst[a].store ? inst[a].sta_cycle : inst[a].ld_cycle;
+    prog[p].disp_cycle = inst[a].disp_cycle;
+    prog[p].done_cycle = inst[a].done_cycle;
+    prog[p].retire_cycle = now;
+    remove(a);
+    advance_retire();
+    last_retire = now;
+  endfunction
+
+  function automatic bit in_shared(longint unsigned pa, mem_size_e size);
+    return shared_hi > shared_lo && pa + longint'(1 << size) > shared_lo && pa < shared_hi;
+  endfunction
+
+  // Values go to the checker zero-extended from the access size
+  function automatic void log_axiom(int p, longint unsigned pa, longint unsigned value);
+    int bytes = 1 << prog[p].size;
+    if (!ax_log) return;
+    if (prog[p].fence) begin
+      pa = 0;
+      bytes = 0;
+      value = 0;
+    end else if (bytes < 8) begin
+      value &= (64'd1 << (8 * bytes)) - 1;
+    end
+`ifdef SP_AXIOM
+    sp_ax_op(core_id, int'(kind_of(p)), int'(prog[p].ord), int'(prog[p].pred), int'(prog[p].succ),
+             pa, bytes, value);
+`else
+    tb_error("ax_log is set but the axiomatic checker is not built in (SP_AXIOM undefined)");
+    ax_log = 0;
+`endif
   endfunction
 
   function automatic void choose_flush();
@@ -639,19 +811,31 @@ module tb_core
 
   // Dispatch within the credits of this cycle
   function automatic void dispatch();
-    int slots, loads, stores;
+    int slots, loads, stores, barriers;
     o_disp_valid = '0;
     for (int s = 0; s < DISP_SLOTS; s++) o_disp_op[s] = '0;
-    if (flush_now || !run || disp_idx >= prog.size() || !chance(dispatch_percent)) return;
-    slots  = dispatch_full ? dispatch_width : rand_range(1, dispatch_width);
-    loads  = 0;
+    if (flush_now || !run) return;
+    skip_fences();
+    if (disp_idx >= prog.size() || !chance(dispatch_percent)) return;
+    slots = dispatch_full ? dispatch_width : rand_range(1, dispatch_width);
+    loads = 0;
     stores = 0;
+    barriers = 0;
     for (int s = 0; s < slots && disp_idx < prog.size(); s++) begin
       int   p = disp_idx;
-      int   qidx;
+      int   qidx = 0;
       age_t a = next_age;
       if (age_distance(ret_age, a) >= 250) break;
-      if (prog[p].store) begin
+      if (prog[p].fence) begin
+        if (barriers >= int'(i_bar_free)) begin
+          if (s == 0) note_bar_stall();
+          break;
+        end
+        barriers++;
+        live_fences++;
+        open_fences++;
+        bar_stall = 0;
+      end else if (prog[p].store) begin
         if (stores >= int'(i_sq_free)) break;
         qidx = (int'(i_sq_tail.idx) + stores) % SQ_ENTRIES;
         if (sq_owner[qidx] != NONE) begin
@@ -677,6 +861,7 @@ module tb_core
       inst[a].valid = 1;
       inst[a].prog = p;
       inst[a].store = prog[p].store;
+      inst[a].fence = prog[p].fence;
       inst[a].rd = rd_t'($urandom);
       inst[a].qidx = qidx;
       inst[a].disp_cycle = now;
@@ -686,6 +871,7 @@ module tb_core
           longint'(prog[p].delay_sta >= 0 ? prog[p].delay_sta : rand_range(delay_min, delay_max));
       inst[a].std_at = now + 1 +
           longint'(prog[p].delay_std >= 0 ? prog[p].delay_std : rand_range(delay_min, delay_max));
+      if (prog[p].dispatches == 0) prog[p].first_disp_cycle = now;
       prog[p].dispatches++;
 
       if (first_dispatch == 0) first_dispatch = now;
@@ -693,20 +879,46 @@ module tb_core
         tb_note($sformatf(
                 "core: dispatch slot %0d age %0d %s queue index %0d", s, a, op_text(p), qidx));
       o_disp_valid[s] = 1;
-      o_disp_op[s].kind = prog[p].store ? KIND_STORE : KIND_LOAD;
+      o_disp_op[s].kind = kind_of(p);
       o_disp_op[s].size = prog[p].size;
       o_disp_op[s].sign = prog[p].sign;
-      o_disp_op[s].ord = ORD_NONE;
-      o_disp_op[s].pred = '0;
-      o_disp_op[s].succ = '0;
+      o_disp_op[s].ord = prog[p].ord;
+      o_disp_op[s].pred = prog[p].pred;
+      o_disp_op[s].succ = prog[p].succ;
       o_disp_op[s].amo_op = AMO_SWAP;
       o_disp_op[s].age = a;
       o_disp_op[s].rd = inst[a].rd;
-      o_disp_op[s].pc = va_t'(39'h1000 + 39'(p) * 4);
+      o_disp_op[s].pc = pc_of(p);
 
       next_age = a + 1;
       if (chance(age_gap_percent)) next_age += age_t'(rand_range(1, 3));
       disp_idx++;
+      skip_fences();
+    end
+  endfunction
+
+  // Fences while the knob is off: dropped and counted once each
+  function automatic void skip_fences();
+    while (!fences && disp_idx < prog.size() && prog[disp_idx].fence) begin
+      if (!prog[disp_idx].skipped) fences_skipped++;
+      prog[disp_idx].skipped = 1;
+      disp_idx++;
+    end
+  endfunction
+
+  // With no fence in flight the table is empty, so a credit that stays zero
+  // past the flush and reset cycles means the fence can never go out
+  function automatic void note_bar_stall();
+    if (live_fences != 0) return;
+    bar_stall++;
+    if (bar_stall == bar_stall_limit) begin
+      tb_error($sformatf(
+               "no barrier credit: o_bar_free read zero for %0d cycles with no fence in flight and %s waiting",
+               bar_stall_limit,
+               op_text(
+                   disp_idx
+               )
+               ));
     end
   endfunction
 
@@ -722,7 +934,7 @@ module tb_core
       p = inst[a].prog;
       case (kind)
         0: begin
-          ok = !inst[a].store && !inst[a].ld_issued && inst[a].ld_at <= now && !prog[p].hold_ld &&
+          ok = !inst[a].store && !inst[a].fence && !inst[a].ld_issued && inst[a].ld_at <= now && !prog[p].hold_ld &&
               (prog[p].pipe == NONE || prog[p].pipe == pipe);
           for (int q = 0; q < LD_PIPES; q++) begin
             if (ld_sel[q] == int'(a)) ok = 0;

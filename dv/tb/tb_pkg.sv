@@ -44,7 +44,8 @@ package tb_pkg;
     input longint unsigned va,
     input int size,
     input int sign,
-    input longint unsigned seen
+    input longint unsigned seen,
+    input int ord
   );
   import "DPI-C" function void sp_model_store(
     input int core_id,
@@ -53,7 +54,15 @@ package tb_pkg;
     input int xlate,
     input longint unsigned va,
     input int size,
-    input longint unsigned data
+    input longint unsigned data,
+    input int ord
+  );
+  import "DPI-C" function void sp_model_fence(
+    input int core_id,
+    input longint unsigned seq,
+    input longint unsigned cycle,
+    input int pred,
+    input int succ
   );
   import "DPI-C" function void sp_model_fault(
     input int core_id,
@@ -79,6 +88,20 @@ package tb_pkg;
     input int byte_index
   );
   import "DPI-C" function void sp_tb_exit(input int code);
+
+  // Axiomatic checker, built in only where its source is present
+`ifdef SP_AXIOM
+  import "DPI-C" function void sp_ax_op(
+    input int node,
+    input int kind,
+    input int ord,
+    input int pred,
+    input int succ,
+    input longint unsigned pa,
+    input int size,
+    input longint unsigned value
+  );
+`endif
   import "DPI-C" function int sp_model_dump_log(
     input int core_id,
     input string path

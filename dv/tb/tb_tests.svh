@@ -1004,6 +1004,514 @@ task automatic test_target_throughput();
 endtask
 
 //--------------------------------------------------------------------
+// Ordering classes and fences
+//--------------------------------------------------------------------
+
+localparam int NO_OP = -1;
+localparam rw_set_t SET_NONE = '{r: 0, w: 0};
+localparam rw_set_t SET_R = '{r: 1, w: 0};
+localparam rw_set_t SET_W = '{r: 0, w: 1};
+localparam rw_set_t SET_RW = '{r: 1, w: 1};
+localparam int FENCE_LATENCY_LIMIT = 6;
+
+function automatic string set_text(rw_set_t set);
+  if (set == SET_NONE) return "-";
+  return {set.r ? "r" : "", set.w ? "w" : ""};
+endfunction
+
+// Random programs with ordering classes on a fifth of the accesses and, with
+// fences on, a fence every 40 ops on average
+task automatic test_random_ord();
+  busy_core();
+  space_flat();
+  for (int i = 0; i < 5000; i++) begin
+    mem_size_e size = random_size();
+    longint unsigned va = pick_address(size, 20);
+    int p;
+    if (chance_per_mille(25)) begin
+      void'(u_core.push_fence(rw_set_t'(rand_below(4)), rw_set_t'(rand_below(4))));
+      continue;
+    end
+    if (chance(40)) begin
+      p = u_core.push_store(size, va, random_data());
+      if (chance(20)) u_core.prog[p].ord = chance(50) ? ORD_REL_SC : ORD_REL_PC;
+    end else begin
+      p = u_core.push_load(size, chance(50), va);
+      if (chance(20)) u_core.prog[p].ord = chance(50) ? ORD_ACQ_SC : ORD_ACQ_PC;
+    end
+  end
+  run_program();
+  if (!u_core.fences) $display("random_ord: fences off, %0d fences dropped", u_core.fences_skipped);
+  else if (u_core.retired_fences == 0) tb_error("fences on but no fence retired");
+endtask
+
+// Barrier credits with the LSU idle. A build without the ordering unit
+// reads zero here, so every fence test stops at this point.
+int bar_size = 0;
+
+task automatic need_barriers();
+  u_core.fences = 1;
+  drain();
+  cycles(2);
+  bar_size = int'(bar_free);
+  $display("barrier table: o_bar_free %0d with the LSU idle", bar_size);
+  if (bar_size == 0) begin
+    tb_error("o_bar_free reads zero with the LSU idle, so no fence can be dispatched");
+    finish(0);
+  end
+endtask
+
+task automatic check_barriers_free(string when);
+  drain();
+  cycles(2);
+  if (int'(bar_free) != bar_size)
+    tb_error($sformatf("%s: o_bar_free %0d with the LSU idle, %0d before", when, bar_free, bar_size
+             ));
+endtask
+
+// A fence whose predecessor set is already met completes soon after dispatch
+task automatic test_fence_latency();
+  rw_set_t preds[4] = '{SET_NONE, SET_RW, SET_R, SET_W};
+  rw_set_t succs[4] = '{SET_NONE, SET_RW, SET_RW, SET_W};
+  longint unsigned base = 64'h4_c000_0000;
+  calm_core();
+  need_barriers();
+  warm(base, 4);
+  for (int set = 0; set < 4; set++) begin
+    int worst = 0, best = 1000, samples = 0;
+    for (int i = 0; i < 8; i++) begin
+      int f;
+      longint unsigned x = base + 64 * longint'(i % 4) + 8 * longint'(i % 8);
+      void'(u_core.push_store(SIZE_D, x, random_data()));
+      void'(u_core.push_load(SIZE_D, 0, x + 64));
+      run_program();
+      if (i % 2 == 0) drain();
+      f = u_core.push_fence(preds[set], succs[set]);
+      if (i % 4 == 3) void'(u_core.push_load(SIZE_W, 0, x + 128));
+      run_program();
+      samples++;
+      worst = max(worst, int'(u_core.prog[f].done_cycle - u_core.prog[f].disp_cycle));
+      best  = min(best, int'(u_core.prog[f].done_cycle - u_core.prog[f].disp_cycle));
+    end
+    $display("fence_latency: pred %s succ %s cycles=%0d..%0d samples=%0d limit=%0d",
+             set_text(preds[set]), set_text(succs[set]), best, worst, samples, FENCE_LATENCY_LIMIT);
+    if (worst > FENCE_LATENCY_LIMIT)
+      tb_error($sformatf(
+               "fence pred %s succ %s with its set met completed %0d cycles after dispatch",
+               set_text(
+                   preds[set]
+               ),
+               set_text(
+                   succs[set]
+               ),
+               worst
+               ));
+  end
+  check_barriers_free("after the latency runs");
+endtask
+
+// The barrier table fills behind a store that waits for ownership, dispatch
+// is held by the credit and then by the core, and every fence completes once
+task automatic test_fence_table();
+  longint unsigned hot = 64'h4_c100_0000;
+  int fences_total = 0;
+  int full_cycles = 0;
+  calm_core();
+  need_barriers();
+  warm(hot, 8);
+  for (int round = 0; round < 3; round++) begin
+    longint unsigned x = 64'h4_c200_0000 + 64'h1000 * longint'(round);
+    int count = 3 * bar_size;
+    int first_fence = NO_OP;
+    int waited = 0;
+    u_l2.hold_line[x>>6] = 1;
+    void'(u_core.push_store(SIZE_D, x, random_data()));
+    for (int i = 0; i < count; i++) begin
+      int f;
+      void'(u_core.push_load(SIZE_D, 0, hot + 64 * longint'(i % 8) + 8 * longint'(round)));
+      f = u_core.push_fence(round == 1 ? SET_RW : SET_W, round == 2 ? SET_R : SET_RW);
+      if (first_fence == NO_OP) first_fence = f;
+    end
+    run_program_start();
+    while (u_core.live_fences < bar_size && waited < 2000) begin
+      cycles(1);
+      waited++;
+    end
+    if (u_core.live_fences < bar_size) begin
+      tb_error($sformatf(
+               "round %0d: the barrier table never filled (%0d fences in flight, %0d entries)",
+               round,
+               u_core.live_fences,
+               bar_size
+               ));
+      finish(0);
+    end
+    for (int c = 0; c < 200; c++) begin
+      cycles(1);
+      full_cycles += int'(bar_free == 0);
+      if (bar_free != 0)
+        tb_error($sformatf(
+                 "round %0d: o_bar_free %0d with all %0d entries held by fences",
+                 round,
+                 bar_free,
+                 bar_size
+                 ));
+      if (u_core.op_done(first_fence))
+        tb_error($sformatf("round %0d: a pred W fence completed before the store had ownership",
+                           round));
+    end
+    u_core.run = 0;
+    u_l2.hold_line.delete(x >> 6);
+    cycles(60 + 40 * round);
+    run_program();
+    fences_total += count;
+  end
+  $display("fence_table: %0d fences, %0d completions, %0d cycles with the table full", fences_total,
+           u_core.fence_completions, full_cycles);
+  if (u_core.retired_fences != fences_total || u_core.fence_completions != fences_total)
+    tb_error($sformatf(
+             "%0d fences in the program, %0d completed, %0d retired",
+             fences_total,
+             u_core.fence_completions,
+             u_core.retired_fences
+             ));
+  check_barriers_free("after the full-table rounds");
+endtask
+
+// A pred W fence behind a store that misses completes only after the store's
+// ownership request has been answered on the L2 wires
+task automatic test_fence_drain();
+  longint unsigned hot = 64'h4_c300_0000;
+  rw_set_t preds[4] = '{SET_W, SET_RW, SET_W, SET_RW};
+  rw_set_t succs[4] = '{SET_W, SET_RW, SET_R, SET_W};
+  calm_core();
+  need_barriers();
+  warm(hot, 4);
+  for (int v = 0; v < 8; v++) begin
+    longint unsigned x = 64'h4_c400_0000 + 64'h1000 * longint'(v);
+    int st, f;
+    u_l2.line_delay[x>>6] = 150 + 50 * (v % 3);
+    st = u_core.push_store(mem_size_e'(v % 4), x + 8, random_data());
+    if (v >= 4) void'(u_core.push_store(SIZE_D, hot + 8 * longint'(v), random_data()));
+    if (v % 2 == 1) void'(u_core.push_load(SIZE_D, 0, hot + 64));
+    f = u_core.push_fence(preds[v%4], succs[v%4]);
+    void'(u_core.push_load(SIZE_D, 0, x + 8));
+    void'(u_core.push_store(SIZE_D, hot + 128 + 8 * longint'(v), random_data()));
+    run_program();
+    drain();
+    $display("fence_drain %0d: GetM in cycle %0d, answered in %0d, fence completed in %0d", v,
+             own_asked_at(x), owned_at(x), u_core.prog[f].done_cycle);
+    if (own_asked_at(x) == 0) tb_error($sformatf("variant %0d: the store never asked for ownership", v));
+    else if (u_core.prog[f].done_cycle <= owned_at(x))
+      tb_error($sformatf(
+               "variant %0d: fence pred %s completed in cycle %0d, before the store's line was owned in cycle %0d",
+               v,
+               set_text(
+                   preds[v%4]
+               ),
+               u_core.prog[f].done_cycle,
+               owned_at(
+                   x
+               )
+               ));
+    u_l2.line_delay.delete();
+  end
+  check_barriers_free("after the drain variants");
+endtask
+
+// Flushes that remove pending fences; removed fences never complete and
+// their entries come back
+task automatic test_fence_flush();
+  longint unsigned hot = 64'h4_c500_0000;
+  calm_core();
+  need_barriers();
+  warm(hot, 4);
+  for (int round = 0; round < 12; round++) begin
+    longint unsigned x = 64'h4_c600_0000 + 64'h1000 * longint'(round);
+    int count = min(bar_size, 2 + round % 4);
+    int fence_ops[$];
+    int target;
+    int waited = 0;
+    u_l2.hold_line[x>>6] = 1;
+    void'(u_core.push_store(SIZE_D, x, random_data()));
+    for (int i = 0; i < count; i++) begin
+      int load = u_core.push_load(SIZE_D, 0, hot + 8 * longint'(i));
+      fence_ops.push_back(u_core.push_fence(SET_W, SET_RW));
+      if (i == 0 && round % 3 == 0) fence_ops.push_back(load);
+    end
+    target = fence_ops[round%fence_ops.size()];
+    run_program_start();
+    while (u_core.find_live(fence_ops[fence_ops.size()-1]) == NO_OP && waited < 2000) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 2000) begin
+      tb_error($sformatf("round %0d: the fences were never all dispatched", round));
+      finish(0);
+    end
+    cycles(round % 5);
+    u_core.force_flush_prog = target;
+    while (u_core.force_flush_prog != NO_OP) cycles(1);
+    cycles(round % 3);
+    u_l2.hold_line.delete(x >> 6);
+    run_program();
+  end
+  $display("fence_flush: %0d flushes, %0d fence completions, %0d fences retired",
+           u_core.flushes_random, u_core.fence_completions, u_core.retired_fences);
+  if (u_core.flushes_random != 12) tb_error("not every round flushed");
+  check_barriers_free("after the flushes");
+endtask
+
+// An RCsc acquire load behind an RCsc release store that misses writes back
+// only after the store's ownership request is answered. RCpc pairs may pass.
+task automatic test_rcsc();
+  longint unsigned hot = 64'h4_c700_0000;
+  ord_class_e rel[4] = '{ORD_REL_SC, ORD_REL_PC, ORD_REL_SC, ORD_REL_SC};
+  ord_class_e acq[4] = '{ORD_ACQ_SC, ORD_ACQ_PC, ORD_ACQ_SC, ORD_ACQ_PC};
+  int early_pc = 0;
+  calm_core();
+  warm(hot, 4);
+  for (int v = 0; v < 12; v++) begin
+    longint unsigned x = 64'h4_c800_0000 + 64'h1000 * longint'(v);
+    bit must_wait = acq[v%4] == ORD_ACQ_SC && rel[v%4] == ORD_REL_SC;
+    int st, ld;
+    u_l2.line_delay[x>>6] = 200;
+    st = u_core.push_store_ord(SIZE_D, x, random_data(), rel[v%4]);
+    if (v % 4 == 2) void'(u_core.push_store(SIZE_W, hot + 64 + 4 * longint'(v), random_data()));
+    if (v >= 8) void'(u_core.push_load(SIZE_D, 0, hot + 128));
+    ld = u_core.push_load_ord(SIZE_D, v % 2, hot + 8 * longint'(v % 8), acq[v%4]);
+    u_core.prog[ld].delay_ld = 0;
+    run_program();
+    drain();
+    $display("rcsc %0d: %s store, %s load; ownership asked in cycle %0d, answered in %0d; load written back in %0d",
+             v, rel[v%4].name(), acq[v%4].name(), own_asked_at(x), owned_at(x),
+             u_core.prog[ld].done_cycle);
+    if (own_asked_at(x) == 0) begin
+      tb_error($sformatf("variant %0d: the release store never asked for ownership", v));
+    end else if (must_wait && u_core.prog[ld].done_cycle <= owned_at(x)) begin
+      tb_error($sformatf(
+               "variant %0d: RCsc acquire load written back in cycle %0d, before the RCsc release store's line was owned in cycle %0d",
+               v,
+               u_core.prog[ld].done_cycle,
+               owned_at(
+                   x
+               )
+               ));
+    end else if (!must_wait && u_core.prog[ld].done_cycle <= owned_at(x)) begin
+      early_pc++;
+    end
+    u_l2.line_delay.delete();
+  end
+  $display("rcsc: %0d of 6 pairs without an RCsc wait wrote back before the release drained",
+           early_pc);
+endtask
+
+//--------------------------------------------------------------------
+// Dependence predictor
+//--------------------------------------------------------------------
+
+localparam longint unsigned LOOP_PC = 64'h0_0040_0000;
+localparam longint unsigned ALIAS_BASE = 64'h4_d000_0000;
+localparam longint unsigned READ_BASE = 64'h4_d000_1000;
+localparam longint unsigned WRITE_BASE = 64'h4_d000_2000;
+localparam int LATE_STA = 20;
+
+// One loop iteration: ten loads and two stores, the sixth load reading the
+// word that the first store writes, whose address issues late. The same PCs
+// repeat every iteration.
+function automatic int push_alias_iteration(int iteration);
+  longint unsigned a = ALIAS_BASE + 8 * longint'(iteration % 512);
+  int ops[$];
+  int alias_load;
+  ops.push_back(u_core.push_store(SIZE_D, a, random_data()));
+  u_core.prog[ops[0]].delay_sta = LATE_STA;
+  u_core.prog[ops[0]].delay_std = 0;
+  for (int k = 0; k < 10; k++) begin
+    longint unsigned r = READ_BASE + 8 * longint'((iteration * 9 + k) % 512);
+    int p = k == 5 ? u_core.push_load(SIZE_D, 0, a) : u_core.push_load(SIZE_D, k % 2, r);
+    u_core.prog[p].delay_ld = 0;
+    if (k == 5) alias_load = p;
+    ops.push_back(p);
+  end
+  ops.push_back(u_core.push_store(SIZE_D, WRITE_BASE + 8 * longint'(iteration % 512), random_data()));
+  foreach (ops[i]) u_core.prog[ops[i]].pc = longint'(LOOP_PC + 4 * longint'(i));
+  return alias_load;
+endfunction
+
+task automatic warm_alias_regions();
+  warm(ALIAS_BASE, 64);
+  warm(READ_BASE, 64);
+  warm(WRITE_BASE, 64);
+  drain();
+endtask
+
+// Violation flushes per 1,000 loads after 2,000 loads of warm-up, over the
+// next 20,000 loads
+task automatic test_target_mdp();
+  localparam int WARM_LOADS = 2000;
+  localparam int MEASURED_LOADS = 20000;
+  int loads0, flushes0, loads1, flushes1, viol0;
+  real figure;
+  string text;
+  calm_core();
+  warm_alias_regions();
+  loads0 = u_core.retired_loads;
+  for (int it = 0; it < (WARM_LOADS + MEASURED_LOADS) / 10; it++) void'(push_alias_iteration(it));
+  run_program_start();
+  while (u_core.retired_loads < loads0 + WARM_LOADS) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+  loads1 = u_core.retired_loads;
+  flushes0 = u_core.flushes_viol;
+  viol0 = u_core.violations;
+  run_program();
+  flushes1 = u_core.flushes_viol;
+  figure = 1000.0 * real'(flushes1 - flushes0) / real'(u_core.retired_loads - loads1);
+  text = $sformatf(
+      "%0.2f flushes=%0d loads=%0d violation_reports=%0d warmup_loads=%0d required=<2",
+      figure,
+      flushes1 - flushes0,
+      u_core.retired_loads - loads1,
+      u_core.violations - viol0,
+      loads1 - loads0
+  );
+  if (LD_PIPES == 2 && LQ_ENTRIES == 72) begin
+    report_target("violations_per_1000_loads", text, figure < 2.0);
+  end else begin
+    $display("TARGET violations_per_1000_loads %s reported", text);
+  end
+  if (u_core.retired_loads - loads1 < MEASURED_LOADS)
+    tb_error("fewer loads retired in the measured window than the program holds");
+endtask
+
+// Runs the pair store, load of the same word, the store's address late, until
+// the predictor has seen at least one violation; returns the violations seen
+task automatic train_pair(longint unsigned store_pc, longint unsigned load_pc, longint unsigned base,
+                          int rounds, output int seen);
+  int reports_before = u_core.violations;
+  for (int i = 0; i < rounds; i++) begin
+    longint unsigned x = base + 8 * longint'(i % 64);
+    int st = u_core.push_store(SIZE_D, x, random_data());
+    int ld = u_core.push_load(SIZE_D, 0, x);
+    u_core.prog[st].pc = longint'(store_pc);
+    u_core.prog[st].delay_sta = LATE_STA;
+    u_core.prog[ld].pc = longint'(load_pc);
+    u_core.prog[ld].delay_ld = 0;
+  end
+  run_program();
+  seen = u_core.violations - reports_before;
+endtask
+
+// The load must still be waiting while its predicted store has no address
+task automatic expect_waiting(int ld, string what);
+  wait_issued(ld);
+  cycles(40);
+  if (u_core.op_done(ld))
+    tb_error($sformatf("%s: the load wrote back while its predicted store had no address", what));
+endtask
+
+// A load waiting on a predicted store that is then flushed
+task automatic test_mdp_flush();
+  longint unsigned base = ALIAS_BASE;
+  calm_core();
+  warm_alias_regions();
+  for (int v = 0; v < 6; v++) begin
+    longint unsigned store_pc = LOOP_PC + 64'h100 * longint'(v);
+    longint unsigned x = base + 64'h200 + 8 * longint'(v);
+    int seen, st, ld;
+    train_pair(store_pc, store_pc + 8, base, 16, seen);
+    if (seen == 0) tb_error($sformatf("variant %0d: training gave no violation", v));
+    drain();
+    if (v < 4) begin
+      st = u_core.push_store(SIZE_D, x, random_data());
+    end else begin
+      // the store faults, so the trap removes it and the load is dispatched again alone
+      st = u_core.push_store(SIZE_D, 64'h100_0000_0000 + x, random_data());
+    end
+    ld = u_core.push_load(SIZE_D, 0, x);
+    void'(u_core.push_load(SIZE_D, 0, READ_BASE + 8 * longint'(v)));
+    u_core.prog[st].pc = longint'(store_pc);
+    u_core.prog[ld].pc = longint'(store_pc + 8);
+    u_core.prog[st].hold_sta = 1;
+    run_program_start();
+    expect_waiting(ld, $sformatf("variant %0d", v));
+    case (v % 4)
+      0, 2: u_core.force_flush_prog = st;
+      1: u_core.force_flush_prog = ld;
+      default: ;
+    endcase
+    while (u_core.force_flush_prog != NO_OP) cycles(1);
+    cycles(10 + 10 * (v % 2));
+    u_core.prog[st].hold_sta = 0;
+    run_program();
+    if (u_core.prog[ld].dispatches < 2 && v != 3)
+      tb_error($sformatf("variant %0d: the load was not flushed and dispatched again", v));
+  end
+endtask
+
+// Two stores of one set in one dispatch group, the load behind them in the
+// same group
+task automatic test_mdp_pair();
+  longint unsigned store1_pc = LOOP_PC + 64'h1000;
+  longint unsigned store2_pc = LOOP_PC + 64'h1008;
+  longint unsigned load_pc = LOOP_PC + 64'h1010;
+  calm_core();
+  u_core.dispatch_full = 1;
+  u_core.age_gap_percent = 0;
+  warm_alias_regions();
+  for (int v = 0; v < 8; v++) begin
+    int seen1, seen2, s1, s2, ld;
+    longint unsigned x = ALIAS_BASE + 64'h400 + 16 * longint'(v);
+    train_pair(store1_pc, load_pc, ALIAS_BASE, 8, seen1);
+    train_pair(store2_pc, load_pc, ALIAS_BASE + 64'h100, 8, seen2);
+    if (v == 0 && (seen1 == 0 || seen2 == 0))
+      tb_error($sformatf("training gave %0d and %0d violations", seen1, seen2));
+    drain();
+    s1 = u_core.push_store(SIZE_D, x + (v % 2 == 0 ? 8 : 0), random_data());
+    s2 = u_core.push_store(SIZE_D, x + (v % 2 == 0 ? 0 : 8), random_data());
+    ld = u_core.push_load(SIZE_D, 0, x);
+    void'(u_core.push_load(SIZE_D, 0, READ_BASE + 8 * longint'(v)));
+    u_core.prog[s1].pc = longint'(store1_pc);
+    u_core.prog[s2].pc = longint'(store2_pc);
+    u_core.prog[ld].pc = longint'(load_pc);
+    if (v % 2 == 0) u_core.prog[s2].hold_sta = 1;
+    else u_core.prog[s1].hold_sta = 1;
+    run_program_start();
+    if (v % 2 == 0) expect_waiting(ld, $sformatf("variant %0d, second store held", v));
+    else cycles(40);
+    u_core.prog[s1].hold_sta = 0;
+    u_core.prog[s2].hold_sta = 0;
+    run_program();
+    if (u_core.prog[s1].first_disp_cycle != u_core.prog[ld].first_disp_cycle ||
+        u_core.prog[s2].first_disp_cycle != u_core.prog[ld].first_disp_cycle)
+      tb_error($sformatf("variant %0d: the two stores and the load were not one dispatch group", v));
+  end
+endtask
+
+// The loop runs across cycle 65,536, where the predictor clears its table
+task automatic test_mdp_clear();
+  localparam longint unsigned CLEAR_CYCLE = 65536;
+  int it = 0;
+  int buckets[longint unsigned];
+  calm_core();
+  warm_alias_regions();
+  while (now < CLEAR_CYCLE + 8000) begin
+    longint unsigned bucket = now / 8192;
+    int flushes = u_core.flushes_viol;
+    for (int k = 0; k < 40; k++) void'(push_alias_iteration(it++));
+    run_program();
+    if (!buckets.exists(bucket)) buckets[bucket] = 0;
+    buckets[bucket] += u_core.flushes_viol - flushes;
+  end
+  foreach (buckets[b])
+    $display("mdp_clear: cycles %0d to %0d, %0d violation flushes", b * 8192, b * 8192 + 8191,
+             buckets[b]);
+  $display("mdp_clear: %0d iterations, last retirement in cycle %0d", it, u_core.last_retire);
+  if (u_core.last_retire <= CLEAR_CYCLE) tb_error("the run ended before the predictor's clearing");
+endtask
+
+//--------------------------------------------------------------------
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -1038,6 +1546,16 @@ task automatic run_test(string name);
     "target_lat4": test_target_lat4();
     "target_lat5": test_target_lat5();
     "target_throughput": test_target_throughput();
+    "target_mdp": test_target_mdp();
+    "random_ord": test_random_ord();
+    "fence_latency": test_fence_latency();
+    "fence_table": test_fence_table();
+    "fence_drain": test_fence_drain();
+    "fence_flush": test_fence_flush();
+    "rcsc": test_rcsc();
+    "mdp_flush": test_mdp_flush();
+    "mdp_pair": test_mdp_pair();
+    "mdp_clear": test_mdp_clear();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

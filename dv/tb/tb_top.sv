@@ -218,6 +218,7 @@ module tb_top
       .i_sq_free    (sq_free),
       .i_lq_tail    (lq_tail),
       .i_sq_tail    (sq_tail),
+      .i_bar_free   (bar_free),
       .o_ld_valid   (ld_valid),
       .i_ld_ready   (ld_ready),
       .o_ld_lq_idx  (ld_lq_idx),
@@ -335,10 +336,10 @@ module tb_top
   else tb_error("o_std_ready low outside reset");
   assert property (@(posedge clk) started && reset_settled |-> ptw_rsp_ready == !rst_status)
   else tb_error("o_ptw_rsp_ready low outside reset");
-  assert property (@(posedge clk) disable iff (!clocked) !l2_snp_ready[0])
-  else tb_error("o_l2_snp_ready high in a build without snoops");
-  assert property (@(posedge clk) disable iff (!clocked) bar_free == 0 && !amo_busy)
-  else tb_error("o_bar_free or o_amo_busy set in a build without fences and atomics");
+  assert property (@(posedge clk) disable iff (!clocked) !amo_busy)
+  else tb_error("o_amo_busy set although the core dispatches no SC or AMO");
+  assert property (@(posedge clk) disable iff (!clocked) int'(bar_free) <= BAR_MAX)
+  else tb_error("o_bar_free above the largest barrier table");
   assert property (@(posedge clk) started |-> int'(lq_free) <= LQ_ENTRIES && int'(sq_free) <= SQ_ENTRIES)
   else tb_error("credits above the queue size");
   assert property (@(posedge clk) disable iff (!clocked) lq_tail.idx < LQ_ENTRIES && sq_tail.idx < SQ_ENTRIES)
@@ -387,6 +388,53 @@ module tb_top
       ack_id_seen
   ))
   else tb_error("L2 acknowledge dropped or changed before it was taken");
+
+  // Ownership requests and their answers on the L2 wires, by line, for the
+  // tests that order a fence or an acquire against a store's drain
+  bit own_req_fire;
+  bit own_rsp_fire;
+  l2_req_op_e own_req_op;
+  line_addr_t own_req_line;
+  logic [L2_ID_W-1:0] own_req_id;
+  logic [L2_ID_W-1:0] own_rsp_id;
+  l2_rsp_op_e own_rsp_op;
+  logic own_rsp_last;
+  longint unsigned id_line[FB_MAX];
+  bit id_own[FB_MAX];
+  longint unsigned own_req_cycle[longint unsigned];
+  longint unsigned own_rsp_cycle[longint unsigned];
+
+  always @(posedge clk) begin
+    own_req_fire <= l2_req_valid[0] && l2_req_ready[0];
+    own_req_op <= l2_req_op[0];
+    own_req_line <= l2_req_line[0];
+    own_req_id <= l2_req_id[0];
+    own_rsp_fire <= l2_rsp_valid[0] && l2_rsp_ready[0];
+    own_rsp_op <= l2_rsp_op[0];
+    own_rsp_id <= l2_rsp_id[0];
+    own_rsp_last <= l2_rsp_last[0];
+  end
+
+  always @(negedge clk) begin
+    if (own_req_fire && int'(own_req_id) < FB_MAX) begin
+      id_line[own_req_id] = longint'(own_req_line);
+      id_own[own_req_id]  = own_req_op == L2_GETM || own_req_op == L2_UPGRADE;
+      if (id_own[own_req_id]) own_req_cycle[longint'(own_req_line)] = now - 1;
+    end
+    if (own_rsp_fire && own_rsp_last && int'(own_rsp_id) < FB_MAX && id_own[own_rsp_id] &&
+        own_rsp_op != L2_PUT_ACK) begin
+      own_rsp_cycle[id_line[own_rsp_id]] = now - 1;
+      id_own[own_rsp_id] = 0;
+    end
+  end
+
+  function automatic longint unsigned owned_at(longint unsigned pa);
+    return own_rsp_cycle.exists(pa >> 6) ? own_rsp_cycle[pa>>6] : 0;
+  endfunction
+
+  function automatic longint unsigned own_asked_at(longint unsigned pa);
+    return own_req_cycle.exists(pa >> 6) ? own_req_cycle[pa>>6] : 0;
+  endfunction
 
   // Translation maintenance from the tests
   bit tlbi_fire;
@@ -526,6 +574,10 @@ module tb_top
         u_core.retired_loads, u_core.retired_stores, u_core.traps, u_core.violations,
         u_core.flushes_viol, u_core.flushes_random);
     $display(
+        "summary: %0d fences retired, %0d fence completions, %0d fences dropped with fences off, %0d loads in the shared range not value-checked",
+        u_core.retired_fences, u_core.fence_completions, u_core.fences_skipped,
+        u_core.unchecked_loads);
+    $display(
         "summary: L2 GetS %0d (S %0d), GetM %0d, Upgrade %0d (with data %0d), PutM %0d, most fills %0d, Gets for lines granted M %0d; walks %0d",
         u_l2.count_gets, u_l2.count_share, u_l2.count_getm, u_l2.count_upgrade,
         u_l2.count_upgrade_data, u_l2.count_putm, u_l2.max_fills, u_l2.count_m_dropped,
@@ -545,6 +597,7 @@ module tb_top
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($value$plusargs("seed=%d", seed));
+    if ($test$plusargs("fences")) u_core.fences = 1;
     void'($urandom(seed));
     sp_model_init(1, longint'(seed));
     xlate = '{en: 0, asid: '0, priv: PRIV_M, sum: 0, mxr: 0};

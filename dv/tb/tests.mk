@@ -4,6 +4,17 @@ TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv
 TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
            dv/tb/tests.mk $(RTL_SOURCES)
 
+# The axiomatic checker joins the build, and tb_core may call it, only where
+# its source is in the tree
+AXIOM_C := $(wildcard dv/model/sp_axiom.c)
+TB_AXIOM_DEFINE := $(if $(AXIOM_C),+define+SP_AXIOM)
+TB_DEPS += $(AXIOM_C) $(wildcard dv/model/sp_axiom.h)
+
+# Fences in the random programs need barrier credits from the ordering unit:
+# set FENCES=1 to send them, else they are dropped at dispatch and counted
+FENCES ?= 0
+TB_FENCE_ARG := $(if $(filter 1,$(FENCES)),+fences)
+
 # The design is linted by make lint; here only the testbench's own warnings are
 # left out, because it uses constructs the RTL rules forbid (delays, queues).
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign unique \
@@ -13,7 +24,8 @@ TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign 
 TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr6_std_race \
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
                 merge_miss evict_wb upgrade fb_exhaust wc_coalesce bank_drain tlbi_walk \
-                target_lat4 target_lat5
+                target_lat4 target_lat5 target_mdp random_ord fence_latency fence_table \
+                fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2
@@ -21,8 +33,10 @@ TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xl
 build/tb_%/Vtb_top: $(TB_DEPS)
 	@mkdir -p $(@D)
 	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
+	$(if $(AXIOM_C),gcc -O2 -Wall -Idv/model -c $(AXIOM_C) -o $(@D)/sp_axiom.o)
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_top --top-module tb_top -Idv/tb \
-	  $(PARAMS_$*) -F $(RTL_F) -F $(MACROS_F) $(TB_SOURCES) $(abspath $(@D))/sp_ref_model.o \
+	  $(TB_AXIOM_DEFINE) $(PARAMS_$*) -F $(RTL_F) -F $(MACROS_F) $(TB_SOURCES) \
+	  $(abspath $(@D))/sp_ref_model.o $(if $(AXIOM_C),$(abspath $(@D))/sp_axiom.o) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # One test: name, build, test plusarg, seed
@@ -30,7 +44,7 @@ define top_test
 TESTS += $(1)
 run-$(1): build/tb_$(2)/Vtb_top
 	@mkdir -p build/tb_$(2)/$(1)
-	cd build/tb_$(2)/$(1) && ../Vtb_top +test=$(3) +seed=$(4) $(VERILATOR_RUN_FLAGS) | tee run.log
+	cd build/tb_$(2)/$(1) && ../Vtb_top +test=$(3) +seed=$(4) $(TB_FENCE_ARG) $(VERILATOR_RUN_FLAGS) | tee run.log
 	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
 endef
 

@@ -335,12 +335,19 @@ module tb_core
     return prog[p].va - offset;
   endfunction
 
+  function automatic string set_text(rw_set_t set);
+    string text = "";
+    if (set.r) text = {text, "r"};
+    if (set.w) text = {text, "w"};
+    if (text == "") text = "-";
+    return text;
+  endfunction
+
   function automatic string op_text(int p);
     string kind = "load";
     string ord = "";
     if (prog[p].fence)
-      return $sformatf("op %0d (fence %s%s,%s%s)", p, prog[p].pred.r ? "r" : "", prog[p].pred.w ?
-                       "w" : "", prog[p].succ.r ? "r" : "", prog[p].succ.w ? "w" : "");
+      return $sformatf("op %0d (fence %s,%s)", p, set_text(prog[p].pred), set_text(prog[p].succ));
     if (prog[p].store) kind = "store";
     if (prog[p].ord != ORD_NONE) ord = $sformatf(" %s", prog[p].ord.name());
     return $sformatf("op %0d (%s%s %0dB va 0x%0h)", p, kind, ord, 1 << prog[p].size, prog[p].va);

@@ -101,6 +101,21 @@ package tb_pkg;
     input int size,
     input longint unsigned value
   );
+  import "DPI-C" function void sp_ax_init(input int nodes);
+  import "DPI-C" function void sp_ax_init_word(
+    input longint unsigned pa_word,
+    input longint unsigned value
+  );
+  import "DPI-C" function void sp_ax_coherence(
+    input int node,
+    input longint unsigned pa_word,
+    input longint unsigned value
+  );
+  import "DPI-C" function void sp_ax_shared(
+    input longint unsigned lo,
+    input longint unsigned hi
+  );
+  import "DPI-C" function int sp_ax_check(input string path);
 `endif
   import "DPI-C" function int sp_model_dump_log(
     input int core_id,

@@ -1015,8 +1015,7 @@ localparam rw_set_t SET_RW = '{r: 1, w: 1};
 localparam int FENCE_LATENCY_LIMIT = 6;
 
 function automatic string set_text(rw_set_t set);
-  if (set == SET_NONE) return "-";
-  return {set.r ? "r" : "", set.w ? "w" : ""};
+  return u_core.set_text(set);
 endfunction
 
 // Random programs with ordering classes on a fifth of the accesses and, with
@@ -1059,6 +1058,7 @@ task automatic need_barriers();
     tb_error("o_bar_free reads zero with the LSU idle, so no fence can be dispatched");
     finish(0);
   end
+  u_core.bar_entries = bar_size;
 endtask
 
 task automatic check_barriers_free(string when);
@@ -1085,7 +1085,7 @@ task automatic test_fence_latency();
       void'(u_core.push_store(SIZE_D, x, random_data()));
       void'(u_core.push_load(SIZE_D, 0, x + 64));
       run_program();
-      if (i % 2 == 0) drain();
+      drain();
       f = u_core.push_fence(preds[set], succs[set]);
       if (i % 4 == 3) void'(u_core.push_load(SIZE_W, 0, x + 128));
       run_program();
@@ -1195,7 +1195,7 @@ task automatic test_fence_drain();
     if (v >= 4) void'(u_core.push_store(SIZE_D, hot + 8 * longint'(v), random_data()));
     if (v % 2 == 1) void'(u_core.push_load(SIZE_D, 0, hot + 64));
     f = u_core.push_fence(preds[v%4], succs[v%4]);
-    void'(u_core.push_load(SIZE_D, 0, x + 8));
+    void'(u_core.push_load(SIZE_D, 0, hot + 8 * longint'(v)));
     void'(u_core.push_store(SIZE_D, hot + 128 + 8 * longint'(v), random_data()));
     run_program();
     drain();
@@ -1214,6 +1214,22 @@ task automatic test_fence_drain();
                    x
                )
                ));
+    u_l2.line_delay.delete();
+  end
+
+  // pred R behind a load that misses: the core model checks that the fence
+  // completes only after the load's writeback
+  for (int v = 0; v < 4; v++) begin
+    longint unsigned y = 64'h4_c480_0000 + 64'h1000 * longint'(v);
+    int ld, f;
+    u_l2.line_delay[y>>6] = 150;
+    ld = u_core.push_load(SIZE_D, 0, y);
+    if (v % 2 == 1) void'(u_core.push_load(SIZE_D, 0, hot + 8 * longint'(v)));
+    f = u_core.push_fence(v < 2 ? SET_R : SET_RW, v % 2 == 0 ? SET_RW : SET_R);
+    void'(u_core.push_load(SIZE_D, 0, hot + 64 + 8 * longint'(v)));
+    run_program();
+    $display("fence_drain read %0d: load written back in cycle %0d, fence completed in %0d", v,
+             u_core.prog[ld].done_cycle, u_core.prog[f].done_cycle);
     u_l2.line_delay.delete();
   end
   check_barriers_free("after the drain variants");
@@ -1304,6 +1320,60 @@ task automatic test_rcsc();
   end
   $display("rcsc: %0d of 6 pairs without an RCsc wait wrote back before the release drained",
            early_pc);
+endtask
+
+// The checker hook on one node: aligned words in a shared range go to the
+// axiomatic checker instead of the model's value check, and one core's run
+// must be allowed. The final value of each word is the model's, which the
+// read-back at the end compares with the LSU.
+task automatic test_ax_single();
+  localparam longint unsigned SHARED = 64'h4_ca00_0000;
+  localparam int WORDS = 64;
+`ifdef SP_AXIOM
+  int verdict;
+  busy_core();
+  sp_ax_init(1);
+  sp_ax_shared(SHARED, SHARED + 8 * WORDS);
+  for (int w = 0; w < WORDS; w++) begin
+    longint unsigned pa = SHARED + 8 * longint'(w);
+    sp_ax_init_word(pa, sp_model_init_word(pa));
+  end
+  u_core.ax_log = 1;
+  u_core.shared_lo = SHARED;
+  u_core.shared_hi = SHARED + 8 * WORDS;
+  for (int i = 0; i < 3000; i++) begin
+    longint unsigned pa = SHARED + 8 * longint'(rand_below(WORDS));
+    int p;
+    if (chance_per_mille(30)) begin
+      void'(u_core.push_fence(rw_set_t'(rand_below(4)), rw_set_t'(rand_below(4))));
+    end else if (chance(10)) begin
+      void'(u_core.push_load(random_size(), 0, 64'h4_cb00_0000 + longint'(rand_below(256))));
+    end else if (chance(40)) begin
+      p = u_core.push_store(SIZE_D, pa, random_data());
+      if (chance(20)) u_core.prog[p].ord = chance(50) ? ORD_REL_SC : ORD_REL_PC;
+    end else begin
+      p = u_core.push_load(SIZE_D, 0, pa);
+      if (chance(20)) u_core.prog[p].ord = chance(50) ? ORD_ACQ_SC : ORD_ACQ_PC;
+    end
+  end
+  run_program();
+  u_core.ax_log = 0;
+  u_core.shared_lo = 0;
+  u_core.shared_hi = 0;
+  for (int w = 0; w < WORDS; w++) begin
+    longint unsigned pa = SHARED + 8 * longint'(w);
+    sp_ax_coherence(0, pa, sp_model_mem_word(pa));
+  end
+  verdict = sp_ax_check({test_name, ".axiom"});
+  $display("ax_single: %0d loads not value-checked by the model, checker verdict %0d",
+           u_core.unchecked_loads, verdict);
+  if (u_core.unchecked_loads == 0) tb_error("no load fell in the shared range");
+  if (verdict != 0)
+    tb_error($sformatf("the checker gave %0d for one core's run (0 is allowed), see %s.axiom",
+                       verdict, test_name));
+`else
+  tb_error("the axiomatic checker is not built in, so the hook cannot be tested");
+`endif
 endtask
 
 //--------------------------------------------------------------------
@@ -1556,6 +1626,7 @@ task automatic run_test(string name);
     "mdp_flush": test_mdp_flush();
     "mdp_pair": test_mdp_pair();
     "mdp_clear": test_mdp_clear();
+    "ax_single": test_ax_single();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

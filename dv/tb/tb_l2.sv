@@ -1,4 +1,4 @@
-// L2 home model: MESI directory, memory and protocol checks for the request nodes
+// L2 home model: MESI directory, snoops, memory and protocol checks for one to four request nodes
 module tb_l2
   import sp_lsu_pkg::*;
   import tb_pkg::*;
@@ -41,6 +41,8 @@ module tb_l2
 );
 
   localparam int WB_BASE = 16;
+  localparam int SNP_IDS = 1 << SNP_ID_W;
+  localparam int HOME = -1;
 
   typedef enum int {
     DIR_I,
@@ -65,23 +67,75 @@ module tb_l2
     longint unsigned due;
   } response_t;
 
+  // One open transaction per line. The requester is a node, or HOME for the
+  // collection at the end of a run.
   typedef struct {
     int node;
     int id;
+    l2_req_op_e op;
     bit await_ack;
+    int snoops_open;
+    bit dropped;
   } txn_t;
+
+  typedef struct {
+    l2_snp_op_e      op;
+    longint unsigned line;
+    int              id;
+    longint unsigned due;
+  } snoop_t;
+
+  // Snoop ids in use per node, from queueing until the answer is taken
+  typedef struct {
+    bit              busy;
+    bit              sent;
+    l2_snp_op_e      op;
+    longint unsigned line;
+    bit              owner;
+  } snoop_slot_t;
+
+  // Delivered fills waiting for CompAck, oldest first. An id can be reused
+  // before the CompAck of its earlier fill has been taken.
+  typedef struct {
+    int node;
+    int id;
+    longint unsigned line;
+  } ack_wait_t;
+
+  // Messages as the L2 saw them, for the directed tests
+  typedef struct {
+    longint unsigned cycle;
+    int              node;
+    string           what;
+    longint unsigned line;
+  } event_t;
+
+  typedef struct {
+    int              node;
+    longint unsigned pa;
+    longint unsigned value;
+  } coherence_t;
 
   // Knobs
   int req_ready_percent = 85;
   int ack_ready_percent = 85;
   int latency_min = 4;
   int latency_max = 30;
+  int snoop_latency_min = 1;
+  int snoop_latency_max = 20;
   int share_percent = 20;
   int beat_gap_percent = 20;
   bit hold_all = 0;
+  bit hold_req[NODES];
+  bit hold_ack[NODES];
+  bit hold_putm[NODES];
+  bit hold_snoops[NODES];
   int line_delay[longint unsigned];
+  int snoop_delay[longint unsigned];
   bit hold_line[longint unsigned];
   longint unsigned data_cycle[longint unsigned];
+  bit keep_events = 0;
+  bit log_coherence = 0;
 
   // Memory and directory
   line_data_t mem[longint unsigned];
@@ -92,23 +146,29 @@ module tb_l2
   // Per node
   request_t requests[NODES][$];
   response_t responses[NODES][$];
+  snoop_t snoops[NODES][$];
+  snoop_slot_t snoop_slot[NODES][SNP_IDS];
   bit putm_open[NODES];
   request_t putm_msg[NODES];
   bit rsp_active[NODES];
   response_t rsp_cur[NODES];
   int rsp_beat[NODES];
+  bit snp_active[NODES];
+  snoop_t snp_cur[NODES];
+  bit answer_open[NODES];
+  int answer_id[NODES];
+  beat_t answer_low[NODES];
   bit fb_busy[NODES][FB_MAX];
   longint unsigned fb_line[NODES][FB_MAX];
-  // Delivered fills waiting for CompAck, oldest first; an id can be reused
-  // before the CompAck of its earlier fill has been taken
-  typedef struct {
-    int node;
-    int id;
-    longint unsigned line;
-  } ack_wait_t;
   ack_wait_t ack_wait[$];
   bit wb_busy[NODES][WB_MAX];
   longint unsigned wb_line[NODES][WB_MAX];
+  // A write-back entry that answered a snoop: its PutM is stale and must
+  // carry the same data
+  line_data_t stale_data[longint unsigned];  // key: line * 4 + node
+
+  event_t events[$];
+  coherence_t coherence[$];
 
   // Counts
   int count_gets = 0;
@@ -116,12 +176,26 @@ module tb_l2
   int count_upgrade = 0;
   int count_upgrade_data = 0;
   int count_putm = 0;
+  int count_putm_stale = 0;
   int count_share = 0;
   int count_m_dropped = 0;
+  int count_snoops = 0;
+  int count_snoop_data = 0;
+  int count_dropped_txn = 0;
   int max_fills = 0;
+  bit collecting = 0;
 
   bit trace = 0;
   initial trace = $test$plusargs("l2trace");
+
+  initial begin
+    for (int n = 0; n < NODES; n++) begin
+      hold_req[n] = 0;
+      hold_ack[n] = 0;
+      hold_putm[n] = 0;
+      hold_snoops[n] = 0;
+    end
+  end
 
   // Handshakes of the cycle that ends
   bit s_req_fire[NODES];
@@ -133,6 +207,7 @@ module tb_l2
   logic s_ack_last[NODES];
   logic s_req_last[NODES];
   bit s_rsp_fire[NODES];
+  bit s_snp_fire[NODES];
   bit s_ack_fire[NODES];
   l2_ack_op_e s_ack_op[NODES];
   logic [L2_ID_W-1:0] s_ack_id[NODES];
@@ -147,6 +222,7 @@ module tb_l2
       s_req_data[n] <= i_req_data[n];
       s_req_last[n] <= i_req_last[n];
       s_rsp_fire[n] <= o_rsp_valid[n] && i_rsp_ready[n];
+      s_snp_fire[n] <= o_snp_valid[n] && i_snp_ready[n];
       s_ack_fire[n] <= i_ack_valid[n] && o_ack_ready[n];
       s_ack_op[n] <= i_ack_op[n];
       s_ack_id[n] <= i_ack_id[n];
@@ -163,6 +239,10 @@ module tb_l2
   function automatic dir_e dir_of(longint unsigned line, int node);
     longint unsigned key = dir_key(line, node);
     return dir.exists(key) ? dir[key] : DIR_I;
+  endfunction
+
+  function automatic bit owner(dir_e state);
+    return state == DIR_E || state == DIR_M;
   endfunction
 
   function automatic void set_dir(longint unsigned line, int node, dir_e state);
@@ -190,6 +270,25 @@ module tb_l2
     return $sformatf("line 0x%0h (pa 0x%0h)", line, line << 6);
   endfunction
 
+  function automatic void note_event(int node, string what, longint unsigned line);
+    event_t e;
+    if (trace) tb_note($sformatf("L2 node %0d %s %s", node, what, line_text(line)));
+    if (!keep_events) return;
+    e.cycle = now;
+    e.node = node;
+    e.what = what;
+    e.line = line;
+    events.push_back(e);
+  endfunction
+
+  // Index of the first matching event at or after from, or -1
+  function automatic int find_event(int node, string what, longint unsigned line, int from = 0);
+    for (int i = from; i < events.size(); i++) begin
+      if (events[i].node == node && events[i].what == what && events[i].line == line) return i;
+    end
+    return -1;
+  endfunction
+
   function automatic int fills_in_flight(int node);
     int count = 0;
     for (int i = 0; i < FB_MAX; i++) count += int'(fb_busy[node][i]);
@@ -203,33 +302,29 @@ module tb_l2
     return 0;
   endfunction
 
-  // Drop a node: its messages, transactions and directory entries
-  task automatic drop_node(int n);
-    longint unsigned key;
-    longint unsigned keys[$];
-    requests[n].delete();
-    responses[n].delete();
-    putm_open[n]  = 0;
-    rsp_active[n] = 0;
-    for (int i = 0; i < FB_MAX; i++) fb_busy[n][i] = 0;
-    for (int i = ack_wait.size() - 1; i >= 0; i--) begin
-      if (ack_wait[i].node == n) ack_wait.delete(i);
+  function automatic int free_snoop_id(int node);
+    for (int i = 0; i < SNP_IDS; i++) begin
+      if (!snoop_slot[node][i].busy) return i;
     end
-    for (int i = 0; i < WB_MAX; i++) wb_busy[n][i] = 0;
-    if (txn.first(key)) begin
-      do if (txn[key].node == n) keys.push_back(key); while (txn.next(key));
+    return -1;
+  endfunction
+
+  // Write data that a node hands back into the L2 copy. Every word that
+  // changes is reported in the order the L2 serializes the line.
+  function automatic void take_line_data(int node, longint unsigned line, line_data_t data);
+    line_data_t old = line_data(line);
+    for (int w = 0; w < 8; w++) begin
+      if (log_coherence && data[64*w+:64] != old[64*w+:64]) begin
+        coherence_t c;
+        c.node  = node;
+        c.pa    = (line << 6) + longint'(8 * w);
+        c.value = data[64*w+:64];
+        coherence.push_back(c);
+      end
     end
-    foreach (keys[i]) txn.delete(keys[i]);
-    keys.delete();
-    if (dir.first(key)) begin
-      do if (int'(key & 3) == n) keys.push_back(key); while (dir.next(key));
-    end
-    foreach (keys[i]) dir.delete(keys[i]);
-    o_rsp_valid[n] = 0;
-    o_snp_valid[n] = 0;
-    o_req_ready[n] = 0;
-    o_ack_ready[n] = 0;
-  endtask
+    mem[line] = data;
+    written_back[line] = 1;
+  endfunction
 
   function automatic void queue_response(int n, l2_rsp_op_e op, int id, mesi_e state,
                                          longint unsigned line);
@@ -244,8 +339,142 @@ module tb_l2
     responses[n].push_back(r);
   endfunction
 
+  function automatic void queue_snoop(int n, l2_snp_op_e op, longint unsigned line);
+    snoop_t s;
+    int id = free_snoop_id(n);
+    s.op = op;
+    s.line = line;
+    s.id = id;
+    s.due = now + longint'(rand_range(snoop_latency_min, snoop_latency_max));
+    if (snoop_delay.exists(line)) s.due += longint'(snoop_delay[line]);
+    snoop_slot[n][id].busy = 1;
+    snoop_slot[n][id].sent = 0;
+    snoop_slot[n][id].op = op;
+    snoop_slot[n][id].line = line;
+    snoop_slot[n][id].owner = owner(dir_of(line, n));
+    snoops[n].push_back(s);
+    txn[line].snoops_open++;
+    count_snoops++;
+    note_event(n, op == L2_SNP_SHARED ? "queue SnpShared" : "queue SnpUnique", line);
+  endfunction
+
+  // All snoop answers are in: update the directory and respond
+  function automatic void grant(longint unsigned line);
+    txn_t t = txn[line];
+    int n = t.node;
+    dir_e held;
+    // A dropped requester gets no response, but the snoops it caused have
+    // changed the other copies all the same
+    if (n == HOME || t.dropped) begin
+      for (int m = 0; m < NODES; m++) begin
+        if (m == n) continue;
+        if (t.op != L2_GETS) set_dir(line, m, DIR_I);
+        else if (owner(dir_of(line, m))) set_dir(line, m, DIR_S);
+      end
+      if (t.dropped) count_dropped_txn++;
+      txn.delete(line);
+      return;
+    end
+    held = dir_of(line, n);
+    case (t.op)
+      L2_GETS: begin
+        for (int m = 0; m < NODES; m++) begin
+          if (m != n && owner(dir_of(line, m))) set_dir(line, m, DIR_S);
+        end
+        if (other_holder(line, n) || chance(share_percent)) begin
+          count_share++;
+          set_dir(line, n, DIR_S);
+          queue_response(n, L2_DATA, t.id, MESI_S, line);
+        end else begin
+          set_dir(line, n, DIR_E);
+          queue_response(n, L2_DATA, t.id, MESI_E, line);
+        end
+      end
+      L2_GETM: begin
+        for (int m = 0; m < NODES; m++) if (m != n) set_dir(line, m, DIR_I);
+        set_dir(line, n, DIR_M);
+        queue_response(n, L2_DATA, t.id, MESI_M, line);
+      end
+      default: begin
+        for (int m = 0; m < NODES; m++) if (m != n) set_dir(line, m, DIR_I);
+        set_dir(line, n, DIR_M);
+        if (held == DIR_S) begin
+          queue_response(n, L2_UPGRADE_ACK, t.id, MESI_M, line);
+        end else begin
+          count_upgrade_data++;
+          note_event(n, "Upgrade answered with Data", line);
+          queue_response(n, L2_DATA, t.id, MESI_M, line);
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic void snoop_answered(longint unsigned line);
+    if (!txn.exists(line) || txn[line].snoops_open == 0) return;
+    txn[line].snoops_open--;
+    if (txn[line].snoops_open == 0) grant(line);
+  endfunction
+
+  // Drop a node: its messages, transactions, snoops and directory entries
+  function automatic void drop_node(int n);
+    longint unsigned key;
+    longint unsigned keys[$];
+    requests[n].delete();
+    responses[n].delete();
+    snoops[n].delete();
+    putm_open[n] = 0;
+    rsp_active[n] = 0;
+    snp_active[n] = 0;
+    answer_open[n] = 0;
+    for (int i = 0; i < FB_MAX; i++) fb_busy[n][i] = 0;
+    for (int i = ack_wait.size() - 1; i >= 0; i--) begin
+      if (ack_wait[i].node == n) ack_wait.delete(i);
+    end
+    for (int i = 0; i < WB_MAX; i++) wb_busy[n][i] = 0;
+    if (stale_data.first(key)) begin
+      do if (int'(key & 3) == n) keys.push_back(key); while (stale_data.next(key));
+    end
+    foreach (keys[i]) stale_data.delete(keys[i]);
+    keys.delete();
+    if (dir.first(key)) begin
+      do if (int'(key & 3) == n) keys.push_back(key); while (dir.next(key));
+    end
+    foreach (keys[i]) dir.delete(keys[i]);
+    keys.delete();
+
+    // Own transactions end without a response. One that still waits for
+    // snoop answers of other nodes stays open until they are in.
+    if (txn.first(key)) begin
+      do if (txn[key].node == n) keys.push_back(key); while (txn.next(key));
+    end
+    foreach (keys[i]) begin
+      if (txn[keys[i]].snoops_open != 0) begin
+        if (!txn[keys[i]].dropped) note_event(n, "transaction dropped while snooping", keys[i]);
+        txn[keys[i]].dropped = 1;
+      end else begin
+        note_event(n, "transaction dropped", keys[i]);
+        count_dropped_txn++;
+        txn.delete(keys[i]);
+      end
+    end
+
+    // Snoops to this node count as answered without data
+    for (int i = 0; i < SNP_IDS; i++) begin
+      if (snoop_slot[n][i].busy) begin
+        snoop_slot[n][i].busy = 0;
+        note_event(n, "snoop dropped", snoop_slot[n][i].line);
+        snoop_answered(snoop_slot[n][i].line);
+      end
+    end
+
+    o_rsp_valid[n] = 0;
+    o_snp_valid[n] = 0;
+    o_req_ready[n] = 0;
+    o_ack_ready[n] = 0;
+  endfunction
+
   // Request beats
-  task automatic take_request_beat(int n);
+  function automatic void take_request_beat(int n);
     longint unsigned line = longint'(s_req_line[n]);
     int id = int'(s_req_id[n]);
     request_t r;
@@ -275,6 +504,7 @@ module tb_l2
                  ));
       end
       putm_msg[n].data[BEAT_W+:BEAT_W] = s_req_data[n];
+      note_event(n, "PutM received", line);
       requests[n].push_back(putm_msg[n]);
       putm_open[n] = 0;
       return;
@@ -343,118 +573,215 @@ module tb_l2
     fb_line[n][id] = line;
     if (fills_in_flight(n) > max_fills) max_fills = fills_in_flight(n);
     requests[n].push_back(r);
-  endtask
+  endfunction
 
-  // Acknowledges
-  task automatic take_ack(int n);
-    int id = int'(s_ack_id[n]);
-    if (trace) tb_note($sformatf("L2 node %0d acknowledge %s id %0d", n, s_ack_op[n].name(), id));
-    if (s_ack_op[n] != L2_COMP_ACK) begin
-      tb_error($sformatf("L2 node %0d: %s but no snoop was sent", n, s_ack_op[n].name()));
+  // Snoop answer, complete with its data
+  function automatic void take_snoop_answer(int n, int id, bit has_data, line_data_t data);
+    snoop_slot_t slot;
+    string what = has_data ? "SnoopAckData" : "SnoopAck";
+    if (id >= SNP_IDS || !snoop_slot[n][id].busy || !snoop_slot[n][id].sent) begin
+      tb_error($sformatf("L2 node %0d: %s id %0d without a snoop sent with that id", n, what, id));
       return;
     end
-    if (!s_ack_last[n] || s_ack_data[n] != '0) begin
-      tb_error($sformatf("L2 node %0d: CompAck id %0d without last or with nonzero data bits", n, id
-               ));
-    end
-    for (int i = 0; i < ack_wait.size(); i++) begin
-      if (ack_wait[i].node == n && ack_wait[i].id == id) begin
-        longint unsigned line = ack_wait[i].line;
-        if (txn.exists(line) && txn[line].await_ack) txn.delete(line);
-        else tb_error($sformatf("L2 node %0d: CompAck id %0d has no transaction", n, id));
-        ack_wait.delete(i);
-        return;
+    slot = snoop_slot[n][id];
+    snoop_slot[n][id].busy = 0;
+    note_event(n, what, slot.line);
+    if (has_data) begin
+      count_snoop_data++;
+      if (!slot.owner) begin
+        tb_error($sformatf(
+                 "L2 node %0d: SnoopAckData id %0d for %s, which the node did not own when snooped",
+                 n,
+                 id,
+                 line_text(
+                     slot.line
+                 )
+                 ));
+      end else begin
+        // Any PutM of this node for the line that the L2 has not yet served
+        // is now stale and must carry the same data
+        stale_data[dir_key(slot.line, n)] = data;
+        take_line_data(n, slot.line, data);
       end
     end
-    tb_error($sformatf("L2 node %0d: CompAck id %0d without a delivered response", n, id));
-  endtask
+    snoop_answered(slot.line);
+  endfunction
 
-  // Home: the oldest request of a node whose line is free
-  task automatic serve_request(int n);
+  // Acknowledges
+  function automatic void take_ack(int n);
+    int id = int'(s_ack_id[n]);
+    if (trace)
+      tb_note($sformatf(
+              "L2 node %0d acknowledge %s id %0d last %0d", n, s_ack_op[n].name(), id, s_ack_last[n]
+              ));
+    if (answer_open[n]) begin
+      line_data_t data;
+      answer_open[n] = 0;
+      if (s_ack_op[n] != L2_SNOOP_ACK_DATA || id != answer_id[n] || !s_ack_last[n]) begin
+        tb_error($sformatf(
+                 "L2 node %0d: second SnoopAckData beat expected for id %0d, got %s id %0d last %0d",
+                 n,
+                 answer_id[n],
+                 s_ack_op[n].name(),
+                 id,
+                 s_ack_last[n]
+                 ));
+        return;
+      end
+      data = {s_ack_data[n], answer_low[n]};
+      take_snoop_answer(n, id, 1, data);
+      return;
+    end
+
+    case (s_ack_op[n])
+      L2_SNOOP_ACK_DATA: begin
+        if (s_ack_last[n]) begin
+          tb_error($sformatf("L2 node %0d: SnoopAckData id %0d has one beat", n, id));
+          return;
+        end
+        answer_open[n] = 1;
+        answer_id[n]   = id;
+        answer_low[n]  = s_ack_data[n];
+      end
+      L2_SNOOP_ACK: begin
+        if (!s_ack_last[n] || s_ack_data[n] != '0)
+          tb_error($sformatf(
+                   "L2 node %0d: SnoopAck id %0d without last or with nonzero data bits", n, id));
+        take_snoop_answer(n, id, 0, '0);
+      end
+      L2_COMP_ACK: begin
+        if (!s_ack_last[n] || s_ack_data[n] != '0) begin
+          tb_error($sformatf(
+                   "L2 node %0d: CompAck id %0d without last or with nonzero data bits", n, id));
+        end
+        for (int i = 0; i < ack_wait.size(); i++) begin
+          if (ack_wait[i].node == n && ack_wait[i].id == id) begin
+            longint unsigned line = ack_wait[i].line;
+            note_event(n, "CompAck", line);
+            if (txn.exists(line) && txn[line].await_ack && txn[line].node == n) txn.delete(line);
+            else tb_error($sformatf("L2 node %0d: CompAck id %0d has no transaction", n, id));
+            ack_wait.delete(i);
+            return;
+          end
+        end
+        tb_error($sformatf("L2 node %0d: CompAck id %0d without a delivered response", n, id));
+      end
+      default: tb_error($sformatf("L2 node %0d: acknowledge with opcode %0d", n, s_ack_op[n]));
+    endcase
+  endfunction
+
+  // Home: the oldest request of a node, once its line is free
+  function automatic void serve_request(int n);
     request_t r;
     dir_e held;
     txn_t t;
     if (requests[n].size() == 0) return;
     r = requests[n][0];
     if (txn.exists(r.line)) return;
-    void'(requests[n].pop_front());
     held = dir_of(r.line, n);
 
     if (r.op == L2_PUTM) begin
-      if (held != DIR_E && held != DIR_M) begin
+      if (hold_putm[n]) return;
+      void'(requests[n].pop_front());
+      if (owner(held)) begin
+        note_event(n, "PutM", r.line);
+        take_line_data(n, r.line, r.data);
+        set_dir(r.line, n, DIR_I);
+        if (stale_data.exists(dir_key(r.line, n))) stale_data.delete(dir_key(r.line, n));
+      end else if (stale_data.exists(dir_key(r.line, n))) begin
+        note_event(n, "PutM stale", r.line);
+        count_putm_stale++;
+        if (stale_data[dir_key(r.line, n)] != r.data) begin
+          tb_error($sformatf(
+                   "L2 node %0d: stale PutM for %s differs from the data its snoop answer carried",
+                   n,
+                   line_text(
+                       r.line
+                   )
+                   ));
+        end
+        stale_data.delete(dir_key(r.line, n));
+      end else begin
         tb_error($sformatf(
-                 "L2 node %0d: PutM for %s that the node does not own (%s)",
+                 "L2 node %0d: PutM for %s that the node does not own (%s) and that answered no snoop",
                  n,
                  line_text(
                      r.line
                  ),
                  held.name()
                  ));
-      end else begin
-        mem[r.line] = r.data;
-        written_back[r.line] = 1;
-        set_dir(r.line, n, DIR_I);
       end
       queue_response(n, L2_PUT_ACK, r.id, MESI_I, r.line);
       return;
     end
 
-    if (other_holder(r.line, n)) begin
-      tb_error(
-          $sformatf(
-          "L2: %s needs a snoop of another node, which this model does not send", line_text(r.line)
-          ));
+    // Snoop ids for every node the request will snoop
+    for (int m = 0; m < NODES; m++) begin
+      if (m == n || dir_of(r.line, m) == DIR_I) continue;
+      if (free_snoop_id(m) < 0) return;
     end
+    void'(requests[n].pop_front());
+
+    if (r.op == L2_UPGRADE && owner(held)) begin
+      tb_error($sformatf("L2 node %0d: Upgrade for %s that it already owns", n, line_text(r.line)));
+    end
+    // A listed owner asking again has dropped its clean copy
+    if (r.op != L2_UPGRADE && owner(held)) begin
+      count_m_dropped++;
+      set_dir(r.line, n, DIR_I);
+    end
+    if (r.op == L2_GETS) count_gets++;
+    else if (r.op == L2_GETM) count_getm++;
+    else count_upgrade++;
+    note_event(n, r.op == L2_GETS ? "GetS" : r.op == L2_GETM ? "GetM" : "Upgrade", r.line);
+
     t.node = n;
     t.id = r.id;
+    t.op = r.op;
     t.await_ack = 0;
+    t.snoops_open = 0;
+    t.dropped = 0;
     txn[r.line] = t;
+    for (int m = 0; m < NODES; m++) begin
+      if (m == n) continue;
+      if (r.op == L2_GETS && owner(dir_of(r.line, m))) queue_snoop(m, L2_SNP_SHARED, r.line);
+      if (r.op != L2_GETS && dir_of(r.line, m) != DIR_I) queue_snoop(m, L2_SNP_UNIQUE, r.line);
+    end
+    if (txn[r.line].snoops_open == 0) grant(r.line);
+  endfunction
 
-    case (r.op)
-      L2_GETS: begin
-        count_gets++;
-        if (held == DIR_M) count_m_dropped++;
-        if (chance(share_percent)) begin
-          count_share++;
-          set_dir(r.line, n, DIR_S);
-          queue_response(n, L2_DATA, r.id, MESI_S, r.line);
-        end else begin
-          set_dir(r.line, n, DIR_E);
-          queue_response(n, L2_DATA, r.id, MESI_E, r.line);
-        end
+  // End of run: take every owned line back with SnpUnique
+  function automatic void serve_collection();
+    longint unsigned key;
+    longint unsigned lines[$];
+    if (dir.first(key)) begin
+      do if (owner(dir[key])) lines.push_back(key >> 2); while (dir.next(key));
+    end
+    foreach (lines[i]) begin
+      longint unsigned line = lines[i];
+      txn_t t;
+      bit ids_free = 1;
+      if (txn.exists(line)) continue;
+      for (int m = 0; m < NODES; m++) begin
+        if (dir_of(line, m) != DIR_I && free_snoop_id(m) < 0) ids_free = 0;
       end
-      L2_GETM: begin
-        count_getm++;
-        if (held == DIR_M) count_m_dropped++;
-        set_dir(r.line, n, DIR_M);
-        queue_response(n, L2_DATA, r.id, MESI_M, r.line);
+      if (!ids_free) continue;
+      t.node = HOME;
+      t.id = 0;
+      t.op = L2_GETM;
+      t.await_ack = 0;
+      t.snoops_open = 0;
+      t.dropped = 0;
+      txn[line] = t;
+      for (int m = 0; m < NODES; m++) begin
+        if (dir_of(line, m) != DIR_I) queue_snoop(m, L2_SNP_UNIQUE, line);
       end
-      default: begin
-        count_upgrade++;
-        if (held == DIR_E || held == DIR_M) begin
-          tb_error($sformatf(
-                   "L2 node %0d: Upgrade for %s that it already owns", n, line_text(r.line)));
-        end
-        set_dir(r.line, n, DIR_M);
-        if (held == DIR_S) begin
-          queue_response(n, L2_UPGRADE_ACK, r.id, MESI_M, r.line);
-        end else begin
-          tb_note($sformatf(
-                  "L2 node %0d: Upgrade for %s from a node that is not listed, answered with Data",
-                  n,
-                  line_text(
-                      r.line
-                  )
-                  ));
-          count_upgrade_data++;
-          queue_response(n, L2_DATA, r.id, MESI_M, r.line);
-        end
-      end
-    endcase
-  endtask
+      if (txn[line].snoops_open == 0) grant(line);
+    end
+  endfunction
 
   // Response channel
-  task automatic drive_response(int n);
+  function automatic void drive_response(int n);
     if (s_rsp_fire[n]) begin
       if (trace)
         tb_note($sformatf(
@@ -471,6 +798,7 @@ module tb_l2
           wb_busy[n][rsp_cur[n].id-WB_BASE] = 0;
         end else begin
           ack_wait_t w;
+          note_event(n, rsp_cur[n].op == L2_DATA ? "Data" : "UpgradeAck", rsp_cur[n].line);
           if (txn.exists(rsp_cur[n].line)) txn[rsp_cur[n].line].await_ack = 1;
           w.node = n;
           w.id = rsp_cur[n].id;
@@ -507,29 +835,73 @@ module tb_l2
           beat_t'(0);
       o_rsp_last[n] = rsp_cur[n].op != L2_DATA || rsp_beat[n] == 1;
     end
-  endtask
+  endfunction
+
+  // Snoop channel, in queue order once due
+  function automatic void drive_snoop(int n);
+    if (s_snp_fire[n]) begin
+      snoop_slot[n][snp_cur[n].id].sent = 1;
+      note_event(n, snp_cur[n].op == L2_SNP_SHARED ? "SnpShared" : "SnpUnique", snp_cur[n].line);
+      snp_active[n] = 0;
+      o_snp_valid[n] = 0;
+    end
+    if (!snp_active[n] && !hold_snoops[n] && snoops[n].size() != 0 && snoops[n][0].due <= now) begin
+      snp_cur[n] = snoops[n].pop_front();
+      snp_active[n] = 1;
+    end
+    o_snp_valid[n] = snp_active[n];
+    o_snp_op[n] = snp_active[n] ? snp_cur[n].op : L2_SNP_SHARED;
+    o_snp_line[n] = snp_active[n] ? line_addr_t'(snp_cur[n].line) : '0;
+    o_snp_id[n] = snp_active[n] ? SNP_ID_W'(snp_cur[n].id) : '0;
+  endfunction
+
+  initial begin
+    for (int n = 0; n < NODES; n++) begin
+      o_rsp_valid[n] = 0;
+      o_snp_valid[n] = 0;
+      o_req_ready[n] = 0;
+      o_ack_ready[n] = 0;
+    end
+  end
+
+  // The nodes are served in a random order each cycle, so that no node wins
+  // every race for a line
+  int order[NODES];
 
   always @(negedge i_clk) begin
     for (int n = 0; n < NODES; n++) begin
-      if (i_rst_status[n] || s_rst[n]) begin
+      if (s_rst[n] && !i_rst_status[n]) begin
+        // Handshakes of the last reset cycle are void
+        s_req_fire[n] = 0;
+        s_ack_fire[n] = 0;
+        s_rsp_fire[n] = 0;
+        s_snp_fire[n] = 0;
+      end
+      if (i_rst_status[n]) begin
         drop_node(n);
       end else begin
         if (s_req_fire[n]) take_request_beat(n);
         if (s_ack_fire[n]) take_ack(n);
-        serve_request(n);
-        drive_response(n);
-        o_snp_valid[n] = 0;
-        o_snp_op[n] = L2_SNP_SHARED;
-        o_snp_line[n] = '0;
-        o_snp_id[n] = '0;
-        o_req_ready[n] = chance(req_ready_percent);
-        o_ack_ready[n] = chance(ack_ready_percent);
       end
+    end
+    for (int n = 0; n < NODES; n++) order[n] = n;
+    if (NODES > 1) order.shuffle();
+    for (int k = 0; k < NODES; k++) begin
+      if (!i_rst_status[order[k]]) serve_request(order[k]);
+    end
+    if (collecting) serve_collection();
+    for (int n = 0; n < NODES; n++) begin
+      if (i_rst_status[n]) continue;
+      drive_response(n);
+      drive_snoop(n);
+      o_req_ready[n] = !hold_req[n] && chance(req_ready_percent);
+      o_ack_ready[n] = !hold_ack[n] && chance(ack_ready_percent);
     end
   end
 
-  // Lines written back must hold the model's bytes unless a node still owns them
-  function automatic int check_memory();
+  // Lines written back must hold the model's bytes unless a node still owns
+  // them. Words from lo to hi are left to the coherence checker.
+  function automatic int check_memory(longint unsigned skip_lo = 0, longint unsigned skip_hi = 0);
     longint unsigned line;
     int compared = 0;
     int owned = 0;
@@ -537,7 +909,7 @@ module tb_l2
     if (written_back.first(line)) begin
       do begin
         bit own = 0;
-        for (int n = 0; n < NODES; n++) own |= dir_of(line, n) == DIR_E || dir_of(line, n) == DIR_M;
+        for (int n = 0; n < NODES; n++) own |= owner(dir_of(line, n));
         if (own) begin
           owned++;
         end else begin
@@ -545,6 +917,7 @@ module tb_l2
           for (int w = 0; w < 8; w++) begin
             longint unsigned pa = (line << 6) + longint'(8 * w);
             longint unsigned expected = sp_model_mem_word(pa);
+            if (pa >= skip_lo && pa < skip_hi) continue;
             if (read_word(pa) != expected) begin
               bad++;
               tb_error(
@@ -567,9 +940,18 @@ module tb_l2
     return data_cycle.exists(line) ? data_cycle[line] : 0;
   endfunction
 
+  function automatic bit owned_anywhere();
+    longint unsigned key;
+    if (dir.first(key)) begin
+      do if (owner(dir[key])) return 1; while (dir.next(key));
+    end
+    return 0;
+  endfunction
+
   function automatic bit idle();
     for (int n = 0; n < NODES; n++) begin
-      if (requests[n].size() != 0 || responses[n].size() != 0 || rsp_active[n] || putm_open[n])
+      if (requests[n].size() != 0 || responses[n].size() != 0 || rsp_active[n] || putm_open[n] ||
+          snoops[n].size() != 0 || snp_active[n] || answer_open[n])
         return 0;
     end
     return txn.num() == 0;

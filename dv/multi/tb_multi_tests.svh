@@ -1,0 +1,613 @@
+// Test programs of tb_multi, selected with +test=NAME
+
+localparam longint unsigned SET_STRIDE = 64'h4000;  // same L1 set in every build
+localparam longint unsigned PRIVATE_BASE = 64'h1_0000_0000;
+localparam longint unsigned PRIVATE_SPAN = 64'h1000_0000;
+localparam longint unsigned SHARED_BASE = 64'h2_0000_0000;
+localparam longint unsigned DIRECTED_BASE = 64'h3_0000_0000;
+localparam int NODE_A = 0;
+localparam int NODE_B = 1;
+
+// What was pushed to each node, by program index
+bit op_store[NODES][$];
+longint unsigned op_va[NODES][$];
+longint unsigned op_data[NODES][$];
+
+bit collect_at_end = 0;
+bit axiom_judged = 0;
+longint unsigned store_serial = 0;
+
+// Values stored to each shared word, for tests that check against that set
+bit stored_value[longint unsigned][longint unsigned];
+function automatic int node_push(int n, bit store, mem_size_e size, bit sign, longint unsigned va,
+                                 longint unsigned data);
+  node_op_t op;
+  op.store = store;
+  op.size = size;
+  op.sign = sign;
+  op.va = va;
+  op.data = data;
+  feed[n].push_back(op);
+  op_store[n].push_back(store);
+  op_va[n].push_back(va);
+  op_data[n].push_back(data);
+  if (store && va >= shared_lo && va < shared_hi) stored_value[va][data] = 1;
+  pushed[n]++;
+  return pushed[n] - 1;
+endfunction
+
+function automatic int push_load(int n, mem_size_e size, longint unsigned va);
+  return node_push(n, 0, size, 0, va, 0);
+endfunction
+
+function automatic int push_store(int n, mem_size_e size, longint unsigned va,
+                                  longint unsigned data);
+  return node_push(n, 1, size, 0, va, data);
+endfunction
+
+// A store value no other store writes
+function automatic longint unsigned unique_value(int n);
+  store_serial++;
+  return (longint'(n + 1) << 56) | (longint'($urandom) << 24) | store_serial;
+endfunction
+
+function automatic longint unsigned random_data();
+  return {$urandom, $urandom};
+endfunction
+
+function automatic mem_size_e random_size();
+  return mem_size_e'($urandom % 4);
+endfunction
+
+// Knob sets
+function automatic void busy_node(int n);
+  knobs[n] = '{4, 0, 12, 80, 70, 20};
+endfunction
+
+function automatic void calm_node(int n);
+  knobs[n] = '{0, 0, 0, 100, 100, 0};
+endfunction
+
+//--------------------------------------------------------------------
+// Waits
+//--------------------------------------------------------------------
+
+task automatic wait_cycles_checked(int count);
+  repeat (count) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+endtask
+
+// Two quiet samples in a row, because the status lags the core by a cycle
+task automatic wait_idle(int n);
+  int quiet = 0;
+  run_node[n] = 1;
+  while (quiet < 3) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+    quiet = node_idle[n] ? quiet + 1 : 0;
+  end
+endtask
+
+task automatic wait_empty(int n);
+  int quiet = 0;
+  longint unsigned start = now;
+  run_node[n] = 1;
+  while (quiet < 16) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+    quiet = node_empty[n] ? quiet + 1 : 0;
+    if (now > start + longint'(drain_limit)) begin
+      tb_error($sformatf("node %0d not drained after %0d cycles", n, drain_limit));
+      finish(0);
+    end
+  end
+endtask
+
+task automatic run_all();
+  for (int n = 0; n < NODES; n++) run_node[n] = 1;
+  for (int n = 0; n < NODES; n++) wait_idle(n);
+endtask
+
+task automatic drain_all();
+  int quiet = 0;
+  longint unsigned start = now;
+  for (int n = 0; n < NODES; n++) run_node[n] = 1;
+  while (quiet < 16) begin
+    bit empty = u_l2.idle();
+    cycles(1);
+    if (errors != 0) finish(0);
+    for (int n = 0; n < NODES; n++) empty &= node_empty[n];
+    quiet = empty ? quiet + 1 : 0;
+    if (now > start + longint'(drain_limit)) begin
+      tb_error($sformatf("nodes and L2 not drained after %0d cycles", drain_limit));
+      finish(0);
+    end
+  end
+endtask
+
+task automatic wait_event(int n, string what, longint unsigned line, int limit = 5000);
+  longint unsigned start = now;
+  while (u_l2.find_event(n, what, line) < 0) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+    if (now > start + longint'(limit)) begin
+      tb_error($sformatf("node %0d: no '%s' for line 0x%0h within %0d cycles", n, what, line, limit));
+      finish(0);
+    end
+  end
+endtask
+
+function automatic int expect_event(int n, string what, longint unsigned line, int from = 0);
+  int index = u_l2.find_event(n, what, line, from);
+  if (index < 0) tb_error($sformatf("node %0d: expected '%s' for line 0x%0h", n, what, line));
+  return index;
+endfunction
+
+function automatic void expect_no_event(int n, string what, longint unsigned line, int from = 0);
+  int index = u_l2.find_event(n, what, line, from);
+  if (index >= 0)
+    tb_error($sformatf(
+             "node %0d: unexpected '%s' for line 0x%0h in cycle %0d",
+             n,
+             what,
+             line,
+             u_l2.events[index].cycle
+             ));
+endfunction
+
+function automatic void expect_before(int first, int second, string text);
+  if (first < 0 || second < 0) return;
+  if (first >= second) tb_error({"out of order: ", text});
+endfunction
+
+// Loads of enough other lines of the set to push a line out of a node's L1
+function automatic void evict_line(int n, longint unsigned pa);
+  for (int k = 1; k <= 2 * int'(L1_WAYS); k++) begin
+    void'(push_load(n, SIZE_D, (pa & ~64'h3f) + SET_STRIDE * longint'(k)));
+  end
+endfunction
+
+//--------------------------------------------------------------------
+// End of run
+//--------------------------------------------------------------------
+
+// Every node reads back the words it stored in its private pool
+task automatic read_back_private();
+  int lines = sp_model_touched_count();
+  int loads = 0;
+  for (int n = 0; n < NODES; n++) calm_node(n);
+  for (int i = 0; i < lines; i++) begin
+    longint unsigned line = sp_model_touched_line(i);
+    longint unsigned mask = sp_model_touched_mask(i);
+    longint unsigned pa = line << 6;
+    int n;
+    if (pa < PRIVATE_BASE || pa >= PRIVATE_BASE + PRIVATE_SPAN * longint'(NODES)) continue;
+    n = int'((pa - PRIVATE_BASE) / PRIVATE_SPAN);
+    for (int w = 0; w < 8; w++) begin
+      if (mask[8*w+:8] != 0) begin
+        void'(push_load(n, SIZE_D, pa + longint'(8 * w)));
+        loads++;
+      end
+    end
+  end
+  run_all();
+  $display("read-back: %0d private words", loads);
+endtask
+
+// The L2 takes every owned line back with a snoop
+task automatic collect();
+  longint unsigned start = now;
+  u_l2.collecting = 1;
+  cycles(2);
+  while (u_l2.owned_anywhere() || !u_l2.idle()) begin
+    cycles(1);
+    if (errors != 0) return;
+    if (now > start + longint'(drain_limit)) begin
+      tb_error($sformatf("owned lines not collected after %0d cycles", drain_limit));
+      return;
+    end
+  end
+  u_l2.collecting = 0;
+  $display("collection: done in %0d cycles", now - start);
+endtask
+
+// Per node, same-word loads in program order never read a value older in
+// the L2's order than one an earlier load read
+function automatic void check_read_order();
+  int checked = 0;
+  for (int n = 0; n < NODES; n++) begin
+    int last_rank[longint unsigned];
+    for (int p = 0; p < result_value[n].size() && p < op_va[n].size(); p++) begin
+      longint unsigned pa = op_va[n][p];
+      int rank = -2;
+      if (op_store[n][p] || pa < shared_lo || pa >= shared_hi || pa[2:0] != 0) continue;
+      if (result_value[n][p] == sp_model_init_word(pa)) rank = -1;
+      else if (word_history.exists(pa)) begin
+        foreach (word_history[pa][i]) if (word_history[pa][i] == result_value[n][p]) rank = i;
+      end
+      if (rank == -2) continue;
+      checked++;
+      if (last_rank.exists(pa) && rank < last_rank[pa]) begin
+        tb_error($sformatf(
+                 "node %0d op %0d: load of pa 0x%0h read 0x%016h, older in the L2's order than what an earlier load read",
+                 n,
+                 p,
+                 pa,
+                 result_value[n][p]
+                 ));
+      end
+      if (!last_rank.exists(pa) || rank > last_rank[pa]) last_rank[pa] = rank;
+    end
+  end
+  $display("read order: %0d shared loads placed in the L2's order", checked);
+endfunction
+
+task automatic final_checks(output int verdict);
+  verdict = 0;
+  read_back_private();
+  drain_all();
+  if (collect_at_end) collect();
+  if (errors != 0) begin
+    verdict = -1;
+    return;
+  end
+  void'(u_l2.check_memory(shared_lo, shared_hi));
+  if (axiom_judged) begin
+    check_read_order();
+    verdict = sp_ax_check({test_name, ".axiom"});
+    $display("axiomatic checker: verdict %0d (0 allowed, 1 forbidden, other undecided), report in %s.axiom",
+             verdict, test_name);
+  end
+endtask
+
+//--------------------------------------------------------------------
+// Random runs
+//--------------------------------------------------------------------
+
+function automatic void setup_shared(longint unsigned lo, longint unsigned hi, bit judged);
+  shared_lo = lo;
+  shared_hi = hi;
+  axiom_judged = judged;
+  if (judged) sp_ax_shared(lo, hi);
+  collect_at_end = 1;
+endfunction
+
+function automatic void init_shared_words(longint unsigned pa, int lines);
+  for (int w = 0; w < 8 * lines; w++) begin
+    longint unsigned word = pa + 8 * longint'(w);
+    sp_ax_init_word(word, sp_model_init_word(word));
+  end
+endfunction
+
+// Shared pool: eight lines side by side and eight in one L1 set
+function automatic longint unsigned shared_word();
+  if (chance(60)) return SHARED_BASE + 8 * longint'($urandom % 64);
+  return SHARED_BASE + 64'h1000 + SET_STRIDE * longint'($urandom % 8) + 8 * longint'($urandom % 8);
+endfunction
+
+function automatic longint unsigned private_address(int n, mem_size_e size);
+  longint unsigned base = PRIVATE_BASE + PRIVATE_SPAN * longint'(n);
+  int bytes = 1 << size;
+  longint unsigned offset;
+  int pick = $urandom % 100;
+  if (pick < 50) begin
+    offset = longint'($urandom % (256 - bytes + 1));
+  end else if (pick < 75) begin
+    offset = 64'h40 + SET_STRIDE * longint'($urandom % 12) + longint'($urandom % (64 - bytes + 1));
+  end else begin
+    offset = 64'h80_0000 + longint'($urandom % ((1 << 20) - bytes + 1));
+  end
+  if (!chance(20)) offset &= ~longint'(bytes - 1);
+  return base + offset;
+endfunction
+
+task automatic test_random(int ops, int shared_percent);
+  if (shared_percent != 0) begin
+    setup_shared(SHARED_BASE, SHARED_BASE + 64'h1000 + SET_STRIDE * 8, 1);
+    init_shared_words(SHARED_BASE, 8);
+    for (int k = 0; k < 8; k++) init_shared_words(SHARED_BASE + 64'h1000 + SET_STRIDE * longint'(k), 1);
+  end
+  for (int n = 0; n < NODES; n++) begin
+    busy_node(n);
+    for (int i = 0; i < ops; i++) begin
+      if (chance(shared_percent)) begin
+        longint unsigned pa = shared_word();
+        if (chance(40)) void'(push_store(n, SIZE_D, pa, unique_value(n)));
+        else void'(push_load(n, SIZE_D, pa));
+      end else begin
+        mem_size_e size = random_size();
+        longint unsigned va = private_address(n, size);
+        if (chance(40)) void'(push_store(n, size, va, random_data()));
+        else void'(node_push(n, 0, size, chance(50), va, 0));
+      end
+    end
+  end
+  run_all();
+endtask
+
+// One hot word that every node loads and stores, with random operand delays
+// so that same-address loads issue out of order
+task automatic test_hot_word(int ops);
+  longint unsigned hot = SHARED_BASE + 64'h2000 + 8 * 3;
+  setup_shared(SHARED_BASE, SHARED_BASE + 64'h10_0000, 1);
+  init_shared_words(hot & ~64'h3f, 1);
+  for (int k = 1; k <= 2 * int'(L1_WAYS); k++) init_shared_words((hot & ~64'h3f) + SET_STRIDE * longint'(k), 1);
+  for (int n = 0; n < NODES; n++) begin
+    busy_node(n);
+    knobs[n].delay_max = 20;
+    knobs[n].flush_per_mille = 2;
+    for (int i = 0; i < ops; i++) begin
+      int pick = $urandom % 100;
+      if (pick < 25) void'(push_store(n, SIZE_D, hot, unique_value(n)));
+      else if (pick < 90) void'(push_load(n, SIZE_D, hot));
+      else if (pick < 95) void'(push_load(n, SIZE_D, (hot & ~64'h3f) + SET_STRIDE * longint'(1 + $urandom % (2 * L1_WAYS))));
+      else void'(push_store(n, random_size(), private_address(n, SIZE_D), random_data()));
+    end
+  end
+  run_all();
+endtask
+
+//--------------------------------------------------------------------
+// Protocol counterexamples, two nodes
+//--------------------------------------------------------------------
+
+// Lines of the directed tests sit outside both pools; their values are
+// checked by the reference model, so each node writes its own bytes
+function automatic longint unsigned directed_line(int k);
+  return DIRECTED_BASE + 64'h1000 * longint'(k) + 64'h40;
+endfunction
+
+task automatic directed_setup();
+  u_l2.keep_events = 1;
+  collect_at_end = 1;
+  for (int n = 0; n < NODES; n++) calm_node(n);
+endtask
+
+task automatic test_snoop_before_compack();
+  longint unsigned x = directed_line(0);
+  int ack, snoop, answer, data_b;
+  directed_setup();
+  u_l2.share_percent = 0;
+  u_l2.hold_ack[NODE_A] = 1;
+  void'(push_load(NODE_A, SIZE_D, x));
+  run_node[NODE_A] = 1;
+  wait_event(NODE_A, "Data", x >> 6);
+  void'(push_load(NODE_B, SIZE_D, x));
+  run_node[NODE_B] = 1;
+  wait_cycles_checked(300);
+  expect_no_event(NODE_B, "GetS", x >> 6);
+  expect_no_event(NODE_A, "SnpShared", x >> 6);
+  u_l2.hold_ack[NODE_A] = 0;
+  run_all();
+  ack = expect_event(NODE_A, "CompAck", x >> 6);
+  snoop = expect_event(NODE_A, "SnpShared", x >> 6);
+  answer = expect_event(NODE_A, "SnoopAck", x >> 6);
+  data_b = expect_event(NODE_B, "Data", x >> 6);
+  expect_before(ack, snoop, "A's CompAck before the snoop to A");
+  expect_before(answer, data_b, "A's snoop answer before B's data");
+  // A keeps its copy in S, so a second load of X sends nothing
+  void'(push_load(NODE_A, SIZE_D, x));
+  run_all();
+  if (u_l2.find_event(NODE_A, "GetS", x >> 6, ack) >= 0) tb_error("A lost X to a SnpShared");
+endtask
+
+task automatic test_snoop_hits_writeback();
+  longint unsigned x = directed_line(1);
+  int answer;
+  directed_setup();
+  u_l2.share_percent = 0;
+  void'(push_load(NODE_A, SIZE_D, x));
+  void'(push_store(NODE_A, SIZE_D, x, random_data()));
+  wait_empty(NODE_A);
+  u_l2.hold_putm[NODE_A] = 1;
+  evict_line(NODE_A, x);
+  run_node[NODE_A] = 1;
+  wait_event(NODE_A, "PutM received", x >> 6);
+  void'(push_load(NODE_B, SIZE_D, x));
+  wait_idle(NODE_B);
+  answer = expect_event(NODE_A, "SnoopAckData", x >> 6);
+  expect_no_event(NODE_A, "PutM", x >> 6);
+  u_l2.hold_putm[NODE_A] = 0;
+  run_all();
+  expect_before(answer, expect_event(NODE_A, "PutM stale", x >> 6), "snoop answer before the stale PutM");
+  expect_no_event(NODE_A, "PutM", x >> 6);
+endtask
+
+task automatic test_stale_putm();
+  longint unsigned x = directed_line(2);
+  directed_setup();
+  void'(push_store(NODE_A, SIZE_D, x, random_data()));
+  wait_empty(NODE_A);
+  u_l2.hold_putm[NODE_A] = 1;
+  evict_line(NODE_A, x);
+  run_node[NODE_A] = 1;
+  wait_event(NODE_A, "PutM received", x >> 6);
+  void'(push_store(NODE_B, SIZE_D, x + 8, random_data()));
+  wait_empty(NODE_B);
+  void'(expect_event(NODE_A, "SnoopAckData", x >> 6));
+  evict_line(NODE_B, x);
+  wait_idle(NODE_B);
+  wait_event(NODE_B, "PutM", x >> 6);
+  u_l2.hold_putm[NODE_A] = 0;
+  run_all();
+  void'(expect_event(NODE_A, "PutM stale", x >> 6));
+  expect_no_event(NODE_A, "PutM", x >> 6);
+  // Both nodes read A's and B's bytes back
+  void'(push_load(NODE_A, SIZE_D, x + 8));
+  void'(push_load(NODE_B, SIZE_D, x));
+  run_all();
+endtask
+
+task automatic test_upgrade_after_losing_copy();
+  longint unsigned x = directed_line(3);
+  directed_setup();
+  void'(push_load(NODE_A, SIZE_D, x));
+  wait_idle(NODE_A);
+  void'(push_load(NODE_B, SIZE_D, x));
+  wait_idle(NODE_B);
+  u_l2.hold_req[NODE_A] = 1;
+  void'(push_store(NODE_A, SIZE_D, x, random_data()));
+  run_node[NODE_A] = 1;
+  for (int t = 0; !(l2_req_valid[NODE_A] && l2_req_op[NODE_A] == L2_UPGRADE &&
+                    longint'(l2_req_line[NODE_A]) == x >> 6); t++) begin
+    if (t > 5000) begin
+      tb_error("A presented no Upgrade for X");
+      finish(0);
+    end
+    wait_cycles_checked(1);
+  end
+  void'(push_store(NODE_B, SIZE_D, x + 8, random_data()));
+  wait_empty(NODE_B);
+  void'(expect_event(NODE_B, "UpgradeAck", x >> 6));
+  u_l2.hold_req[NODE_A] = 0;
+  run_all();
+  void'(expect_event(NODE_A, "Upgrade answered with Data", x >> 6));
+  void'(push_load(NODE_A, SIZE_D, x + 8));
+  void'(push_load(NODE_B, SIZE_D, x));
+  run_all();
+endtask
+
+task automatic test_evict_during_upgrade();
+  longint unsigned x = directed_line(4);
+  int upgrade;
+  directed_setup();
+  void'(push_load(NODE_A, SIZE_D, x));
+  wait_idle(NODE_A);
+  void'(push_load(NODE_B, SIZE_D, x));
+  wait_idle(NODE_B);
+  u_l2.hold_line[x>>6] = 1;
+  void'(push_store(NODE_A, SIZE_D, x, random_data()));
+  run_node[NODE_A] = 1;
+  wait_event(NODE_B, "SnoopAck", x >> 6);
+  upgrade = expect_event(NODE_A, "Upgrade", x >> 6);
+  evict_line(NODE_A, x);
+  wait_cycles_checked(400);
+  u_l2.hold_line.delete(x >> 6);
+  run_all();
+  void'(expect_event(NODE_A, "UpgradeAck", x >> 6, upgrade));
+  expect_no_event(NODE_A, "Upgrade answered with Data", x >> 6);
+  void'(push_load(NODE_A, SIZE_D, x));
+  void'(push_load(NODE_B, SIZE_D, x));
+  run_all();
+endtask
+
+task automatic test_reset_requester_during_snoop();
+  longint unsigned x = directed_line(5);
+  int dropped;
+  directed_setup();
+  void'(push_store(NODE_A, SIZE_D, x, random_data()));
+  wait_empty(NODE_A);
+  u_l2.hold_snoops[NODE_A] = 1;
+  void'(push_load(NODE_B, SIZE_D, x));
+  run_node[NODE_B] = 1;
+  wait_event(NODE_B, "GetS", x >> 6);
+  reset_node(NODE_B, 3);
+  dropped = expect_event(NODE_B, "transaction dropped while snooping", x >> 6);
+  if (!u_l2.txn.exists(x >> 6)) tb_error("the L2 closed X before A's snoop answer");
+  u_l2.hold_snoops[NODE_A] = 0;
+  run_all();
+  expect_before(dropped, expect_event(NODE_A, "SnoopAckData", x >> 6),
+                "B's reset before A's snoop answer");
+  // B's load is replayed after its reset and must see A's store
+  void'(expect_event(NODE_B, "Data", x >> 6, dropped));
+  if (u_l2.find_event(NODE_B, "GetS", x >> 6, dropped) < 0) tb_error("B sent no GetS after its reset");
+endtask
+
+//--------------------------------------------------------------------
+// Reset of one node in mid-traffic
+//--------------------------------------------------------------------
+
+task automatic reset_node(int n, int length);
+  @(negedge clk);
+  rst_n[n] = 0;
+  repeat (length) @(negedge clk);
+  rst_n[n] = 1;
+endtask
+
+// The reset node's dirty private lines are lost: the model takes the L2's bytes
+function automatic void resync_node(int n);
+  int lines = sp_model_touched_count();
+  longint unsigned lo = PRIVATE_BASE + PRIVATE_SPAN * longint'(n);
+  for (int i = 0; i < lines; i++) begin
+    longint unsigned pa = sp_model_touched_line(i) << 6;
+    if (pa < lo || pa >= lo + PRIVATE_SPAN) continue;
+    for (int w = 0; w < 8; w++) sp_model_set_word(pa + longint'(8 * w), u_l2.read_word(pa + longint'(8 * w)));
+  end
+  sp_model_forget_core(n);
+endfunction
+
+// Node A stores to a few lines that the other nodes only load, and is reset
+// three times. A store A loses never reaches the L2, so the checker does not
+// judge these words; every load of them must return the initial value or a
+// value A stored there.
+task automatic test_reset_mid();
+  longint unsigned region = SHARED_BASE + 64'h8000;
+  setup_shared(region, region + 64'h100, 0);
+  for (int n = 0; n < NODES; n++) begin
+    busy_node(n);
+    for (int i = 0; i < 2500; i++) begin
+      if (chance(30)) begin
+        longint unsigned pa = region + 8 * longint'($urandom % 32);
+        if (n == NODE_A && chance(50)) void'(push_store(n, SIZE_D, pa, unique_value(n)));
+        else void'(push_load(n, SIZE_D, pa));
+      end else begin
+        mem_size_e size = random_size();
+        longint unsigned va = private_address(n, size);
+        if (chance(40)) void'(push_store(n, size, va, random_data()));
+        else void'(node_push(n, 0, size, chance(50), va, 0));
+      end
+    end
+  end
+  for (int n = 0; n < NODES; n++) run_node[n] = 1;
+  for (int r = 0; r < 3; r++) begin
+    int length = rand_range(1, 6);
+    longint unsigned released;
+    wait_cycles_checked(rand_range(800, 1600));
+    reset_node(NODE_A, length);
+    resync_node(NODE_A);
+    knobs[NODE_A] = '{0, 0, 0, 100, 100, 20};
+    clear_first_dispatch[NODE_A] = 1;
+    wait (!rst_status[NODE_A]);
+    released = now;
+    wait_cycles_checked(20);
+    $display("reset %0d of node %0d: %0d cycles long, o_rst_status fell in cycle %0d, first dispatch in cycle %0d",
+             r, NODE_A, length, released, node_first_dispatch[NODE_A]);
+    if (!node_idle[NODE_A] && node_first_dispatch[NODE_A] != released)
+      tb_error("no dispatch in the first cycle after reset although the program had work");
+    busy_node(NODE_A);
+  end
+  run_all();
+  for (int n = 0; n < NODES; n++) begin
+    for (int p = 0; p < result_value[n].size(); p++) begin
+      longint unsigned pa = op_va[n][p];
+      if (op_store[n][p] || pa < region || pa >= region + 64'h100) continue;
+      if (result_value[n][p] != sp_model_init_word(pa) &&
+          !(stored_value.exists(pa) && stored_value[pa].exists(result_value[n][p])))
+        tb_error($sformatf("node %0d op %0d: load of pa 0x%0h read 0x%016h, which nobody stored there",
+                           n, p, pa, result_value[n][p]));
+    end
+  end
+endtask
+
+//--------------------------------------------------------------------
+
+task automatic run_test(string name);
+  case (name)
+    "random": test_random(3000, 35);
+    "random_private": test_random(3000, 0);
+    "hot_word": test_hot_word(1500);
+    "snoop_before_compack": test_snoop_before_compack();
+    "snoop_hits_writeback": test_snoop_hits_writeback();
+    "stale_putm": test_stale_putm();
+    "upgrade_after_losing_copy": test_upgrade_after_losing_copy();
+    "evict_during_upgrade": test_evict_during_upgrade();
+    "reset_requester_during_snoop": test_reset_requester_during_snoop();
+    "reset_mid": test_reset_mid();
+    default: begin
+      tb_error({"unknown test ", name});
+      finish(0);
+    end
+  endcase
+endtask

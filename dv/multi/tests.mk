@@ -1,0 +1,41 @@
+# Multi-node tests: two or four sp_lsu nodes over one L2 model, judged by the
+# reference model per node and by the axiomatic checker on shared words
+
+MULTI_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv \
+                 dv/multi/tb_multi.sv
+AXIOM_C := dv/model/sp_axiom.c
+MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model.c \
+              dv/model/sp_ref_model.h $(AXIOM_C) dv/multi/tests.mk $(RTL_SOURCES)
+
+# Builds as build:nodes
+MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
+
+MULTI_TESTS := random hot_word snoop_before_compack snoop_hits_writeback stale_putm \
+               upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
+               reset_mid random_private
+MULTI_TESTS_FOUR := random hot_word
+
+build/multi_%/Vtb_multi: $(MULTI_DEPS)
+	@mkdir -p $(@D)
+	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
+	gcc -O2 -Wall -Idv/model -c $(AXIOM_C) -o $(@D)/sp_axiom.o
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_multi --top-module tb_multi -Idv/tb \
+	  -Idv/multi +define+SP_AXIOM $(PARAMS_$(word 1,$(subst _n, ,$*))) \
+	  -GNODES=$(word 2,$(subst _n, ,$*)) -F $(RTL_F) -F $(MACROS_F) $(MULTI_SOURCES) \
+	  $(abspath $(@D))/sp_ref_model.o $(abspath $(@D))/sp_axiom.o \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# One test: name, build directory, test plusarg, seed
+define multi_test
+TESTS += $(1)
+run-$(1): build/multi_$(2)/Vtb_multi
+	@mkdir -p build/multi_$(2)/$(1)
+	cd build/multi_$(2)/$(1) && ../Vtb_multi +test=$(3) +seed=$(4) $(VERILATOR_RUN_FLAGS) | tee run.log
+	@grep -q '^PASS $(3):' build/multi_$(2)/$(1)/run.log
+endef
+
+$(foreach b,$(MULTI_BUILDS),$(eval TEST_PREREQS += build/multi_$(subst :,_n,$(b))/Vtb_multi))
+$(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+$(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR),\
+  $(eval $(call multi_test,top_multi_$(t)_four_$(b),$(b)_n4,$(t),1))))

@@ -536,6 +536,38 @@ module tb_miss_unit
     cases_run++;
   endtask
 
+  // GetM, then the line leaves as a PutM that a SnpUnique overtakes: the
+  // answer comes from the write-back buffer and the PutM is stale
+  task automatic case_stale_putm();
+    line_addr_t x = some_line(15);
+    line_data_t d0 = random_line();
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    do_reset();
+    own(x, 1'b0, '0, fb);
+    expect_req(L2_GETM, x, req);
+    if (int'(req.id) != fb) fail($sformatf("GetM id %0d, fill buffer %0d", req.id, fb));
+    respond(L2_DATA, fb, MESI_M, d0);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    if (!cache.exists(x) || cache[x].state != MESI_M) fail("GetM not installed in M");
+    req_ready = 1'b0;
+    evict_line(x);
+    send_snoop(L2_SNP_UNIQUE, x, 11);
+    expect_ack(L2_SNOOP_ACK_DATA, 11, ack);
+    if (ack.data != d0) fail("SnoopAckData after GetM carries other data");
+    req_ready = 1'b1;
+    expect_req(L2_PUTM, x, req);
+    if (req.data != d0) fail("stale PutM carries other data");
+    respond(L2_PUT_ACK, int'(req.id), MESI_I, '0);
+    own(x, 1'b0, '0, fb);
+    expect_req(L2_GETM, x, req);
+    respond(L2_DATA, fb, MESI_M, d0);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
   // An Upgrade whose shared copy a SnpUnique took gets Data in M
   task automatic case_upgrade_after_losing_copy();
     line_addr_t x = some_line(4);
@@ -695,6 +727,7 @@ module tb_miss_unit
       case_snoop_states();
       case_snoop_hits_writeback(1'b0);
       case_snoop_hits_writeback(1'b1);
+      case_stale_putm();
       case_upgrade_after_losing_copy();
       case_snoop_around_fill();
       case_reset_during_snoop();
@@ -704,7 +737,7 @@ module tb_miss_unit
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 13 || checks < 50) fail("the run missed a case");
+    if (cases_run != 15 || checks < 50) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

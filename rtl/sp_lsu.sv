@@ -207,6 +207,7 @@ module sp_lsu
 
   // Ordering unit
   bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc;
+  bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc_kept;
   cmpl_t                                       bar_cmpl;
   // verilator lint_off UNUSEDSIGNAL
   // No reader until the load queue takes re-execution requests
@@ -277,7 +278,7 @@ module sp_lsu
   ) u_ordering (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_bar_alloc     (bar_alloc),
+      .i_bar_alloc     (bar_alloc_kept),
       .i_lq_tail       (o_lq_tail),
       .i_sq_tail       (o_sq_tail),
       .i_flush_valid   (i_flush_valid),
@@ -296,10 +297,18 @@ module sp_lsu
 
   // The load queue does not yet count unperformed loads, report performs or
   // take re-execution requests. Until it does, a fence's R predecessor set is
-  // met at once and its R successor set re-executes nothing.
+  // dropped, so that a load ahead of it in its own group cannot hold it
+  // forever, and its R successor set re-executes nothing.
   assign ld_unperf = '0;
   assign ld_perf = '0;
   assign reexec_ready = 1'b1;
+
+  always_comb begin
+    bar_alloc_kept = bar_alloc;
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      bar_alloc_kept[k].pred.r = 1'b0;
+    end
+  end
 
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),

@@ -356,6 +356,18 @@ module sp_ordering
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       BAR_CNT_W'(fences_before[DISP_SLOTS]) <= free_r);
 
+  bar_vec_t alloc_hit;
+
+  always_comb begin
+    alloc_hit = '0;
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      if (is_fence[k]) alloc_hit[alloc_entry[k]] = 1'b1;
+    end
+  end
+
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_r) == '0);
+
   a_no_fence_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> is_fence == '0);
 

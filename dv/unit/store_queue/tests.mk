@@ -20,3 +20,23 @@ run-unit_store_queue: build/unit_store_queue/Vtb_store_queue
 
 run-unit_store_queue_min: build/unit_store_queue_min/Vtb_store_queue
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
+
+# Store drain release and same-address order, at the largest and smallest
+# write-combine buffers
+SD_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_store_drain.sv dv/unit/store_queue/tb_store_drain.sv
+
+TESTS += unit_store_drain unit_store_drain_min
+
+build/unit_store_drain/Vtb_store_drain: $(SD_UNIT_SOURCES) $(VLT_WAIVERS)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_store_drain \
+	  --top-module tb_store_drain -GWC_ENTRIES=8 $(SD_UNIT_SOURCES)
+
+build/unit_store_drain_min/Vtb_store_drain: $(SD_UNIT_SOURCES) $(VLT_WAIVERS)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_store_drain \
+	  --top-module tb_store_drain -GWC_ENTRIES=2 $(SD_UNIT_SOURCES)
+
+run-unit_store_drain: build/unit_store_drain/Vtb_store_drain
+	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
+
+run-unit_store_drain_min: build/unit_store_drain_min/Vtb_store_drain
+	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)

@@ -15,6 +15,7 @@ sp_load_pipe.sv
 sp_load_pipe_align.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
+sp_mdp.sv
 sp_miss_unit.sv
 sp_miss_unit_wb.sv
 sp_sta_pipe.sv

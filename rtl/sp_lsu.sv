@@ -228,6 +228,13 @@ module sp_lsu
   fb_id_t                                      install_done_id;
   evict_t                                      evict;
 
+  // Dependence prediction
+  // verilator lint_off UNUSEDSIGNAL
+  // The load queue takes the predictions once it waits on them
+  mdp_dep_t     [DISP_SLOTS-1:0]               mdp_dep;
+  // verilator lint_on UNUSEDSIGNAL
+  mdp_train_t                                  mdp_train;
+
   sp_dispatch #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
@@ -252,6 +259,26 @@ module sp_lsu
       .o_sq_tail      (o_sq_tail),
       .o_bar_free     (o_bar_free)
   );
+
+  sp_mdp #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_mdp (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_disp_valid    (i_disp_valid),
+      .i_disp_op       (i_disp_op),
+      .i_sq_alloc      (sq_alloc),
+      .i_flush_valid   (i_flush_valid),
+      .i_sq_flush_hit  (sq_flush_hit),
+      .i_sq_flush_tail (sq_flush_tail),
+      .i_sta_done_valid(sta_done_valid),
+      .i_sta_done_idx  (sta_done_idx),
+      .i_train         (mdp_train),
+      .o_dep           (mdp_dep)
+  );
+
+  // No training until the load queue reports its violations to the predictor
+  assign mdp_train = '0;
 
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),

@@ -1,0 +1,374 @@
+// Memory dependence predictor (store sets)
+//
+// A hash of each dispatched op's PC reads the store-set table (SSIT), four read
+// ports in flops, one per slot. A store with a valid set writes its store-queue
+// position into the last-fetched-store table (LFST) entry of that set, and a
+// load with a valid set depends on the store named there, or on an older store
+// of its set in the same dispatch group. Violations put the load and the store
+// into one set, and every SSIT entry is dropped each CLEAR_PERIOD cycles.
+module sp_mdp
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned SQ_ENTRIES   = 56,
+    parameter int unsigned SSIT_ENTRIES = 1024,
+    parameter int unsigned LFST_ENTRIES = 128,
+    parameter int unsigned CLEAR_PERIOD = 65536
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      [DISP_SLOTS-1:0] i_disp_valid,
+    input disp_op_t  [DISP_SLOTS-1:0] i_disp_op,
+    input sq_alloc_t [DISP_SLOTS-1:0] i_sq_alloc,
+
+    input logic    i_flush_valid,
+    input logic    i_sq_flush_hit,
+    input sq_pos_t i_sq_flush_tail,
+
+    input logic                i_sta_done_valid,
+    input logic [SQ_IDX_W-1:0] i_sta_done_idx,
+
+    input mdp_train_t i_train,
+
+    output mdp_dep_t [DISP_SLOTS-1:0] o_dep
+);
+
+  localparam int unsigned INDEX_W = $clog2(SSIT_ENTRIES);
+  localparam int unsigned STORE_SET_W = $clog2(LFST_ENTRIES);
+  localparam int unsigned CLEAR_W = $clog2(CLEAR_PERIOD);
+  localparam int unsigned ENTRY_W = $clog2(SQ_ENTRIES);
+
+  typedef logic [INDEX_W-1:0] ssit_index_t;
+  typedef logic [STORE_SET_W-1:0] store_set_t;
+
+  // Fold the PC above bit 0 into a table index. Bit 0 is always zero for
+  // 2-byte aligned instructions.
+  function automatic ssit_index_t pc_index(va_t pc);
+    ssit_index_t index;
+    index = '0;
+    for (int unsigned b = 1; b < VA_W; b++) begin
+      index[(b-1)%INDEX_W] ^= pc[b];
+    end
+    return index;
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Tables
+  //--------------------------------------------------------------------
+
+  logic        [SSIT_ENTRIES-1:0] ssit_valid_r;
+  logic        [SSIT_ENTRIES-1:0] ssit_valid_nxt;
+  store_set_t                     ssit_set_r     [SSIT_ENTRIES];
+
+  logic        [LFST_ENTRIES-1:0] lfst_valid_r;
+  logic        [LFST_ENTRIES-1:0] lfst_valid_nxt;
+  sq_pos_t                        lfst_pos_r     [LFST_ENTRIES];
+  sq_pos_t                        lfst_pos_nxt   [LFST_ENTRIES];
+
+  // SSIT index of the store in each store-queue entry, for training
+  ssit_index_t                    store_index_r  [  SQ_ENTRIES];
+
+  //--------------------------------------------------------------------
+  // Lookup
+  //--------------------------------------------------------------------
+
+  logic        [  DISP_SLOTS-1:0] is_load;
+  logic        [  DISP_SLOTS-1:0] is_store;
+  ssit_index_t [  DISP_SLOTS-1:0] slot_index;
+  logic        [  DISP_SLOTS-1:0] slot_in_set;
+  store_set_t  [  DISP_SLOTS-1:0] slot_set;
+  logic        [  DISP_SLOTS-1:0] store_in_set;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      is_load[k] = i_disp_valid[k] &&
+          (i_disp_op[k].kind == KIND_LOAD || i_disp_op[k].kind == KIND_LR);
+      is_store[k] = i_sq_alloc[k].valid;
+      slot_index[k] = pc_index(i_disp_op[k].pc);
+      slot_in_set[k] = ssit_valid_r[slot_index[k]];
+      slot_set[k] = ssit_set_r[slot_index[k]];
+      store_in_set[k] = is_store[k] && slot_in_set[k];
+    end
+  end
+
+  // Last store of the load's set: an older slot of this group, else the LFST
+  logic [DISP_SLOTS-1:0] group_hit;
+  sq_pos_t [DISP_SLOTS-1:0] group_pos;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      group_hit[k] = 1'b0;
+      group_pos[k] = '0;
+      for (int unsigned j = 0; j < k; j++) begin
+        if (store_in_set[j] && slot_set[j] == slot_set[k]) begin
+          group_hit[k] = 1'b1;
+          group_pos[k] = i_sq_alloc[j].pos;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      o_dep[k].valid = is_load[k] && slot_in_set[k] && (group_hit[k] || lfst_valid_r[slot_set[k]]);
+      o_dep[k].pos   = group_hit[k] ? group_pos[k] : lfst_pos_r[slot_set[k]];
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // LFST update
+  //--------------------------------------------------------------------
+
+  // An entry is dropped when its store resolves its address or is flushed. The
+  // index compare is exact because a valid entry always names a store that is
+  // still in the queue without its address, and no two entries name one store.
+  // Dispatch writes come last, so a new store of the set replaces an entry that
+  // resolves in the same cycle.
+  always_comb begin
+    for (int unsigned s = 0; s < LFST_ENTRIES; s++) begin
+      lfst_valid_nxt[s] = lfst_valid_r[s];
+      lfst_pos_nxt[s]   = lfst_pos_r[s];
+
+      if (i_sta_done_valid && lfst_pos_r[s].idx == i_sta_done_idx) begin
+        lfst_valid_nxt[s] = 1'b0;
+      end
+      if (i_flush_valid && i_sq_flush_hit && !sq_older(lfst_pos_r[s], i_sq_flush_tail)) begin
+        lfst_valid_nxt[s] = 1'b0;
+      end
+
+      for (int unsigned j = 0; j < DISP_SLOTS; j++) begin
+        if (store_in_set[j] && slot_set[j] == STORE_SET_W'(s)) begin
+          lfst_valid_nxt[s] = 1'b1;
+          lfst_pos_nxt[s]   = i_sq_alloc[j].pos;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfst_valid_r <= '0;
+    end else begin
+      lfst_valid_r <= lfst_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 0; s < LFST_ENTRIES; s++) begin
+      lfst_pos_r[s] <= lfst_pos_nxt[s];
+    end
+  end
+
+  // Store PCs by queue entry
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      if (is_store[k]) begin
+        store_index_r[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] <= slot_index[k];
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Periodic clearing
+  //--------------------------------------------------------------------
+
+  logic [CLEAR_W-1:0] clear_count_r;
+  logic               clear_now;
+
+  assign clear_now = clear_count_r == CLEAR_W'(CLEAR_PERIOD - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_count_r <= '0;
+    end else if (clear_now) begin
+      clear_count_r <= '0;
+    end else begin
+      clear_count_r <= clear_count_r + 1'b1;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Training
+  //--------------------------------------------------------------------
+
+  // The violation is taken into a register and applied one cycle later, so the
+  // table reads behind it start from a flop. The store's PC is read at once,
+  // while the violation still names a live store-queue entry.
+  logic        train_valid_r;
+  ssit_index_t train_load_index_r;
+  ssit_index_t train_store_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_valid_r <= 1'b0;
+    end else begin
+      train_valid_r <= i_train.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_train.valid) begin
+      train_load_index_r  <= pc_index(i_train.load_pc);
+      train_store_index_r <= store_index_r[i_train.store_idx[ENTRY_W-1:0]];
+    end
+  end
+
+  logic       load_in_set;
+  logic       store_has_set;
+  store_set_t load_set;
+  store_set_t store_set;
+  store_set_t train_set;
+  store_set_t next_set_r;
+  logic       new_set;
+
+  // A training in the clearing cycle finds the table already empty
+  assign load_in_set = ssit_valid_r[train_load_index_r] && !clear_now;
+  assign store_has_set = ssit_valid_r[train_store_index_r] && !clear_now;
+  assign load_set = ssit_set_r[train_load_index_r];
+  assign store_set = ssit_set_r[train_store_index_r];
+
+  // Store-set merge: a fresh set for two strays, else the one set there is,
+  // else the smaller id
+  always_comb begin
+    new_set = 1'b0;
+    if (load_in_set && store_has_set) begin
+      train_set = load_set < store_set ? load_set : store_set;
+    end else if (load_in_set) begin
+      train_set = load_set;
+    end else if (store_has_set) begin
+      train_set = store_set;
+    end else begin
+      train_set = next_set_r;
+      new_set   = train_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_set_r <= '0;
+    end else if (new_set) begin
+      next_set_r <= next_set_r + 1'b1;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // SSIT update
+  //--------------------------------------------------------------------
+
+  // A training write in the clearing cycle survives the clear
+  always_comb begin
+    ssit_valid_nxt = clear_now ? '0 : ssit_valid_r;
+    if (train_valid_r) begin
+      ssit_valid_nxt[train_load_index_r]  = 1'b1;
+      ssit_valid_nxt[train_store_index_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ssit_valid_r <= '0;
+    end else begin
+      ssit_valid_r <= ssit_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (train_valid_r) begin
+      ssit_set_r[train_load_index_r]  <= train_set;
+      ssit_set_r[train_store_index_r] <= train_set;
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (SSIT_ENTRIES < 2 || SSIT_ENTRIES != 2 ** INDEX_W) begin : g_bad_ssit_entries
+    $error("sp_mdp: SSIT_ENTRIES %0d is not a power of two", SSIT_ENTRIES);
+  end
+  if (LFST_ENTRIES < 2 || LFST_ENTRIES != 2 ** STORE_SET_W) begin : g_bad_lfst_entries
+    $error("sp_mdp: LFST_ENTRIES %0d is not a power of two", LFST_ENTRIES);
+  end
+  if (CLEAR_PERIOD < 2) begin : g_bad_clear_period
+    $error("sp_mdp: CLEAR_PERIOD %0d is below 2", CLEAR_PERIOD);
+  end
+  if (SQ_ENTRIES < 12 || SQ_ENTRIES > SQ_MAX) begin : g_bad_sq_entries
+    $error("sp_mdp: SQ_ENTRIES %0d is outside 12 to %0d", SQ_ENTRIES, SQ_MAX);
+  end
+
+  // Store-queue entries named by valid LFST entries, and any named twice
+  logic [SQ_MAX-1:0] lfst_named;
+  logic              lfst_named_twice;
+  logic [SQ_MAX-1:0] sq_in_range;
+
+  always_comb begin
+    lfst_named = '0;
+    lfst_named_twice = 1'b0;
+    for (int unsigned s = 0; s < LFST_ENTRIES; s++) begin
+      if (lfst_valid_r[s]) begin
+        lfst_named_twice |= lfst_named[lfst_pos_r[s].idx];
+        lfst_named[lfst_pos_r[s].idx] = 1'b1;
+      end
+    end
+  end
+
+  assign sq_in_range = (SQ_MAX)'((65)'(1) << SQ_ENTRIES) - 1'b1;
+
+  // Entries left at or younger than the last flush's rollback tail
+  logic    flush_seen_r;
+  sq_pos_t flush_tail_seen_r;
+  logic    lfst_left_behind;
+
+  always_ff @(posedge i_clk) begin
+    flush_seen_r <= i_rst_n && i_flush_valid && i_sq_flush_hit;
+    flush_tail_seen_r <= i_sq_flush_tail;
+  end
+
+  always_comb begin
+    lfst_left_behind = 1'b0;
+    for (int unsigned s = 0; s < LFST_ENTRIES; s++) begin
+      lfst_left_behind |= lfst_valid_r[s] && !sq_older(lfst_pos_r[s], flush_tail_seen_r);
+    end
+  end
+
+  logic [DISP_SLOTS-1:0] dep_valid;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      dep_valid[k] = o_dep[k].valid;
+    end
+  end
+
+  // Inputs
+  a_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_disp_valid, i_flush_valid, i_sta_done_valid, i_train.valid}
+  ));
+
+  a_no_store_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> is_store == '0);
+
+  a_sta_done_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sta_done_valid |-> 32'(i_sta_done_idx) < SQ_ENTRIES);
+
+  a_train_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_train.valid |-> 32'(i_train.store_idx) < SQ_ENTRIES);
+
+  // Tables
+  a_lfst_one_entry_per_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lfst_named_twice);
+
+  a_lfst_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lfst_named & ~sq_in_range) == '0);
+
+  a_flush_drops_younger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_seen_r |-> !lfst_left_behind);
+
+  // Outputs
+  a_dep_only_for_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dep_valid & ~is_load) == '0);
+
+  a_dep_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(dep_valid));
+`endif
+
+endmodule

@@ -253,6 +253,9 @@ module sp_lsu
   logic                                        dc_snoop_ready;
   snoop_rsp_t                                  dc_snoop_rsp;
 
+  // Dependence prediction
+  mdp_train_t                                  mdp_train;
+
   sp_dispatch #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
@@ -303,6 +306,23 @@ module sp_lsu
       .o_bar_free      (o_bar_free)
   );
 
+  sp_mdp #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_mdp (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_disp_valid    (i_disp_valid),
+      .i_disp_op       (i_disp_op),
+      .i_sq_alloc      (sq_alloc),
+      .i_flush_valid   (i_flush_valid),
+      .i_sq_flush_hit  (sq_flush_hit),
+      .i_sq_flush_tail (sq_flush_tail),
+      .i_sta_done_valid(sta_done_valid),
+      .i_sta_done_idx  (sta_done_idx),
+      .i_train         (mdp_train),
+      .o_dep           (lq_alloc_dep)
+  );
+
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -335,7 +355,7 @@ module sp_lsu
       .o_reexec_ready    (reexec_ready),
       .o_viol_valid      (o_viol_valid),
       .o_viol_age        (o_viol_age),
-      .o_mdp_train       (),
+      .o_mdp_train       (mdp_train),
       .o_ld_perf         (ld_perf),
       .o_unperf_cnt      (ld_unperf),
       .i_sq_head         (sq_head),
@@ -591,9 +611,6 @@ module sp_lsu
       .i_fb_busy      (fb_busy),
       .o_wc_done      (wc_done)
   );
-
-  // No predicted dependences until the predictor drives them
-  assign lq_alloc_dep = '0;
 
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;

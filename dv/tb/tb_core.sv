@@ -612,12 +612,23 @@ module tb_core
     end
   endfunction
 
+  // An entry may be free in the cycle its fence's completion is on o_cmpl
+  function automatic int completing_fences();
+    int count = 0;
+    for (int k = 0; k < 2; k++) begin
+      age_t a = i_cmpl[k].age;
+      if (i_cmpl[k].valid && in_window(a) && inst[a].valid && inst[a].fence && !inst[a].done)
+        count++;
+    end
+    return count;
+  endfunction
+
   function automatic void check_credits();
     if (flush_cycle == now - 1 && (i_lq_free != 0 || i_sq_free != 0 || i_bar_free != 0)) begin
       tb_error($sformatf(
                "credits %0d/%0d/%0d in the cycle after a flush", i_lq_free, i_sq_free, i_bar_free));
     end
-    if (int'(i_bar_free) > bar_entries - open_fences) begin
+    if (int'(i_bar_free) > bar_entries - open_fences + completing_fences()) begin
       tb_error($sformatf(
                "o_bar_free %0d with %0d fences not yet complete in %0d entries",
                i_bar_free,

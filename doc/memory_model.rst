@@ -1,8 +1,8 @@
 Saltpan-LSU memory model
 ========================
 
-Saltpan-LSU implements a weak memory model that is other-multi-copy-atomic:
-a store becomes visible to every other node at once, although its own node may
+Saltpan-LSU implements a weak memory model that is other-multi-copy-atomic.
+A store becomes visible to every other node at once, although its own node may
 read it earlier from the store queue. Accesses to different addresses may be
 reordered freely, and order comes only from the same-address rules and from
 what the program asks for with acquire loads, release stores and fences. We
@@ -22,8 +22,10 @@ Events
 
 Every retired memory operation of a node is one event. An event has a node,
 its index in that node's program order, a kind, an ordering class, an address,
-a size and a value (loaded or stored). Fences also carry a predecessor and a
-successor set.
+a size and the values it read and wrote. Fences also carry a predecessor and a
+successor set. An AMO is a single event that both reads and writes, and an SC
+that failed is no memory event at all. A successful SC is paired with its
+node's latest LR, provided no other SC lies between them.
 
 .. list-table:: Kinds and ordering classes, numbered as in ``sp_lsu_pkg``
    :header-rows: 1
@@ -31,7 +33,7 @@ successor set.
    * - Field
      - Values
    * - Kind
-     - 0 load, 1 store, 5 fence. LR (2), SC (3) and AMO (4) are reserved and not judged yet.
+     - 0 load, 1 store, 2 LR, 3 SC, 4 AMO, 5 fence
    * - Ordering class
      - 0 none, 1 acquire RCpc, 2 acquire RCsc, 3 release RCpc, 4 release RCsc, 5 acquire and release (both RCsc)
    * - Fence sets
@@ -64,6 +66,13 @@ holds.
      - *b* has a release class, RCpc or RCsc
    * - RCsc
      - *a* is an RCsc release and *b* an RCsc acquire
+   * - Atomic write read
+     - *a* is an SC or AMO, and *b* reads the value *a* wrote
+   * - Pair
+     - *a* is an LR and *b* the SC paired with it
+
+In these rules an LR counts as a load, a successful SC as a store and an AMO
+as both, also for the fence sets.
 
 The RCsc rule is the only difference between the two flavours. An RCpc
 release store followed by an RCpc acquire load of another address may be
@@ -78,9 +87,9 @@ more permissive than RVWMO for code with dependencies (load buffering with
 a data dependency, for example, is judged allowed), and never stricter.
 
 Note that whenever the coherence axiom below holds, every edge of the two
-same-address rules is already implied by coherence order or from-reads. We
-keep the rules so that the model matches RVWMO, but no execution can tell
-them apart.
+same-address rules, and of the pair rule for an LR and SC on one word, is
+already implied by coherence order or from-reads. We keep the rules so that
+the model matches RVWMO, but no execution can tell them apart.
 
 Relations between nodes
 -----------------------
@@ -107,7 +116,7 @@ value).
 Axioms
 ------
 
-An execution is allowed exactly when all three axioms hold.
+An execution is allowed exactly when all four axioms hold.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +127,8 @@ An execution is allowed exactly when all three axioms hold.
      - Every load returns the initial value or the value of a store to its word
    * - Coherence
      - po-loc ∪ rf ∪ co ∪ fr is acyclic, where po-loc is program order between accesses to the same word
+   * - Atomicity
+     - For an LR and its paired SC, no store of another node lies between the store the LR read and the SC in coherence order. A successful SC must have a paired LR.
    * - Global memory order
      - ppo ∪ rfe ∪ co ∪ fr is acyclic
 
@@ -127,13 +138,16 @@ than its own node's last store. The global axiom uses rfe rather than rf,
 because a load may take a value from its own node's store queue before the
 store is in the global order.
 
-The atomicity axiom of LR/SC pairs and AMOs is not part of the checker yet.
+Because an AMO is one event, its own atomicity follows from the coherence
+axiom. An AMO that read a store other than its coherence predecessor has an
+fr edge to a store that is older than itself in coherence order, which closes
+a cycle.
 
 What the checker judges
 -----------------------
 
 Only aligned 8-byte accesses are judged. A word is judged when every access to
-it is an aligned 8-byte load or store and its store values are unique and
+it is aligned and 8 bytes wide and the values written to it are unique and
 differ from its initial value. When the testbench names the shared words, only
 those are judged, and a shared word that breaks these conditions makes the
 check undecided. Events on words that are not judged still take part in
@@ -148,12 +162,13 @@ orders the shared accesses around it.
    * - 0
      - Allowed
    * - 1
-     - Forbidden: a load returned a value that no store wrote, the L2 received a value older than the word's latest placed store (a lost store), a value that its sender never wrote or no store wrote, or one of the two cycles exists
+     - Forbidden: a load returned a value that no store wrote, an SC succeeded without a paired LR, the L2 received a value older than the word's latest placed store (a lost store), a value that its sender never wrote or no store wrote, or one of the two cycles exists
    * - 2
-     - Undecided, which is a failure: a store was never received by the L2, an LR, SC or AMO was seen, a shared word cannot be judged, no word was judged, or a call was out of range
+     - Undecided, which is a failure: a store was never received by the L2, an LR, SC or AMO came through ``sp_ax_op``, an LR and its SC are on different words, a shared word cannot be judged, no word was judged, or a call was out of range
 
 The report names the broken axiom. For a cycle it lists every event on it
-with node, program-order index, kind and class, address, size and value, and
+with node, program-order index, kind and class, address, size and the values
+read and written, and
 the relation that leads to the next event (for ppo, with the rule).
 
 Checker interface
@@ -171,6 +186,8 @@ The testbenches import these functions over DPI-C. Their C declarations are in
      - Start a new execution
    * - ``sp_ax_op(node, kind, ord, pred, succ, pa, size, value)``
      - One retired operation, in the node's program order. The value is zero-extended.
+   * - ``sp_ax_atomic(node, kind, ord, pa, size, loaded, stored, success)``
+     - An LR, SC or AMO in place of ``sp_ax_op``. ``loaded`` is what an LR or AMO returned, ``stored`` what an SC or AMO wrote, and ``success`` is zero for an SC that failed.
    * - ``sp_ax_coherence(node, pa_word, value)``
      - The L2 accepted this word's data from this node, in the order it serializes the line
    * - ``sp_ax_init_word(pa_word, value)``
@@ -189,9 +206,9 @@ nodes check in well under a second. Preserved program order is not built pair
 by pair, because a fence or an acquire would then need an edge to every later
 event. Each rule instead links an event to its nearest partners and lets
 transitivity do the rest. An acquire links to every later event up to and
-including the next acquire, a release collects the events since the previous
-release and links from that release, and an RCsc acquire links from the latest
-RCsc release only.
+including the next acquire. A release is linked from every event since the
+previous release and from that release. An RCsc acquire is linked from the
+latest RCsc release only.
 
 Fences and the same-address load rule use extra vertices, which are not
 events. Each fence has one vertex for every pair of its predecessor and
@@ -202,7 +219,8 @@ of the successor kind up to that next fence. Loads of one word between two of
 the node's stores to it are grouped into runs that read from the same store,
 and an extra vertex between two runs orders every load of a run before every
 load of the next. A path through an extra vertex is always implied by the
-rules, so a cycle in the graph is a cycle of the model.
+rules, so a cycle in the graph is a cycle of the model. Every pair that a rule
+orders is still joined by a path, so no cycle of the model is missed.
 
 Litmus tests
 ------------
@@ -210,12 +228,15 @@ Litmus tests
 The litmus tests in ``dv/tests/cases/litmus`` list, for every combination of
 values their loads can return, whether the model allows it. A file has a
 ``litmus NAME`` line, one ``node`` line before each node's operations
-(``ld[.CLASS] LOC``, ``st[.CLASS] LOC VALUE``, ``fence PRED SUCC``, with a
-class of ``acq_pc``, ``acq_sc``, ``rel_pc``, ``rel_sc`` or ``acq_rel``), an
+(``ld[.CLASS] LOC``, ``st[.CLASS] LOC VALUE``, ``amo[.CLASS] LOC VALUE``,
+``fence PRED SUCC``, with a class of ``acq_pc``, ``acq_sc``, ``rel_pc``,
+``rel_sc`` or ``acq_rel``), an
 optional ``final LOC...`` line, and then one ``allowed`` or ``forbidden`` line
-per outcome. An outcome lists the loads' values in file order, followed by the
+per outcome. An AMO is a swap, and the value it returns counts as a load. An
+outcome lists the loads' values in file order, followed by the
 final value of each location of the final line. Every location is one 8-byte
 word in its own line, at 64 times its order of first use, and starts at zero.
+The format has no LR or SC.
 
 .. list-table::
    :header-rows: 1
@@ -238,6 +259,12 @@ word in its own line, at 64 times its order of first use, and starts at zero.
    * - WRC
      - plain, fences, RCpc release and acquire
      - node 2 sees node 1's flag but not the store node 1 saw
+   * - RWC
+     - plain, fences
+     - node 1 sees node 0's store and misses node 2's, while node 2 misses node 0's
+   * - ISA2
+     - plain, RCpc release and acquire
+     - node 2 sees the flag node 1 set after it saw node 0's flag, but misses node 0's data
    * - 2+2W
      - plain, fences, release
      - each node's first store is last in coherence order
@@ -250,6 +277,12 @@ word in its own line, at 64 times its order of first use, and starts at zero.
    * - CoRR, CoWR, CoRW
      - plain
      - a load sees a word's stores go backwards
+   * - AMO swap
+     - two swaps on one word
+     - both swaps, or neither, read the initial value
+   * - SB and MP with AMOs
+     - AMO swaps in place of the stores, plain and with RCpc acquire, and a release AMO as the flag
+     - as for SB and MP
 
 The multi-node testbench reads a file through ``sp_lit_load`` and the other
 ``sp_lit_*`` functions of ``dv/model/sp_axiom.h``, maps each location's offset
@@ -269,10 +302,10 @@ and fails on any mismatch. It runs four parts.
    * - Part
      - Checks
    * - Labelled executions (``dv/tests/cases/axiom``)
-     - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule and the acquire-and-release class reject, allowed counterparts for each, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
+     - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule, the acquire-and-release class, the atomic-write-read rule, an AMO in a fence's R set and the LR and SC atomicity reject, allowed counterparts for most, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
    * - Litmus outcomes
-     - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test: a search for a global memory order that keeps every ppo rule pair by pair, in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
+     - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test, which searches for a global memory order that keeps every ppo rule pair by pair and in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
    * - Random programs
-     - 3,000 small programs on two or three nodes and two words, with random classes and fences. Every execution of each (every choice of load values and every coherence order) is compared with the plain implementation, as for the litmus files.
+     - 3,000 small programs on two or three nodes and two words with loads, stores, fences and random classes, and 3,000 more that add LR, SC (successful or not) and AMO. Every execution of each (every choice of read values and every coherence order) is compared with the plain implementation, as for the litmus files. The plain implementation checks LR and SC atomicity on coherence order and performs an AMO at one point of its global memory order.
    * - Long run
      - 100,000 events on four nodes and 48 words, executed in one interleaving so that the model must allow it, then the same run with a forbidden message-passing pattern added. Both must be answered correctly within 5 s.

@@ -410,7 +410,10 @@ module tb_l2
   endfunction
 
   function automatic void snoop_answered(longint unsigned line);
-    if (!txn.exists(line) || txn[line].snoops_open == 0) return;
+    if (!txn.exists(line) || txn[line].snoops_open == 0) begin
+      tb_error($sformatf("L2: snoop answer for %s, whose transaction has closed", line_text(line)));
+      return;
+    end
     txn[line].snoops_open--;
     if (txn[line].snoops_open == 0) grant(line);
   endfunction

@@ -1004,6 +1004,7 @@ task automatic test_target_throughput();
 endtask
 
 //--------------------------------------------------------------------
+`include "tb_replay.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -1038,6 +1039,7 @@ task automatic run_test(string name);
     "target_lat4": test_target_lat4();
     "target_lat5": test_target_lat5();
     "target_throughput": test_target_throughput();
+    "replay": test_replay();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

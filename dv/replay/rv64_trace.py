@@ -31,7 +31,7 @@ INSN = re.compile(r"^0x([0-9a-f]+):\s+[0-9a-f]+\s+(\S+)\s*(.*)$")
 PC = re.compile(r"^ pc\s+([0-9a-f]+)\s*$")
 REG = re.compile(r"x(\d+)/(\w+)\s+([0-9a-f]+)")
 OPERANDS = re.compile(r"^(\w+),(-?\d+)\((\w+)\)$")
-MEMORY_HINT = re.compile(r"^(c\.)?(f?l[bhwdq]u?|f?s[bhwdq]|lr\.|sc\.|amo)")
+MEMORY_HINT = re.compile(r"(c\.)?(f?l[bhwdq]u?|f?s[bhwdq]|lr\..*|sc\..*|amo.*)")
 
 
 class TraceError(Exception):
@@ -62,6 +62,21 @@ def emulate(elf, log):
                          f"self-check failed\n{result.stderr}")
 
 
+class Registers:
+    """One register dump, kept as text and read a line at a time on demand."""
+
+    def __init__(self, pc):
+        self.pc = pc
+        self.lines = []
+
+    def __getitem__(self, number):
+        line = self.lines[number // 4] if number // 4 < len(self.lines) else ""
+        for found, _, value in REG.findall(line):
+            if int(found) == number:
+                return int(value, 16)
+        raise TraceError(f"register dump at pc 0x{self.pc:x} has no x{number}")
+
+
 def read_log(log):
     """Disassembly by PC and the register file before each executed instruction."""
     text = {}
@@ -70,22 +85,28 @@ def read_log(log):
     state = None
     with open(log) as lines:
         for line in lines:
-            m = INSN.match(line)
-            if m:
-                text[int(m.group(1), 16)] = (m.group(2), m.group(3).strip())
+            if line.startswith(" x"):
+                if state is None:
+                    raise TraceError("register line before the first PC")
+                state.lines.append(line)
+                if len(steps) == 1:
+                    for number, name, _ in REG.findall(line):
+                        names[name] = int(number)
                 continue
             m = PC.match(line)
             if m:
-                state = [None] * 32
-                steps.append((int(m.group(1), 16), state))
+                state = Registers(int(m.group(1), 16))
+                steps.append((state.pc, state))
                 continue
-            if state is not None and line.startswith(" x"):
-                for number, name, value in REG.findall(line):
-                    state[int(number)] = int(value, 16)
-                    names[name] = int(number)
-    for pc, regs in steps:
-        if None in regs:
-            raise TraceError(f"register dump at pc 0x{pc:x} is incomplete")
+            m = INSN.match(line)
+            if m:
+                text[int(m.group(1), 16)] = (m.group(2), m.group(3).strip())
+    if len(names) != 32:
+        raise TraceError(f"the first register dump names {len(names)} registers, not 32")
+
+    # A log cut short would drop the tail of the trace without a word
+    if not steps or text.get(steps[-1][0], ("",))[0] != "ecall":
+        raise TraceError("the log does not end at the exit call")
     return text, steps, names
 
 
@@ -102,7 +123,7 @@ def trace_ops(text, steps, names):
             raise TraceError(f"no disassembly for pc 0x{pc:x}")
         mnemonic, operands = text[pc]
         if mnemonic not in LOADS and mnemonic not in STORES:
-            if MEMORY_HINT.match(mnemonic):
+            if MEMORY_HINT.fullmatch(mnemonic):
                 raise TraceError(f"memory instruction {mnemonic} at pc 0x{pc:x} is not replayed")
             continue
         m = OPERANDS.match(operands)

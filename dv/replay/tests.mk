@@ -5,6 +5,9 @@ REPLAY_BUILDS := large min
 REPLAY_CASES := dv/tests/cases/rv64
 REPLAY_RUNTIME := $(REPLAY_CASES)/start.S $(REPLAY_CASES)/rt.h
 
+# Debian packages gcc-riscv64-unknown-elf and qemu-user
+REQUIRED_TOOLS += riscv64-unknown-elf-gcc qemu-riscv64
+
 build/replay/%.trace: dv/replay/rv64_trace.py $(REPLAY_RUNTIME) $(REPLAY_CASES)/%.c
 	@mkdir -p $(@D)
 	python3 dv/replay/rv64_trace.py --out $@ --work build/replay/$* \

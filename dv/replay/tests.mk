@@ -1,7 +1,7 @@
 # Replays of RV64 programs: traces from the emulator, run through the top testbench
 
 REPLAY_PROGRAMS := copy sort list hash
-REPLAY_BUILDS := large min
+REPLAY_BUILDS := large small min max
 REPLAY_CASES := dv/tests/cases/rv64
 REPLAY_RUNTIME := $(REPLAY_CASES)/start.S $(REPLAY_CASES)/rt.h
 

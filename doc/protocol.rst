@@ -237,6 +237,27 @@ Races and their answers
    * - A SnpShared finds X in M in the cache
      - The node keeps a clean copy in S and sends the data. The L2 writes it to
        its copy, so the line is clean everywhere afterwards.
+   * - A snoop for X arrives while an install into X's set is in the line
+       pipe (P1 to P4)
+     - The snoop waits at P0 until the install has left P4. If X was the
+       install's dirty victim, the snoop is then answered from the write-back
+       buffer, otherwise it finds X in the cache.
+   * - A snoop for X arrives while a drain's word of X waits in a bank write
+       queue or a parked read slot
+     - P0 refuses the snoop and pushes that queue ahead of loads, so the
+       SnoopAckData carries the stored bytes.
+   * - A snoop and a drain of the same line both wait at P0
+     - The snoop goes first. Under the atomic hold window the drain goes
+       first and the snoop waits outside the line pipe.
+   * - A SnpUnique for X in S while the node's Upgrade for X is in flight
+     - SnoopAck, and the line goes to I. Its way stays pinned, and the Data in
+       M that answers the Upgrade is installed in that way (rule 5).
+   * - A snoop answer and a CompAck are ready in the same cycle
+     - The snoop answer goes first. A CompAck never comes between the two
+       beats of a SnoopAckData.
+   * - A second snoop arrives while one is being handled
+     - It waits with the snoop ready low. A node handles one snoop at a time,
+       from acceptance until the last beat of its answer has left.
 
 Reset of one node
 -----------------

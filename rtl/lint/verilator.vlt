@@ -8,7 +8,3 @@ lint_off -rule PINCONNECTEMPTY
 // The package sizes every type for the largest legal build and is shared with
 // the testbench, so a build need not use each of its constants
 lint_off -rule UNUSEDPARAM -file "*sp_lsu_pkg.sv"
-
-// The snoop channel's inputs are in the top's port list for the snoop path,
-// which is not built yet; until then the top refuses every snoop
-lint_off -rule UNUSEDSIGNAL -file "*sp_lsu.sv" -match "*i_l2_snp_*"

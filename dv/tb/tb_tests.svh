@@ -1583,6 +1583,9 @@ endtask
 
 //--------------------------------------------------------------------
 
+`include "tb_replay.svh"
+
+
 task automatic run_program_start();
   u_core.run = 1;
   cycles(1);
@@ -1627,6 +1630,7 @@ task automatic run_test(string name);
     "mdp_pair": test_mdp_pair();
     "mdp_clear": test_mdp_clear();
     "ax_single": test_ax_single();
+    "replay": test_replay();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -45,6 +45,9 @@ The block has one clock, ``i_clk``, and one synchronous active-low reset,
    * - ``WB_ENTRIES``
      - 2 to 4
      - Write-back buffer entries
+   * - ``BAR_ENTRIES``
+     - 2 to 8
+     - Barrier table entries, one per fence in flight (4 in every build)
 
 The Makefile builds four parameter sets of the same top.
 
@@ -250,11 +253,16 @@ k-th load of a dispatch group (counting from 0) gets load queue index
 ``o_lq_tail + k`` modulo ``LQ_ENTRIES``, and stores are numbered the same way
 from ``o_sq_tail``. The core uses these indices on the issue and data ports.
 
-This build accepts only LOAD and STORE. The atomics unit and the ordering unit
-are not built yet, so the core must not dispatch LR, SC, AMO or FENCE, and
-``o_bar_free`` reads zero. Once they are built, LR takes a load queue entry,
-SC and AMO take a store queue entry, and a fence takes a barrier entry counted
-by ``o_bar_free``.
+A fence takes a barrier entry and no queue entry. It records the two queue
+tails, so the loads and stores dispatched before it are its older accesses.
+The core dispatches at most ``o_bar_free`` fences in a cycle. This build
+accepts LOAD, STORE and FENCE. The atomics unit is not built yet, so the core
+must not dispatch LR, SC or AMO. Once it is built, LR takes a load queue entry
+and SC and AMO take a store queue entry.
+
+Loads and stores carry their ordering class, fences their predecessor and
+successor sets. The memory model document gives what each class and set
+orders, and the sections below give how the LSU keeps it.
 
 .. list-table:: Queue credits (all registered)
    :header-rows: 1
@@ -276,7 +284,7 @@ by ``o_bar_free``.
      - Position the next store gets
    * - ``o_bar_free``
      - 4
-     - Free barrier entries (zero in this build)
+     - Free barrier entries
 
 The core dispatches at most ``o_lq_free`` loads and ``o_sq_free`` stores in a
 cycle. It does not dispatch in a cycle in which it flushes. The credits read
@@ -435,6 +443,16 @@ store's search finds is reported no later than the cycle in which that store
 completes, so a core that retires the store at once still flushes the load.
 Completions of different stores come in any order.
 
+A fence completes exactly once, also on ``o_cmpl``, when its predecessor set
+is met: for R, every older load has performed, and for W, every older store
+has been committed and drained into the L1. A fence with R in its successor
+set first re-executes every younger performed load that a snoop or an
+eviction has marked (see Violations), and completes no earlier than the cycle
+in which such a load is reported. A fence whose predecessor set is already
+met when it is dispatched completes within 6 cycles of its dispatch. Fences
+complete in program order among themselves, and their entries are freed as
+they complete.
+
 The retire pointer only moves forward. Every micro-op older than it is
 retired. The core retires a store only after its completion, and a load only
 from the second cycle after its writeback. That gap leaves room for the
@@ -470,6 +488,28 @@ The core answers with a flush at that age before the load retires. The check is
 conservative, so a load that would have read the right value can still be
 reported, which costs only the flush. The same load can be reported more than
 once, and the core ignores a report for a load it has already flushed.
+
+The same port reports loads that must re-execute for the memory model. A
+snoop that takes away or downgrades a line, and the eviction of a line, mark
+every performed, uncommitted load of that line, including loads in load-pipe
+stages 2 to 4 in that cycle. Then:
+
+- when a load performs, every younger performed marked load of the same line
+  re-executes (same-address order),
+- when a load with an acquire class performs, every younger performed marked
+  load re-executes,
+- when a fence with R in its successor set has met its predecessor set, every
+  younger performed marked load re-executes.
+
+An unmarked load read a value that was still current when the older access
+performed, so it stands. Of all the loads that must re-execute in a cycle,
+the oldest is reported, and the core's flush at its age removes the others.
+
+Two further rules hold loads back instead of re-executing them. A load with
+an RCsc acquire class does not perform while an older store with an RCsc
+release class is undrained. A load that the dependence predictor links to an
+older store whose address is not yet known waits until that address is
+known. Neither changes a load's value, only its timing.
 
 Translation
 -----------
@@ -592,8 +632,9 @@ responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
 PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
 responses must never wait behind requests.
 
-This build does not accept snoops yet (``o_l2_snp_ready`` stays low), so it
-runs only as the single node of an L2 that never needs to snoop it.
+``o_l2_snp_ready`` is low in reset and the cycle after it, and from the
+acceptance of a snoop until the last beat of its answer has left on the
+acknowledge channel: a node handles one snoop at a time.
 
 Reset status and atomic busy
 ----------------------------
@@ -640,13 +681,13 @@ Where requests meet
    * - A flush in the cycle of an SC or AMO commit point
      - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. From the next cycle ``o_amo_busy`` is high and the core must not flush it. (Atomics are not built yet.)
    * - A release store or a fence meets undrained older stores
-     - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met. (Release ordering and fences are not built yet.)
+     - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met.
    * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed
-     - Every younger performed load that a snoop or an eviction has marked re-executes, so no access younger than the acquire keeps a value read before it. (The ordering and atomics units are not built yet.)
+     - Every younger performed load that a snoop or an eviction has marked re-executes, so no access younger than the acquire keeps a value read before it. (LR, SC and AMO are not built yet, so only acquire loads do this today.)
    * - Fences fill the barrier table behind an undrained store
-     - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. (Zero in this build.)
+     - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
-     - As the L2 protocol document gives it. (The snoop path is not built yet.)
+     - As the race table of the L2 protocol document gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
    * - Two committed stores to the same bytes
      - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
 

@@ -58,15 +58,15 @@ module sp_mdp
 
   logic        [SSIT_ENTRIES-1:0] ssit_valid_r;
   logic        [SSIT_ENTRIES-1:0] ssit_valid_nxt;
-  store_set_t                     ssit_set_r     [SSIT_ENTRIES];
+  store_set_t  [SSIT_ENTRIES-1:0] ssit_set_r;
 
   logic        [LFST_ENTRIES-1:0] lfst_valid_r;
   logic        [LFST_ENTRIES-1:0] lfst_valid_nxt;
-  sq_pos_t                        lfst_pos_r     [LFST_ENTRIES];
-  sq_pos_t                        lfst_pos_nxt   [LFST_ENTRIES];
+  sq_pos_t     [LFST_ENTRIES-1:0] lfst_pos_r;
+  sq_pos_t     [LFST_ENTRIES-1:0] lfst_pos_nxt;
 
   // SSIT index of the store in each store-queue entry, for training
-  ssit_index_t                    store_index_r  [  SQ_ENTRIES];
+  ssit_index_t [  SQ_ENTRIES-1:0] store_index_r;
 
   //--------------------------------------------------------------------
   // Lookup
@@ -154,9 +154,7 @@ module sp_mdp
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned s = 0; s < LFST_ENTRIES; s++) begin
-      lfst_pos_r[s] <= lfst_pos_nxt[s];
-    end
+    lfst_pos_r <= lfst_pos_nxt;
   end
 
   // Store PCs by queue entry
@@ -206,10 +204,17 @@ module sp_mdp
     end
   end
 
+  // The bound keeps the read inside the table for a queue size that is not a
+  // power of two
+  ssit_index_t train_store_index;
+
+  assign train_store_index = 32'(i_train.store_idx) < SQ_ENTRIES ?
+      store_index_r[i_train.store_idx[ENTRY_W-1:0]] : '0;
+
   always_ff @(posedge i_clk) begin
     if (i_train.valid) begin
       train_load_index_r  <= pc_index(i_train.load_pc);
-      train_store_index_r <= store_index_r[i_train.store_idx[ENTRY_W-1:0]];
+      train_store_index_r <= train_store_index;
     end
   end
 

@@ -214,10 +214,7 @@ module sp_lsu
   // Ordering unit
   bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc;
   cmpl_t                                       bar_cmpl;
-  // verilator lint_off UNUSEDSIGNAL
-  // No reader until the load queue takes re-execution requests
   reexec_req_t                                 reexec;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                        reexec_ready;
   logic         [    LQ_IDX_W:0]               ld_unperf;
   ld_perf_t     [  LD_PIPES-1:0]               ld_perf;

@@ -162,6 +162,7 @@ module sp_lsu
   // Load pipe to load queue
   logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_rd_idx;
   lq_static_t   [  LD_PIPES-1:0]               lq_rd_info;
+  wait_e        [  LD_PIPES-1:0]               lq_rd_hold;
   lq_replay_t   [  LD_PIPES-1:0]               lq_replay;
   logic         [  LD_PIPES-1:0]               lq_replay_nxt_valid;
   logic         [  LD_PIPES-1:0]               lq_replay_take;
@@ -169,6 +170,11 @@ module sp_lsu
   logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_issue_idx;
   lq_exec_t     [  LD_PIPES-1:0]               lq_exec;
   lq_report_t   [  LD_PIPES-1:0]               lq_report;
+  lq_wb_t       [  LD_PIPES-1:0]               lq_wb;
+
+  // Load queue ordering inputs
+  line_mark_t                                  dc_mark;
+  mdp_dep_t     [DISP_SLOTS-1:0]               lq_alloc_dep;
 
   // Translation
   tlb_req_t     [ TLB_PORTS-1:0]               tlb_req;
@@ -207,12 +213,8 @@ module sp_lsu
 
   // Ordering unit
   bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc;
-  bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc_kept;
   cmpl_t                                       bar_cmpl;
-  // verilator lint_off UNUSEDSIGNAL
-  // No reader until the load queue takes re-execution requests
   reexec_req_t                                 reexec;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                        reexec_ready;
   logic         [    LQ_IDX_W:0]               ld_unperf;
   ld_perf_t     [  LD_PIPES-1:0]               ld_perf;
@@ -244,6 +246,9 @@ module sp_lsu
   logic                                        install_done_valid;
   fb_id_t                                      install_done_id;
   evict_t                                      evict;
+  snoop_req_t                                  dc_snoop;
+  logic                                        dc_snoop_ready;
+  snoop_rsp_t                                  dc_snoop_rsp;
 
   sp_dispatch #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -278,7 +283,7 @@ module sp_lsu
   ) u_ordering (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_bar_alloc     (bar_alloc_kept),
+      .i_bar_alloc     (bar_alloc),
       .i_lq_tail       (o_lq_tail),
       .i_sq_tail       (o_sq_tail),
       .i_flush_valid   (i_flush_valid),
@@ -295,21 +300,6 @@ module sp_lsu
       .o_bar_free      (o_bar_free)
   );
 
-  // The load queue does not yet count unperformed loads, report performs or
-  // take re-execution requests. Until it does, a fence's R predecessor set is
-  // dropped, so that a load ahead of it in its own group cannot hold it
-  // forever, and its R successor set re-executes nothing.
-  assign ld_unperf = '0;
-  assign ld_perf = '0;
-  assign reexec_ready = 1'b1;
-
-  always_comb begin
-    bar_alloc_kept = bar_alloc;
-    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      bar_alloc_kept[k].pred.r = 1'b0;
-    end
-  end
-
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -318,6 +308,7 @@ module sp_lsu
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_alloc           (lq_alloc),
+      .i_alloc_dep       (lq_alloc_dep),
       .i_flush_valid     (i_flush_valid),
       .i_flush_age       (i_flush_age),
       .i_retire_age      (i_retire_age),
@@ -326,6 +317,7 @@ module sp_lsu
       .o_flush_tail      (lq_flush_tail),
       .i_rd_idx          (lq_rd_idx),
       .o_rd_info         (lq_rd_info),
+      .o_rd_hold         (lq_rd_hold),
       .o_replay          (lq_replay),
       .o_replay_nxt_valid(lq_replay_nxt_valid),
       .i_replay_take     (lq_replay_take),
@@ -333,9 +325,17 @@ module sp_lsu
       .i_issue_idx       (lq_issue_idx),
       .i_exec            (lq_exec),
       .i_report          (lq_report),
+      .i_wb              (lq_wb),
+      .i_mark            (dc_mark),
       .i_viol_search     (viol_search),
+      .i_reexec          (reexec),
+      .o_reexec_ready    (reexec_ready),
       .o_viol_valid      (o_viol_valid),
       .o_viol_age        (o_viol_age),
+      .o_mdp_train       (),
+      .o_ld_perf         (ld_perf),
+      .o_unperf_cnt      (ld_unperf),
+      .i_sq_head         (sq_head),
       .i_tlb_miss_busy   (tlb_miss_busy),
       .i_fb_busy         (fb_busy),
       .i_fb_full         (fb_full),
@@ -401,6 +401,7 @@ module sp_lsu
         .i_issue_offset    (i_ld_offset[p]),
         .o_lq_rd_idx       (lq_rd_idx[p]),
         .i_lq_rd_info      (lq_rd_info[p]),
+        .i_lq_rd_hold      (lq_rd_hold[p]),
         .i_replay          (lq_replay[p]),
         .i_replay_nxt_valid(lq_replay_nxt_valid[p]),
         .o_replay_take     (lq_replay_take[p]),
@@ -421,8 +422,10 @@ module sp_lsu
         .i_fwd_rsp         (fwd_rsp[p]),
         .o_miss_req        (ld_miss_req[p]),
         .i_miss_rsp        (ld_miss_rsp[p]),
+        .i_mark            (dc_mark),
         .o_exec            (lq_exec[p]),
         .o_report          (lq_report[p]),
+        .o_lq_wb           (lq_wb[p]),
         .o_wb_valid        (o_wb_valid[p]),
         .o_wb_lq_idx       (o_wb_lq_idx[p]),
         .o_wb_age          (o_wb_age[p]),
@@ -508,7 +511,12 @@ module sp_lsu
       .o_drain_ready       (dc_drain_ready),
       .o_drain_rsp         (dc_drain_rsp),
       .o_drain_done_valid  (dc_drain_done_valid),
-      .o_drain_done_id     (dc_drain_done_id)
+      .o_drain_done_id     (dc_drain_done_id),
+      .i_snoop             (dc_snoop),
+      .o_snoop_ready       (dc_snoop_ready),
+      .o_snoop_rsp         (dc_snoop_rsp),
+      .i_snp_hold          ('0),
+      .o_mark              (dc_mark)
   );
 
   sp_miss_unit #(
@@ -528,6 +536,9 @@ module sp_lsu
       .i_install_done_valid(install_done_valid),
       .i_install_done_id   (install_done_id),
       .i_evict             (evict),
+      .o_snoop             (dc_snoop),
+      .i_snoop_ready       (dc_snoop_ready),
+      .i_snoop_rsp         (dc_snoop_rsp),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
       .o_pin               (fb_pin),
@@ -545,6 +556,11 @@ module sp_lsu
       .i_l2_rsp_state      (i_l2_rsp_state),
       .i_l2_rsp_data       (i_l2_rsp_data),
       .i_l2_rsp_last       (i_l2_rsp_last),
+      .i_l2_snp_valid      (i_l2_snp_valid),
+      .o_l2_snp_ready      (o_l2_snp_ready),
+      .i_l2_snp_op         (i_l2_snp_op),
+      .i_l2_snp_line       (i_l2_snp_line),
+      .i_l2_snp_id         (i_l2_snp_id),
       .o_l2_ack_valid      (o_l2_ack_valid),
       .i_l2_ack_ready      (i_l2_ack_ready),
       .o_l2_ack_op         (o_l2_ack_op),
@@ -573,10 +589,75 @@ module sp_lsu
       .o_wc_done      (wc_done)
   );
 
-  // Snoops are not accepted until the snoop path is built
-  assign o_l2_snp_ready = 1'b0;
+  // No predicted dependences until the predictor drives them
+  assign lq_alloc_dep = '0;
 
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;
+
+`ifndef SYNTHESIS
+  // Registered outputs take their reset values at the first edge in reset,
+  // so each reset rule is checked from the cycle after a reset cycle. That
+  // covers every reset cycle but the first, and the cycle after reset.
+  logic [LD_PIPES-1:0] wb_any_valid;
+  logic                cmpl_any_valid;
+
+  assign wb_any_valid   = o_wb_valid;
+  assign cmpl_any_valid = o_cmpl[0].valid || o_cmpl[1].valid;
+
+  // Reset: no ready, no credit, no transfer
+  a_reset_no_ready :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_ld_ready == '0 && !o_sta_ready &&
+      !o_std_ready && !o_tlbi_ready && !o_ptw_rsp_ready && !o_l2_rsp_ready && !o_l2_snp_ready);
+
+  a_reset_no_credit :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_lq_free == '0 && o_sq_free == '0 &&
+      o_bar_free == '0);
+
+  a_reset_no_valid :
+  assert property (@(posedge i_clk) !i_rst_n |=> wb_any_valid == '0 && !cmpl_any_valid &&
+      !o_viol_valid && !o_ptw_req_valid && !o_l2_req_valid && !o_l2_ack_valid && !o_amo_busy);
+
+  a_reset_status :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_rst_status);
+
+  a_response_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rst_status |-> o_l2_rsp_ready);
+
+  // Outbound channels hold valid and payload until ready
+  a_l2_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid &&
+      $stable({o_l2_req_op, o_l2_req_line, o_l2_req_id, o_l2_req_data, o_l2_req_last}));
+
+  a_l2_ack_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_ack_valid && !i_l2_ack_ready |=> o_l2_ack_valid &&
+      $stable({o_l2_ack_op, o_l2_ack_id, o_l2_ack_data, o_l2_ack_last}));
+
+  a_ptw_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ptw_req_valid && !i_ptw_req_ready |=> o_ptw_req_valid &&
+      $stable({o_ptw_req_id, o_ptw_req_vpn}));
+
+  // Rules the core keeps
+  a_retire_forward :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      !age_older(i_retire_age, $past(i_retire_age)));
+
+  a_flush_not_retired :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      i_flush_valid |-> !age_older(i_flush_age, i_retire_age));
+
+  a_core_inputs_known :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      !$isunknown({i_flush_valid, i_ld_valid, i_sta_valid, i_std_valid, i_tlbi_valid}));
+
+  // Rules the L2 and the walker keep
+  a_l2_inputs_known :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      !$isunknown({i_l2_req_ready, i_l2_rsp_valid, i_l2_snp_valid, i_l2_ack_ready,
+                   i_ptw_req_ready, i_ptw_rsp_valid}));
+`endif
 
 endmodule

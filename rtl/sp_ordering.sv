@@ -280,7 +280,9 @@ module sp_ordering
       used_nxt = used_r + BAR_CNT_W'(fences_before[DISP_SLOTS]) - BAR_CNT_W'(cmpl_now);
       tail_nxt = step(tail_r, int'(fences_before[DISP_SLOTS]));
     end
-    free_nxt = i_flush_valid ? '0 : BAR_CNT_W'(BAR_ENTRIES) - used_nxt;
+    // An entry freed now is counted free only from the cycle after its
+    // completion is on the port, so the core never sees the credit first
+    free_nxt = i_flush_valid ? '0 : BAR_CNT_W'(BAR_ENTRIES) - used_nxt - BAR_CNT_W'(cmpl_now);
   end
 
   always_ff @(posedge i_clk) begin
@@ -386,6 +388,10 @@ module sp_ordering
   a_free_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(free_r) + 32'(used_r) <= BAR_ENTRIES);
+
+  a_free_after_cmpl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl.valid |=> 32'(free_r) + 32'(used_r) < BAR_ENTRIES);
 
   a_counts_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_ok);

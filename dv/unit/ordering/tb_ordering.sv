@@ -174,6 +174,15 @@ module tb_ordering;
     return -1;
   endfunction
 
+  function automatic int completed_in(int when);
+    int n;
+    n = 0;
+    for (int s = drain_serial; s < tail_serial; s++) begin
+      if (op.exists(s) && op[s].kind == OP_FENCE && op[s].cmpl_cycle == when) n++;
+    end
+    return n;
+  endfunction
+
   function automatic int live_fences(int now);
     int n;
     n = 0;
@@ -195,9 +204,10 @@ module tb_ordering;
   int flush_prev_cycle;
   int reset_end_cycle;
 
+  // A fence whose completion left in the previous cycle still holds its credit
   function automatic int expected_free(int now);
     if (flush_prev_cycle == now - 1 || now <= reset_end_cycle) return 0;
-    return int'(BAR_ENTRIES) - live_fences(now);
+    return int'(BAR_ENTRIES) - live_fences(now) - completed_in(now - 1);
   endfunction
 
   //--------------------------------------------------------------------

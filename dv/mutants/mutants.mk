@@ -1,6 +1,7 @@
 # Mutation runs over the table rows of the units whose own tests pass
 
-MUTANT_UNITS ?= dispatch address_pipes dtlb load_queue store_queue dcache miss_unit store_drain
+MUTANT_UNITS ?= dispatch address_pipes dtlb load_queue store_queue ordering predictor dcache miss_unit \
+                store_drain
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 MUTANT_TIMEOUT ?= 1800
 

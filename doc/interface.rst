@@ -261,7 +261,9 @@ must not dispatch LR, SC or AMO. Once it is built, LR takes a load queue entry
 and SC and AMO take a store queue entry.
 
 Loads and stores carry their ordering class, fences their predecessor and
-successor sets. The memory model document gives what each class and set
+successor sets. A load's class is none or an acquire class, a store's is none
+or a release class, and a fence's is none. The class that is both acquire and
+release is reserved for LR, SC and AMO. The memory model document gives what each class and set
 orders, and the sections below give how the LSU keeps it.
 
 .. list-table:: Queue credits (all registered)

@@ -77,8 +77,9 @@ as both, also for the fence sets.
 The RCsc rule is the only difference between the two flavours. An RCpc
 release store followed by an RCpc acquire load of another address may be
 reordered, as in store buffering, while the RCsc pair may not. Class 5 counts
-as an RCsc acquire and an RCsc release wherever it appears, on a load as well
-as on a store.
+as an RCsc acquire and an RCsc release. The dispatch interface allows it only
+on LR, SC and AMO, and allows acquire classes only on loads and release
+classes only on stores, as the RISC-V instructions carry them.
 
 The dispatch interface does not carry register dependencies, so the model has
 no address, data or control dependency rules and no pipeline-dependency rules.

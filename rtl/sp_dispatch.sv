@@ -251,6 +251,7 @@ module sp_dispatch
   logic [DISP_SLOTS-1:0] slot_packed;
   logic [DISP_SLOTS-1:0] slot_in_order;
   logic [DISP_SLOTS-1:0] slot_kind_ok;
+  logic [DISP_SLOTS-1:0] slot_class_ok;
 
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
@@ -258,6 +259,9 @@ module sp_dispatch
       slot_in_order[k] = k == 0 || !i_disp_valid[k] ||
           age_older(i_disp_op[k-1].age, i_disp_op[k].age);
       slot_kind_ok[k] = !i_disp_valid[k] || is_load[k] || is_store[k] || is_fence[k];
+      slot_class_ok[k] = !i_disp_valid[k] || i_disp_op[k].ord == ORD_NONE ||
+          (is_load[k] && i_disp_op[k].ord inside {ORD_ACQ_PC, ORD_ACQ_SC}) ||
+          (is_store[k] && i_disp_op[k].ord inside {ORD_REL_PC, ORD_REL_SC});
     end
   end
 
@@ -273,6 +277,9 @@ module sp_dispatch
 
   a_kind_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &slot_kind_ok);
+
+  a_class_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &slot_class_ok);
 
   a_no_dispatch_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> i_disp_valid == '0);

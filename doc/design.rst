@@ -43,16 +43,16 @@ Units
      - Tags, data banks, MESI state, bank arbitration, and the line pipe
    * - Miss handling
      - ``sp_miss_unit``
-     - Fill buffers, write-back buffer, the L2 channels
+     - Fill buffers, write-back buffer, snoop answers, the L2 channels
    * - Store drain
      - ``sp_store_drain``
      - Write-combine entries, ownership requests, drain writes into the line pipe
    * - Ordering unit
      - ``sp_ordering``
-     - Acquire and release tracking and barrier counters (not built yet)
+     - Barrier table of fences with their counters, fence completion
    * - Dependence predictor
      - ``sp_mdp``
-     - Store sets (not built yet)
+     - Store sets: 1,024-entry SSIT, LFST, training, periodic clearing
    * - Exclusives and atomics
      - ``sp_atomic``
      - Reservation monitor, SC, AMOs in L1 (not built yet)
@@ -121,7 +121,9 @@ load's trip down the pipe cannot be missed.
    * - Store data missing for a needed byte
      - That store's data is written
    * - Predicted dependence
-     - That store's address is known (the predictor is not built yet)
+     - That store's address is known, or the store has left the queue
+   * - RCsc acquire behind an undrained RCsc release
+     - The store queue head has passed the release
 
 Store-address pipe and store queue
 ----------------------------------
@@ -190,6 +192,22 @@ there, so the line pipe keeps issuing. A drain's words enter their bank
 queues at P0, and only when there is room, so a whole-line read that holds
 every bank can never make a queue overflow behind it.
 
+Snoops
+------
+
+The miss unit takes one snoop at a time. It sends the snoop down the line
+pipe, where it waits at P0 like any other op for queued bank writes, parked
+reads and installs of its set, so the line it reads is current. SnpShared
+leaves the line in S and SnpUnique in I, and both read the whole line so that
+dirty data can go back. The P4 answer says whether the cache held the line.
+When it did not, the miss unit looks in the write-back buffer in the same
+cycle: a hit there is answered with that entry's data and marks its PutM
+stale, and a miss is answered with SnoopAck. A snoop for a line that only a
+fill buffer without data holds therefore gets SnoopAck too. Snoop answers go
+ahead of CompAck on the acknowledge channel, and the two beats of a
+SnoopAckData are never split. While the atomic hold names the snoop's line,
+the snoop waits outside the line pipe, so other ops keep flowing.
+
 Miss handling
 -------------
 
@@ -217,11 +235,63 @@ Memory ordering
 A load performs when its value is written back. A store performs when its bytes
 are written into the L1 under M or E. Loads may execute speculatively past
 anything, and the load queue makes that safe by re-executing a load whose value
-could have been wrong. In this build that is the store-address violation
-search. The snoop and eviction marks, the acquire and fence rules, release
-drain order and the atomics belong to the ordering and atomics units, which
-are not built yet. The interface document gives their rules where requests
-meet.
+could have been wrong. The memory model document gives the rules, and the
+interface document the outcome at the ports.
+
+Marks. In the P4 cycle in which a snoop takes away or downgrades a line, or an
+install evicts it, the cache sends the line's address to the load queue and
+the load pipes. Every performed load of that line is marked, and so is a load
+in stages 2 to 4, which carries its mark into the queue with its report. The
+mark says that the value the load read may no longer be current.
+
+Three searches use the marks. When a load writes back, the queue looks for
+younger performed marked loads of the same line, which would otherwise see an
+older value than the older load (same-address order). When the load has an
+acquire class, every younger performed marked load counts. When a fence with
+R in its successor set is ready to complete, the ordering unit asks the queue
+for every marked load from the fence's queue position on. The hits of all
+searches and of the store-address search meet in one oldest-first pick,
+because the core's flush at the oldest removes the rest. For example, with
+``ld.aq x`` followed by ``ld y``, the load of y may hit early. If another node
+then writes y, the SnpUnique marks it, and when ``ld.aq x`` writes back the
+load of y is reported and runs again.
+
+An RCsc acquire load records at dispatch the youngest older RCsc release store
+and does not issue until the store queue head has passed it, which is when
+that store and everything older has drained.
+
+Fences. The ordering unit keeps a table of fences in age order, with
+``BAR_ENTRIES`` entries and a registered credit. Each entry starts three
+counters at dispatch from the queues' totals (older loads not yet performed,
+older stores not yet committed, older stores not yet drained) and counts them
+down with the perform, commit and drain events that follow, so no search over
+the queues is needed. A store event always belongs to an older store, because
+a younger store cannot commit before the fence retires. Load events carry
+their queue position, because younger loads perform early. The oldest entry
+completes once its predecessor set is met, after its re-execution request if
+its successor set has R. Successor W needs nothing, because younger stores
+drain only after they retire.
+
+Releases. A release store drains only after every older store has drained,
+and it closes every open write-combine entry, so no younger store can merge
+into an entry older than the release. Stores younger than the release wait in
+the drain until the release's predecessors have drained, and may then merge
+into the release's own entry.
+
+Dependence predictor
+--------------------
+
+The store-set predictor sits beside dispatch. A hash of each op's PC reads
+the 1,024-entry store-set table, which is in flops with one read port per
+dispatch slot, because a lookup that lost a port would miss the same load in
+every loop iteration. A store with a set writes its queue position into the
+last-fetched-store table, and a load with a set takes the position found
+there, or that of an older store of its set in the same dispatch group, as a
+predicted dependence. The load then waits until that store's address is known
+and forwards or replays as any load. An entry is dropped when its store's
+address resolves or a flush removes the store. A store-address violation
+trains the predictor with the load's PC and the store's queue index, so the
+two join one set, and the whole table is forgotten every 65,536 cycles.
 
 Same-address stores reach the cache in program order. A committed store merges
 only into the youngest open write-combine entry of its line, or opens a new one

@@ -1581,10 +1581,10 @@ task automatic test_mdp_clear();
   if (u_core.last_retire <= CLEAR_CYCLE) tb_error("the run ended before the predictor's clearing");
 endtask
 
+// Program replays
 //--------------------------------------------------------------------
 
 `include "tb_replay.svh"
-
 
 task automatic run_program_start();
   u_core.run = 1;

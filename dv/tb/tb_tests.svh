@@ -1581,6 +1581,7 @@ task automatic test_mdp_clear();
   if (u_core.last_retire <= CLEAR_CYCLE) tb_error("the run ended before the predictor's clearing");
 endtask
 
+//--------------------------------------------------------------------
 // Program replays
 //--------------------------------------------------------------------
 

@@ -84,7 +84,6 @@ module tb_core
     longint unsigned disp_cycle;
     longint unsigned issue_cycle;
     longint unsigned done_cycle;
-    longint unsigned retire_cycle;
     int dispatches;
   } prog_op_t;
 
@@ -154,7 +153,6 @@ module tb_core
   int live_stores = 0;
   int live_fences = 0;
   int open_fences = 0;
-  int bar_size = NONE;
   int bar_stall = 0;
   int ld_sel[LD_PIPES];
   int sta_sel = NONE;
@@ -256,7 +254,6 @@ module tb_core
     op.disp_cycle = 0;
     op.issue_cycle = 0;
     op.done_cycle = 0;
-    op.retire_cycle = 0;
     op.dispatches = 0;
     prog.push_back(op);
     return prog.size() - 1;
@@ -770,7 +767,6 @@ module tb_core
     prog[p].issue_cycle = inst[a].store ? inst[a].sta_cycle : inst[a].ld_cycle;
     prog[p].disp_cycle = inst[a].disp_cycle;
     prog[p].done_cycle = inst[a].done_cycle;
-    prog[p].retire_cycle = now;
     remove(a);
     advance_retire();
     last_retire = now;

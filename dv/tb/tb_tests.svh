@@ -1217,8 +1217,8 @@ task automatic test_fence_drain();
     u_l2.line_delay.delete();
   end
 
-  // pred R behind a load that misses: the core model checks that the fence
-  // completes only after the load's writeback
+  // pred R behind a load that misses, where the core model checks that the
+  // fence completes only after the load's writeback
   for (int v = 0; v < 4; v++) begin
     longint unsigned y = 64'h4_c480_0000 + 64'h1000 * longint'(v);
     int ld, f;
@@ -1235,8 +1235,8 @@ task automatic test_fence_drain();
   check_barriers_free("after the drain variants");
 endtask
 
-// Flushes that remove pending fences; removed fences never complete and
-// their entries come back
+// Flushes that remove pending fences. Removed fences never complete, and
+// their entries come back.
 task automatic test_fence_flush();
   longint unsigned hot = 64'h4_c500_0000;
   calm_core();
@@ -1455,8 +1455,8 @@ task automatic test_target_mdp();
     tb_error("fewer loads retired in the measured window than the program holds");
 endtask
 
-// Runs the pair store, load of the same word, the store's address late, until
-// the predictor has seen at least one violation; returns the violations seen
+// Training rounds of a store and a load of the same word, the store's address
+// late, with the violations they caused
 task automatic train_pair(longint unsigned store_pc, longint unsigned load_pc, longint unsigned base,
                           int rounds, output int seen);
   int reports_before = u_core.violations;

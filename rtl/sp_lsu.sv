@@ -10,7 +10,8 @@ module sp_lsu
     parameter int unsigned L1_KIB       = 64,
     parameter int unsigned L1_WAYS      = 4,
     parameter int unsigned WC_ENTRIES   = 8,
-    parameter int unsigned WB_ENTRIES   = 4
+    parameter int unsigned WB_ENTRIES   = 4,
+    parameter int unsigned BAR_ENTRIES  = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -161,6 +162,7 @@ module sp_lsu
   // Load pipe to load queue
   logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_rd_idx;
   lq_static_t   [  LD_PIPES-1:0]               lq_rd_info;
+  wait_e        [  LD_PIPES-1:0]               lq_rd_hold;
   lq_replay_t   [  LD_PIPES-1:0]               lq_replay;
   logic         [  LD_PIPES-1:0]               lq_replay_nxt_valid;
   logic         [  LD_PIPES-1:0]               lq_replay_take;
@@ -168,6 +170,11 @@ module sp_lsu
   logic         [  LD_PIPES-1:0][LQ_IDX_W-1:0] lq_issue_idx;
   lq_exec_t     [  LD_PIPES-1:0]               lq_exec;
   lq_report_t   [  LD_PIPES-1:0]               lq_report;
+  lq_wb_t       [  LD_PIPES-1:0]               lq_wb;
+
+  // Load queue ordering inputs
+  line_mark_t                                  dc_mark;
+  mdp_dep_t     [DISP_SLOTS-1:0]               lq_alloc_dep;
 
   // Translation
   tlb_req_t     [ TLB_PORTS-1:0]               tlb_req;
@@ -204,6 +211,21 @@ module sp_lsu
   logic         [    SQ_MAX-1:0]               sq_data_valid;
   logic         [    SQ_MAX-1:0]               sq_addr_valid;
 
+  // Ordering unit
+  bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc;
+  cmpl_t                                       bar_cmpl;
+  // verilator lint_off UNUSEDSIGNAL
+  // No reader until the load queue takes re-execution requests
+  reexec_req_t                                 reexec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                        reexec_ready;
+  logic         [    LQ_IDX_W:0]               ld_unperf;
+  ld_perf_t     [  LD_PIPES-1:0]               ld_perf;
+  logic         [    SQ_IDX_W:0]               st_uncommitted;
+  logic         [    SQ_IDX_W:0]               st_undrained;
+  logic         [    SQ_IDX_W:0]               st_commit_cnt;
+  logic         [    SQ_IDX_W:0]               st_drain_cnt;
+
   // Store drain
   drain_store_t [           1:0]               drain_store;
   logic         [           1:0]               drain_store_ready;
@@ -227,6 +249,9 @@ module sp_lsu
   logic                                        install_done_valid;
   fb_id_t                                      install_done_id;
   evict_t                                      evict;
+  snoop_req_t                                  dc_snoop;
+  logic                                        dc_snoop_ready;
+  snoop_rsp_t                                  dc_snoop_rsp;
 
   sp_dispatch #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -246,11 +271,36 @@ module sp_lsu
       .i_sq_flush_tail(sq_flush_tail),
       .o_lq_alloc     (lq_alloc),
       .o_sq_alloc     (sq_alloc),
+      .o_bar_alloc    (bar_alloc),
       .o_lq_free      (o_lq_free),
       .o_sq_free      (o_sq_free),
       .o_lq_tail      (o_lq_tail),
-      .o_sq_tail      (o_sq_tail),
-      .o_bar_free     (o_bar_free)
+      .o_sq_tail      (o_sq_tail)
+  );
+
+  sp_ordering #(
+      .BAR_ENTRIES(BAR_ENTRIES),
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .SQ_ENTRIES (SQ_ENTRIES),
+      .LD_PIPES   (LD_PIPES)
+  ) u_ordering (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bar_alloc     (bar_alloc),
+      .i_lq_tail       (o_lq_tail),
+      .i_sq_tail       (o_sq_tail),
+      .i_flush_valid   (i_flush_valid),
+      .i_flush_age     (i_flush_age),
+      .i_ld_unperf     (ld_unperf),
+      .i_ld_perf       (ld_perf),
+      .i_st_uncommitted(st_uncommitted),
+      .i_st_undrained  (st_undrained),
+      .i_st_commit_cnt (st_commit_cnt),
+      .i_st_drain_cnt  (st_drain_cnt),
+      .o_reexec        (reexec),
+      .i_reexec_ready  (reexec_ready),
+      .o_cmpl          (bar_cmpl),
+      .o_bar_free      (o_bar_free)
   );
 
   sp_load_queue #(
@@ -261,6 +311,7 @@ module sp_lsu
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_alloc           (lq_alloc),
+      .i_alloc_dep       (lq_alloc_dep),
       .i_flush_valid     (i_flush_valid),
       .i_flush_age       (i_flush_age),
       .i_retire_age      (i_retire_age),
@@ -269,6 +320,7 @@ module sp_lsu
       .o_flush_tail      (lq_flush_tail),
       .i_rd_idx          (lq_rd_idx),
       .o_rd_info         (lq_rd_info),
+      .o_rd_hold         (lq_rd_hold),
       .o_replay          (lq_replay),
       .o_replay_nxt_valid(lq_replay_nxt_valid),
       .i_replay_take     (lq_replay_take),
@@ -276,9 +328,17 @@ module sp_lsu
       .i_issue_idx       (lq_issue_idx),
       .i_exec            (lq_exec),
       .i_report          (lq_report),
+      .i_wb              (lq_wb),
+      .i_mark            (dc_mark),
       .i_viol_search     (viol_search),
+      .i_reexec          (reexec),
+      .o_reexec_ready    (reexec_ready),
       .o_viol_valid      (o_viol_valid),
       .o_viol_age        (o_viol_age),
+      .o_mdp_train       (),
+      .o_ld_perf         (ld_perf),
+      .o_unperf_cnt      (ld_unperf),
+      .i_sq_head         (sq_head),
       .i_tlb_miss_busy   (tlb_miss_busy),
       .i_fb_busy         (fb_busy),
       .i_fb_full         (fb_full),
@@ -314,7 +374,12 @@ module sp_lsu
       .i_fwd_req        (fwd_req),
       .o_fwd_hit        (fwd_hit),
       .o_fwd_rsp        (fwd_rsp),
+      .i_bar_cmpl       (bar_cmpl),
       .o_cmpl           (o_cmpl),
+      .o_uncommitted    (st_uncommitted),
+      .o_undrained      (st_undrained),
+      .o_commit_cnt     (st_commit_cnt),
+      .o_drain_cnt      (st_drain_cnt),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_store_ready),
       .i_drain_slot     (drain_store_slot),
@@ -339,6 +404,7 @@ module sp_lsu
         .i_issue_offset    (i_ld_offset[p]),
         .o_lq_rd_idx       (lq_rd_idx[p]),
         .i_lq_rd_info      (lq_rd_info[p]),
+        .i_lq_rd_hold      (lq_rd_hold[p]),
         .i_replay          (lq_replay[p]),
         .i_replay_nxt_valid(lq_replay_nxt_valid[p]),
         .o_replay_take     (lq_replay_take[p]),
@@ -359,8 +425,10 @@ module sp_lsu
         .i_fwd_rsp         (fwd_rsp[p]),
         .o_miss_req        (ld_miss_req[p]),
         .i_miss_rsp        (ld_miss_rsp[p]),
+        .i_mark            (dc_mark),
         .o_exec            (lq_exec[p]),
         .o_report          (lq_report[p]),
+        .o_lq_wb           (lq_wb[p]),
         .o_wb_valid        (o_wb_valid[p]),
         .o_wb_lq_idx       (o_wb_lq_idx[p]),
         .o_wb_age          (o_wb_age[p]),
@@ -446,7 +514,12 @@ module sp_lsu
       .o_drain_ready       (dc_drain_ready),
       .o_drain_rsp         (dc_drain_rsp),
       .o_drain_done_valid  (dc_drain_done_valid),
-      .o_drain_done_id     (dc_drain_done_id)
+      .o_drain_done_id     (dc_drain_done_id),
+      .i_snoop             (dc_snoop),
+      .o_snoop_ready       (dc_snoop_ready),
+      .o_snoop_rsp         (dc_snoop_rsp),
+      .i_snp_hold          ('0),
+      .o_mark              (dc_mark)
   );
 
   sp_miss_unit #(
@@ -466,6 +539,9 @@ module sp_lsu
       .i_install_done_valid(install_done_valid),
       .i_install_done_id   (install_done_id),
       .i_evict             (evict),
+      .o_snoop             (dc_snoop),
+      .i_snoop_ready       (dc_snoop_ready),
+      .i_snoop_rsp         (dc_snoop_rsp),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
       .o_pin               (fb_pin),
@@ -483,6 +559,11 @@ module sp_lsu
       .i_l2_rsp_state      (i_l2_rsp_state),
       .i_l2_rsp_data       (i_l2_rsp_data),
       .i_l2_rsp_last       (i_l2_rsp_last),
+      .i_l2_snp_valid      (i_l2_snp_valid),
+      .o_l2_snp_ready      (o_l2_snp_ready),
+      .i_l2_snp_op         (i_l2_snp_op),
+      .i_l2_snp_line       (i_l2_snp_line),
+      .i_l2_snp_id         (i_l2_snp_id),
       .o_l2_ack_valid      (o_l2_ack_valid),
       .i_l2_ack_ready      (i_l2_ack_ready),
       .o_l2_ack_op         (o_l2_ack_op),
@@ -511,8 +592,8 @@ module sp_lsu
       .o_wc_done      (wc_done)
   );
 
-  // Snoops are not accepted until the snoop path is built
-  assign o_l2_snp_ready = 1'b0;
+  // No predicted dependences until the predictor drives them
+  assign lq_alloc_dep = '0;
 
   // No SC or AMO is accepted until the atomics unit is built
   assign o_amo_busy = 1'b0;

@@ -1253,7 +1253,8 @@ task automatic test_fence_flush();
     for (int i = 0; i < count; i++) begin
       int load = u_core.push_load(SIZE_D, 0, hot + 8 * longint'(i));
       fence_ops.push_back(u_core.push_fence(SET_W, SET_RW));
-      if (i == 0 && round % 3 == 0) fence_ops.push_back(load);
+      // flush at a load younger than the first fence, which cannot retire first
+      if (i == 1 && round % 3 == 0) fence_ops.push_back(load);
     end
     target = fence_ops[round%fence_ops.size()];
     run_program_start();
@@ -1267,7 +1268,15 @@ task automatic test_fence_flush();
     end
     cycles(round % 5);
     u_core.force_flush_prog = target;
-    while (u_core.force_flush_prog != NO_OP) cycles(1);
+    waited = 0;
+    while (u_core.force_flush_prog != NO_OP && waited < 200) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 200) begin
+      tb_error($sformatf("round %0d: %s retired before the flush", round, u_core.op_text(target)));
+      finish(0);
+    end
     cycles(round % 3);
     u_l2.hold_line.delete(x >> 6);
     run_program();

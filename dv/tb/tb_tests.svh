@@ -1217,8 +1217,8 @@ task automatic test_fence_drain();
     u_l2.line_delay.delete();
   end
 
-  // pred R behind a load that misses: the core model checks that the fence
-  // completes only after the load's writeback
+  // pred R behind a load that misses, where the core model checks that the
+  // fence completes only after the load's writeback
   for (int v = 0; v < 4; v++) begin
     longint unsigned y = 64'h4_c480_0000 + 64'h1000 * longint'(v);
     int ld, f;
@@ -1235,8 +1235,8 @@ task automatic test_fence_drain();
   check_barriers_free("after the drain variants");
 endtask
 
-// Flushes that remove pending fences; removed fences never complete and
-// their entries come back
+// Flushes that remove pending fences. Removed fences never complete, and
+// their entries come back.
 task automatic test_fence_flush();
   longint unsigned hot = 64'h4_c500_0000;
   calm_core();
@@ -1253,7 +1253,8 @@ task automatic test_fence_flush();
     for (int i = 0; i < count; i++) begin
       int load = u_core.push_load(SIZE_D, 0, hot + 8 * longint'(i));
       fence_ops.push_back(u_core.push_fence(SET_W, SET_RW));
-      if (i == 0 && round % 3 == 0) fence_ops.push_back(load);
+      // flush at a load younger than the first fence, which cannot retire first
+      if (i == 1 && round % 3 == 0) fence_ops.push_back(load);
     end
     target = fence_ops[round%fence_ops.size()];
     run_program_start();
@@ -1267,7 +1268,15 @@ task automatic test_fence_flush();
     end
     cycles(round % 5);
     u_core.force_flush_prog = target;
-    while (u_core.force_flush_prog != NO_OP) cycles(1);
+    waited = 0;
+    while (u_core.force_flush_prog != NO_OP && waited < 200) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 200) begin
+      tb_error($sformatf("round %0d: %s retired before the flush", round, u_core.op_text(target)));
+      finish(0);
+    end
     cycles(round % 3);
     u_l2.hold_line.delete(x >> 6);
     run_program();
@@ -1455,8 +1464,8 @@ task automatic test_target_mdp();
     tb_error("fewer loads retired in the measured window than the program holds");
 endtask
 
-// Runs the pair store, load of the same word, the store's address late, until
-// the predictor has seen at least one violation; returns the violations seen
+// Training rounds of a store and a load of the same word, the store's address
+// late, with the violations they caused
 task automatic train_pair(longint unsigned store_pc, longint unsigned load_pc, longint unsigned base,
                           int rounds, output int seen);
   int reports_before = u_core.violations;

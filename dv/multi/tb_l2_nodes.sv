@@ -381,8 +381,11 @@ module tb_l2_nodes
 
   initial begin
     int cycles_run = 20000;
+    int seed = 1;
     void'($value$plusargs("cycles=%d", cycles_run));
-    sp_model_init(1, 1);
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    sp_model_init(1, longint'(seed));
     for (int l = 0; l < LINES; l++) begin
       expected[l] = sp_model_init_word(line_of(l) << 6);
       known[l] = 1;

@@ -43,17 +43,22 @@ $(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR),\
 # The L2 model alone, against message-level nodes
 L2_NODES_SOURCES := rtl/sp_lsu_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_l2.sv dv/multi/tb_l2_nodes.sv
 
-build/multi_l2/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
-                             dv/multi/tests.mk
+build/multi_l2_n%/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c \
+                                dv/model/sp_ref_model.h dv/multi/tests.mk
 	@mkdir -p $(@D)
 	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_l2_nodes --top-module tb_l2_nodes \
-	  $(L2_NODES_SOURCES) $(abspath $(@D))/sp_ref_model.o \
+	  -GNODES=$* $(L2_NODES_SOURCES) $(abspath $(@D))/sp_ref_model.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-TESTS += multi_l2_nodes
-TEST_PREREQS += build/multi_l2/Vtb_l2_nodes
-run-multi_l2_nodes: build/multi_l2/Vtb_l2_nodes
-	@mkdir -p build/multi_l2/run
-	cd build/multi_l2/run && ../Vtb_l2_nodes +seed=1 $(VERILATOR_RUN_FLAGS) | tee run.log
-	@grep -q '^PASS l2_nodes:' build/multi_l2/run/run.log
+define l2_nodes_test
+TESTS += $(1)
+TEST_PREREQS += build/multi_l2_n$(2)/Vtb_l2_nodes
+run-$(1): build/multi_l2_n$(2)/Vtb_l2_nodes
+	@mkdir -p build/multi_l2_n$(2)/run
+	cd build/multi_l2_n$(2)/run && ../Vtb_l2_nodes +seed=1 $(VERILATOR_RUN_FLAGS) | tee run.log
+	@grep -q '^PASS l2_nodes:' build/multi_l2_n$(2)/run/run.log
+endef
+
+$(eval $(call l2_nodes_test,multi_l2_nodes,3))
+$(eval $(call l2_nodes_test,multi_l2_nodes_four,4))

@@ -68,6 +68,10 @@ module tb_multi
   // Work handed to each node's core. Program index k of a node is the k-th
   // op pushed for it.
   typedef struct {
+    mem_kind_e       kind;
+    ord_class_e      ord;
+    rw_set_t         pred;
+    rw_set_t         succ;
     bit              store;
     mem_size_e       size;
     bit              sign;
@@ -91,6 +95,8 @@ module tb_multi
   core_knobs_t knobs[NODES];
   longint unsigned shared_lo = 0;
   longint unsigned shared_hi = 0;
+  bit ax_log = 0;
+  bit fences = 0;
 
   // Node status, copied from each node every cycle
   bit node_idle[NODES];
@@ -281,6 +287,7 @@ module tb_multi
         .i_sq_free    (sq_free),
         .i_lq_tail    (lq_tail),
         .i_sq_tail    (sq_tail),
+        .i_bar_free   (bar_free),
         .o_ld_valid   (ld_valid),
         .i_ld_ready   (ld_ready),
         .o_ld_lq_idx  (ld_lq_idx),
@@ -336,9 +343,17 @@ module tb_multi
       #2;
       while (feed[n].size() != 0) begin
         automatic node_op_t op = feed[n].pop_front();
-        void'(u_core.push_op(op.store, op.size, op.sign, op.va, op.data));
+        case (op.kind)
+          KIND_FENCE: void'(u_core.push_fence(op.pred, op.succ));
+          KIND_STORE: void'(u_core.push_store_ord(op.size, op.va, op.data, op.ord));
+          default: void'(u_core.push_load_ord(op.size, op.sign, op.va, op.ord));
+        endcase
       end
       u_core.run = run_node[n];
+      u_core.ax_log = ax_log;
+      u_core.shared_lo = shared_lo;
+      u_core.shared_hi = shared_hi;
+      u_core.fences = fences;
       if (clear_first_dispatch[n]) begin
         u_core.first_dispatch = 0;
         clear_first_dispatch[n] = 0;
@@ -350,7 +365,8 @@ module tb_multi
       u_core.dispatch_percent = knobs[n].dispatch_percent;
       u_core.retire_stall_percent = knobs[n].retire_stall_percent;
       while (copied < u_core.prog.size() && (u_core.prog[copied].retired ||
-                                              u_core.prog[copied].faulted)) begin
+                                              u_core.prog[copied].faulted ||
+                                              u_core.prog[copied].skipped)) begin
         result_value[n].push_back(u_core.prog[copied].value);
         result_cycle[n].push_back(u_core.prog[copied].done_cycle);
         copied++;
@@ -568,6 +584,7 @@ module tb_multi
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    fences = $test$plusargs("fences");
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     sp_model_init(NODES, longint'(seed));

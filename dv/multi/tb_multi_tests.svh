@@ -22,6 +22,10 @@ bit stored_value[longint unsigned][longint unsigned];
 function automatic int node_push(int n, bit store, mem_size_e size, bit sign, longint unsigned va,
                                  longint unsigned data);
   node_op_t op;
+  op.kind = store ? KIND_STORE : KIND_LOAD;
+  op.ord = ORD_NONE;
+  op.pred = '0;
+  op.succ = '0;
   op.store = store;
   op.size = size;
   op.sign = sign;
@@ -32,6 +36,27 @@ function automatic int node_push(int n, bit store, mem_size_e size, bit sign, lo
   op_va[n].push_back(va);
   op_data[n].push_back(data);
   if (store && va >= shared_lo && va < shared_hi) stored_value[va][data] = 1;
+  pushed[n]++;
+  return pushed[n] - 1;
+endfunction
+
+// A litmus op: load, store or fence with its ordering class and fence sets
+function automatic int node_push_ord(int n, int kind, int ord, int pred, int succ,
+                                     longint unsigned va, longint unsigned data);
+  node_op_t op;
+  op.kind = mem_kind_e'(kind);
+  op.ord = ord_class_e'(ord);
+  op.pred = rw_set_t'(pred);
+  op.succ = rw_set_t'(succ);
+  op.store = kind == KIND_STORE;
+  op.size = SIZE_D;
+  op.sign = 0;
+  op.va = kind == KIND_FENCE ? 0 : va;
+  op.data = data;
+  feed[n].push_back(op);
+  op_store[n].push_back(op.store);
+  op_va[n].push_back(op.va);
+  op_data[n].push_back(data);
   pushed[n]++;
   return pushed[n] - 1;
 endfunction
@@ -270,6 +295,7 @@ function automatic void setup_shared(longint unsigned lo, longint unsigned hi, b
   shared_lo = lo;
   shared_hi = hi;
   axiom_judged = judged;
+  ax_log = judged;
   if (judged) sp_ax_shared(lo, hi);
   collect_at_end = 1;
 endfunction
@@ -380,7 +406,7 @@ task automatic test_snoop_before_compack();
   expect_no_event(NODE_B, "GetS", x >> 6);
   expect_no_event(NODE_A, "SnpShared", x >> 6);
   u_l2.hold_ack[NODE_A] = 0;
-  run_all();
+  drain_all();
   ack = expect_event(NODE_A, "CompAck", x >> 6);
   snoop = expect_event(NODE_A, "SnpShared", x >> 6);
   answer = expect_event(NODE_A, "SnoopAck", x >> 6);
@@ -410,7 +436,7 @@ task automatic test_snoop_hits_writeback();
   answer = expect_event(NODE_A, "SnoopAckData", x >> 6);
   expect_no_event(NODE_A, "PutM", x >> 6);
   u_l2.hold_putm[NODE_A] = 0;
-  run_all();
+  drain_all();
   expect_before(answer, expect_event(NODE_A, "PutM stale", x >> 6), "snoop answer before the stale PutM");
   expect_no_event(NODE_A, "PutM", x >> 6);
 endtask
@@ -431,7 +457,7 @@ task automatic test_stale_putm();
   wait_idle(NODE_B);
   wait_event(NODE_B, "PutM", x >> 6);
   u_l2.hold_putm[NODE_A] = 0;
-  run_all();
+  drain_all();
   void'(expect_event(NODE_A, "PutM stale", x >> 6));
   expect_no_event(NODE_A, "PutM", x >> 6);
   // Both nodes read A's and B's bytes back
@@ -462,7 +488,7 @@ task automatic test_upgrade_after_losing_copy();
   wait_empty(NODE_B);
   void'(expect_event(NODE_B, "UpgradeAck", x >> 6));
   u_l2.hold_req[NODE_A] = 0;
-  run_all();
+  drain_all();
   void'(expect_event(NODE_A, "Upgrade answered with Data", x >> 6));
   void'(push_load(NODE_A, SIZE_D, x + 8));
   void'(push_load(NODE_B, SIZE_D, x));
@@ -485,7 +511,7 @@ task automatic test_evict_during_upgrade();
   evict_line(NODE_A, x);
   wait_cycles_checked(400);
   u_l2.hold_line.delete(x >> 6);
-  run_all();
+  drain_all();
   void'(expect_event(NODE_A, "UpgradeAck", x >> 6, upgrade));
   expect_no_event(NODE_A, "Upgrade answered with Data", x >> 6);
   void'(push_load(NODE_A, SIZE_D, x));
@@ -507,7 +533,7 @@ task automatic test_reset_requester_during_snoop();
   dropped = expect_event(NODE_B, "transaction dropped while snooping", x >> 6);
   if (!u_l2.txn.exists(x >> 6)) tb_error("the L2 closed X before A's snoop answer");
   u_l2.hold_snoops[NODE_A] = 0;
-  run_all();
+  drain_all();
   expect_before(dropped, expect_event(NODE_A, "SnoopAckData", x >> 6),
                 "B's reset before A's snoop answer");
   // B's load is replayed after its reset and must see A's store
@@ -592,6 +618,309 @@ task automatic test_reset_mid();
 endtask
 
 //--------------------------------------------------------------------
+// Litmus cases
+//--------------------------------------------------------------------
+
+import "DPI-C" function int sp_lit_load(input string path);
+import "DPI-C" function string sp_lit_name();
+import "DPI-C" function int sp_lit_nodes();
+import "DPI-C" function int sp_lit_ops(input int node);
+import "DPI-C" function void sp_lit_op(
+  input int node,
+  input int index,
+  output int kind,
+  output int ord,
+  output int pred,
+  output int succ,
+  output longint unsigned addr,
+  output longint unsigned value
+);
+import "DPI-C" function int sp_lit_loads();
+import "DPI-C" function void sp_lit_load_at(
+  input int position,
+  output int node,
+  output int index
+);
+import "DPI-C" function int sp_lit_finals();
+import "DPI-C" function longint unsigned sp_lit_final_addr(input int position);
+import "DPI-C" function void sp_lit_outcome_set(
+  input int position,
+  input longint unsigned value
+);
+import "DPI-C" function int sp_lit_outcome_forbidden();
+
+localparam longint unsigned LITMUS_BASE = 64'h4_0000_0000;
+localparam longint unsigned LITMUS_CASE_SPAN = 64'h10_0000;
+localparam longint unsigned LITMUS_RUN_SPAN = 64'h1000;
+
+int litmus_runs = 100;
+
+function automatic bit in_list(longint unsigned items[$], longint unsigned value);
+  foreach (items[i]) if (items[i] == value) return 1;
+  return 0;
+endfunction
+
+function automatic void split_list(string text, ref string items[$]);
+  int start = 0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i == text.len() || text[i] == ",") begin
+      if (i > start) items.push_back(text.substr(start, i - 1));
+      start = i + 1;
+    end
+  end
+endfunction
+
+// Every line the case touches starts at zero in the L2, in a random state in
+// each node: absent, shared after a load, or owned after a store to another
+// word of the line
+task automatic litmus_warm(longint unsigned base, longint unsigned lines[$]);
+  foreach (lines[i]) u_l2.mem[(base + lines[i]) >> 6] = '0;
+  foreach (lines[i]) begin
+    for (int n = 0; n < NODES; n++) begin
+      int pick = $urandom % 4;
+      if (pick == 1) void'(push_load(n, SIZE_D, base + lines[i]));
+      if (pick == 2) void'(push_store(n, SIZE_D, base + lines[i] + 8, unique_value(n)));
+    end
+  end
+  drain_all();
+endtask
+
+task automatic litmus_case(string path, int index, int iterations, ref int skipped);
+  int histogram[string];
+  int nodes, loads, finals;
+  bit atomic = 0;
+  bit fenced = 0;
+  longint unsigned lines[$];
+  string name;
+  if (sp_lit_load(path) != 0) begin
+    tb_error({"litmus file not read: ", path});
+    return;
+  end
+  name = sp_lit_name();
+  nodes = sp_lit_nodes();
+  loads = sp_lit_loads();
+  finals = sp_lit_finals();
+  if (nodes > NODES) begin
+    $display("litmus %s: skipped, it needs %0d nodes and this build has %0d", name, nodes, NODES);
+    skipped++;
+    return;
+  end
+  for (int n = 0; n < nodes; n++) begin
+    for (int k = 0; k < sp_lit_ops(n); k++) begin
+      int kind, ord, pred, succ;
+      longint unsigned addr, value;
+      sp_lit_op(n, k, kind, ord, pred, succ, addr, value);
+      if (kind != KIND_LOAD && kind != KIND_STORE && kind != KIND_FENCE) atomic = 1;
+      if (kind == KIND_FENCE) fenced = 1;
+      if (kind != KIND_FENCE && !in_list(lines, addr)) lines.push_back(addr);
+    end
+  end
+  // The core model dispatches no LR, SC or AMO while the atomics are not built
+  if (atomic) begin
+    $display("litmus %s: skipped, it uses an AMO, LR or SC, which the core model does not dispatch", name);
+    skipped++;
+    return;
+  end
+  // Without +fences the core model drops every fence at dispatch
+  if (fenced && !fences) begin
+    $display("litmus %s: skipped, it has a fence and this run does not send fences", name);
+    skipped++;
+    return;
+  end
+  for (int i = 0; i < finals; i++) begin
+    if (!in_list(lines, sp_lit_final_addr(i))) lines.push_back(sp_lit_final_addr(i));
+  end
+
+  for (int run = 0; run < iterations; run++) begin
+    longint unsigned base = LITMUS_BASE + LITMUS_CASE_SPAN * longint'(index) +
+        LITMUS_RUN_SPAN * longint'(run);
+    int first[NODES];
+    int start[NODES];
+    int final_first;
+    string outcome = "";
+    int verdict;
+
+    litmus_warm(base, lines);
+
+    // The case's ops, with random operand delays and start times
+    for (int n = 0; n < nodes; n++) begin
+      run_node[n] = 0;
+      knobs[n] = '{0, 0, rand_range(0, 12), rand_range(40, 100), rand_range(40, 100), rand_range(0, 30)};
+      first[n] = pushed[n];
+      for (int k = 0; k < sp_lit_ops(n); k++) begin
+        int kind, ord, pred, succ;
+        longint unsigned addr, value;
+        sp_lit_op(n, k, kind, ord, pred, succ, addr, value);
+        void'(node_push_ord(n, kind, ord, pred, succ, base + addr, value));
+      end
+    end
+    for (int n = 0; n < nodes; n++) start[n] = rand_range(0, 24);
+    for (int t = 0; t <= 24; t++) begin
+      for (int n = 0; n < nodes; n++) if (start[n] == t) run_node[n] = 1;
+      cycles(1);
+    end
+    run_all();
+
+    // Final values, read once every store has drained
+    drain_all();
+    final_first = pushed[NODE_A];
+    for (int i = 0; i < finals; i++) void'(push_load(NODE_A, SIZE_D, base + sp_lit_final_addr(i)));
+    run_all();
+
+    for (int p = 0; p < loads; p++) begin
+      int n, k;
+      longint unsigned value;
+      sp_lit_load_at(p, n, k);
+      value = result_value[n][first[n]+k];
+      sp_lit_outcome_set(p, value);
+      outcome = {outcome, $sformatf("%0d:%0d=%0d ", n, k, value)};
+    end
+    for (int i = 0; i < finals; i++) begin
+      longint unsigned value = result_value[NODE_A][final_first+i];
+      sp_lit_outcome_set(loads + i, value);
+      outcome = {outcome, $sformatf("[0x%0h]=%0d ", sp_lit_final_addr(i), value)};
+    end
+    verdict = sp_lit_outcome_forbidden();
+    if (verdict == 1) tb_error($sformatf("litmus %s run %0d: forbidden outcome %s", name, run, outcome));
+    else if (verdict != 0)
+      tb_error($sformatf("litmus %s run %0d: outcome %s is not listed in the case", name, run, outcome));
+    if (histogram.exists(outcome)) histogram[outcome]++;
+    else histogram[outcome] = 1;
+    if (errors != 0) break;
+  end
+  $display("litmus %s: %0d runs", name, iterations);
+  foreach (histogram[o]) $display("  %6d  %s", histogram[o], o);
+endtask
+
+task automatic test_litmus(int iterations);
+  string list;
+  string files[$];
+  int skipped = 0;
+  if (!$value$plusargs("litmus=%s", list)) begin
+    tb_error("no litmus files given (+litmus=FILE,FILE,...)");
+    finish(0);
+  end
+  void'($value$plusargs("litmus_runs=%d", litmus_runs));
+  split_list(list, files);
+  setup_shared(LITMUS_BASE, LITMUS_BASE + LITMUS_CASE_SPAN * longint'(files.size()), 1);
+  foreach (files[i]) begin
+    litmus_case(files[i], i, iterations, skipped);
+    if (errors != 0) finish(0);
+  end
+  $display("litmus: %0d cases, %0d skipped (see the lines above for each reason)", files.size(), skipped);
+endtask
+
+//--------------------------------------------------------------------
+// Ordering corners
+//--------------------------------------------------------------------
+
+localparam longint unsigned CORNER_BASE = 64'h5_0000_0000;
+
+// Node A's acquire load of the flag misses and its request is held at the
+// L2, while its younger load of X may hit a shared copy early. Node B stores
+// X, which invalidates A's copy, and then the flag with a release. A starts
+// at a swept delay, so that B's SnpUnique for X reaches A before, during and
+// after A's load of X. A's requests are let go once B has drained, so the
+// acquire reads the new flag, and A's load of X must then read B's X.
+task automatic test_acquire_snoop(int points);
+  int early = 0;
+  int redone = 0;
+  setup_shared(CORNER_BASE, CORNER_BASE + 64'h10_0000, 1);
+  for (int k = 0; k < points; k++) begin
+    longint unsigned base = CORNER_BASE + 64'h1000 * longint'(k);
+    longint unsigned x = base;
+    longint unsigned flag = base + 64'h40;
+    int flag_load, x_load;
+    longint unsigned x_value = unique_value(NODE_B);
+    longint unsigned flag_value = unique_value(NODE_B);
+    longint unsigned snooped, x_done;
+    int violations;
+    u_l2.mem[x>>6] = '0;
+    u_l2.mem[flag>>6] = '0;
+    for (int n = 0; n < 2; n++) calm_node(n);
+
+    // A and B hold X shared, B holds the flag in M
+    void'(push_load(NODE_A, SIZE_D, x));
+    void'(push_load(NODE_B, SIZE_D, x));
+    void'(push_store(NODE_B, SIZE_D, flag + 8, unique_value(NODE_B)));
+    drain_all();
+
+    u_l2.keep_events = 1;
+    u_l2.events.delete();
+    u_l2.hold_req[NODE_A] = 1;
+    run_node[NODE_A] = 0;
+    violations = node_violations[NODE_A];
+    flag_load = node_push_ord(NODE_A, KIND_LOAD, ORD_ACQ_PC + k % 2, 0, 0, flag, 0);
+    x_load = node_push_ord(NODE_A, KIND_LOAD, ORD_NONE, 0, 0, x, 0);
+    void'(node_push_ord(NODE_B, KIND_STORE, ORD_NONE, 0, 0, x, x_value));
+    void'(node_push_ord(NODE_B, KIND_STORE, ORD_REL_PC + k % 2, 0, 0, flag, flag_value));
+    run_node[NODE_B] = 1;
+    wait_cycles_checked(3 * k);
+    run_node[NODE_A] = 1;
+    wait_empty(NODE_B);
+    wait_cycles_checked(10);
+    u_l2.hold_req[NODE_A] = 0;
+    drain_all();
+    u_l2.keep_events = 0;
+
+    snooped = u_l2.events[expect_event(NODE_A, "SnpUnique", x >> 6)].cycle;
+    x_done = result_cycle[NODE_A][x_load];
+    if (x_done < snooped) early++;
+    if (node_violations[NODE_A] != violations) redone++;
+    if (result_value[NODE_A][flag_load] != flag_value)
+      tb_error($sformatf("point %0d: the acquire read 0x%0h, not the flag B stored", k,
+                         result_value[NODE_A][flag_load]));
+    else if (result_value[NODE_A][x_load] != x_value)
+      tb_error($sformatf("point %0d: the acquire read the new flag but the younger load read X 0x%0h",
+                         k, result_value[NODE_A][x_load]));
+  end
+  $display("acquire against snoop: %0d points; A's load of X re-executed after a violation in %0d, and its last writeback came before the SnpUnique in %0d",
+           points, redone, early);
+  if (redone == 0) tb_error("A's load of X was never re-executed, so the corner was not reached");
+endtask
+
+// Node A stores Y (a miss held at the L2), then the flag with a release,
+// then Z to a line it holds in M. Node B watches in a loop. Once B sees the
+// new flag it must see A's Y.
+task automatic test_release_drain(int rounds);
+  setup_shared(CORNER_BASE + 64'h20_0000, CORNER_BASE + 64'h30_0000, 1);
+  for (int r = 0; r < rounds; r++) begin
+    longint unsigned base = CORNER_BASE + 64'h20_0000 + 64'h1000 * longint'(r);
+    longint unsigned y = base;
+    longint unsigned flag = base + 64'h40;
+    longint unsigned z = base + 64'h80;
+    longint unsigned y_value = unique_value(NODE_A);
+    longint unsigned flag_value = unique_value(NODE_A);
+    int watch_flag[$];
+    int watch_y[$];
+    u_l2.mem[y>>6] = '0;
+    u_l2.mem[flag>>6] = '0;
+    u_l2.mem[z>>6] = '0;
+    for (int n = 0; n < 2; n++) busy_node(n);
+    void'(push_store(NODE_A, SIZE_D, z + 8, unique_value(NODE_A)));
+    drain_all();
+
+    u_l2.line_delay[y>>6] = 60 + r * 7;
+    void'(node_push_ord(NODE_A, KIND_STORE, ORD_NONE, 0, 0, y, y_value));
+    void'(node_push_ord(NODE_A, KIND_STORE, ORD_REL_PC + r % 2, 0, 0, flag, flag_value));
+    void'(node_push_ord(NODE_A, KIND_STORE, ORD_NONE, 0, 0, z, unique_value(NODE_A)));
+    for (int i = 0; i < 30; i++) begin
+      watch_flag.push_back(node_push_ord(NODE_B, KIND_LOAD, ORD_ACQ_PC, 0, 0, flag, 0));
+      watch_y.push_back(node_push_ord(NODE_B, KIND_LOAD, ORD_NONE, 0, 0, y, 0));
+      void'(push_load(NODE_B, SIZE_D, z));
+    end
+    run_all();
+    drain_all();
+    u_l2.line_delay.delete();
+    foreach (watch_flag[i]) begin
+      if (result_value[NODE_B][watch_flag[i]] == flag_value &&
+          result_value[NODE_B][watch_y[i]] != y_value)
+        tb_error($sformatf("round %0d: B saw the release's flag before A's older store to Y", r));
+    end
+  end
+endtask
+
+//--------------------------------------------------------------------
 
 task automatic run_test(string name);
   case (name)
@@ -605,6 +934,9 @@ task automatic run_test(string name);
     "evict_during_upgrade": test_evict_during_upgrade();
     "reset_requester_during_snoop": test_reset_requester_during_snoop();
     "reset_mid": test_reset_mid();
+    "litmus": test_litmus(litmus_runs);
+    "acquire_snoop": test_acquire_snoop(40);
+    "release_drain": test_release_drain(12);
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -5,14 +5,15 @@ MULTI_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core
                  dv/multi/tb_multi.sv
 AXIOM_C := dv/model/sp_axiom.c
 MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model.c \
-              dv/model/sp_ref_model.h $(AXIOM_C) dv/multi/tests.mk $(RTL_SOURCES)
+              dv/model/sp_ref_model.h $(AXIOM_C) dv/model/sp_axiom.h dv/multi/tests.mk \
+              $(RTL_SOURCES)
 
 # Builds as build:nodes
 MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
 
 MULTI_TESTS := random hot_word snoop_before_compack snoop_hits_writeback stale_putm \
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
-               reset_mid random_private
+               reset_mid random_private acquire_snoop release_drain
 MULTI_TESTS_FOUR := random hot_word
 
 build/multi_%/Vtb_multi: $(MULTI_DEPS)
@@ -25,12 +26,20 @@ build/multi_%/Vtb_multi: $(MULTI_DEPS)
 	  $(abspath $(@D))/sp_ref_model.o $(abspath $(@D))/sp_axiom.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# One test: name, build directory, test plusarg, seed
+# Litmus cases, as one comma-separated plusarg
+LITMUS_FILES := $(sort $(wildcard dv/tests/cases/litmus/*.lit))
+MULTI_COMMA := ,
+MULTI_EMPTY :=
+MULTI_SPACE := $(MULTI_EMPTY) $(MULTI_EMPTY)
+LITMUS_ARG := +litmus=$(subst $(MULTI_SPACE),$(MULTI_COMMA),$(abspath $(LITMUS_FILES)))
+
+# One test: name, build directory, test plusarg, seed, further plusargs
 define multi_test
 TESTS += $(1)
 run-$(1): build/multi_$(2)/Vtb_multi
 	@mkdir -p build/multi_$(2)/$(1)
-	cd build/multi_$(2)/$(1) && ../Vtb_multi +test=$(3) +seed=$(4) $(VERILATOR_RUN_FLAGS) | tee run.log
+	cd build/multi_$(2)/$(1) && ../Vtb_multi +test=$(3) +seed=$(4) $(5) $(TB_FENCE_ARG) \
+	  $(VERILATOR_RUN_FLAGS) | tee run.log
 	@grep -q '^PASS $(3):' build/multi_$(2)/$(1)/run.log
 endef
 
@@ -39,6 +48,8 @@ $(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR),\
   $(eval $(call multi_test,top_multi_$(t)_four_$(b),$(b)_n4,$(t),1))))
+$(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG))))
+$(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG))))
 
 # The L2 model alone, against message-level nodes
 L2_NODES_SOURCES := rtl/sp_lsu_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_l2.sv dv/multi/tb_l2_nodes.sv

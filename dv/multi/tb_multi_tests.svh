@@ -800,7 +800,7 @@ task automatic test_litmus(int iterations);
     tb_error("no litmus files given (+litmus=FILE,FILE,...)");
     finish(0);
   end
-  void'($value$plusargs("litmus_runs=%d", litmus_runs));
+  void'($value$plusargs("litmus_runs=%d", iterations));
   split_list(list, files);
   setup_shared(LITMUS_BASE, LITMUS_BASE + LITMUS_CASE_SPAN * longint'(files.size()), 1);
   foreach (files[i]) begin

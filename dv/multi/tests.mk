@@ -5,14 +5,15 @@ MULTI_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core
                  dv/multi/tb_multi.sv
 AXIOM_C := dv/model/sp_axiom.c
 MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model.c \
-              dv/model/sp_ref_model.h $(AXIOM_C) dv/multi/tests.mk $(RTL_SOURCES)
+              dv/model/sp_ref_model.h $(AXIOM_C) dv/model/sp_axiom.h dv/multi/tests.mk \
+              $(RTL_SOURCES)
 
 # Builds as build:nodes
 MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
 
 MULTI_TESTS := random hot_word snoop_before_compack snoop_hits_writeback stale_putm \
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
-               reset_mid random_private
+               reset_mid random_private acquire_snoop release_drain
 MULTI_TESTS_FOUR := random hot_word
 
 build/multi_%/Vtb_multi: $(MULTI_DEPS)
@@ -25,12 +26,20 @@ build/multi_%/Vtb_multi: $(MULTI_DEPS)
 	  $(abspath $(@D))/sp_ref_model.o $(abspath $(@D))/sp_axiom.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# One test: name, build directory, test plusarg, seed
+# Litmus cases, as one comma-separated plusarg
+LITMUS_FILES := $(sort $(wildcard dv/tests/cases/litmus/*.lit))
+MULTI_COMMA := ,
+MULTI_EMPTY :=
+MULTI_SPACE := $(MULTI_EMPTY) $(MULTI_EMPTY)
+LITMUS_ARG := +litmus=$(subst $(MULTI_SPACE),$(MULTI_COMMA),$(abspath $(LITMUS_FILES)))
+
+# One test: name, build directory, test plusarg, seed, further plusargs
 define multi_test
 TESTS += $(1)
 run-$(1): build/multi_$(2)/Vtb_multi
 	@mkdir -p build/multi_$(2)/$(1)
-	cd build/multi_$(2)/$(1) && ../Vtb_multi +test=$(3) +seed=$(4) $(VERILATOR_RUN_FLAGS) | tee run.log
+	cd build/multi_$(2)/$(1) && ../Vtb_multi +test=$(3) +seed=$(4) $(5) $(TB_FENCE_ARG) \
+	  $(VERILATOR_RUN_FLAGS) | tee run.log
 	@grep -q '^PASS $(3):' build/multi_$(2)/$(1)/run.log
 endef
 
@@ -39,21 +48,28 @@ $(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR),\
   $(eval $(call multi_test,top_multi_$(t)_four_$(b),$(b)_n4,$(t),1))))
+$(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
+$(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences)))
 
 # The L2 model alone, against message-level nodes
 L2_NODES_SOURCES := rtl/sp_lsu_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_l2.sv dv/multi/tb_l2_nodes.sv
 
-build/multi_l2/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
-                             dv/multi/tests.mk
+build/multi_l2_n%/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c \
+                                dv/model/sp_ref_model.h dv/multi/tests.mk
 	@mkdir -p $(@D)
 	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_l2_nodes --top-module tb_l2_nodes \
-	  $(L2_NODES_SOURCES) $(abspath $(@D))/sp_ref_model.o \
+	  -GNODES=$* $(L2_NODES_SOURCES) $(abspath $(@D))/sp_ref_model.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-TESTS += multi_l2_nodes
-TEST_PREREQS += build/multi_l2/Vtb_l2_nodes
-run-multi_l2_nodes: build/multi_l2/Vtb_l2_nodes
-	@mkdir -p build/multi_l2/run
-	cd build/multi_l2/run && ../Vtb_l2_nodes +seed=1 $(VERILATOR_RUN_FLAGS) | tee run.log
-	@grep -q '^PASS l2_nodes:' build/multi_l2/run/run.log
+define l2_nodes_test
+TESTS += $(1)
+TEST_PREREQS += build/multi_l2_n$(2)/Vtb_l2_nodes
+run-$(1): build/multi_l2_n$(2)/Vtb_l2_nodes
+	@mkdir -p build/multi_l2_n$(2)/run
+	cd build/multi_l2_n$(2)/run && ../Vtb_l2_nodes +seed=1 $(VERILATOR_RUN_FLAGS) | tee run.log
+	@grep -q '^PASS l2_nodes:' build/multi_l2_n$(2)/run/run.log
+endef
+
+$(eval $(call l2_nodes_test,multi_l2_nodes,3))
+$(eval $(call l2_nodes_test,multi_l2_nodes_four,4))

@@ -11,26 +11,29 @@ small build for the efficiency cores.
  core: dispatch, issue, store data, retire pointer, flush
    |
    v
- +----------+    +-------------+  replay   +-------------+     +------------+
- | dispatch |--->| load queue  |<--------->| load pipes  |---->| data cache |
- +----------+    +-------------+           | (1 or 2)    |     | and line   |
-   |                    ^ violation        +-------------+     | pipe       |
-   |                    |                    |   |   ^         |            |
-   v                    |                    v   |   |forward  |            |
- +-------------+   +----------------+    +------+ |   |         |            |
- | store queue |<--| store-address  |--->| DTLB |<-> walker    |            |
- |             |   | pipe           |    +------+ |   |         |            |
- |             |---------------------------------+---+         |            |
- +-------------+                                               |            |
-   | committed stores                                          |            |
-   v                                                           |            |
- +-------------+                                               |            |
- | store drain |---------------------------------------------->|            |
- +-------------+                                               +------------+
-                                                                     |
-                                                               +-----------+
-                                                               | miss unit |<--> L2
-                                                               +-----------+
+ +----------+  loads   +-------------+  replay   +-------------+     +------------+
+ | dispatch |--------->| load queue  |<--------->| load pipes  |---->| data cache |
+ +----------+          +-------------+           | (1 or 2)    |     | and line   |
+  |  |  |  predicted     ^    ^    ^ marks       +-------------+     | pipe       |
+  |  |  +->[predictor]---+    |    +----------------------------------|            |
+  |  |  fences                | re-execute       |    ^ forward      |            |
+  |  +->[ordering unit]-------+                  v    |              |            |
+  |  stores                                  +------+ |              |            |
+  v                                          | DTLB |<--> walker     |            |
+ +-------------+   +----------------+        +------+ |              |            |
+ | store queue |<--| store-address  |---------->      |              |            |
+ |             |   | pipe           |                 |              |            |
+ |             |----------------------------------------+            |            |
+ +-------------+                                                     |            |
+   | committed stores                                                |            |
+   v                                                                 |            |
+ +-------------+                                                     |            |
+ | store drain |---------------------------------------------------->|            |
+ +-------------+                                                     +------------+
+                                                                           |
+                                                                     +-----------+
+                                       L2 request, response, snoop <-->| miss unit |
+                                       and acknowledge channels      +-----------+
 ```
 
 ## Features
@@ -57,16 +60,25 @@ small build for the efficiency cores.
 - 4 to 16 fill buffers with secondary-miss merge, a write-back buffer, GetS,
   GetM, Upgrade and PutM towards the L2, and CompAck after each install.
 - A store drain that coalesces committed stores into write-combine entries,
-  two stores a cycle, keeping same-address order.
+  two stores a cycle, keeping same-address order. A release store drains
+  after every older store, and younger stores wait behind it.
+- Snoops (SnpShared, SnpUnique) answered from the cache through the line pipe
+  or from the write-back buffer, with stale-PutM handling and Upgrades that
+  accept Data after losing their copy.
+- Marks on loads whose line a snoop or an eviction takes away, and
+  re-execution of marked loads for same-address order, acquire loads and
+  fences with R in their successor set, all through the violation port.
+- A barrier table of 2 to 8 fences with a registered credit, counters of
+  older unperformed loads, uncommitted and undrained stores, and RCsc acquire
+  loads held behind undrained RCsc release stores.
+- A store-set dependence predictor: a 1,024-entry table with four read ports,
+  last-store table, training on violations and clearing every 65,536 cycles.
 
 Not built yet, with what the ports do meanwhile:
 
 | Part | Meanwhile |
 |---|---|
-| Snoop path | `o_l2_snp_ready` stays low, so the LSU runs only as the single node of an L2 that never snoops it |
-| Ordering unit (acquire, release, fences) | `o_bar_free` reads zero, so the core dispatches no fence. Acquire classes on loads have no effect yet. A release store drains after every older store, but younger stores are not yet held behind it |
-| Dependence predictor | Loads never wait on a predicted store |
-| Exclusives and atomics | The core must not dispatch LR, SC or AMO, and `o_amo_busy` stays low |
+| Exclusives and atomics (LR, SC, AMO, reservation, hold window) | The core must not dispatch LR, SC or AMO, `o_amo_busy` stays low, and the snoop hold input of the cache is tied off |
 
 ## Builds
 

@@ -25,9 +25,14 @@ The testbench in ``dv/tb`` has four parts.
    * - L2 model (``tb_l2``)
      - A MESI home with memory, per-line serialization, CompAck, PutM and PutAck, random latency and back-pressure on every channel it drives or receives. It grants S at random, as if another node shared the line, so that upgrades happen. It checks every message against the protocol.
    * - Reference model (``dv/model``, C over DPI-C)
-     - Gives each load's legal value per byte in program order for one core, and the expected fault for each access. It keeps a per-core log of events so that a multi-core checker can sit beside it later.
+     - Gives each load's legal value per byte in program order for one core, and the expected fault for each access. It logs every event with its kind, ordering class and fence sets.
+   * - Axiomatic checker (``dv/model/sp_axiom.c``, C over DPI-C)
+     - Decides whether a multi-node execution is allowed by the memory model document. It takes each node's retired operations in program order and, from the L2 model, the order in which the L2 received each word's data, which fixes the coherence order. It judges aligned doublewords with unique store values and reports the cycle of a forbidden execution.
 
-Every load is checked at retirement against the reference model, and every
+The core model also dispatches fences against ``o_bar_free``, gives loads and
+stores ordering classes and repeatable PCs, and checks every fence completion
+against the loads and stores older than it. Every load is checked at
+retirement against the reference model, and every
 fault against the model's expected cause and address. The testbench also
 checks that each issued load writes back exactly once and each store completes
 exactly once, and that nothing writes back or completes for a flushed op after
@@ -76,8 +81,56 @@ carry their seed in the name.
      - A store at the store queue head resolving its address after a younger load to the same bytes read the cache, at every queue position with both wrap values
    * - ``miss_sleep`` (min and large builds)
      - Hits on one pipe while a load waits 400 cycles for its fill. The pipe's issue ready may be low in at most 4 of 300 cycles, because a missing load sleeps until its fill instead of replaying.
-   * - ``target_lat4``, ``target_lat5``, ``target_throughput``
+   * - ``target_lat4``, ``target_lat5``, ``target_throughput``, ``target_mdp``
      - The measured targets (below)
+   * - ``random_ord``
+     - Random programs with ordering classes on a fifth of the accesses
+   * - ``fence_latency``, ``fence_table``, ``fence_drain``, ``fence_flush``
+     - Completion within 6 cycles when the predecessor set is met, a full barrier table with dispatch held and released, pred W and pred R fences behind missing accesses, and flushes of pending fences
+   * - ``rcsc``
+     - An RCsc acquire load behind an RCsc release store that misses writes back only after the store's ownership answer
+   * - ``mdp_flush``, ``mdp_pair``, ``mdp_clear``
+     - A load waiting on a predicted store that is then flushed, two stores of one set in one dispatch group, and a run past the predictor's periodic clearing
+   * - ``ax_single``
+     - One core with the checker hook on, judged by the axiomatic checker
+   * - ``replay_<program>``
+     - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (``dv/replay/README.rst``)
+
+Multi-node testbench
+--------------------
+
+``dv/multi`` puts two or four ``sp_lsu`` nodes, each with its own core and
+walker model, over one L2 model that keeps a directory per line and snoops
+the other nodes as the L2 protocol document gives it, with random latency and
+back-pressure on every channel. Every message is checked against the
+protocol. Shared words are judged by the axiomatic checker and private
+addresses by the reference model. Tests are named ``top_multi_<test>_<build>``
+for two nodes on every build and ``top_multi_<test>_four_<build>`` for four
+nodes on the large and min builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``random``, ``hot_word``, ``random_private``
+     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only
+   * - ``snoop_before_compack``, ``snoop_hits_writeback``, ``stale_putm``, ``upgrade_after_losing_copy``, ``evict_during_upgrade``, ``reset_requester_during_snoop``
+     - The protocol model's counterexamples, each forced with hold knobs of the L2 model and checked on the L2's message order
+   * - ``reset_mid``
+     - One node reset three times beside a running second node, whose accesses to the reset node's lines complete, with a dispatch in the first cycle after each reset
+   * - ``acquire_snoop``
+     - A snoop invalidating a line read early under an outstanding acquire, swept over 40 start offsets
+   * - ``release_drain``
+     - A release store with an older store missing in L1 and a younger store to a line in M, watched from the other node
+   * - ``litmus``
+     - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
+   * - ``multi_l2_nodes``
+     - The L2 model alone against scripted nodes at three and four nodes
+
+``axiom_selftest`` runs the checker against hand-written executions labelled
+allowed or forbidden (``dv/tests/cases/axiom``), against every outcome of
+every litmus file, and against a brute-force model on random small programs.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -94,6 +147,21 @@ carry their seed in the name.
    * - ``dcache_<build>``
      - Data cache
      - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of the review, reset in mid-traffic
+   * - ``unit_load_queue``, ``unit_load_queue_min``, ``unit_load_mark``
+     - Load queue
+     - Violation reports of the store search, same-address, acquire and fence searches against a model, perform counts, waits, and mark timing through a real load pipe
+   * - ``unit_ordering``, ``unit_ordering_min``, ``unit_ordering_max``
+     - Ordering unit
+     - Barrier credits, every predecessor and successor combination, flushes, counts across flushes, the re-execution handshake
+   * - ``unit_store_drain``, ``unit_store_drain_min``
+     - Store drain
+     - Release order and same-address order against a model
+   * - ``unit_mdp_<test>``, ``unit_mdp_short_<test>``
+     - Dependence predictor
+     - Training, dispatch groups, address resolve, flushes, reset and clearing against a store-set model
+   * - ``miss_unit_<build>``
+     - Miss unit
+     - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before CompAck and reset during a snoop
    * - ``ram_<shape>``, ``ram_<shape>_4state``
      - RAM wrapper
      - Random reads and writes at every shape the builds use and at the legal extremes, two-state and four-state
@@ -120,8 +188,8 @@ target is missed. The figures in the README come from those lines.
      - At least 90% of two loads and one store a cycle
      - ``top_target_throughput_large``
    * - Ordering-violation flushes, 10% of loads aliasing a late store
-     - Fewer than 2 per 1,000 loads after warm-up
-     - Not built yet: it needs the dependence predictor
+     - Fewer than 2 per 1,000 loads after warm-up (20,000 loads after 2,000 of warm-up)
+     - ``top_target_mdp_<build>``, judged on the large build
 
 Planted faults
 --------------
@@ -133,8 +201,7 @@ the draw and the run are described in ``dv/mutants/README.rst``.
 Not covered yet
 ---------------
 
-The snoop path, the ordering unit, the dependence predictor and the atomics
-are not built, so the litmus tests, the multi-core axiomatic checker, the
-Spike replays, the snoop corner case and the flush against a
-store-conditional are not in the suite. Line and branch coverage, the formal
-proofs in CI and the mutation run of the later units come with them.
+The atomics unit is not built, so LR, SC and AMO, the hold window, the flush
+against a store-conditional and the litmus files with AMOs (skipped by the
+runner with a printed reason) are not in the suite. Line and branch coverage
+is not measured yet.

@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before any design work, and again later, by reviewers
 who had no part in it and who worked concrete cases through it. Each row is a
 fault they could show, with the fix that went into the plan and the test or
-run that covers it. The last two rows came from the line-pipe model check of
-the protocol. A row whose test does not exist yet says so.
+run that covers it. The last three rows came from the line-pipe model check of
+the protocol and from reading the ordering RTL. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +18,7 @@ the protocol. A row whose test does not exist yet says so.
    * - A drain's merged word waits in a bank write queue while loads hold the bank. A second drain, a snoop or a dirty-victim read of the same line passes P0 and reads the old word, so a store is lost or a stale line goes to the L2.
      - data corruption
      - P0 refuses an op whose line or victim line matches a queued write or a parked read. A refused op pushes the queue ahead of loads.
-     - ``dcache_<build>`` (queued word against a dirty-victim read, and a drain refused behind a queued word); the line-pipe model check. The snoop half waits for the snoop path.
+     - ``dcache_<build>`` (queued word against a dirty-victim read, and a drain refused behind a queued word); the line-pipe model check; ``dcache_<build>`` (a snoop behind a queued write and behind a parked read, under loads on that bank)
    * - A committed store waits hundreds of cycles for ownership while the core retires past it. The 9-bit ages wrap, so a flush or a same-address load treats the committed store as younger.
      - data corruption
      - Loads and stores are ordered by queue position recorded at dispatch. Ages are compared only on uncommitted entries, and committed stores are never flushed.
@@ -34,7 +34,7 @@ the protocol. A row whose test does not exist yet says so.
    * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, about 41 violations per 1,000 loads against a target under 2.
      - target missed
      - The store-set table is in flops with four read ports.
-     - Not built yet: the dependence predictor, and with it the violation-rate target test.
+     - ``top_target_mdp_large`` (loop with four-op dispatch groups, judged against the target)
    * - A load in stage 2 sees a store's data missing while the data port writes it in the same cycle. It sleeps on an event that has already passed and the core hangs. The same can happen with a fill install or a walker response during the load's trip down the pipe.
      - hang
      - Every wait is a level, checked at sleep time and in every cycle after.
@@ -42,11 +42,11 @@ the protocol. A row whose test does not exist yet says so.
    * - A snoop invalidates a line in P4 while a younger load to it is in stage 2 reading the old state. The load is not marked, and an acquire lets it stand.
      - ordering violation
      - The mark is taken in the P4 cycle and covers loads in stages 2 to 4 as well as the load queue.
-     - Not built yet: the snoop path and the load marks. Planned: the requirements' snoop-under-acquire corner case swept over snoop timing, and the MP litmus test with acquire.
+     - ``top_multi_acquire_snoop_<build>`` (the snoop swept over 40 offsets); ``unit_load_mark`` (a mark 0 to 8 cycles after issue, through a real load pipe); the message-passing litmus files with acquire in ``top_multi_litmus_<build>``
    * - One LSU is reset in mid-traffic beside a running L2. A response arrives on a port with no ready, or the L2 later trusts the reset node for dirty data.
      - missed requirement
      - Every inbound channel has a ready, low in reset and the cycle after. A reset-status output tells the L2 and the walker to drop the node. Dirty lines are lost unless software cleans them first.
-     - ``top_reset_mid_<build>`` with the L2 model running. The two-node run waits for the snoop path.
+     - ``top_reset_mid_<build>`` with the L2 model running; ``top_multi_reset_mid_<build>`` (one node reset three times beside a running second node)
    * - Most random stores are sub-word and need a read for their merge. A read lost to a load stalls the only line pipe, giving about 81% of the large-build throughput target.
      - target missed
      - A lost partial read parks in a per-bank read slot and completes there while the line pipe keeps issuing.
@@ -62,11 +62,11 @@ the protocol. A row whose test does not exist yet says so.
    * - Two open write-combine entries exist for one line, an older one and a release's. A younger store to the same word merges into the older one and becomes visible before the release.
      - ordering violation
      - A committed store merges only into the youngest open entry of its line.
-     - ``top_wc_coalesce_<build>``; the release part waits for release ordering
+     - ``top_wc_coalesce_<build>``; ``unit_store_drain`` (one word written on both sides of a release); ``top_multi_release_drain_<build>``
    * - A snoop held by the reservation window sits in the line pipe, where snoops have priority, and blocks the SC that would release it.
      - hang
      - A held snoop waits outside the line pipe.
-     - Not built yet: the atomics unit and the hold window. Planned: LR, a snoop to the reserved line, then SC inside the window.
+     - The hold input of the cache is built and tested: ``dcache_<build>`` (a held snoop waits outside the line pipe while a drain of that line passes). The atomics unit that drives it is not built yet. Planned: LR, a snoop to the reserved line, then SC inside the window.
    * - A line-crossing store has drained one half while the other waits for a miss. A younger store to the same bytes drains and stops forwarding, and a later load takes the stale bytes of the older, half-drained store.
      - data corruption
      - Each half of a store queue entry has its own drained bit and stops forwarding once its own bytes are readable. The entry is freed when both are drained.
@@ -86,11 +86,11 @@ the protocol. A row whose test does not exist yet says so.
    * - Fences have no credit, so a run of fences behind a store miss overflows the barrier table and one is lost.
      - hang
      - The barrier table has a registered free count, ``o_bar_free``, with the rules of the queue credits.
-     - ``o_bar_free`` reads zero until the ordering unit is built. Planned: dispatch with the barrier table full.
+     - ``top_fence_table_<build>`` (table full behind a held GetM, dispatch held and released); ``unit_ordering``, ``unit_ordering_min``, ``unit_ordering_max``
    * - Stores younger than a release drain before the release's predecessors, because only the release itself is held back.
      - ordering violation
      - Every store younger than a release is held out of draining, and out of entries older than the release, until every store older than the release has drained.
-     - Not built yet: release ordering in the drain. Planned: store A missing, release R, store B hitting, and the 2+2W litmus test with release.
+     - ``unit_store_drain`` (a release with an older store missing and a younger store to a line in M); ``top_multi_release_drain_<build>``; the 2+2W litmus files with release; the drain-order proof of ``make formal`` with the release rule
    * - Two installs to one set can pick the same invalid way, because the P0 refusal compares lines and a free way has none. Found by the line-pipe model check.
      - data corruption
      - The cache refuses an install while anything in its set is in the line pipe.
@@ -99,3 +99,7 @@ the protocol. A row whose test does not exist yet says so.
      - data corruption
      - A drain's words enter the bank write queue at P0, and only when the queue has room.
      - ``dcache_<build>`` (byte drains filling a bank queue under loads, then an install with a dirty victim)
+   * - An ordering class that is both acquire and release on a plain load or store. The load waits only for RCsc release stores, and the store holds no younger load, so store buffering with such ops gives a forbidden result. Found by reading the ordering RTL.
+     - ordering violation
+     - The interface allows acquire classes only on loads, release classes only on stores and the combined class only on LR, SC and AMO, as the instructions carry them. Dispatch checks it with an assertion.
+     - Assertion ``a_class_accepted`` of ``sp_dispatch``, on in every test

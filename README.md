@@ -105,9 +105,17 @@ make mutants
 faults of every built unit against the test named in its row of
 `dv/mutants/table.tsv`.
 
-`make model` runs the protocol model checks (outside CI, needs the rumur
-package). Which tool runs each step, and the tool versions, are in
-[tools/README.rst](tools/README.rst).
+The program replays need the Debian packages `gcc-riscv64-unknown-elf` and
+`qemu-user`, which the CI script installs. The requirements name Spike with
+its commit log as the source of independent load values; Spike is not
+packaged for Debian here, so the nearest served ISA simulator, the user-mode
+emulator `qemu-riscv64`, stands in for it with a per-instruction register log
+(`dv/replay/README.rst`).
+
+`make synth` synthesizes the large build and prints its timing by unit, and
+`make model` runs the protocol model checks (both outside CI; the model checks
+need the rumur package). Which tool runs each step, and the tool versions,
+are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 

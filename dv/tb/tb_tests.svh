@@ -1460,8 +1460,10 @@ task automatic test_target_mdp();
   end else begin
     $display("TARGET violations_per_1000_loads %s reported", text);
   end
-  if (u_core.retired_loads - loads1 < MEASURED_LOADS)
-    tb_error("fewer loads retired in the measured window than the program holds");
+  // Retirement comes in groups, so the warm-up can end a few loads late and
+  // the measured window is short by as many. Every load must still retire.
+  if (u_core.retired_loads - loads0 < WARM_LOADS + MEASURED_LOADS)
+    tb_error("fewer loads retired than the program holds");
 endtask
 
 // Training rounds of a store and a load of the same word, the store's address

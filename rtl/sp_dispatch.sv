@@ -141,9 +141,12 @@ module sp_dispatch
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       if (rel_valid_slot[k] && is_release_sc[k]) rel_older_nxt = 1'b1;
     end
+    // The youngest store left is the one before the rollback tail. Adding a
+    // lap less one steps back by one, and the lap flips the wrap bit back.
     if (rel_live && rel_removed) begin
-      rel_valid_nxt = rel_older_r && i_sq_flush_tail != i_sq_head;
-      rel_pos_nxt   = sq_add(i_sq_flush_tail, SQ_ENTRIES - 1, SQ_ENTRIES);
+      rel_valid_nxt    = rel_older_r && i_sq_flush_tail != i_sq_head;
+      rel_pos_nxt      = sq_add(i_sq_flush_tail, SQ_ENTRIES - 1, SQ_ENTRIES);
+      rel_pos_nxt.wrap = !rel_pos_nxt.wrap;
     end
   end
 

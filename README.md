@@ -126,8 +126,8 @@ them all.
 |---|---|---|---|
 | Load-to-use, aligned L1 and TLB hit | 4 cycles | 4 cycles on every build | `top_target_lat4_<build>` |
 | Load-to-use, bytes from older stores (merges of one to four stores) | 5 cycles | 5 cycles on every build | `top_target_lat5_<build>` |
-| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.885 loads and 0.942 stores a cycle (94.2% of each) | `top_target_throughput_large` |
-| Ordering-violation flushes with 10% late aliasing | under 2 per 1,000 loads | not measured | needs the dependence predictor |
+| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.886 loads and 0.943 stores a cycle (94.3% of each) | `top_target_throughput_large` |
+| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late, 20,000 loads after 2,000 of warm-up | under 2 per 1,000 loads | 0.00 per 1,000 (no violation flush in 19,991 measured loads); the small, min and max builds print 0.00 too | `top_target_mdp_large` |
 
 Other checks, as run by CI:
 
@@ -135,47 +135,78 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests, four builds | all pass | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | all pass (280 tests) | `make test` |
+| Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
-| Same-line drain order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eight built units | 24 rows: 22 caught, 2 waived with reasons in `dv/mutants/waived.txt` | `make mutants` |
+| Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
+| Planted faults of the ten built units | 28 rows: 26 caught, 2 waived with reasons in `dv/mutants/waived.txt` | `make mutants` |
 | Protocol model checks (outside CI) | five runs clean, 11 counterexamples reproduced with their rule switched off | `make model` |
 
-Synthesis, timing and layout (`make synth`, `make pnr`) have not been run on
-the whole design yet.
+Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
+with the SRAM macros as black boxes:
+
+| Figure | Result | Target |
+|---|---|---|
+| Cells | 450,230, of which 76,629 registers (89,702 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 142 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -474 ps (ordering unit), -355 ps (store queue), -294 ps (predictor), -238 ps (dispatch), -222 ps (store drain), -219 ps (load pipe 1), -146 ps (load pipe 0), -108 ps (load queue), -104 ps (DTLB), -36 ps (store-address pipe), -19 ps (miss unit), +234 ps (data cache) | `make synth` |
+
+Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-Each line is a feature not yet built, a target not yet met or measured, or a
-weakness found by a test, a model check or by reading the design. No test is
-listed as a known failure at present.
+Each line is a feature not yet built, a target not yet met or measured, a
+test that fails, or a weakness found by a test, a probe, a review or by
+reading the design. No test is listed as a known failure at present.
 
 Not built yet:
-- Snoop path. The LSU refuses snoops, so it cannot yet share lines with other
-  nodes. The six protocol counterexamples that need snoops (`snoop_before_compack`,
-  `snoop_hits_writeback`, `stale_putm`, `upgrade_after_losing_copy`,
-  `evict_during_upgrade` at message level, `reset_requester_during_snoop`, in
-  `dv/tests/cases/protocol/`) have no directed test yet, and the reset test runs
-  with one node only.
-- Ordering unit. Acquire loads, fences and the snoop and eviction marks are
-  not built. A release store already drains after every older store, but
-  stores younger than a release are not yet held back until the release's
-  predecessors have drained.
-- Dependence predictor, so the violation-rate target (under 2 flushes per
-  1,000 loads) is not measured.
-- Exclusives and atomics (LR, SC, AMO, the hold window, `o_amo_busy`).
-- Litmus tests, the multi-core axiomatic checker and single-core replays of
-  RV64 programs. Spike is not packaged for Debian here; the nearest served
-  substitute (qemu-user) has not been set up.
-- Line and branch coverage, the formal proofs in CI, synthesis with timing
-  (`make synth`) and layout (`make pnr`). Unit synthesis estimates of the load
-  queue and the data cache met 2.6 ns at the slow corner with thin margins on
-  the cache's P0 paths (install against the set's state, drain against the
-  bank queues); nothing has been placed or routed.
-- Mutant rows of the ordering unit, the predictor and the atomics (two each),
-  drawn when those units land.
+- Exclusives and atomics: LR, SC and AMO, the reservation monitor, the hold
+  window that drives the cache's snoop hold, `o_amo_busy`, and with them the
+  corner case of a flush in the same cycle as a store-conditional success, the
+  SC-with-acquire litmus test and the four litmus files with AMOs, which the
+  runner skips with a printed reason. Their two mutant rows are not drawn.
+- Line and branch coverage and the four-state runs of the formal properties.
+- Layout (`make pnr`), the equivalence check of a netlist and the gate-level
+  runs. The per-endpoint slacks above, taken before repair, are negative in
+  most units. The worst paths start at late core inputs (the dispatch slot
+  into the barrier counters and the store queue's totals, the flush age into
+  the predictor's table and the completion register, the issue operands into
+  the split-half register); they meet the clock only in the tool's layout
+  estimate, which includes repair.
 
 Weaknesses:
+- The snoop path takes one snoop at a time, reads the whole line of every way
+  even for a line it does not hold, and refuses a snoop while any install of
+  its set is in the line pipe. Once the atomics drive the hold, a held snoop
+  will keep snoop ready low for up to the hold window and block snoops to
+  other lines.
+- The same-address search treats a line-crossing load as touching both lines
+  on either side of the compare, which costs only extra flushes. No test
+  covers a younger marked load reporting done in the same cycle as an older
+  load's writeback (a planted fault there survived the load-queue tests).
+- Fences complete only from the head of the barrier table, and a release
+  closes every open write-combine entry, so less coalescing happens around
+  releases. The barrier counters rely on every commit and drain event
+  belonging to a store older than every pending fence; an assertion checks
+  that they never underflow, but it is not proved. The ordering unit's own
+  testbench and its model come from its designer.
+- The predictor's table has six read ports (four for dispatch, two for
+  training), about a third of its cells. Set ids come from a 7-bit counter,
+  so after 128 new sets unrelated sets can merge until the next clearing.
+- `sp_miss_unit.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv` and
+  `sp_load_queue.sv` are past the 600-line guide (830, 736, 709 and 626 lines
+  with comments and assertions).
+- The axiomatic checker models no dependencies, so it is more permissive than
+  RVWMO for code with them, and judges only aligned doublewords with unique
+  store values. The checker, its brute-force model and the litmus labels come
+  from one reading of the model.
+- The multi-node L2 model reports to the checker only dirty words that differ
+  from its copy. The multi-node reset test uses a weaker check on shared
+  words (initial value or a value the reset node stored), and the litmus
+  runner's initial cache states are only absent, shared, or owned through a
+  store to another word of the line.
+- The program replays use the core model's PCs and issue timing, not the
+  program's, and only the linked-list program misses and evicts much.
 - Back-to-back hits behind a forwarded load each slip by one cycle at the
   writeback register until a gap in the issue stream.
 - A store queue match on an SC or AMO makes the load retry at once
@@ -184,8 +215,8 @@ Weaknesses:
   misses, and pipe 1 can lose a bank to a load that then misses the TLB.
 - While a store waits in the store-address pipe for a walk, no other store
   address is accepted.
-- The violation search is conservative: a load between its stage 2 and its
-  report is treated as having read the cache.
+- The store-address violation search is conservative: a load between its
+  stage 2 and its report is treated as having read the cache.
 - Credits run one cycle behind the queue heads, and replay candidates are
   dropped for one cycle after a flush.
 - The DTLB ORs multiple hits together, which gives a wrong translation only if
@@ -193,9 +224,10 @@ Weaknesses:
   a walk that finished before it slept can wait for a later walk on the same
   slot (latency only). Address-and-ASID invalidations also remove global
   entries.
-- The drain retries an ownership request without a forward-progress bound; with
-  snoops this could livelock. Installs count every install in flight against
-  the free write-back entries, which serializes installs when entries are few.
+- The drain retries an ownership request without a forward-progress bound, so
+  under snoops from other nodes it could livelock. Installs count every
+  install in flight against the free write-back entries, which serializes
+  installs when entries are few.
 - The cache never answers a drain with `DRAIN_RETRY`, refuses installs on a
   whole busy set, serializes drains to one line, and updates pseudo-LRU on a
   hit one cycle late.
@@ -203,17 +235,23 @@ Weaknesses:
   second load pipe and queues deeper than one entry. The no-Get-while-in-write-back
   rule cannot fail in the message model because its channels are in order, and
   liveness is checked only as "every part can become idle".
-- The top-level reset rules skip the first cycle of each reset, and stores
-  never modify page-table entries in the testbench.
-- Building the store queue's unit test at 56 entries takes about six CPU
-  minutes, most of the per-test budget.
+- Registered outputs are checked against the reset rules from the cycle after
+  the first reset edge, not in that first cycle, and stores never modify
+  page-table entries in the testbench.
+- Unit and multi-node simulator builds take several minutes each (the
+  56-entry store queue, the 72-entry load queue and every multi-node build).
+  On an eight-core machine the builds of `make test` alone took about 40
+  minutes, so a whole CI run, with the planted faults, is well past its
+  half-hour aim.
 - Two planted faults survive and are waived by argument (a reset value that
   only lasts while every ready is low, and a default index that the miss unit
-  never uses); neither has an equivalence proof yet.
+  never uses). An equivalence check of each against its unit alone did not
+  prove it: one ended undecided, the other found a difference only under
+  inputs that the cache never sends.
 - The formal harnesses' induction invariants read the units' internal
   registers, so renaming them breaks the proofs (they then fail, never pass).
   The store-queue proof has one load pipe and no liveness, and the drain proof
-  checks the data of one watched byte per line and leaves release order out.
+  follows one watched byte per line with 2 write-combine entries.
 - `miss_sleep` allows at most 4 of 300 cycles of lost issue slots while a
   load waits for its fill; that bound is the testbench's, not a requirement.
 
@@ -222,5 +260,7 @@ Weaknesses:
 - [doc/interface.rst](doc/interface.rst): ports, rules and outcomes where requests meet
 - [doc/protocol.rst](doc/protocol.rst): the L2 protocol and its model checks
 - [doc/design.rst](doc/design.rst): the design, unit by unit
+- [doc/memory_model.rst](doc/memory_model.rst): the memory model and the axiomatic checker
 - [doc/design_review.rst](doc/design_review.rst): faults found in review and what covers them
 - [doc/verification.rst](doc/verification.rst): testbench, tests and targets
+- [dv/replay/README.rst](dv/replay/README.rst): the RV64 program replays and their emulator

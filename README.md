@@ -205,6 +205,11 @@ Weaknesses:
   words (initial value or a value the reset node stored), and the litmus
   runner's initial cache states are only absent, shared, or owned through a
   store to another word of the line.
+- In the litmus runs on the min build with two nodes (100 runs a case), the
+  relaxed outcomes of plain message passing, store buffering and 2+2W are
+  seen, but that of plain load buffering (each load reading the other node's
+  store) never is, because a store drains only after it retires, which is
+  after every older load has performed.
 - The program replays use the core model's PCs and issue timing, not the
   program's, and only the linked-list program misses and evicts much.
 - Back-to-back hits behind a forwarded load each slip by one cycle at the

@@ -189,7 +189,8 @@ Weaknesses:
   releases. The barrier counters rely on every commit and drain event
   belonging to a store older than every pending fence; an assertion checks
   that they never underflow, but it is not proved. The ordering unit's own
-  testbench and its model come from its designer.
+  testbench and its model were written with the unit, so they are not
+  independent of it.
 - The predictor's table has six read ports (four for dispatch, two for
   training), about a third of its cells. Set ids come from a 7-bit counter,
   so after 128 new sets unrelated sets can merge until the next clearing.

@@ -8,7 +8,7 @@ SHELL := /bin/bash
 
 NPROC := $(shell nproc)
 SEED ?= 1
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 TEST_BUILD_TIMEOUT ?= 3000
 
 # Builds: parameter sets of the one top

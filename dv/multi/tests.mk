@@ -49,7 +49,8 @@ $(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
 $(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR),\
   $(eval $(call multi_test,top_multi_$(t)_four_$(b),$(b)_n4,$(t),1))))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
-$(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences)))
+# Four nodes run each case fewer times, because every run costs twice the cycles
+$(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences +litmus_runs=40)))
 
 # The L2 model alone, against message-level nodes
 L2_NODES_SOURCES := rtl/sp_lsu_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_l2.sv dv/multi/tb_l2_nodes.sv

@@ -124,7 +124,7 @@ nodes on the large and min builds.
    * - ``release_drain``
      - A release store with an older store missing in L1 and a younger store to a line in M, watched from the other node
    * - ``litmus``
-     - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
+     - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each on two nodes and 40 on four, with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
    * - ``multi_l2_nodes``
      - The L2 model alone against scripted nodes at three and four nodes
 

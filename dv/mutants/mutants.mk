@@ -2,7 +2,7 @@
 
 MUTANT_UNITS ?= dispatch address_pipes dtlb load_queue store_queue ordering predictor dcache miss_unit \
                 store_drain
-MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 1800
 
 .PHONY: mutants

@@ -135,11 +135,11 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | all pass (280 tests) | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 280 tests; 274 passed in one run of the whole suite, and the other six passed on their own after the fixes that run led to | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the ten built units | 28 rows: 26 caught, 2 waived with reasons in `dv/mutants/waived.txt` | `make mutants` |
+| Planted faults of the ten built units | 28 rows. The four rows of the ordering unit and the predictor were caught when drawn; the 24 earlier rows were caught or waived (2, reasons in `dv/mutants/waived.txt`) in the last full run, before the snoop path, the ordering unit and the predictor landed | `make mutants` |
 | Protocol model checks (outside CI) | five runs clean, 11 counterexamples reproduced with their rule switched off | `make model` |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner

@@ -48,6 +48,9 @@ The block has one clock, ``i_clk``, and one synchronous active-low reset,
    * - ``BAR_ENTRIES``
      - 2 to 8
      - Barrier table entries, one per fence in flight (4 in every build)
+   * - ``HOLD_CYCLES``
+     - 16 to 256
+     - Length of the hold window of a reserved line (64 in every build)
 
 The Makefile builds four parameter sets of the same top.
 
@@ -255,16 +258,16 @@ from ``o_sq_tail``. The core uses these indices on the issue and data ports.
 
 A fence takes a barrier entry and no queue entry. It records the two queue
 tails, so the loads and stores dispatched before it are its older accesses.
-The core dispatches at most ``o_bar_free`` fences in a cycle. This build
-accepts LOAD, STORE and FENCE. The atomics unit is not built yet, so the core
-must not dispatch LR, SC or AMO. Once it is built, LR takes a load queue entry
-and SC and AMO take a store queue entry.
+The core dispatches at most ``o_bar_free`` fences in a cycle. LR, SC and AMO
+each take one store queue entry and no load queue entry, numbered with the
+stores of their group, and count against ``o_sq_free``.
 
 Loads and stores carry their ordering class, fences their predecessor and
 successor sets. A load's class is none or an acquire class, a store's is none
-or a release class, and a fence's is none. The class that is both acquire and
-release is reserved for LR, SC and AMO. The memory model document gives what each class and set
-orders, and the sections below give how the LSU keeps it.
+or a release class, and a fence's is none. LR, SC and AMO take any class,
+including the one that is both acquire and release, which is reserved for
+them. The memory model document gives what each class and set orders, and the
+sections below give how the LSU keeps it.
 
 .. list-table:: Queue credits (all registered)
    :header-rows: 1
@@ -358,7 +361,7 @@ its own translation and bank access.
      - The load faulted and made no access
    * - ``o_wb_cause[p]``
      - 4
-     - Load access fault (5) or load page fault (13)
+     - Load access fault (5) or load page fault (13), and for LR, SC and AMO the causes of their section
    * - ``o_wb_tval[p]``
      - 39
      - Virtual address of the first byte of the faulting half
@@ -466,6 +469,76 @@ or younger than the flush age. The flush age is never older than the retire
 pointer. From cycle T+1 there is no writeback, completion or violation for a
 removed micro-op. In cycle T itself the core ignores any writeback, completion
 or violation at or younger than the flush age.
+
+Exclusives and atomics
+----------------------
+
+LR, SC and AMO are sized word or doubleword (``size`` 2 or 3) and must be
+aligned to their size. Each gets exactly one address issue on the
+store-address port. SC and AMO also get exactly one transfer on the store data
+port, with the value in the low 4 or 8 bytes; LR gets none. ``amo_op`` is used
+by AMO only and ``sign`` is ignored.
+
+The LSU performs such an op only when ``i_retire_age`` equals its age, every
+older store has drained into the L1, and its address (and data, for SC and
+AMO) is known. The core therefore keeps the retire pointer on the op until its
+writeback. The op never appears on ``o_cmpl``. Its one report is a writeback on
+the port of load pipe 0 (``o_wb_*[0]``) with its age and destination tag, and
+with ``o_wb_lq_idx[0]`` zero. A word result is sign-extended to 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Effect
+     - Writeback data
+   * - LR
+     - Reads the word with the line in E or M, fetching ownership first when needed. Sets the reservation on the op's 64-byte line and opens the hold window.
+     - The value read
+   * - SC
+     - Succeeds when the reservation is set on the SC's line and the line is still in E or M. It then writes the value. A failed SC writes nothing and asks for no ownership. Either way the reservation is cleared and the hold window closes.
+     - 0 on success, 1 on failure
+   * - AMO
+     - Reads the word with the line in E or M, computes, and writes the result, all in one pass of the cache pipeline. SWAP writes the operand, ADD the sum, XOR, AND and OR the bitwise result, MIN and MAX the signed and MINU and MAXU the unsigned minimum or maximum of the old value and the operand. The reservation is left as it is.
+     - The old value
+
+The reservation is cleared by every SC, replaced by every LR, and cleared by a
+snoop that takes away or downgrades the reserved line, by an eviction of that
+line, by a flush that cancels an LR or SC, and by reset. A plain store of this
+core leaves it alone.
+
+During the hold window, which lasts ``HOLD_CYCLES`` cycles from the cycle in
+which the LR performs and ends early at an SC, a cleared reservation or a
+flush of the LR, a snoop to the reserved line waits before it is answered. The
+node takes no other snoop meanwhile (``o_l2_snp_ready`` stays low). When the
+window ends the snoop goes ahead, takes or downgrades the line and clears the
+reservation, so a waiting node is never held for longer than the window. A
+shorter hold covers an op that had to fetch ownership: from the install of its
+line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
+line wait the same way, so that a node that obtains a contended line always
+performs its op before losing it. The reserved line is never chosen as a victim
+while the window is open.
+
+The commit point of an op is the cycle in which it performs: the write into
+the L1 for a successful SC or an AMO, and the read for an LR or a failed SC. A
+flush that removes the op (its age at or older than the op's) arriving in or
+before that cycle cancels it: nothing is written, the reservation is cleared,
+and there is no writeback. For SC and AMO, ``o_amo_busy`` is high from the
+cycle after the commit point until the cycle after the retire pointer has moved
+past the op. While it is high the core must not flush at or older than the
+op's age. An LR that has performed can still be flushed, and is then simply
+not written back.
+
+A younger load that overlaps any byte of an older LR, SC or AMO never forwards
+from it and waits until the op has performed, then reads the cache. A younger
+load that executed before the op's address was known is found by the op's
+address search and reported as for stores. When an LR, SC or AMO performs,
+every younger performed load that a snoop or an eviction has marked
+re-executes, as for an acquire load, whatever the op's class, and the op's
+writeback comes no earlier than the cycle in which such a load is reported.
+For fences an LR, SC or AMO counts as a store that drains when it performs. An
+RCsc acquire load waits for an older LR, SC or AMO with a release class to
+perform, as for an RCsc release store.
 
 Violations
 ----------
@@ -652,7 +725,7 @@ Reset status and atomic busy
      - High in reset and in the cycle after it
    * - ``o_amo_busy``
      - 1
-     - Registered. High from the cycle after an SC or AMO passes its commit point until its writeback. Low in this build.
+     - Registered. High from the cycle after an SC or AMO passes its commit point until the cycle after the retire pointer has moved past it
 
 Where requests meet
 -------------------
@@ -681,11 +754,17 @@ Where requests meet
    * - Dispatch and flush in one cycle
      - Not allowed. The core does not dispatch in a flush cycle.
    * - A flush in the cycle of an SC or AMO commit point
-     - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. From the next cycle ``o_amo_busy`` is high and the core must not flush it. (Atomics are not built yet.)
+     - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
    * - A release store or a fence meets undrained older stores
      - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met.
    * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed
-     - Every younger performed load that a snoop or an eviction has marked re-executes, so no access younger than the acquire keeps a value read before it. (LR, SC and AMO are not built yet, so only acquire loads do this today.)
+     - Every younger performed load that a snoop or an eviction has marked re-executes, so no access younger than the acquire keeps a value read before it. LR, SC and AMO do this whatever their class.
+   * - A snoop reaches a line that is reserved by an LR, while the hold window is open
+     - The snoop waits until an SC performs, the reservation is cleared or the window ends, and is then answered as usual. An SC inside the window is never blocked by it and succeeds.
+   * - A younger load overlaps an older LR, SC or AMO
+     - The load waits until the op performs, then reads the cache, and never takes the SC's data or the AMO's operand. A load that already executed when the op's address resolves is reported on the violation port.
+   * - Several nodes run LR/SC loops or AMOs on one line
+     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
@@ -714,4 +793,6 @@ Errors
    * - Split access whose second half misses the DTLB
      - The whole access waits for the walk and replays both halves
    * - Misaligned LR, SC or AMO
-     - Address-misaligned exception (not built yet)
+     - Writeback with the fault, load address misaligned (4) for LR and store address misaligned (6) for SC and AMO, and the virtual address. No access.
+   * - Page or access fault on LR, SC or AMO
+     - Writeback with the fault when the op reaches the retire pointer. LR checks load permissions and raises load faults (5, 13), SC and AMO check store permissions and raise store faults (7, 15). No access, and the reservation is left as it is.

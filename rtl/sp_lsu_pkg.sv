@@ -583,6 +583,80 @@ package sp_lsu_pkg;
   } lq_wb_t;
 
   //--------------------------------------------------------------------
+  // Exclusives and atomics
+  //--------------------------------------------------------------------
+
+  // The store-queue head entry when it is an LR, SC or AMO. ready is set once
+  // the op could have completed as a store: address known and searched, data
+  // present for SC and AMO, or a fault recorded.
+  typedef struct packed {
+    logic                valid;
+    logic                ready;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    mem_kind_e           kind;
+    amo_op_e             amo_op;
+    mem_size_e           size;
+    ord_class_e          ord;
+    age_t                age;
+    rd_t                 rd;
+    lq_pos_t             lq_pos;
+    logic                fault;
+    cause_e              cause;
+    va_t                 tval;
+    word_addr_t          word_addr;
+    byte_mask_t          mask;
+    xdata_t              data;
+  } atomic_head_t;
+
+  // The atomics unit is done with the head entry, which the store queue
+  // then frees as committed and drained
+  typedef struct packed {
+    logic                valid;
+    logic [SQ_IDX_W-1:0] sq_idx;
+  } atomic_done_t;
+
+  // Atomic pass through the line pipe. data is the SC value or the AMO
+  // operand, aligned to its word as the store queue keeps it.
+  typedef struct packed {
+    logic       valid;
+    mem_kind_e  kind;
+    amo_op_e    amo_op;
+    mem_size_e  size;
+    word_addr_t word_addr;
+    byte_mask_t mask;
+    xdata_t     data;
+  } atomic_req_t;
+
+  typedef enum logic [2:0] {
+    ATOMIC_DONE         = 3'd0,
+    ATOMIC_NEED_GETM    = 3'd1,
+    ATOMIC_NEED_UPGRADE = 3'd2,
+    ATOMIC_SC_FAIL      = 3'd3,
+    ATOMIC_RETRY        = 3'd4
+  } atomic_result_e;
+
+  // Line-pipe answer in P4. old_data is the whole 8-byte word before the op.
+  // killed says that a flush cancelled the op and nothing was written.
+  typedef struct packed {
+    logic           valid;
+    atomic_result_e result;
+    logic           killed;
+    way_t           way;
+    xdata_t         old_data;
+  } atomic_rsp_t;
+
+  // Result of an LR, SC or AMO for load pipe 0's writeback port
+  typedef struct packed {
+    logic   valid;
+    age_t   age;
+    rd_t    rd;
+    xdata_t data;
+    logic   fault;
+    cause_e cause;
+    va_t    tval;
+  } atomic_wb_t;
+
+  //--------------------------------------------------------------------
   // Age and position compares
   //--------------------------------------------------------------------
 

@@ -121,3 +121,6 @@ $(RESULTS)/%.rc:
 
 # Synthesis tool commands
 include tools/tools.mk
+
+# Line and branch coverage
+-include dv/coverage/coverage.mk

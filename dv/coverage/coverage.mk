@@ -13,6 +13,10 @@ REQUIRED_TOOLS += $(VERILATOR_COVERAGE) $(PYTHON)
 # Line points count every if, else and case arm. The testbench files are kept
 # out by coverage.vlt, and the report reads only the files of the RTL list.
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+# The C++ is compiled without optimization, because the compile takes most of
+# the time and the runs are short
+COVERAGE_FLAGS += -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COVERAGE_DEPS := $(TB_DEPS) dv/coverage/coverage.vlt dv/coverage/coverage.mk
 
 $(COVERAGE_DIR)/%/Vtb_top: $(COVERAGE_DEPS)
@@ -62,7 +66,8 @@ endef
 $(foreach b,$(COVERAGE_BUILDS),$(eval $(call coverage_report,$(b))))
 
 # Checks in the form of make test: an exit code and a log each
-COVERAGE_CHECKS := $(foreach b,$(COVERAGE_BUILDS),coverage_$(b)_runs coverage_$(b)) coverage_points
+COVERAGE_CHECKS := $(foreach b,$(COVERAGE_BUILDS),coverage_$(b)_runs coverage_$(b)) \
+                   coverage_points coverage_exclusions
 COVERAGE_MERGED := $(COVERAGE_BUILDS:%=$(COVERAGE_DIR)/%/merged.dat)
 
 coverage:
@@ -70,7 +75,7 @@ coverage:
 	@mkdir -p $(COVERAGE_RESULTS)
 	@rm -f $(COVERAGE_MERGED) $(COVERAGE_BUILDS:%=$(COVERAGE_DIR)/%/report.txt)
 	@$(MAKE) --no-print-directory $(JOBS) -k $(COVERAGE_CHECKS:%=$(COVERAGE_RESULTS)/%.rc) || true
-	@for check in $(COVERAGE_BUILDS:%=coverage_%) coverage_points; do \
+	@for check in $(COVERAGE_BUILDS:%=coverage_%) coverage_points coverage_exclusions; do \
 	  cat $(COVERAGE_RESULTS)/$$check.log 2> /dev/null; echo; done
 	@dv/run_tests.sh $(COVERAGE_RESULTS) dv/known_failures.txt $(COVERAGE_CHECKS)
 
@@ -88,3 +93,8 @@ $(COVERAGE_RESULTS)/coverage_%.rc: $(COVERAGE_RESULTS)/coverage_%_runs.rc
 $(COVERAGE_RESULTS)/coverage_points.rc: $(COVERAGE_BUILDS:%=$(COVERAGE_RESULTS)/coverage_%_runs.rc)
 	@rc=0; $(PYTHON) dv/coverage/report.py points --files $(RTL_F) --plan doc/verification.rst \
 	  $(COVERAGE_MERGED) > $(@:.rc=.log) 2>&1 || rc=$$?; echo $$rc > $@
+
+$(COVERAGE_RESULTS)/coverage_exclusions.rc: $(COVERAGE_BUILDS:%=$(COVERAGE_RESULTS)/coverage_%_runs.rc)
+	@rc=0; $(PYTHON) dv/coverage/report.py exclusions --files $(RTL_F) \
+	  --exclude dv/coverage/exclusions.txt $(COVERAGE_MERGED) > $(@:.rc=.log) 2>&1 || rc=$$?; \
+	  echo $$rc > $@

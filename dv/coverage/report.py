@@ -55,24 +55,54 @@ def read_file_list(path):
     return files
 
 
-def read_exclusions(path):
-    """Lines of 'FILE LINE[-LINE] REASON'; a reason is required."""
+def synthesis_regions(file):
+    """Line ranges between `ifndef SYNTHESIS and its `endif."""
+    regions = []
+    depth = 0
+    first = None
+    with open(file, encoding="utf-8") as source:
+        for number, text in enumerate(source, 1):
+            if re.match(r"\s*`if(n?def)\b", text):
+                if first is None and re.match(r"\s*`ifndef\s+SYNTHESIS\b", text):
+                    first = number
+                    depth = 0
+                depth += 1
+            elif re.match(r"\s*`endif\b", text) and first is not None:
+                depth -= 1
+                if depth == 0:
+                    regions.append((first, number))
+                    first = None
+    if first is not None:
+        raise Failure(f"{file}:{first}: `ifndef SYNTHESIS without its `endif")
+    return regions
+
+
+def read_exclusions(path, files):
+    """Lines of 'FILE WHERE REASON': WHERE is a line, a first-last range or
+    SYNTHESIS (every `ifndef SYNTHESIS region), and FILE may be a pattern."""
     exclusions = []
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", text)
+            match = re.fullmatch(r"(\S+)\s+(SYNTHESIS|\d+(?:-\d+)?)\s+(\S.*)", text)
             if not match:
-                raise Failure(f"{path}:{number}: expected 'file line[-line] reason': {text}")
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            if last < first:
-                raise Failure(f"{path}:{number}: range runs backwards")
-            exclusions.append({"file": os.path.normpath(match.group(1)), "first": first,
-                               "last": last, "reason": match.group(4), "where": number,
-                               "used": False})
+                raise Failure(f"{path}:{number}: expected 'file where reason': {text}")
+            matched = [f for f in files if fnmatch.fnmatchcase(f, os.path.normpath(match.group(1)))]
+            if not matched:
+                raise Failure(f"{path}:{number}: {match.group(1)} is not in the RTL list")
+            ranges = []
+            for file in matched:
+                if match.group(2) == "SYNTHESIS":
+                    ranges += [(file, first, last) for first, last in synthesis_regions(file)]
+                else:
+                    first, _, last = match.group(2).partition("-")
+                    if int(last or first) < int(first):
+                        raise Failure(f"{path}:{number}: range runs backwards")
+                    ranges.append((file, int(first), int(last or first)))
+            exclusions.append({"text": f"{match.group(1)} {match.group(2)}", "ranges": ranges,
+                               "reason": match.group(3), "where": number, "used": False})
     return exclusions
 
 
@@ -89,9 +119,10 @@ def point_lines(point):
 
 def excluded(exclusions, file, line):
     for entry in exclusions:
-        if entry["file"] == file and entry["first"] <= line <= entry["last"]:
-            entry["used"] = True
-            return True
+        for name, first, last in entry["ranges"]:
+            if name == file and first <= line <= last:
+                entry["used"] = True
+                return True
     return False
 
 
@@ -112,7 +143,7 @@ def percent(hit, total):
 
 def measure(args):
     rtl = read_file_list(args.files)
-    exclusions = read_exclusions(args.exclude)
+    exclusions = read_exclusions(args.exclude, rtl)
     points = [p for p in read_points(args.data) if p["f"] in rtl]
     if not points:
         raise Failure(f"{args.data}: no points in the files of {args.files}")
@@ -153,11 +184,10 @@ def measure(args):
         else:
             missed.append((file, line, f"branch {comment} at column {column}"))
 
-    # An entry that matches nothing has lost its line
-    stale = [e for e in exclusions if not e["used"]]
-    for entry in stale:
-        print(f"coverage {args.build}: {args.exclude}:{entry['where']}: "
-              f"{entry['file']} {entry['first']}-{entry['last']} matches no point")
+    for entry in exclusions:
+        if not entry["used"]:
+            print(f"coverage {args.build}: {args.exclude}:{entry['where']}: "
+                  f"{entry['text']} matches no point of this build")
 
     with open(args.missed, "w", encoding="utf-8") as listing:
         for file, line, what in missed:
@@ -180,13 +210,29 @@ def measure(args):
           f"{sums[2]:>6}/{sums[3]:<6} {branch_figure:6.1f} {sums[4] + sums[5]:>9}")
     print(f"coverage {args.build}: {len(exclusions)} exclusions took {sums[4]} lines and "
           f"{sums[5]} branches; missed points are listed in {args.missed}")
-    if stale:
-        raise Failure(f"{len(stale)} exclusions match no point")
-
     verdict = "PASS" if min(line_figure, branch_figure) >= args.target else "FAIL"
     print(f"{verdict} coverage_{args.build}: lines {line_figure:.1f}%, branches "
           f"{branch_figure:.1f}%, target {args.target:g}% of each")
     return 0 if verdict == "PASS" else 1
+
+
+def check_exclusions(args):
+    """An entry that matches no point of any build has lost its line."""
+    rtl = read_file_list(args.files)
+    exclusions = read_exclusions(args.exclude, rtl)
+    for path in args.data:
+        for point in read_points(path):
+            if point["f"] in rtl and point["t"] in ("line", "branch"):
+                for line in point_lines(point):
+                    excluded(exclusions, point["f"], line)
+    stale = 0
+    for entry in exclusions:
+        state = "PASS" if entry["used"] else "FAIL"
+        stale += 0 if entry["used"] else 1
+        print(f"{state} {args.exclude}:{entry['where']}: {entry['text']}: {entry['reason']}")
+    print(f"{'FAIL' if stale else 'PASS'} coverage_exclusions: {stale} of {len(exclusions)} "
+          f"entries match no point")
+    return 1 if stale else 0
 
 
 def plan_points(path):
@@ -271,9 +317,14 @@ def main():
     points.add_argument("--files", required=True)
     points.add_argument("--plan", required=True)
     points.add_argument("data", nargs="+")
+    stale = sub.add_parser("exclusions")
+    stale.add_argument("--files", required=True)
+    stale.add_argument("--exclude", required=True)
+    stale.add_argument("data", nargs="+")
     args = parser.parse_args()
+    modes = {"lines": measure, "points": cover_points, "exclusions": check_exclusions}
     try:
-        return measure(args) if args.mode == "lines" else cover_points(args)
+        return modes[args.mode](args)
     except (Failure, OSError, ValueError) as error:
         print(f"coverage: {error}")
         return 2

@@ -77,32 +77,37 @@ def synthesis_regions(file):
     return regions
 
 
-def read_exclusions(path, files):
+def read_exclusions(path, files, build=None):
     """Lines of 'FILE WHERE REASON': WHERE is a line, a first-last range or
-    SYNTHESIS (every `ifndef SYNTHESIS region), and FILE may be a pattern."""
+    SYNTHESIS (every `ifndef SYNTHESIS region), optionally after 'BUILD:' for
+    one build only, and FILE may be a pattern."""
     exclusions = []
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+)\s+(SYNTHESIS|\d+(?:-\d+)?)\s+(\S.*)", text)
+            match = re.fullmatch(r"(\S+)\s+(?:(\w+):)?(SYNTHESIS|\d+(?:-\d+)?)\s+(\S.*)", text)
             if not match:
                 raise Failure(f"{path}:{number}: expected 'file where reason': {text}")
             matched = [f for f in files if fnmatch.fnmatchcase(f, os.path.normpath(match.group(1)))]
             if not matched:
                 raise Failure(f"{path}:{number}: {match.group(1)} is not in the RTL list")
+            only, where, reason = match.group(2, 3, 4)
+            if build and only and only != build:
+                continue
             ranges = []
             for file in matched:
-                if match.group(2) == "SYNTHESIS":
+                if where == "SYNTHESIS":
                     ranges += [(file, first, last) for first, last in synthesis_regions(file)]
                 else:
-                    first, _, last = match.group(2).partition("-")
+                    first, _, last = where.partition("-")
                     if int(last or first) < int(first):
                         raise Failure(f"{path}:{number}: range runs backwards")
                     ranges.append((file, int(first), int(last or first)))
-            exclusions.append({"text": f"{match.group(1)} {match.group(2)}", "ranges": ranges,
-                               "reason": match.group(3), "where": number, "used": False})
+            exclusions.append({"text": f"{match.group(1)} {only + ':' if only else ''}{where}",
+                               "only": only, "ranges": ranges, "reason": reason,
+                               "where": number, "used": False})
     return exclusions
 
 
@@ -143,7 +148,7 @@ def percent(hit, total):
 
 def measure(args):
     rtl = read_file_list(args.files)
-    exclusions = read_exclusions(args.exclude, rtl)
+    exclusions = read_exclusions(args.exclude, rtl, args.build)
     points = [p for p in read_points(args.data) if p["f"] in rtl]
     if not points:
         raise Failure(f"{args.data}: no points in the files of {args.files}")
@@ -204,6 +209,8 @@ def measure(args):
             continue
         print(f"{file:34} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):6.1f} "
               f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):6.1f} {row[4] + row[5]:>9}")
+    if sums[1] == 0 or sums[3] == 0:
+        raise Failure(f"{args.data}: no line or no branch left to count")
     line_figure = percent(sums[0], sums[1])
     branch_figure = percent(sums[2], sums[3])
     print(f"{'total':34} {sums[0]:>6}/{sums[1]:<6} {line_figure:6.1f} "
@@ -220,11 +227,13 @@ def check_exclusions(args):
     """An entry that matches no point of any build has lost its line."""
     rtl = read_file_list(args.files)
     exclusions = read_exclusions(args.exclude, rtl)
-    for path in args.data:
+    for pair in args.data:
+        build, _, path = pair.partition("=")
+        chosen = [e for e in exclusions if e["only"] in (None, build)]
         for point in read_points(path):
             if point["f"] in rtl and point["t"] in ("line", "branch"):
                 for line in point_lines(point):
-                    excluded(exclusions, point["f"], line)
+                    excluded(chosen, point["f"], line)
     stale = 0
     for entry in exclusions:
         state = "PASS" if entry["used"] else "FAIL"
@@ -320,7 +329,7 @@ def main():
     stale = sub.add_parser("exclusions")
     stale.add_argument("--files", required=True)
     stale.add_argument("--exclude", required=True)
-    stale.add_argument("data", nargs="+")
+    stale.add_argument("data", nargs="+", help="BUILD=merged data")
     args = parser.parse_args()
     modes = {"lines": measure, "points": cover_points, "exclusions": check_exclusions}
     try:

@@ -263,15 +263,20 @@ def plan_points(path):
 
 
 def source_points(files):
-    """Cover properties written in the RTL, labelled or not."""
+    """Cover properties written in the RTL, with the label on their own line
+    or on the line before, as the formatter leaves it."""
     found = []
     for file in files:
+        label = None
         with open(file, encoding="utf-8") as source:
             for number, line in enumerate(source, 1):
                 code = line.split("//")[0]
                 match = re.search(r"(?:(\w+)\s*:\s*)?cover\s+property\b", code)
                 if match:
-                    found.append((file, number, match.group(1)))
+                    found.append((file, number, match.group(1) or label))
+                if code.strip():
+                    alone = re.fullmatch(r"\s*(\w+)\s*:\s*", code)
+                    label = alone.group(1) if alone else None
     return found
 
 
@@ -290,7 +295,7 @@ def cover_points(args):
           f"{len(named)} named in the plan")
     failed = 0
     for file, line, label in written:
-        name = label or f"{file}:{line}"
+        name = label or "unlabelled"
         if (file, line) not in hits:
             print(f"FAIL {name}: {file}:{line}: not in the coverage data")
             failed += 1

@@ -5,7 +5,8 @@
 // position into the last-fetched-store table (LFST) entry of that set, and a
 // load with a valid set depends on the store named there, or on an older store
 // of its set in the same dispatch group. Violations put the load and the store
-// into one set, and every SSIT entry is dropped each CLEAR_PERIOD cycles.
+// into one set, and every SSIT entry is dropped each CLEAR_PERIOD cycles. LR,
+// SC and AMO are neither loads nor stores for the predictor.
 module sp_mdp
   import sp_lsu_pkg::*;
 #(
@@ -65,8 +66,10 @@ module sp_mdp
   sq_pos_t     [LFST_ENTRIES-1:0] lfst_pos_r;
   sq_pos_t     [LFST_ENTRIES-1:0] lfst_pos_nxt;
 
-  // SSIT index of the store in each store-queue entry, for training
+  // SSIT index of the store in each store-queue entry, for training, and
+  // whether the entry holds a plain store rather than an LR, SC or AMO
   ssit_index_t [  SQ_ENTRIES-1:0] store_index_r;
+  logic        [  SQ_ENTRIES-1:0] store_plain_r;
 
   //--------------------------------------------------------------------
   // Lookup
@@ -81,9 +84,8 @@ module sp_mdp
 
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      is_load[k] = i_disp_valid[k] &&
-          (i_disp_op[k].kind == KIND_LOAD || i_disp_op[k].kind == KIND_LR);
-      is_store[k] = i_sq_alloc[k].valid;
+      is_load[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_LOAD;
+      is_store[k] = i_sq_alloc[k].valid && i_sq_alloc[k].kind == KIND_STORE;
       slot_index[k] = pc_index(i_disp_op[k].pc);
       slot_in_set[k] = ssit_valid_r[slot_index[k]];
       slot_set[k] = ssit_set_r[slot_index[k]];
@@ -166,6 +168,18 @@ module sp_mdp
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_plain_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_sq_alloc[k].valid) begin
+          store_plain_r[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] <= is_store[k];
+        end
+      end
+    end
+  end
+
   //--------------------------------------------------------------------
   // Periodic clearing
   //--------------------------------------------------------------------
@@ -196,20 +210,25 @@ module sp_mdp
   ssit_index_t train_load_index_r;
   ssit_index_t train_store_index_r;
 
+  // The bound keeps the read inside the table for a queue size that is not a
+  // power of two
+  logic        train_in_range;
+  logic        train_plain;
+  ssit_index_t train_store_index;
+
+  assign train_in_range = 32'(i_train.store_idx) < SQ_ENTRIES;
+  assign train_plain = train_in_range && store_plain_r[i_train.store_idx[ENTRY_W-1:0]];
+  assign train_store_index = train_in_range ? store_index_r[i_train.store_idx[ENTRY_W-1:0]] : '0;
+
+  // A violation found by an LR, SC or AMO trains nothing, because the
+  // predictor never makes a load wait for one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       train_valid_r <= 1'b0;
     end else begin
-      train_valid_r <= i_train.valid;
+      train_valid_r <= i_train.valid && train_plain;
     end
   end
-
-  // The bound keeps the read inside the table for a queue size that is not a
-  // power of two
-  ssit_index_t train_store_index;
-
-  assign train_store_index = 32'(i_train.store_idx) < SQ_ENTRIES ?
-      store_index_r[i_train.store_idx[ENTRY_W-1:0]] : '0;
 
   always_ff @(posedge i_clk) begin
     if (i_train.valid) begin

@@ -94,6 +94,7 @@ module tb_mdp;
   int      lfst_serial        [     SETS];
   sq_pos_t lfst_pos           [     SETS];
   longint  store_pc           [   SQ_MAX];
+  bit      store_plain        [   SQ_MAX];
   int      new_set;
   int      cycles_since_reset;
   bit      train_pending;
@@ -154,8 +155,9 @@ module tb_mdp;
     longint load_pc_now;
     longint store_pc_now;
 
-    // A violation names the store by its queue entry as it is now
-    train_now    = train.valid;
+    // A violation names the store by its queue entry as it is now, and one
+    // that names an LR, SC or AMO trains nothing
+    train_now    = train.valid && store_plain[train.store_idx];
     load_pc_now  = longint'(train.load_pc);
     store_pc_now = store_pc[train.store_idx];
 
@@ -167,6 +169,7 @@ module tb_mdp;
     end
     for (int k = 0; k < DISP_SLOTS; k++) begin
       int index;
+      if (sq_alloc[k].valid) store_plain[sq_alloc[k].pos.idx] = disp_op[k].kind == KIND_STORE;
       if (!disp_valid[k] || disp_op[k].kind != KIND_STORE) continue;
       store_pc[sq_alloc[k].pos.idx] = longint'(disp_op[k].pc);
       index = model_index(longint'(disp_op[k].pc));
@@ -211,11 +214,12 @@ module tb_mdp;
     ssit_set[store_index]   = set_id;
   endfunction
 
+  // Serial numbers count every store-queue entry, atomics included
   function automatic int store_rank(int slot);
     int n;
     n = 0;
     for (int j = 0; j < slot; j++) begin
-      if (disp_valid[j] && disp_op[j].kind == KIND_STORE) n++;
+      if (sq_alloc[j].valid) n++;
     end
     return n;
   endfunction
@@ -284,7 +288,7 @@ module tb_mdp;
   // Drivers
   //--------------------------------------------------------------------
 
-  // Kind ('L' or 'S') and PC of one slot
+  // Kind and PC of one slot: 'L' load, 'S' store, 'R' LR, 'C' SC, 'A' AMO
   typedef struct {
     byte    kind;
     longint pc;
@@ -309,7 +313,7 @@ module tb_mdp;
     tail = sq_tail;
     foreach (slots[k]) begin
       void'(put_group_slot(k, slots[k], tail));
-      if (slots[k].kind == "S") tail = pos_step(tail);
+      if (slots[k].kind != "L") tail = pos_step(tail);
     end
     #1;
     seen = dep;
@@ -317,16 +321,27 @@ module tb_mdp;
     take_group();
   endtask
 
+  function automatic mem_kind_e slot_kind(byte kind);
+    case (kind)
+      "S":     return KIND_STORE;
+      "R":     return KIND_LR;
+      "C":     return KIND_SC;
+      "A":     return KIND_AMO;
+      default: return KIND_LOAD;
+    endcase
+  endfunction
+
+  // Every kind but a load takes a store-queue entry
   function automatic int put_group_slot(int k, slot_t slot, sq_pos_t pos);
     disp_valid[k]   = 1'b1;
-    disp_op[k].kind = slot.kind == "S" ? KIND_STORE : KIND_LOAD;
+    disp_op[k].kind = slot_kind(slot.kind);
     disp_op[k].size = SIZE_D;
     disp_op[k].age  = age_t'(cycle * 4 + k);
     disp_op[k].pc   = va_t'(slot.pc);
-    if (slot.kind == "S") begin
+    if (slot.kind != "L") begin
       sq_alloc[k].valid = 1'b1;
       sq_alloc[k].pos = pos;
-      sq_alloc[k].kind = KIND_STORE;
+      sq_alloc[k].kind = slot_kind(slot.kind);
       sq_alloc[k].pc = va_t'(slot.pc);
     end
     return 0;
@@ -581,12 +596,42 @@ module tb_mdp;
     drain_all();
   endtask
 
+  // LR, SC and AMO neither wait on a store nor stand in for one, even with
+  // the PC of a trained load or store, and a violation they report trains
+  // nothing
+  task automatic test_atomic();
+    group('{'{"S", PC_STORE_B}}, seen);
+    do_train(PC_LOAD_A, next_serial - 1);
+    drain_all();
+
+    group('{'{"S", PC_STORE_B}, '{"R", PC_LOAD_A}, '{"L", PC_LOAD_A}}, seen);
+    first = next_serial - 2;
+    expect_slot("LR with a load's PC", seen, 1, 0);
+    expect_slot("load beside the LR", seen, 2, 1, pos_of(first));
+    foreach (atomic_kinds[i]) begin
+      group('{'{atomic_kinds[i], PC_STORE_B}, '{"L", PC_LOAD_A}}, seen);
+      expect_slot("load behind an atomic with a store's PC", seen, 1, 1, pos_of(first));
+      group('{'{"L", PC_LOAD_A}}, seen);
+      expect_slot("next cycle", seen, 0, 1, pos_of(first));
+    end
+    drain_all();
+
+    foreach (atomic_kinds[i]) begin
+      group('{'{atomic_kinds[i], PC_STORE_D}}, seen);
+      do_train(PC_LOAD_C, next_serial - 1);
+      group('{'{"S", PC_STORE_D}, '{"L", PC_LOAD_C}}, seen);
+      expect_slot("violation of an atomic", seen, 1, 0);
+      drain_all();
+    end
+  endtask
+
   //--------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------
 
   longint load_pcs [8];
   longint store_pcs[8];
+  byte    atomic_kinds[3] = '{"R", "C", "A"};
 
   function automatic longint random_pc();
     return {$urandom_range(0, 127), $urandom} & 64'h7f_ffff_fffe;
@@ -656,11 +701,14 @@ module tb_mdp;
           ));
         end else begin
           sq_pos_t pos;
+          byte     kind;
           pos = sq_tail;
           repeat (stores) pos = pos_step(pos);
+          kind = "S";
+          if (roll == 9) kind = atomic_kinds[$urandom_range(0, 2)];
           void'(put_group_slot(
               k,
-              '{"S", $urandom_range(0, 15) == 0 ? random_pc() : store_pcs[$urandom_range(0, 7)]},
+              '{kind, $urandom_range(0, 15) == 0 ? random_pc() : store_pcs[$urandom_range(0, 7)]},
               pos
           ));
           stores++;
@@ -767,6 +815,7 @@ module tb_mdp;
       "flush":   test_flush();
       "clear":   test_clear();
       "reset":   test_reset();
+      "atomic":  test_atomic();
       "random":  random_run(RANDOM_CYCLES, 1);
       default:   $fatal(1, "unknown test %s", test_name);
     endcase

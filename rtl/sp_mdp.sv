@@ -121,6 +121,25 @@ module sp_mdp
   // LFST update
   //--------------------------------------------------------------------
 
+  // A store-queue flush drops the entries of removed stores one cycle late.
+  // We register the rollback tail first, because the queue's flush search
+  // leaves no time for 128 position compares. Nothing is dispatched in the
+  // cycle after a flush, so no lookup sees the entries it drops.
+  logic    flush_hit_r;
+  sq_pos_t flush_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_hit_r <= 1'b0;
+    end else begin
+      flush_hit_r <= i_flush_valid && i_sq_flush_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flush_tail_r <= i_sq_flush_tail;
+  end
+
   // An entry is dropped when its store resolves its address or is flushed. The
   // index compare is exact because a valid entry always names a store that is
   // still in the queue without its address, and no two entries name one store.
@@ -134,7 +153,7 @@ module sp_mdp
       if (i_sta_done_valid && lfst_pos_r[s].idx == i_sta_done_idx) begin
         lfst_valid_nxt[s] = 1'b0;
       end
-      if (i_flush_valid && i_sq_flush_hit && !sq_older(lfst_pos_r[s], i_sq_flush_tail)) begin
+      if (flush_hit_r && !sq_older(lfst_pos_r[s], flush_tail_r)) begin
         lfst_valid_nxt[s] = 1'b0;
       end
 
@@ -335,14 +354,15 @@ module sp_mdp
 
   assign sq_in_range = (SQ_MAX)'((65)'(1) << SQ_ENTRIES) - 1'b1;
 
-  // Entries left at or younger than the last flush's rollback tail
+  // Entries left at or younger than the last flush's rollback tail, once
+  // the flush has been applied
   logic    flush_seen_r;
   sq_pos_t flush_tail_seen_r;
   logic    lfst_left_behind;
 
   always_ff @(posedge i_clk) begin
-    flush_seen_r <= i_rst_n && i_flush_valid && i_sq_flush_hit;
-    flush_tail_seen_r <= i_sq_flush_tail;
+    flush_seen_r <= i_rst_n && flush_hit_r;
+    flush_tail_seen_r <= flush_tail_r;
   end
 
   always_comb begin
@@ -368,6 +388,9 @@ module sp_mdp
 
   a_no_store_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> is_store == '0);
+
+  a_no_dispatch_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hit_r |-> i_disp_valid == '0);
 
   a_sta_done_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

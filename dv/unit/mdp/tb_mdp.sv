@@ -331,6 +331,8 @@ module tb_mdp;
     endcase
   endfunction
 
+  byte atomic_kinds[3] = '{"R", "C", "A"};
+
   // Every kind but a load takes a store-queue entry
   function automatic int put_group_slot(int k, slot_t slot, sq_pos_t pos);
     disp_valid[k]   = 1'b1;
@@ -616,11 +618,17 @@ module tb_mdp;
     end
     drain_all();
 
+    // Every queue entry last held store B, so a training through an atomic's
+    // entry that was not dropped would put load C into B's set
+    repeat (SQ_ENTRIES) begin
+      group('{'{"S", PC_STORE_B}}, seen);
+      drain_all();
+    end
     foreach (atomic_kinds[i]) begin
       group('{'{atomic_kinds[i], PC_STORE_D}}, seen);
       do_train(PC_LOAD_C, next_serial - 1);
-      group('{'{"S", PC_STORE_D}, '{"L", PC_LOAD_C}}, seen);
-      expect_slot("violation of an atomic", seen, 1, 0);
+      group('{'{"S", PC_STORE_D}, '{"S", PC_STORE_B}, '{"L", PC_LOAD_C}}, seen);
+      expect_slot("violation of an atomic", seen, 2, 0);
       drain_all();
     end
   endtask
@@ -631,13 +639,16 @@ module tb_mdp;
 
   longint load_pcs [8];
   longint store_pcs[8];
-  byte    atomic_kinds[3] = '{"R", "C", "A"};
 
   function automatic longint random_pc();
     return {$urandom_range(0, 127), $urandom} & 64'h7f_ffff_fffe;
   endfunction
 
+  // The core dispatches nothing in a flush cycle or in the cycle after it
+  bit flushed_last;
+
   task automatic random_cycle(bit allow_flush);
+    bit dispatch_ok;
     int done_serial;
     int flush_serial;
     int flush_at;
@@ -687,7 +698,9 @@ module tb_mdp;
     end
 
     // Dispatch group, packed from slot 0, within the queue's room
-    if (!flush_valid) begin
+    dispatch_ok = !flush_valid && !flushed_last;
+    flushed_last = flush_valid;
+    if (dispatch_ok) begin
       stores = 0;
       for (int k = 0; k < DISP_SLOTS; k++) begin
         int roll;

@@ -1,9 +1,9 @@
 // Data TLB: 48 fully associative entries in flops with 4 KiB, 2 MiB and 1 GiB
 // pages, looked up by every load pipe and the store-address pipe in the same
 // cycle. A miss allocates one of four walk slots, merged by VPN and ASID, and
-// the walker response installs the translation and frees the slot. An
-// invalidation marks every walk already sent as stale, so its answer is
-// dropped and its waiters walk again.
+// the walker response is registered, then installs the translation and frees
+// the slot in the next cycle. An invalidation marks every walk already sent as
+// stale, so its answer is dropped and its waiters walk again.
 module sp_dtlb
   import sp_lsu_pkg::*;
 #(
@@ -270,13 +270,40 @@ module sp_dtlb
     send_now[o_ptw_req_id] = o_ptw_req_valid && i_ptw_req_ready;
   end
 
+  // Walker response stage. We register the answer and install it a cycle
+  // later, because the slot select and the same-page search of 48 entries
+  // behind a late response id did not fit in one cycle. The slot stays busy
+  // until the install, so its waiters wake up to a filled entry.
+  logic       rsp_take_r;
+  logic       rsp_good_r;
+  ptw_id_t    rsp_id_r;
+  tlb_entry_t fill;
+  tlb_entry_t fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_take_r <= 1'b0;
+      rsp_good_r <= 1'b0;
+    end else begin
+      rsp_take_r <= rsp_take;
+      rsp_good_r <= rsp_take && !stale_r[i_ptw_rsp_id] && !tlbi_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_take) begin
+      rsp_id_r <= i_ptw_rsp_id;
+      fill_r   <= fill;
+    end
+  end
+
   // Walks already with the walker when an invalidation is taken go stale. A
   // slot not yet sent reads the page tables after it and stays good.
   logic [PTW_SLOTS-1:0] rsp_free;
 
   always_comb begin
     rsp_free = '0;
-    rsp_free[i_ptw_rsp_id] = rsp_take;
+    rsp_free[rsp_id_r] = rsp_take_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -317,7 +344,6 @@ module sp_dtlb
   // Install
   //--------------------------------------------------------------------
 
-  tlb_entry_t fill;
   logic install;
   entry_vec_t same_page;
   entry_vec_t target;
@@ -325,8 +351,9 @@ module sp_dtlb
   logic [ENTRY_W-1:0] victim_nxt;
   logic use_victim;
 
-  // A walk answered after an invalidation was taken is dropped
-  assign install = rsp_take && !stale_r[i_ptw_rsp_id] && !tlbi_take;
+  // A walk answered after an invalidation was taken is dropped, also one
+  // that meets an invalidation in its install cycle
+  assign install = rsp_good_r && !tlbi_take;
 
   // An access fault is kept as a 4 KiB entry. An invalid PTE keeps the size
   // of the level it was found at, so that an invalidation of any address in
@@ -344,26 +371,28 @@ module sp_dtlb
   // A repeated walk of a page already held overwrites that entry
   always_comb begin
     for (int unsigned e = 0; e < TLB_ENTRIES; e++) begin
-      same_page[e] = valid_r[e] && entry_r[e].size == fill.size &&
-          page_match(entry_r[e].vpn, fill.size, fill.vpn) && entry_r[e].global_page ==
-          fill.global_page && (fill.global_page || entry_r[e].asid == fill.asid);
+      same_page[e] = valid_r[e] && entry_r[e].size == fill_r.size &&
+          page_match(entry_r[e].vpn, fill_r.size, fill_r.vpn) && entry_r[e].global_page ==
+          fill_r.global_page && (fill_r.global_page || entry_r[e].asid == fill_r.asid);
     end
   end
 
-  // Else the lowest free entry, else the round-robin victim
+  // Else the lowest free entry, else the round-robin victim. At most one
+  // entry holds a page, so the same-page vector is used as it is, and the
+  // other choice depends on registers alone and settles early.
+  entry_vec_t spare;
+
   always_comb begin
-    entry_vec_t pick;
-    pick = '0;
+    spare = '0;
     use_victim = 1'b0;
-    if (same_page != '0) begin
-      pick = same_page & (~same_page + 1'b1);
-    end else if (valid_r != '1) begin
-      pick = ~valid_r & (valid_r + 1'b1);
+    if (valid_r != '1) begin
+      spare = ~valid_r & (valid_r + 1'b1);
     end else begin
-      pick[victim_r] = 1'b1;
-      use_victim = 1'b1;
+      spare[victim_r] = 1'b1;
+      use_victim = same_page == '0;
     end
-    target = install ? pick : '0;
+    target = '0;
+    if (install) target = same_page != '0 ? same_page : spare;
   end
 
   assign victim_nxt = (victim_r == ENTRY_W'(TLB_ENTRIES - 1)) ? '0 : victim_r + 1'b1;
@@ -408,7 +437,7 @@ module sp_dtlb
 
   always_ff @(posedge i_clk) begin
     for (int unsigned e = 0; e < TLB_ENTRIES; e++) begin
-      if (target[e]) entry_r[e] <= fill;
+      if (target[e]) entry_r[e] <= fill_r;
     end
   end
 
@@ -427,6 +456,9 @@ module sp_dtlb
   ) && $stable(
       o_ptw_req_vpn
   ));
+  a_rsp_not_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && rsp_take_r |-> i_ptw_rsp_id != rsp_id_r);
   a_held_unsent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> unsent[held_id_r]);
   for (genvar k = 0; k < PORTS; k++) begin : g_port_check
@@ -435,6 +467,8 @@ module sp_dtlb
         {o_rsp[k].hit, o_rsp[k].fault, o_rsp[k].miss}
     ) && (i_req[k].valid || !(o_rsp[k].hit || o_rsp[k].fault || o_rsp[k].miss)));
   end
+  a_same_page_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(same_page));
   a_install_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(target));
   a_victim_in_range :

@@ -205,6 +205,7 @@ module tb_dtlb;
   bit [26:0] slot_vpn[PTW_SLOTS];
   bit slot_sent[PTW_SLOTS];
   bit slot_stale[PTW_SLOTS];
+  bit slot_closing[PTW_SLOTS];  // answered, freed at the end of this cycle
   bit tlbi_now;
 
   task automatic fail(string message);
@@ -371,6 +372,15 @@ module tb_dtlb;
   endtask
 
   task automatic observe_walker();
+    // A slot answered in the previous cycle stays busy through this one
+    for (int s = 0; s < int'(PTW_SLOTS); s++) begin
+      if (slot_closing[s]) begin
+        slot_busy[s]    = 0;
+        slot_sent[s]    = 0;
+        slot_stale[s]   = 0;
+        slot_closing[s] = 0;
+      end
+    end
     if (ptw_req_valid) begin
       if (!slot_busy[ptw_req_id]) fail("walker request from an idle slot");
       if (slot_sent[ptw_req_id]) fail("walker request sent twice");
@@ -399,9 +409,8 @@ module tb_dtlb;
           break;
         end
       end
-      slot_busy[ptw_rsp_id]  = 0;
-      slot_sent[ptw_rsp_id]  = 0;
-      slot_stale[ptw_rsp_id] = 0;
+      if (slot_closing[ptw_rsp_id]) fail("walker answered a slot twice");
+      slot_closing[ptw_rsp_id] = 1;
     end
   endtask
 
@@ -711,9 +720,10 @@ module tb_dtlb;
     if (ptw_req_valid || tlbi_ready || ptw_rsp_ready) fail("outputs live in reset");
     walks.delete();
     for (int s = 0; s < int'(PTW_SLOTS); s++) begin
-      slot_busy[s]  = 0;
-      slot_sent[s]  = 0;
-      slot_stale[s] = 0;
+      slot_busy[s]    = 0;
+      slot_sent[s]    = 0;
+      slot_stale[s]   = 0;
+      slot_closing[s] = 0;
     end
     rst_n = 1'b1;
     #1;
@@ -746,10 +756,11 @@ module tb_dtlb;
     request_ready_random = 0;
     table_settled = 0;
     for (int s = 0; s < int'(PTW_SLOTS); s++) begin
-      slot_busy[s]  = 0;
-      slot_sent[s]  = 0;
-      slot_stale[s] = 0;
-      slot_vpn[s]   = '0;
+      slot_busy[s]    = 0;
+      slot_sent[s]    = 0;
+      slot_stale[s]   = 0;
+      slot_closing[s] = 0;
+      slot_vpn[s]     = '0;
     end
     for (int a = 0; a < ASIDS; a++) for (int s = 0; s < SLOTS; s++) remap(a, s);
     // Pages the directed cases rely on

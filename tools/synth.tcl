@@ -40,3 +40,11 @@ report_cell_usage
 report_worst_slack -max
 report_checks -path_count 1
 report_checks -path_count 200000 -format end
+
+# Full worst path into each instance named in SYNTH_PATHS, such as u_mdp
+if {[info exists ::env(SYNTH_PATHS)]} {
+  foreach unit $::env(SYNTH_PATHS) {
+    puts "worst path into $unit"
+    report_checks -path_count 1 -to [get_pins -quiet -regexp "${unit}\\..*/D"]
+  }
+}

@@ -38,6 +38,7 @@ SYNTH_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
                    SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYNTH_MACRO_NAMES := fakeram7_256x32 fakeram7_128x64
 SYNTH_THREADS ?= $(NPROC)
+SYNTH_PATHS ?=
 
 .PHONY: synth
 synth: build/synth/$(BUILD).summary
@@ -51,7 +52,7 @@ build/synth/%.summary: $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk sy
 	  $(SYNTH_MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)" \
 	SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" \
 	SYNTH_MACROS="$(SYNTH_MACRO_NAMES)" SYNTH_SDC=syn/constraints.sdc \
-	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATHS="$(SYNTH_PATHS)" TMPDIR=/tmp \
 	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PARAMS_$*)) \
 	  > $(@D)/$*.log 2>&1 || { tail -20 $(@D)/$*.log; exit 1; }
 	awk -f tools/synth_summary.awk $(@D)/$*.log > $@

@@ -6,7 +6,9 @@
 // the perform, commit and drain events that follow. The oldest entry completes
 // once its predecessor set is met. With R in its successor set it first asks
 // the load queue to re-execute marked younger loads and completes in the cycle
-// after the request is taken.
+// after the request is taken. The queue totals and events reach the counters
+// through registers, so a counter runs one cycle behind its events and a new
+// entry's counters start in the cycle after its dispatch.
 module sp_ordering
   import sp_lsu_pkg::*;
 #(
@@ -116,16 +118,19 @@ module sp_ordering
   logic                                         req_valid_r;
   logic                                         req_valid_nxt;
 
+  // Entries dispatched in the previous cycle, whose counters start now
+  bar_vec_t                                     start_r;
+
   //--------------------------------------------------------------------
   // Dispatch slots
   //--------------------------------------------------------------------
 
   logic       [ DISP_SLOTS-1:0]                 is_fence;
   logic       [   DISP_SLOTS:0][SLOT_CNT_W-1:0] fences_before;
-  bar_cnt_t   [ DISP_SLOTS-1:0]                 alloc_cnt;
-  logic       [ PERF_CNT_W-1:0]                 perf_all;
+  bar_cnt_t   [BAR_ENTRIES-1:0]                 start_cnt;
   logic       [BAR_ENTRIES-1:0][PERF_CNT_W-1:0] perf_older;
   entry_t     [ DISP_SLOTS-1:0]                 alloc_entry;
+  bar_vec_t                                     alloc_hit;
 
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
@@ -143,41 +148,91 @@ module sp_ordering
   end
 
   always_comb begin
+    alloc_hit = '0;
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       alloc_entry[k] = step(tail_r, int'(fences_before[k]));
+      if (is_fence[k]) alloc_hit[alloc_entry[k]] = 1'b1;
     end
   end
 
-  // Every load performing now was dispatched before this cycle, so it is
-  // older than a fence of this cycle's group
-  always_comb begin
-    perf_all = '0;
+  // Events and queue totals of the previous cycle. We take them through
+  // registers and count one cycle late, because the dispatch slots and the
+  // store queue's event counts arrive too late for the counter adders.
+  logic [LD_PIPES-1:0] perf_valid_r;
+  lq_pos_t [LD_PIPES-1:0] perf_pos_r;
+  logic flush_r;
+  logic [LD_CNT_W-1:0] disp_loads_r;
+  logic [ST_CNT_W-1:0] disp_uncommitted_r;
+  logic [ST_CNT_W-1:0] disp_undrained_r;
+  lq_pos_t disp_lq_tail_r;
+  sq_pos_t disp_sq_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_valid_r <= '0;
+      flush_r      <= 1'b0;
+    end else begin
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        perf_valid_r[p] <= i_ld_perf[p].valid;
+      end
+      flush_r <= i_flush_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      perf_all = perf_all + PERF_CNT_W'(i_ld_perf[p].valid);
+      perf_pos_r[p] <= i_ld_perf[p].pos;
     end
+    disp_loads_r       <= i_ld_unperf;
+    disp_uncommitted_r <= i_st_uncommitted;
+    disp_undrained_r   <= i_st_undrained;
+    disp_lq_tail_r     <= i_lq_tail;
+    disp_sq_tail_r     <= i_sq_tail;
   end
 
-  // Performs of loads older than each entry
+  // Commits and drains of the previous cycle, from the change of the store
+  // totals and of the store tail. We derive them rather than register the
+  // queue's own counts, which come from a population count over the whole
+  // queue late in the cycle. A cycle allocates or removes stores, never
+  // both, because nothing is dispatched in a flush cycle.
+  logic [ST_CNT_W-1:0] st_alloc_prev;
+  logic [ST_CNT_W-1:0] st_kill_prev;
+  logic [ST_CNT_W-1:0] commit_prev;
+  logic [ST_CNT_W-1:0] drain_prev;
+
+  assign st_alloc_prev = flush_r ? '0 : sq_span(disp_sq_tail_r, i_sq_tail);
+  assign st_kill_prev = flush_r ? sq_span(i_sq_tail, disp_sq_tail_r) : '0;
+  assign commit_prev = disp_uncommitted_r + st_alloc_prev - st_kill_prev - i_st_uncommitted;
+  assign drain_prev = disp_undrained_r + st_alloc_prev - st_kill_prev - i_st_undrained;
+
+  // Performs of loads older than each entry. A load that performed in the
+  // dispatch cycle of an entry was dispatched before it, so it is older.
   always_comb begin
     for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
       perf_older[e] = '0;
       for (int unsigned p = 0; p < LD_PIPES; p++) begin
         perf_older[e] = perf_older[e] +
-            PERF_CNT_W'(i_ld_perf[p].valid && lq_older(i_ld_perf[p].pos, info_r[e].lq_pos));
+            PERF_CNT_W'(perf_valid_r[p] && lq_older(perf_pos_r[p], info_r[e].lq_pos));
       end
     end
   end
 
-  // Starting counts: the queue totals of this cycle, the loads and stores
-  // ahead of the fence in its own group, less this cycle's events
-  always_comb begin
+  // Store-queue position of each fence, for its starting count
+  sq_pos_t [BAR_ENTRIES-1:0] sq_pos_r;
+
+  always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      alloc_cnt[k].loads = i_ld_unperf + lq_span(i_lq_tail, i_bar_alloc[k].lq_pos) -
-          LD_CNT_W'(perf_all);
-      alloc_cnt[k].uncommitted = i_st_uncommitted + sq_span(i_sq_tail, i_bar_alloc[k].sq_pos) -
-          i_st_commit_cnt;
-      alloc_cnt[k].undrained = i_st_undrained + sq_span(i_sq_tail, i_bar_alloc[k].sq_pos) -
-          i_st_drain_cnt;
+      if (is_fence[k]) sq_pos_r[alloc_entry[k]] <= i_bar_alloc[k].sq_pos;
+    end
+  end
+
+  // Starting counts: the queue totals at the start of the dispatch cycle and
+  // the loads and stores ahead of the fence in its own group
+  always_comb begin
+    for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
+      start_cnt[e].loads = disp_loads_r + lq_span(disp_lq_tail_r, info_r[e].lq_pos);
+      start_cnt[e].uncommitted = disp_uncommitted_r + sq_span(disp_sq_tail_r, sq_pos_r[e]);
+      start_cnt[e].undrained = disp_undrained_r + sq_span(disp_sq_tail_r, sq_pos_r[e]);
     end
   end
 
@@ -208,7 +263,7 @@ module sp_ordering
   assign head_live = valid_r[head_r] && !kill[head_r];
 
   // Predecessor set met: R waits for older loads, W for older stores to drain
-  assign head_met = (!head_info.pred.r || head_cnt.loads == '0) &&
+  assign head_met = !start_r[head_r] && (!head_info.pred.r || head_cnt.loads == '0) &&
       (!head_info.pred.w || (head_cnt.uncommitted == '0 && head_cnt.undrained == '0));
 
   assign reexec_take = o_reexec.valid && i_reexec_ready;
@@ -237,11 +292,18 @@ module sp_ordering
     cnt_nxt = cnt_r;
     req_valid_nxt = req_valid_r && !reexec_take && head_live;
 
-    // Count down by this cycle's events
+    // Count down by the previous cycle's events, from the starting counts in
+    // the cycle after dispatch
     for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
-      cnt_nxt[e].loads = cnt_r[e].loads - LD_CNT_W'(perf_older[e]);
-      cnt_nxt[e].uncommitted = cnt_r[e].uncommitted - i_st_commit_cnt;
-      cnt_nxt[e].undrained = cnt_r[e].undrained - i_st_drain_cnt;
+      if (start_r[e]) begin
+        cnt_nxt[e].loads = start_cnt[e].loads - LD_CNT_W'(perf_older[e]);
+        cnt_nxt[e].uncommitted = start_cnt[e].uncommitted - commit_prev;
+        cnt_nxt[e].undrained = start_cnt[e].undrained - drain_prev;
+      end else begin
+        cnt_nxt[e].loads = cnt_r[e].loads - LD_CNT_W'(perf_older[e]);
+        cnt_nxt[e].uncommitted = cnt_r[e].uncommitted - commit_prev;
+        cnt_nxt[e].undrained = cnt_r[e].undrained - drain_prev;
+      end
     end
 
     // Oldest entry: re-execution request, then completion
@@ -265,7 +327,6 @@ module sp_ordering
         info_nxt[alloc_entry[k]].pred = i_bar_alloc[k].pred;
         info_nxt[alloc_entry[k]].succ = i_bar_alloc[k].succ;
         info_nxt[alloc_entry[k]].lq_pos = i_bar_alloc[k].lq_pos;
-        cnt_nxt[alloc_entry[k]] = alloc_cnt[k];
       end
     end
   end
@@ -296,6 +357,7 @@ module sp_ordering
       used_r      <= '0;
       free_r      <= '0;
       req_valid_r <= 1'b0;
+      start_r     <= '0;
     end else begin
       valid_r     <= valid_nxt;
       state_r     <= state_nxt;
@@ -304,6 +366,7 @@ module sp_ordering
       used_r      <= used_nxt;
       free_r      <= free_nxt;
       req_valid_r <= req_valid_nxt;
+      start_r     <= alloc_hit;
     end
   end
 
@@ -334,10 +397,10 @@ module sp_ordering
     order_ok = 1'b1;
     for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
       valid_count = valid_count + BAR_CNT_W'(valid_r[e]);
-      if (valid_r[e]) begin
+      if (valid_r[e] && !start_r[e]) begin
         if (cnt_r[e].loads < LD_CNT_W'(perf_older[e])) counts_ok = 1'b0;
-        if (cnt_r[e].uncommitted < i_st_commit_cnt) counts_ok = 1'b0;
-        if (cnt_r[e].undrained < i_st_drain_cnt) counts_ok = 1'b0;
+        if (cnt_r[e].uncommitted < commit_prev) counts_ok = 1'b0;
+        if (cnt_r[e].undrained < drain_prev) counts_ok = 1'b0;
         if (cnt_r[e].uncommitted > cnt_r[e].undrained) counts_ok = 1'b0;
       end
       // Entries from the head on are in age order
@@ -357,15 +420,6 @@ module sp_ordering
   a_credit_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       BAR_CNT_W'(fences_before[DISP_SLOTS]) <= free_r);
-
-  bar_vec_t alloc_hit;
-
-  always_comb begin
-    alloc_hit = '0;
-    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      if (is_fence[k]) alloc_hit[alloc_entry[k]] = 1'b1;
-    end
-  end
 
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_r) == '0);
@@ -395,6 +449,21 @@ module sp_ordering
 
   a_counts_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_ok);
+
+  // The derived events equal the store queue's own counts
+  logic                history_r;
+  logic [ST_CNT_W-1:0] commit_seen_r;
+  logic [ST_CNT_W-1:0] drain_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    history_r     <= i_rst_n;
+    commit_seen_r <= i_st_commit_cnt;
+    drain_seen_r  <= i_st_drain_cnt;
+  end
+
+  a_events_derived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      history_r |-> commit_prev == commit_seen_r && drain_prev == drain_seen_r);
 
   // Re-execution handshake: held until taken or flushed, only for the head
   a_reexec_held :

@@ -134,25 +134,31 @@ module tb_ordering;
   endtask
 
   // A fence's predecessor set is met in cycle t when every older load it
-  // orders performed before t and every older store it orders drained before t
+  // orders performed before t-1 and every older store it orders drained
+  // before t-1: the counters see each event one cycle after it
   function automatic bit fence_met(int serial, int now);
     for (int s = retire_serial; s < serial; s++) begin
       if (!op.exists(s)) continue;
-      if (op[serial].pred_r && op[s].kind == OP_LOAD && !happened(op[s].perf_cycle, now)) return 0;
-      if (op[serial].pred_w && op[s].kind == OP_STORE && !happened(op[s].drain_cycle, now))
+      if (op[serial].pred_r && op[s].kind == OP_LOAD && !happened(op[s].perf_cycle, now - 1))
+        return 0;
+      if (op[serial].pred_w && op[s].kind == OP_STORE && !happened(op[s].drain_cycle, now - 1))
         return 0;
     end
     return 1;
   endfunction
 
   // Older stores can also be retired but undrained, so look below the
-  // retire pointer for those
+  // retire pointer for those. A store that drained in the previous cycle has
+  // already left the model, and every drained store is older than the fence.
   int drain_serial;  // oldest store not yet drained, or beyond
+  int last_drain_cycle;
 
   function automatic bit fence_met_full(int serial, int now);
     if (op[serial].pred_w) begin
+      if (last_drain_cycle >= now - 1) return 0;
       for (int s = drain_serial; s < retire_serial; s++) begin
-        if (op.exists(s) && op[s].kind == OP_STORE && !happened(op[s].drain_cycle, now)) return 0;
+        if (op.exists(s) && op[s].kind == OP_STORE && !happened(op[s].drain_cycle, now - 1))
+          return 0;
       end
     end
     return fence_met(serial, now);
@@ -367,7 +373,12 @@ module tb_ordering;
     expect_req = 0;
     kill_head = head >= 0 && plan.flush_serial >= 0 && plan.flush_serial <= head;
     if (head >= 0 && !kill_head) begin
-      if (op[head].met_cycle < 0 && fence_met_full(head, cycle)) op[head].met_cycle = cycle;
+      // Counters start in the cycle after dispatch, so the set is seen met
+      // from the second cycle on
+      if (op[head].met_cycle < 0 && cycle > op[head].alloc_cycle + 1 &&
+          fence_met_full(head, cycle)) begin
+        op[head].met_cycle = cycle;
+      end
       if (op[head].met_cycle >= 0) begin
         if (!op[head].succ_r) begin
           expect_cmpl = 1;
@@ -411,6 +422,7 @@ module tb_ordering;
     end
     foreach (commits_now[i]) op[commits_now[i]].commit_cycle = cycle;
     foreach (drains_now[i]) op[drains_now[i]].drain_cycle = cycle;
+    if (drains_now.size() > 0) last_drain_cycle = cycle;
 
     // Retire pointer over whatever may leave
     if (plan.flush_serial < 0) begin
@@ -821,6 +833,7 @@ module tb_ordering;
     errors = 0;
     tail_serial = 0;
     flush_prev_cycle = -10;
+    last_drain_cycle = -10;
     fences_done = 0;
     fences_flushed = 0;
     reexec_done = 0;

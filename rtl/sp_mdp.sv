@@ -5,7 +5,8 @@
 // position into the last-fetched-store table (LFST) entry of that set, and a
 // load with a valid set depends on the store named there, or on an older store
 // of its set in the same dispatch group. Violations put the load and the store
-// into one set, and every SSIT entry is dropped each CLEAR_PERIOD cycles.
+// into one set, and every SSIT entry is dropped each CLEAR_PERIOD cycles. LR,
+// SC and AMO are neither loads nor stores for the predictor.
 module sp_mdp
   import sp_lsu_pkg::*;
 #(
@@ -65,8 +66,10 @@ module sp_mdp
   sq_pos_t     [LFST_ENTRIES-1:0] lfst_pos_r;
   sq_pos_t     [LFST_ENTRIES-1:0] lfst_pos_nxt;
 
-  // SSIT index of the store in each store-queue entry, for training
+  // SSIT index of the store in each store-queue entry, for training, and
+  // whether the entry holds a plain store rather than an LR, SC or AMO
   ssit_index_t [  SQ_ENTRIES-1:0] store_index_r;
+  logic        [  SQ_ENTRIES-1:0] store_plain_r;
 
   //--------------------------------------------------------------------
   // Lookup
@@ -81,9 +84,8 @@ module sp_mdp
 
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      is_load[k] = i_disp_valid[k] &&
-          (i_disp_op[k].kind == KIND_LOAD || i_disp_op[k].kind == KIND_LR);
-      is_store[k] = i_sq_alloc[k].valid;
+      is_load[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_LOAD;
+      is_store[k] = i_sq_alloc[k].valid && i_sq_alloc[k].kind == KIND_STORE;
       slot_index[k] = pc_index(i_disp_op[k].pc);
       slot_in_set[k] = ssit_valid_r[slot_index[k]];
       slot_set[k] = ssit_set_r[slot_index[k]];
@@ -119,6 +121,25 @@ module sp_mdp
   // LFST update
   //--------------------------------------------------------------------
 
+  // A store-queue flush drops the entries of removed stores one cycle late.
+  // We register the rollback tail first, because the queue's flush search
+  // leaves no time for 128 position compares. Nothing is dispatched in the
+  // cycle after a flush, so no lookup sees the entries it drops.
+  logic    flush_hit_r;
+  sq_pos_t flush_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_hit_r <= 1'b0;
+    end else begin
+      flush_hit_r <= i_flush_valid && i_sq_flush_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flush_tail_r <= i_sq_flush_tail;
+  end
+
   // An entry is dropped when its store resolves its address or is flushed. The
   // index compare is exact because a valid entry always names a store that is
   // still in the queue without its address, and no two entries name one store.
@@ -132,7 +153,7 @@ module sp_mdp
       if (i_sta_done_valid && lfst_pos_r[s].idx == i_sta_done_idx) begin
         lfst_valid_nxt[s] = 1'b0;
       end
-      if (i_flush_valid && i_sq_flush_hit && !sq_older(lfst_pos_r[s], i_sq_flush_tail)) begin
+      if (flush_hit_r && !sq_older(lfst_pos_r[s], flush_tail_r)) begin
         lfst_valid_nxt[s] = 1'b0;
       end
 
@@ -162,6 +183,18 @@ module sp_mdp
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       if (is_store[k]) begin
         store_index_r[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] <= slot_index[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_plain_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_sq_alloc[k].valid) begin
+          store_plain_r[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] <= is_store[k];
+        end
       end
     end
   end
@@ -196,20 +229,25 @@ module sp_mdp
   ssit_index_t train_load_index_r;
   ssit_index_t train_store_index_r;
 
+  // The bound keeps the read inside the table for a queue size that is not a
+  // power of two
+  logic        train_in_range;
+  logic        train_plain;
+  ssit_index_t train_store_index;
+
+  assign train_in_range = 32'(i_train.store_idx) < SQ_ENTRIES;
+  assign train_plain = train_in_range && store_plain_r[i_train.store_idx[ENTRY_W-1:0]];
+  assign train_store_index = train_in_range ? store_index_r[i_train.store_idx[ENTRY_W-1:0]] : '0;
+
+  // A violation found by an LR, SC or AMO trains nothing, because the
+  // predictor never makes a load wait for one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       train_valid_r <= 1'b0;
     end else begin
-      train_valid_r <= i_train.valid;
+      train_valid_r <= i_train.valid && train_plain;
     end
   end
-
-  // The bound keeps the read inside the table for a queue size that is not a
-  // power of two
-  ssit_index_t train_store_index;
-
-  assign train_store_index = 32'(i_train.store_idx) < SQ_ENTRIES ?
-      store_index_r[i_train.store_idx[ENTRY_W-1:0]] : '0;
 
   always_ff @(posedge i_clk) begin
     if (i_train.valid) begin
@@ -316,14 +354,15 @@ module sp_mdp
 
   assign sq_in_range = (SQ_MAX)'((65)'(1) << SQ_ENTRIES) - 1'b1;
 
-  // Entries left at or younger than the last flush's rollback tail
+  // Entries left at or younger than the last flush's rollback tail, once
+  // the flush has been applied
   logic    flush_seen_r;
   sq_pos_t flush_tail_seen_r;
   logic    lfst_left_behind;
 
   always_ff @(posedge i_clk) begin
-    flush_seen_r <= i_rst_n && i_flush_valid && i_sq_flush_hit;
-    flush_tail_seen_r <= i_sq_flush_tail;
+    flush_seen_r <= i_rst_n && flush_hit_r;
+    flush_tail_seen_r <= flush_tail_r;
   end
 
   always_comb begin
@@ -349,6 +388,9 @@ module sp_mdp
 
   a_no_store_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> is_store == '0);
+
+  a_no_dispatch_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hit_r |-> i_disp_valid == '0);
 
   a_sta_done_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,8 +6,9 @@
 // load-queue tail, which is how the two queues order loads against stores. The
 // credits are registered and read zero in reset, the cycle after it, and the
 // cycle after a flush, when both tails roll back to the oldest removed entry.
-// Fences go to the barrier table with both tails, and RCsc acquire loads are
-// told the position of the youngest RCsc release store that may be undrained.
+// LR, SC and AMO take a store-queue entry each and count as stores here. Fences
+// go to the barrier table with both tails, and RCsc acquire loads are told the
+// position of the youngest RCsc release that may be undrained.
 module sp_dispatch
   import sp_lsu_pkg::*;
 #(
@@ -58,6 +59,8 @@ module sp_dispatch
 
   logic [DISP_SLOTS-1:0] is_load;
   logic [DISP_SLOTS-1:0] is_store;
+  logic [DISP_SLOTS-1:0] is_atomic;
+  logic [DISP_SLOTS-1:0] takes_sq;
   logic [DISP_SLOTS-1:0] is_fence;
   logic [DISP_SLOTS:0][SLOT_CNT_W-1:0] loads_before;
   logic [DISP_SLOTS:0][SLOT_CNT_W-1:0] stores_before;
@@ -76,9 +79,11 @@ module sp_dispatch
   // Slot kinds and running counts
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      is_load[k]  = i_disp_valid[k] && i_disp_op[k].kind == KIND_LOAD;
-      is_store[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_STORE;
-      is_fence[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_FENCE;
+      is_load[k]   = i_disp_valid[k] && i_disp_op[k].kind == KIND_LOAD;
+      is_store[k]  = i_disp_valid[k] && i_disp_op[k].kind == KIND_STORE;
+      is_atomic[k] = i_disp_valid[k] && i_disp_op[k].kind inside {KIND_LR, KIND_SC, KIND_AMO};
+      takes_sq[k]  = is_store[k] || is_atomic[k];
+      is_fence[k]  = i_disp_valid[k] && i_disp_op[k].kind == KIND_FENCE;
     end
   end
 
@@ -88,12 +93,15 @@ module sp_dispatch
       stores_before[k] = '0;
       for (int unsigned j = 0; j < k; j++) begin
         loads_before[k] += SLOT_CNT_W'(is_load[j]);
-        stores_before[k] += SLOT_CNT_W'(is_store[j]);
+        stores_before[k] += SLOT_CNT_W'(takes_sq[j]);
       end
     end
   end
 
-  // Youngest RCsc release store
+  // Youngest RCsc release
+  //
+  // An LR, SC or AMO with a release class counts here like a release store,
+  // because it too performs only after every older store has drained.
   //
   // When a flush removes the recorded store while an older one may still be
   // undrained, we fall back to the youngest store that stays. That waits for
@@ -116,7 +124,7 @@ module sp_dispatch
 
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      is_release_sc[k] = is_store[k] && i_disp_op[k].ord inside {ORD_REL_SC, ORD_ACQ_REL};
+      is_release_sc[k] = takes_sq[k] && i_disp_op[k].ord inside {ORD_REL_SC, ORD_ACQ_REL};
     end
   end
 
@@ -181,7 +189,7 @@ module sp_dispatch
           i_disp_op[k].ord inside {ORD_ACQ_SC, ORD_ACQ_REL};
       o_lq_alloc[k].rel_pos = rel_pos_slot[k];
 
-      o_sq_alloc[k].valid = is_store[k];
+      o_sq_alloc[k].valid = takes_sq[k];
       o_sq_alloc[k].pos = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
       o_sq_alloc[k].age = i_disp_op[k].age;
       o_sq_alloc[k].kind = i_disp_op[k].kind;
@@ -261,8 +269,8 @@ module sp_dispatch
       slot_packed[k] = k == 0 || !i_disp_valid[k] || i_disp_valid[k-1];
       slot_in_order[k] = k == 0 || !i_disp_valid[k] ||
           age_older(i_disp_op[k-1].age, i_disp_op[k].age);
-      slot_kind_ok[k] = !i_disp_valid[k] || is_load[k] || is_store[k] || is_fence[k];
-      slot_class_ok[k] = !i_disp_valid[k] || i_disp_op[k].ord == ORD_NONE ||
+      slot_kind_ok[k] = !i_disp_valid[k] || is_load[k] || takes_sq[k] || is_fence[k];
+      slot_class_ok[k] = !i_disp_valid[k] || i_disp_op[k].ord == ORD_NONE || is_atomic[k] ||
           (is_load[k] && i_disp_op[k].ord inside {ORD_ACQ_PC, ORD_ACQ_SC}) ||
           (is_store[k] && i_disp_op[k].ord inside {ORD_REL_PC, ORD_REL_SC});
     end

@@ -28,6 +28,8 @@ sp_ordering.sv
 sp_sta_pipe.sv
 sp_store_drain.sv
 sp_store_queue.sv
+sp_store_queue_cmpl.sv
 sp_store_queue_count.sv
 sp_store_queue_fwd.sv
+sp_store_queue_head.sv
 sp_lsu.sv

@@ -397,6 +397,8 @@ module sp_lsu
       .o_undrained      (st_undrained),
       .o_commit_cnt     (st_commit_cnt),
       .o_drain_cnt      (st_drain_cnt),
+      .o_atomic_head    (),
+      .i_atomic_done    ('0),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_store_ready),
       .i_drain_slot     (drain_store_slot),

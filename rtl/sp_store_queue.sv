@@ -6,7 +6,9 @@
 // entries are committed, handed in order to the store drain, and keep
 // forwarding per half until the write-combine entry holding that half reports
 // its bytes readable in the data array. Data is kept rotated into word lanes,
-// so the two halves of a crossing store share one 64-bit register.
+// so the two halves of a crossing store share one 64-bit register. An LR, SC
+// or AMO never completes and is never handed over: it waits at the head for
+// the atomics unit, whose done frees it as committed and drained.
 module sp_store_queue
   import sp_lsu_pkg::*;
 #(
@@ -60,6 +62,10 @@ module sp_store_queue
     output logic [SQ_IDX_W:0] o_commit_cnt,
     output logic [SQ_IDX_W:0] o_drain_cnt,
 
+    // Exclusives and atomics at the head
+    output atomic_head_t o_atomic_head,
+    input  atomic_done_t i_atomic_done,
+
     // Drain
     output drain_store_t [       1:0] o_drain_store,
     input  logic         [       1:0] i_drain_ready,
@@ -71,7 +77,6 @@ module sp_store_queue
     output logic [SQ_MAX-1:0] o_addr_valid
 );
 
-  localparam int unsigned FREE_PER_CYCLE = 4;
   localparam int unsigned IDX_W = $clog2(SQ_ENTRIES);
 
   typedef logic [SQ_ENTRIES-1:0] entry_vec_t;
@@ -98,7 +103,12 @@ module sp_store_queue
     logic       wrap;
     age_t       age;
     mem_kind_e  kind;
+    logic       atomic;
     mem_size_e  size;
+    ord_class_e ord;
+    amo_op_e    amo_op;
+    rd_t        rd;
+    lq_pos_t    lq_pos;
     logic       release_store;
     word_addr_t word0;
     byte_mask_t mask0;
@@ -136,14 +146,6 @@ module sp_store_queue
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Index n entries after a given one
-  function automatic logic [IDX_W-1:0] step(logic [IDX_W-1:0] entry, int unsigned n);
-    int unsigned sum;
-    sum = int'(entry) + n;
-    if (sum >= SQ_ENTRIES) sum = sum - SQ_ENTRIES;
-    return IDX_W'(sum);
-  endfunction
-
   function automatic logic [SQ_IDX_W-1:0] queue_index(logic [IDX_W-1:0] entry);
     logic [SQ_IDX_W-1:0] index;
     index = '0;
@@ -151,19 +153,16 @@ module sp_store_queue
     return index;
   endfunction
 
-  entry_ctrl_t ctrl_r        [SQ_ENTRIES];
-  entry_info_t info_r        [SQ_ENTRIES];
-  xdata_t      data_r        [SQ_ENTRIES];
+  entry_ctrl_t ctrl_r      [SQ_ENTRIES];
+  entry_info_t info_r      [SQ_ENTRIES];
+  xdata_t      data_r      [SQ_ENTRIES];
 
   //--------------------------------------------------------------------
   // Ready and pointers
   //--------------------------------------------------------------------
 
   logic        std_ready_r;
-  sq_pos_t     head_r;
-  sq_pos_t     head_nxt;
-  sq_pos_t     drain_pos_r;
-  sq_pos_t     drain_pos_nxt;
+  sq_pos_t     head;
 
   // Ready rises in the second cycle after reset
   always_ff @(posedge i_clk) begin
@@ -186,6 +185,7 @@ module sp_store_queue
   entry_vec_t addr_hit;
   entry_vec_t std_hit;
   entry_vec_t done_hit;
+  entry_vec_t atomic_done_hit;
   entry_vec_t cmpl_pick;
   entry_vec_t hand_now;
   entry_vec_t free_now;
@@ -212,7 +212,13 @@ module sp_store_queue
       logic uncommitted;
       uncommitted = ctrl_r[i].valid && !ctrl_r[i].committed;
       kill[i] = i_flush_valid && uncommitted && !age_older(info_r[i].age, i_flush_age);
-      commit_now[i] = uncommitted && age_older(info_r[i].age, i_retire_age);
+
+      // A flush in the cycle of the done wins, and the entry goes with the flush
+      atomic_done_hit[i] = i_atomic_done.valid && i_atomic_done.sq_idx == SQ_IDX_W'(i) &&
+          ctrl_r[i].valid && !kill[i];
+
+      // The retire pointer can pass an atomic before its done arrives
+      commit_now[i] = uncommitted && (age_older(info_r[i].age, i_retire_age) || atomic_done_hit[i]);
       addr_hit[i] = i_addr.valid && i_addr.sq_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
       std_hit[i] = i_std_valid && o_std_ready && i_std_sq_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
       done_hit[i] = i_addr_done_valid && i_addr_done_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
@@ -253,52 +259,60 @@ module sp_store_queue
   assign stored_rotated = rotate_lanes(data_r[addr_entry], addr_offset);
 
   //--------------------------------------------------------------------
-  // Commit, drain hand-over and head
+  // Drain hand-over and head
   //--------------------------------------------------------------------
 
-  sq_pos_t drain_pos1;
-  logic [IDX_W-1:0] drain_entry0;
-  logic [IDX_W-1:0] drain_entry1;
-  logic drain_cand0;
-  logic drain_cand1;
-  logic drain_take0;
-  logic drain_take1;
-
-  assign drain_pos1 = sq_add(drain_pos_r, 1, SQ_ENTRIES);
-  assign drain_entry0 = entry_index(drain_pos_r.idx);
-  assign drain_entry1 = entry_index(drain_pos1.idx);
-  assign drain_cand0 = ctrl_r[drain_entry0].valid && ctrl_r[drain_entry0].committed &&
-      !ctrl_r[drain_entry0].handed;
-  assign drain_cand1 = drain_cand0 && ctrl_r[drain_entry1].valid &&
-      ctrl_r[drain_entry1].committed && !ctrl_r[drain_entry1].handed;
-  assign drain_take0 = drain_cand0 && i_drain_ready[0];
-  assign drain_take1 = drain_take0 && drain_cand1 && i_drain_ready[1];
+  logic [1:0][IDX_W-1:0] drain_entry;
+  logic [1:0] drain_cand;
+  entry_vec_t valid_now;
+  entry_vec_t committed_now;
+  entry_vec_t handed_now;
+  entry_vec_t atomic_now;
+  entry_vec_t drained_all;
+  entry_vec_t wrap_now;
 
   always_comb begin
-    hand_now = '0;
-    hand_wc0 = '0;
-    hand_wc1 = '0;
-    if (drain_take0) begin
-      hand_now[drain_entry0] = 1'b1;
-      hand_wc0[drain_entry0] = i_drain_slot[0].wc0;
-      hand_wc1[drain_entry0] = i_drain_slot[0].wc1;
-    end
-    if (drain_take1) begin
-      hand_now[drain_entry1] = 1'b1;
-      hand_wc0[drain_entry1] = i_drain_slot[1].wc0;
-      hand_wc1[drain_entry1] = i_drain_slot[1].wc1;
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      valid_now[i] = ctrl_r[i].valid;
+      committed_now[i] = ctrl_r[i].committed;
+      handed_now[i] = ctrl_r[i].handed;
+      atomic_now[i] = info_r[i].atomic;
+      drained_all[i] = ctrl_r[i].drained0 && (ctrl_r[i].drained1 || !ctrl_r[i].split);
+      wrap_now[i] = info_r[i].wrap;
     end
   end
 
-  assign drain_pos_nxt = drain_take1 ? sq_add(
-      drain_pos_r, 2, SQ_ENTRIES
-  ) : drain_take0 ? drain_pos1 : drain_pos_r;
+  sp_store_queue_head #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_head (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_now),
+      .i_committed  (committed_now),
+      .i_handed     (handed_now),
+      .i_atomic     (atomic_now),
+      .i_drained    (drained_all),
+      .i_atomic_done(atomic_done_hit),
+      .o_drain_entry(drain_entry),
+      .o_drain_cand (drain_cand),
+      .i_drain_ready(i_drain_ready),
+      .i_drain_slot (i_drain_slot),
+      .o_hand_now   (hand_now),
+      .o_hand_wc0   (hand_wc0),
+      .o_hand_wc1   (hand_wc1),
+      .o_free_now   (free_now),
+      .o_head       (head),
+      .i_kill       (kill),
+      .i_wrap       (wrap_now),
+      .o_flush_hit  (o_flush_hit),
+      .o_flush_tail (o_flush_tail)
+  );
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
       logic [IDX_W-1:0] entry;
-      entry = (k == 0) ? drain_entry0 : drain_entry1;
-      o_drain_store[k].valid = (k == 0) ? drain_cand0 : drain_cand1;
+      entry = drain_entry[k];
+      o_drain_store[k].valid = drain_cand[k];
       o_drain_store[k].sq_idx = queue_index(entry);
       o_drain_store[k].release_store = info_r[entry].release_store;
       o_drain_store[k].split = ctrl_r[entry].split;
@@ -311,125 +325,43 @@ module sp_store_queue
     end
   end
 
-  // Free drained entries from the head, a few a cycle
-  logic [$clog2(FREE_PER_CYCLE+1)-1:0] free_count;
-
-  always_comb begin
-    logic run;
-    run = 1'b1;
-    free_now = '0;
-    free_count = '0;
-    for (int unsigned k = 0; k < FREE_PER_CYCLE; k++) begin
-      logic [IDX_W-1:0] entry;
-      entry = step(entry_index(head_r.idx), k);
-      run = run && ctrl_r[entry].valid && ctrl_r[entry].handed && ctrl_r[entry].drained0 &&
-          (ctrl_r[entry].drained1 || !ctrl_r[entry].split);
-      if (run) begin
-        free_now[entry] = 1'b1;
-        free_count = free_count + 1'b1;
-      end
-    end
-  end
-
-  assign head_nxt = sq_add(head_r, int'(free_count), SQ_ENTRIES);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r      <= '0;
-      drain_pos_r <= '0;
-    end else begin
-      head_r      <= head_nxt;
-      drain_pos_r <= drain_pos_nxt;
-    end
-  end
-
-  assign o_head = head_r;
+  assign o_head = head;
 
   //--------------------------------------------------------------------
   // Completion, two a cycle
   //--------------------------------------------------------------------
 
   entry_vec_t cmpl_ready;
-  entry_vec_t cmpl_grant0;
-  entry_vec_t cmpl_grant1;
-  logic cmpl_any0;
-  logic cmpl_any1;
-  logic [IDX_W-1:0] cmpl_entry0;
-  logic [IDX_W-1:0] cmpl_entry1;
-  cmpl_t [1:0] cmpl_nxt;
-  cmpl_t [1:0] cmpl_r;
+  entry_vec_t fault_vec;
+  age_t age_vec[SQ_ENTRIES];
+  cause_e cause_vec[SQ_ENTRIES];
+  va_t tval_vec[SQ_ENTRIES];
 
   always_comb begin
     for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
       cmpl_ready[i] = ctrl_r[i].valid && ctrl_r[i].addr_done && !ctrl_r[i].cmpl_sent &&
-          (ctrl_r[i].data_known || ctrl_r[i].fault) && !kill[i];
+          (ctrl_r[i].data_known || ctrl_r[i].fault) && !kill[i] && !info_r[i].atomic;
+      fault_vec[i] = ctrl_r[i].fault;
+      age_vec[i] = info_r[i].age;
+      cause_vec[i] = info_r[i].cause;
+      tval_vec[i] = info_r[i].tval;
     end
   end
 
-  sp_prio_pick #(
-      .N(SQ_ENTRIES)
-  ) u_cmpl_pick0 (
-      .i_req  (cmpl_ready),
-      .o_grant(cmpl_grant0),
-      .o_valid(cmpl_any0)
+  sp_store_queue_cmpl #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_cmpl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ready   (cmpl_ready),
+      .i_age     (age_vec),
+      .i_fault   (fault_vec),
+      .i_cause   (cause_vec),
+      .i_tval    (tval_vec),
+      .i_bar_cmpl(i_bar_cmpl),
+      .o_pick    (cmpl_pick),
+      .o_cmpl    (o_cmpl)
   );
-
-  sp_prio_pick #(
-      .N(SQ_ENTRIES)
-  ) u_cmpl_pick1 (
-      .i_req  (cmpl_ready & ~cmpl_grant0),
-      .o_grant(cmpl_grant1),
-      .o_valid(cmpl_any1)
-  );
-
-  sp_onehot_enc #(
-      .N(SQ_ENTRIES)
-  ) u_cmpl_enc0 (
-      .i_onehot(cmpl_grant0),
-      .o_index (cmpl_entry0)
-  );
-
-  sp_onehot_enc #(
-      .N(SQ_ENTRIES)
-  ) u_cmpl_enc1 (
-      .i_onehot(cmpl_grant1),
-      .o_index (cmpl_entry1)
-  );
-
-  // A fence completion takes the first slot and pushes the second store back
-  assign cmpl_pick = cmpl_grant0 | (i_bar_cmpl.valid ? '0 : cmpl_grant1);
-
-  always_comb begin
-    cmpl_nxt[0].valid = cmpl_any0;
-    cmpl_nxt[0].age   = info_r[cmpl_entry0].age;
-    cmpl_nxt[0].fault = ctrl_r[cmpl_entry0].fault;
-    cmpl_nxt[0].cause = info_r[cmpl_entry0].cause;
-    cmpl_nxt[0].tval  = info_r[cmpl_entry0].tval;
-    cmpl_nxt[1].valid = cmpl_any1;
-    cmpl_nxt[1].age   = info_r[cmpl_entry1].age;
-    cmpl_nxt[1].fault = ctrl_r[cmpl_entry1].fault;
-    cmpl_nxt[1].cause = info_r[cmpl_entry1].cause;
-    cmpl_nxt[1].tval  = info_r[cmpl_entry1].tval;
-    if (i_bar_cmpl.valid) begin
-      cmpl_nxt[1] = cmpl_nxt[0];
-      cmpl_nxt[0] = i_bar_cmpl;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmpl_r <= '0;
-    end else begin
-      cmpl_r <= cmpl_nxt;
-    end
-  end
-
-  // Nothing is reported in the first cycle of a reset, before the registers clear
-  always_comb begin
-    o_cmpl = cmpl_r;
-    o_cmpl[0].valid = cmpl_r[0].valid && i_rst_n;
-    o_cmpl[1].valid = cmpl_r[1].valid && i_rst_n;
-  end
 
   //--------------------------------------------------------------------
   // Entry registers
@@ -457,7 +389,12 @@ module sp_store_queue
         info_nxt.wrap = alloc_sel[i].pos.wrap;
         info_nxt.age = alloc_sel[i].age;
         info_nxt.kind = alloc_sel[i].kind;
+        info_nxt.atomic = alloc_sel[i].kind inside {KIND_LR, KIND_SC, KIND_AMO};
         info_nxt.size = alloc_sel[i].size;
+        info_nxt.ord = alloc_sel[i].ord;
+        info_nxt.amo_op = alloc_sel[i].amo_op;
+        info_nxt.rd = alloc_sel[i].rd;
+        info_nxt.lq_pos = alloc_sel[i].lq_pos;
         info_nxt.release_store = alloc_sel[i].ord inside {ORD_REL_PC, ORD_REL_SC, ORD_ACQ_REL};
       end else begin
         // Address halves
@@ -505,9 +442,9 @@ module sp_store_queue
       if (kill[i] || free_now[i]) ctrl_nxt.valid = 1'b0;
     end
 
-    assign drained_now[i] = ctrl_r[i].valid && ctrl_r[i].handed &&
+    assign drained_now[i] = atomic_done_hit[i] || (ctrl_r[i].valid && ctrl_r[i].handed &&
         !(ctrl_r[i].drained0 && (ctrl_r[i].drained1 || !ctrl_r[i].split)) &&
-        ctrl_nxt.drained0 && (ctrl_nxt.drained1 || !ctrl_r[i].split);
+        ctrl_nxt.drained0 && (ctrl_nxt.drained1 || !ctrl_r[i].split));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -524,19 +461,43 @@ module sp_store_queue
   end
 
   //--------------------------------------------------------------------
-  // Totals
+  // Atomic at the head
   //--------------------------------------------------------------------
 
-  entry_vec_t is_uncommitted;
-  entry_vec_t is_undrained;
+  logic [IDX_W-1:0] head_entry;
+  // An atomic uses only some of an entry's fields
+  // verilator lint_off UNUSEDSIGNAL
+  entry_ctrl_t head_ctrl;
+  entry_info_t head_info;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign head_entry = entry_index(head.idx);
+  assign head_ctrl  = ctrl_r[head_entry];
+  assign head_info  = info_r[head_entry];
 
   always_comb begin
-    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
-      is_uncommitted[i] = ctrl_r[i].valid && !ctrl_r[i].committed;
-      is_undrained[i] = ctrl_r[i].valid &&
-          !(ctrl_r[i].handed && ctrl_r[i].drained0 && (ctrl_r[i].drained1 || !ctrl_r[i].split));
-    end
+    o_atomic_head.valid = head_ctrl.valid && head_info.atomic;
+    o_atomic_head.ready = head_ctrl.addr_done && (head_ctrl.fault ||
+        (head_ctrl.addr0 && (head_info.kind == KIND_LR || head_ctrl.data_known)));
+    o_atomic_head.sq_idx = head.idx;
+    o_atomic_head.kind = head_info.kind;
+    o_atomic_head.amo_op = head_info.amo_op;
+    o_atomic_head.size = head_info.size;
+    o_atomic_head.ord = head_info.ord;
+    o_atomic_head.age = head_info.age;
+    o_atomic_head.rd = head_info.rd;
+    o_atomic_head.lq_pos = head_info.lq_pos;
+    o_atomic_head.fault = head_ctrl.fault;
+    o_atomic_head.cause = head_info.cause;
+    o_atomic_head.tval = head_info.tval;
+    o_atomic_head.word_addr = head_info.word0;
+    o_atomic_head.mask = head_info.mask0;
+    o_atomic_head.data = data_r[head_entry];
   end
+
+  //--------------------------------------------------------------------
+  // Totals
+  //--------------------------------------------------------------------
 
   sp_store_queue_count #(
       .SQ_ENTRIES(SQ_ENTRIES)
@@ -547,38 +508,13 @@ module sp_store_queue
       .i_kill          (kill),
       .i_commit        (commit_now),
       .i_drained       (drained_now),
-      .i_is_uncommitted(is_uncommitted),
-      .i_is_undrained  (is_undrained),
+      .i_is_uncommitted(valid_now & ~committed_now),
+      .i_is_undrained  (valid_now & ~(handed_now & drained_all)),
       .o_uncommitted   (o_uncommitted),
       .o_undrained     (o_undrained),
       .o_commit_cnt    (o_commit_cnt),
       .o_drain_cnt     (o_drain_cnt)
   );
-
-  //--------------------------------------------------------------------
-  // Flush roll-back: the oldest removed entry follows one that stays
-  //--------------------------------------------------------------------
-
-  entry_vec_t kill_first;
-  logic [IDX_W-1:0] kill_entry;
-
-  always_comb begin
-    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
-      kill_first[i] = kill[i] &&
-          (!kill[step(IDX_W'(i), SQ_ENTRIES-1)] || SQ_IDX_W'(i) == head_r.idx);
-    end
-  end
-
-  sp_onehot_enc #(
-      .N(SQ_ENTRIES)
-  ) u_kill_enc (
-      .i_onehot(kill_first),
-      .o_index (kill_entry)
-  );
-
-  assign o_flush_hit = |kill;
-  assign o_flush_tail.idx = queue_index(kill_entry);
-  assign o_flush_tail.wrap = info_r[kill_entry].wrap;
 
   //--------------------------------------------------------------------
   // Reads and levels
@@ -622,7 +558,7 @@ module sp_store_queue
     for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
       fwd_valid[i]  = ctrl_r[i].valid && !ctrl_r[i].fault;
       fwd_wrap[i]   = info_r[i].wrap;
-      fwd_atomic[i] = info_r[i].kind inside {KIND_SC, KIND_AMO};
+      fwd_atomic[i] = info_r[i].atomic;
       fwd_live0[i]  = ctrl_r[i].addr0 && !ctrl_r[i].drained0;
       fwd_live1[i]  = ctrl_r[i].addr1 && !ctrl_r[i].drained1;
       fwd_ready[i]  = ctrl_r[i].data_known && ctrl_r[i].offset_known;
@@ -661,25 +597,23 @@ module sp_store_queue
   //--------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  entry_vec_t valid_vec;
   entry_vec_t data_known_vec;
   entry_vec_t cmpl_sent_vec;
 
   always_comb begin
     for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
-      valid_vec[i] = ctrl_r[i].valid;
       data_known_vec[i] = ctrl_r[i].data_known;
-      cmpl_sent_vec[i] = ctrl_r[i].cmpl_sent;
+      cmpl_sent_vec[i]  = ctrl_r[i].cmpl_sent;
     end
   end
 
   a_alloc_free_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_vec) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_now) == '0);
   a_no_alloc_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> alloc_hit == '0);
   a_addr_to_live_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_addr.valid |-> int'(i_addr.sq_idx) < SQ_ENTRIES && valid_vec[addr_entry]);
+      i_addr.valid |-> int'(i_addr.sq_idx) < SQ_ENTRIES && valid_now[addr_entry]);
   a_addr_half_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_addr.valid && !i_addr.fault |->
@@ -687,23 +621,14 @@ module sp_store_queue
   a_data_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_std_valid && o_std_ready |->
-      int'(i_std_sq_idx) < SQ_ENTRIES && valid_vec[std_entry] && !data_known_vec[std_entry]);
+      int'(i_std_sq_idx) < SQ_ENTRIES && valid_now[std_entry] && !data_known_vec[std_entry]);
   a_done_to_live_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_addr_done_valid |-> (done_hit != '0));
   a_commit_after_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit_now & ~cmpl_sent_vec) == '0);
-  a_drain_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain_ready[1] && o_drain_store[1].valid |-> i_drain_ready[0]);
-  a_flush_tail_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      kill_first
-  ) && (o_flush_hit == |kill_first));
-  a_bar_cmpl_not_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bar_cmpl.valid |-> !i_bar_cmpl.fault);
-  a_cmpl_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmpl[1].valid |-> o_cmpl[0].valid && o_cmpl[0].age != o_cmpl[1].age);
+      (commit_now & ~cmpl_sent_vec & ~atomic_now) == '0);
+  a_atomic_no_cmpl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmpl_sent_vec & atomic_now) == '0);
 `endif
 
 endmodule

@@ -250,13 +250,17 @@ module sp_store_queue_fwd
   assign byte_wait = byte_store & ~byte_ready & ~byte_atomic;
   assign byte_hold = byte_store & byte_atomic;
 
-  // Store to wait on: the writer of the lowest waiting byte
+  // Entry to wait on: the writer of the lowest held byte, because the load
+  // pipe sleeps on an atomic first, else that of the lowest waiting byte
+  logic [WORD_BYTES-1:0] wait_bytes;
   logic [SLOT_W-1:0] wait_slot;
+
+  assign wait_bytes = (|byte_hold) ? byte_hold : byte_wait;
 
   always_comb begin
     wait_slot = '0;
     for (int i = WORD_BYTES - 1; i >= 0; i--) begin
-      if (byte_wait[i]) wait_slot = byte_slot[i];
+      if (wait_bytes[i]) wait_slot = byte_slot[i];
     end
   end
 
@@ -300,7 +304,7 @@ module sp_store_queue_fwd
   // Reported entries lie inside the queue
   a_group_index_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp.wait_data |-> int'(o_rsp.wait_idx) < SQ_ENTRIES);
+      o_rsp.wait_data || o_rsp.wait_atomic |-> int'(o_rsp.wait_idx) < SQ_ENTRIES);
   a_src_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |byte_fwd |-> int'(o_rsp.src_oldest.idx) < SQ_ENTRIES);

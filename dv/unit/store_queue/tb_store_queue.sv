@@ -53,6 +53,8 @@ module tb_store_queue;
   logic [WC_MAX-1:0] wc_done;
   logic [SQ_MAX-1:0] data_valid;
   logic [SQ_MAX-1:0] addr_valid;
+  atomic_head_t atomic_head;
+  atomic_done_t atomic_done;
 
   sp_store_queue #(
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -88,6 +90,8 @@ module tb_store_queue;
       .o_undrained      (undrained),
       .o_commit_cnt     (commit_cnt),
       .o_drain_cnt      (drain_cnt),
+      .o_atomic_head    (atomic_head),
+      .i_atomic_done    (atomic_done),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
       .i_drain_slot     (drain_slot),
@@ -104,32 +108,40 @@ module tb_store_queue;
   //--------------------------------------------------------------------
 
   typedef struct {
-    int        age;
-    bit        atomic;
-    bit        release_store;
-    mem_size_e size;
-    int        offset;
-    bit        split;
-    longint    word0;
-    longint    word1;
-    bit [7:0]  mask0;
-    bit [7:0]  mask1;
-    bit [63:0] data;
-    int        alloc_cycle;
-    int        addr0_cycle;
-    int        addr1_cycle;
-    int        fault_cycle;
-    cause_e    cause;
-    longint    tval;
-    int        data_cycle;
-    int        done_cycle;
-    int        cmpl_cycle;
-    int        retire_cycle;
-    int        hand_cycle;
-    int        wc0;
-    int        wc1;
-    int        drain0_cycle;
-    int        drain1_cycle;
+    int         age;
+    bit         atomic;
+    mem_kind_e  kind;
+    ord_class_e ord;
+    amo_op_e    amo_op;
+    rd_t        rd;
+    lq_pos_t    lq_pos;
+    bit         release_store;
+    mem_size_e  size;
+    int         offset;
+    bit         split;
+    longint     word0;
+    longint     word1;
+    bit [7:0]   mask0;
+    bit [7:0]   mask1;
+    bit [63:0]  data;
+    int         alloc_cycle;
+    int         addr0_cycle;
+    int         addr1_cycle;
+    int         fault_cycle;
+    cause_e     cause;
+    longint     tval;
+    int         data_cycle;
+    int         done_cycle;
+    int         cmpl_cycle;
+    int         retire_cycle;
+    int         hand_cycle;
+    int         wc0;
+    int         wc1;
+    int         drain0_cycle;
+    int         drain1_cycle;
+    int         perform_cycle;
+    int         atomic_done_due;
+    int         atomic_done_cycle;
   } store_t;
 
   store_t st[int];
@@ -148,6 +160,9 @@ module tb_store_queue;
   int fence_completions;
   int counted_commits;
   int counted_drains;
+  int atomic_heads_checked;
+  int atomics_done;
+  int atomics_flushed;
 
   // Fence completions handed in, by cycle, expected in the first slot one
   // cycle later
@@ -169,6 +184,7 @@ module tb_store_queue;
     bit        wait_data;
     bit [63:0] wait_set;
     bit        wait_atomic;
+    bit [63:0] atomic_set;
     bit        any_store;
     int        src_oldest;
     string     tag;
@@ -232,6 +248,7 @@ module tb_store_queue;
     wc_done = '0;
     rd_idx = '0;
     bar_cmpl = '0;
+    atomic_done = '0;
   endtask
 
   function automatic int retire_age_now();
@@ -241,7 +258,8 @@ module tb_store_queue;
 
   // New store at the tail; returns its serial
   function automatic int new_store(mem_size_e size, longint word, int offset, bit [63:0] data,
-                                   bit atomic, bit release_store, bit far_second);
+                                   bit atomic, bit release_store, bit far_second,
+                                   mem_kind_e atomic_kind = KIND_AMO);
     int serial;
     bit [15:0] mask;
     store_t s;
@@ -249,7 +267,13 @@ module tb_store_queue;
     s.age = next_age;
     next_age = (next_age + 1 + $urandom_range(0, 2)) % 512;
     s.atomic = atomic;
-    s.release_store = release_store;
+    s.kind = atomic ? atomic_kind : KIND_STORE;
+    s.ord = release_store ? ORD_REL_SC : ORD_NONE;
+    if (atomic) s.ord = ord_class_e'($urandom_range(0, 5));
+    s.amo_op = amo_op_e'($urandom_range(0, 8));
+    s.rd = rd_t'($urandom());
+    s.lq_pos = lq_pos_t'($urandom());
+    s.release_store = s.ord inside {ORD_REL_PC, ORD_REL_SC, ORD_ACQ_REL};
     s.size = size;
     s.offset = offset;
     mask = 16'((1 << (1 << size)) - 1) << offset;
@@ -274,13 +298,19 @@ module tb_store_queue;
     s.wc1 = 0;
     s.drain0_cycle = -1;
     s.drain1_cycle = -1;
+    s.perform_cycle = -1;
+    s.atomic_done_due = -1;
+    s.atomic_done_cycle = -1;
     st[serial] = s;
     alloc[alloc_count].valid = 1'b1;
     alloc[alloc_count].pos = pos_of(serial);
     alloc[alloc_count].age = age_t'(s.age);
-    alloc[alloc_count].kind = atomic ? KIND_AMO : KIND_STORE;
+    alloc[alloc_count].kind = s.kind;
     alloc[alloc_count].size = size;
-    alloc[alloc_count].ord = release_store ? ORD_REL_SC : ORD_NONE;
+    alloc[alloc_count].ord = s.ord;
+    alloc[alloc_count].amo_op = s.amo_op;
+    alloc[alloc_count].rd = s.rd;
+    alloc[alloc_count].lq_pos = s.lq_pos;
     alloc_count++;
     tail_serial++;
     return serial;
@@ -343,6 +373,7 @@ module tb_store_queue;
     c.fwd_data = 0;
     c.wait_data = 0;
     c.wait_atomic = 0;
+    c.atomic_set = 0;
     c.any_store = 0;
     c.wait_set = 0;
     oldest = -1;
@@ -379,6 +410,7 @@ module tb_store_queue;
       c.any_store = 1;
       if (st[writer].atomic) begin
         c.wait_atomic = 1;
+        c.atomic_set[idx_of(writer)] = 1'b1;
       end else if (seen_by(
               st[writer].data_cycle, cycle
           ) && seen_by(
@@ -439,7 +471,7 @@ module tb_store_queue;
         if (r.wait_data !== c.wait_data) begin
           fail($sformatf(
                "%s pipe %0d: wait_data %0b, expected %0b", c.tag, p, r.wait_data, c.wait_data));
-        end else if (c.wait_data) begin
+        end else if (c.wait_data && !c.wait_atomic) begin
           bit found;
           waited_loads++;
           found = c.wait_set[r.wait_idx];
@@ -452,7 +484,14 @@ module tb_store_queue;
                "%s pipe %0d: wait_atomic %0b, expected %0b", c.tag, p, r.wait_atomic, c.wait_atomic
                ));
         end
-        if (c.wait_atomic) held_loads++;
+        if (c.wait_atomic) begin
+          held_loads++;
+          if (!c.atomic_set[r.wait_idx]) begin
+            fail($sformatf(
+                 "%s pipe %0d: waits on entry %0d, not an atomic it overlaps", c.tag, p, r.wait_idx
+                 ));
+          end
+        end
         if (r.any_store !== c.any_store) begin
           fail($sformatf(
                "%s pipe %0d: any_store %0b, expected %0b", c.tag, p, r.any_store, c.any_store));
@@ -491,7 +530,7 @@ module tb_store_queue;
       if (!cmpl[k].valid || (k == 0 && fence_due)) continue;
       match = -1;
       for (int s = retire_serial; s < tail_serial; s++) begin
-        if (st[s].cmpl_cycle < 0 && age_t'(st[s].age) == cmpl[k].age && seen(
+        if (st[s].cmpl_cycle < 0 && !st[s].atomic && age_t'(st[s].age) == cmpl[k].age && seen(
                 st[s].alloc_cycle, cycle
             )) begin
           match = s;
@@ -517,7 +556,7 @@ module tb_store_queue;
       int s;
       bit expect_valid;
       s = hand_serial + k;
-      expect_valid = s < tail_serial && seen(st[s].retire_cycle, cycle) &&
+      expect_valid = s < tail_serial && seen(st[s].retire_cycle, cycle) && !st[s].atomic &&
           (k == 0 || drain_store[0].valid);
       if (drain_store[k].valid !== expect_valid) begin
         fail($sformatf(
@@ -561,6 +600,12 @@ module tb_store_queue;
       return;
     end
     for (int s = head_serial; s < dut_head; s++) begin
+      if (st[s].atomic) begin
+        if (!seen(st[s].atomic_done_cycle, cycle)) begin
+          fail($sformatf("head passed atomic %0d before its done", s));
+        end
+        continue;
+      end
       if (!seen(
               st[s].hand_cycle, cycle
           ) || !seen(
@@ -587,8 +632,18 @@ module tb_store_queue;
   // Totals for the barrier counters, from the model's stamps. The event
   // counts are those of this cycle, the totals those of the cycle's start.
   function automatic bit drained_by(int serial, int now);
-    return seen_by(st[serial].drain0_cycle, now) &&
-        (!st[serial].split || seen_by(st[serial].drain1_cycle, now));
+    if (st[serial].atomic) return seen_by(st[serial].atomic_done_cycle, now);
+    return seen_by(
+        st[serial].drain0_cycle, now
+    ) && (!st[serial].split || seen_by(
+        st[serial].drain1_cycle, now
+    ));
+  endfunction
+
+  // An atomic commits at its done or when the retire pointer passes it
+  function automatic bit committed_by(int serial, int now);
+    return seen_by(st[serial].retire_cycle, now) ||
+        (st[serial].atomic && seen_by(st[serial].atomic_done_cycle, now));
   endfunction
 
   task automatic check_counts();
@@ -602,9 +657,9 @@ module tb_store_queue;
     exp_drains = 0;
     for (int s = head_serial; s < tail_serial; s++) begin
       if (!seen(st[s].alloc_cycle, cycle)) continue;
-      if (!seen(st[s].retire_cycle, cycle)) exp_uncommitted++;
+      if (!committed_by(s, cycle - 1)) exp_uncommitted++;
       if (!drained_by(s, cycle - 1)) exp_undrained++;
-      if (st[s].retire_cycle == cycle) exp_commits++;
+      if (committed_by(s, cycle) && !committed_by(s, cycle - 1)) exp_commits++;
       if (drained_by(s, cycle) && !drained_by(s, cycle - 1)) exp_drains++;
     end
     if (int'(uncommitted) != exp_uncommitted) begin
@@ -621,6 +676,60 @@ module tb_store_queue;
     end
     counted_commits += exp_commits;
     counted_drains += exp_drains;
+  endtask
+
+  // What the atomics unit needs before it may perform the op
+  function automatic bit atomic_ready(int serial, int now);
+    if (!seen(st[serial].done_cycle, now)) return 1'b0;
+    if (seen(st[serial].fault_cycle, now)) return 1'b1;
+    return seen(
+        st[serial].addr0_cycle, now
+    ) && (st[serial].kind == KIND_LR || seen(
+        st[serial].data_cycle, now
+    ));
+  endfunction
+
+  task automatic check_atomic_head();
+    int s;
+    bit expect_valid;
+    s = head_serial;
+    expect_valid = s < tail_serial && st[s].atomic && seen(st[s].alloc_cycle, cycle);
+    if (atomic_head.valid !== expect_valid) begin
+      fail($sformatf("atomic head valid %0b, expected %0b", atomic_head.valid, expect_valid));
+      return;
+    end
+    if (!expect_valid) return;
+    atomic_heads_checked++;
+    if (atomic_head.ready !== atomic_ready(s, cycle)) begin
+      fail($sformatf(
+           "atomic head ready %0b, expected %0b", atomic_head.ready, atomic_ready(s, cycle)));
+    end
+    if (int'(atomic_head.sq_idx) != idx_of(
+            s
+        ) || atomic_head.kind !== st[s].kind || atomic_head.amo_op !== st[s].amo_op ||
+            atomic_head.size !== st[s].size || atomic_head.ord !== st[s].ord ||
+            int'(atomic_head.age) != st[s].age || atomic_head.rd !== st[s].rd ||
+            atomic_head.lq_pos !== st[s].lq_pos) begin
+      fail($sformatf("atomic head fields of store %0d", s));
+    end
+    if (!atomic_ready(s, cycle)) return;
+    if (atomic_head.fault !== seen(st[s].fault_cycle, cycle)) fail("atomic head fault flag");
+    if (atomic_head.fault) begin
+      if (longint'(atomic_head.tval) != st[s].tval || atomic_head.cause !== st[s].cause) begin
+        fail("atomic head fault report");
+      end
+      return;
+    end
+    if (longint'(atomic_head.word_addr) != st[s].word0 || atomic_head.mask !== st[s].mask0) begin
+      fail("atomic head address");
+    end
+    if (st[s].kind != KIND_LR) begin
+      for (int b = 0; b < 8; b++) begin
+        if (st[s].mask0[b] && atomic_head.data[8*b+:8] !== lane_byte(s, 0, b)) begin
+          fail($sformatf("atomic head data byte %0d", b));
+        end
+      end
+    end
   endtask
 
   task automatic check_levels();
@@ -677,6 +786,11 @@ module tb_store_queue;
       end
     end
     hand_serial += taken;
+    if (hand_serial < tail_serial && st[hand_serial].atomic &&
+        st[hand_serial].atomic_done_cycle == cycle) begin
+      hand_serial++;
+      atomics_done++;
+    end
   endtask
 
   // Flush at the age of a store, or at the next age; checks the roll-back
@@ -707,7 +821,10 @@ module tb_store_queue;
     end
     if (first < tail_serial) begin
       next_age = st[first].age;
-      for (int s = first; s < tail_serial; s++) st.delete(s);
+      for (int s = first; s < tail_serial; s++) begin
+        if (st[s].atomic && seen(st[s].alloc_cycle, cycle)) atomics_flushed++;
+        st.delete(s);
+      end
       tail_serial = first;
     end
   endtask
@@ -725,6 +842,7 @@ module tb_store_queue;
       check_completions();
       check_drain();
       sync_head();
+      check_atomic_head();
       check_levels();
       check_read_port();
       apply_drain_and_done();
@@ -741,7 +859,7 @@ module tb_store_queue;
       for (int s = head_serial; s < tail_serial; s++) begin
         if (idx_of(s) == int'(rd_idx) && seen(st[s].alloc_cycle, cycle)) begin
           if (rd_age !== age_t'(st[s].age) || rd_size !== st[s].size ||
-              rd_kind !== (st[s].atomic ? KIND_AMO : KIND_STORE)) begin
+              rd_kind !== st[s].kind) begin
             fail("read port");
           end
         end
@@ -761,7 +879,11 @@ module tb_store_queue;
     for (int i = 0; i < n && retire_serial < tail_serial; i++) begin
       int s;
       s = retire_serial;
-      if (!seen(st[s].cmpl_cycle, cycle) || seen(st[s].fault_cycle, cycle + 1)) break;
+      if (st[s].atomic) begin
+        if (!seen(st[s].perform_cycle, cycle)) break;
+      end else if (!seen(st[s].cmpl_cycle, cycle) || seen(st[s].fault_cycle, cycle + 1)) begin
+        break;
+      end
       st[s].retire_cycle = cycle;
       retire_serial++;
     end
@@ -884,6 +1006,131 @@ module tb_store_queue;
     quiet(4);
   endtask
 
+  // LR, SC and AMO behind a plain store: none completes or is offered to the
+  // drain, each waits at the head until its done, and the three orders of
+  // done and retire all free the entry. A fourth op is flushed at the head.
+  task automatic expect_head(int serial, bit ready, string tag);
+    if (head_serial != serial || atomic_head.valid !== 1'b1 || atomic_head.ready !== ready ||
+        int'(atomic_head.sq_idx) != idx_of(
+            serial
+        )) begin
+      fail($sformatf(
+           "%s: head %0d, atomic valid %0b ready %0b, expected store %0d ready %0b",
+           tag,
+           head_serial,
+           atomic_head.valid,
+           atomic_head.ready,
+           serial,
+           ready
+           ));
+    end
+  endtask
+
+  task automatic finish_atomic(int serial, int retire_offset, string tag);
+    expect_head(serial, 1, tag);
+    st[serial].perform_cycle = cycle;
+    step();
+    if (retire_offset <= 0) retire(1);
+    if (retire_offset < 0) step();
+    atomic_done.valid = 1'b1;
+    atomic_done.sq_idx = SQ_IDX_W'(idx_of(serial));
+    st[serial].atomic_done_cycle = cycle;
+    if (retire_offset == 0) retire(0);
+    if (retire_offset > 0) begin
+      step();
+      retire(1);
+    end
+    step();
+    step();
+    if (head_serial != serial + 1) fail($sformatf("%s: head did not move past the op", tag));
+    if (atomic_head.valid && int'(atomic_head.sq_idx) == idx_of(serial)) begin
+      fail($sformatf("%s: op still shown at the head", tag));
+    end
+  endtask
+
+  task automatic directed_atomic_head();
+    int plain;
+    int lr;
+    int sc;
+    int amo;
+    int gone;
+    longint w;
+    w = POOL_BASE + 4;
+    plain = new_store(SIZE_D, w, 0, pattern(11), 0, 0, 0);
+    lr = new_store(SIZE_W, w, 4, '0, 1, 0, 0, KIND_LR);
+    sc = new_store(SIZE_D, w + 1, 0, pattern(12), 1, 0, 0, KIND_SC);
+    amo = new_store(SIZE_W, w, 0, pattern(13), 1, 0, 0, KIND_AMO);
+    step();
+    if (atomic_head.valid) fail("atomic head shown behind a plain store");
+
+    // The AMO's data comes before its address and is moved into its lane then
+    drive_data(amo);
+    step();
+    resolve(plain, 1);
+    resolve(lr, 0);
+    resolve(sc, 0);
+    resolve(amo, 0);
+    drive_done(plain);
+    step();
+    drive_done(lr);
+    step();
+    drive_done(amo);
+    step();
+    quiet(2);
+    retire(1);
+    step();
+    drain_ready = 2'b11;
+    drain_slot  = '0;
+    step();
+    wc_done[0] = 1'b1;
+    step();
+    step();
+    quiet(2);
+
+    // The SC is not ready before its search and its data
+    expect_head(lr, 1, "LR");
+    finish_atomic(lr, -1, "LR retired before done");
+    expect_head(sc, 0, "SC without search");
+    drive_done(sc);
+    step();
+    step();
+    expect_head(sc, 0, "SC without data");
+    drive_data(sc);
+    step();
+    step();
+    finish_atomic(sc, 0, "SC retired with its done");
+    finish_atomic(amo, 1, "AMO retired after its done");
+    if (head_serial != tail_serial) fail("atomic head: queue not empty");
+
+    // An op at the head is removed by a flush at its age
+    gone = new_store(SIZE_D, w, 0, pattern(14), 1, 0, 0, KIND_AMO);
+    step();
+    resolve(gone, 1);
+    drive_done(gone);
+    step();
+    step();
+    expect_head(gone, 1, "flushed AMO");
+    drive_flush(gone);
+    step(gone);
+    step();
+    if (atomic_head.valid) fail("flushed AMO still at the head");
+    if (uncommitted != 0 || undrained != 0) fail("flushed AMO still counted");
+
+    // A misaligned op comes with a fault from the address pipe
+    gone = new_store(SIZE_W, w, 2, '0, 1, 0, 0, KIND_LR);
+    step();
+    drive_addr(gone, 0, 1);
+    step();
+    drive_done(gone);
+    step();
+    step();
+    expect_head(gone, 1, "faulting LR");
+    if (!atomic_head.fault) fail("faulting LR: no fault at the head");
+    drive_flush(gone);
+    step(gone);
+    quiet(2);
+  endtask
+
   // A crossing store drains its second half with a younger store of that
   // word while its first half is still waiting for its own entry
   task automatic directed_half_drained();
@@ -939,7 +1186,7 @@ module tb_store_queue;
           if (st[s].fault_cycle >= 0) continue;
           if (st[s].addr0_cycle < 0 || (st[s].split && st[s].addr1_cycle < 0)) found.push_back(s);
         end
-        1: if (st[s].data_cycle < 0) found.push_back(s);
+        1: if (st[s].data_cycle < 0 && st[s].kind != KIND_LR) found.push_back(s);
         default: begin
           if (st[s].done_cycle < 0 && addr_complete(s, cycle)) found.push_back(s);
         end
@@ -948,6 +1195,30 @@ module tb_store_queue;
     if (found.size() == 0) return -1;
     return found[$urandom_range(0, found.size()-1)];
   endfunction
+
+  // Atomics unit stand-in: performs the head op once the retire pointer is on
+  // it, then reports done one to four cycles later. A faulting op is flushed.
+  task automatic atomic_unit(inout int flush_first);
+    int s;
+    s = head_serial;
+    if (s >= tail_serial || !st[s].atomic || !seen(st[s].alloc_cycle, cycle)) return;
+    if (st[s].atomic_done_due == cycle) begin
+      atomic_done.valid = 1'b1;
+      atomic_done.sq_idx = SQ_IDX_W'(idx_of(s));
+      st[s].atomic_done_cycle = cycle;
+      return;
+    end
+    if (st[s].perform_cycle >= 0 || retire_serial != s || !atomic_ready(s, cycle)) return;
+    if (seen(st[s].fault_cycle, cycle)) begin
+      if (flush_first < 0) begin
+        flush_first = s;
+        drive_flush(s);
+      end
+    end else if ($urandom_range(0, 2) == 0) begin
+      st[s].perform_cycle   = cycle;
+      st[s].atomic_done_due = cycle + $urandom_range(1, 4);
+    end
+  endtask
 
   task automatic random_cycle(bit allow_new, bit allow_flush);
     int s;
@@ -964,8 +1235,11 @@ module tb_store_queue;
       flush_first = retire_serial;
     end else if (allow_flush && $urandom_range(0, 199) == 0) begin
       flush_first = $urandom_range(retire_serial, tail_serial);
+      // An atomic that has performed is past its commit point
+      if (flush_first < tail_serial && st[flush_first].perform_cycle >= 0) flush_first++;
     end
     if (flush_first >= 0) drive_flush(flush_first);
+    atomic_unit(flush_first);
 
     // Allocation
     if (allow_new && flush_first < 0) begin
@@ -975,9 +1249,15 @@ module tb_store_queue;
         mem_size_e size;
         int offset;
         bit [63:0] data;
+        bit atomic;
+        atomic = $urandom_range(0, 40) == 0;
         size   = mem_size_e'($urandom_range(0, 3));
         offset = $urandom_range(0, 7);
         data   = {$urandom(), $urandom()};
+        if (atomic) begin
+          size   = $urandom_range(0, 1) != 0 ? SIZE_D : SIZE_W;
+          offset = size == SIZE_W ? 4 * $urandom_range(0, 1) : 0;
+        end
         void'(new_store(
             size,
             POOL_BASE + longint'($urandom_range(
@@ -985,14 +1265,15 @@ module tb_store_queue;
             )),
             offset,
             data,
-            $urandom_range(
-                0, 40
-            ) == 0,
+            atomic,
             $urandom_range(
                 0, 7
             ) == 0,
             $urandom_range(
-                0, 15) == 0
+                0, 15
+            ) == 0,
+            mem_kind_e'($urandom_range(
+                2, 4))
         ));
       end
     end
@@ -1072,10 +1353,10 @@ module tb_store_queue;
       wc_pending_serial[w].delete();
       wc_pending_half[w].delete();
     end
-    head_serial = 0;
-    tail_serial = 0;
+    head_serial   = 0;
+    tail_serial   = 0;
     retire_serial = 0;
-    hand_serial = 0;
+    hand_serial   = 0;
     fence_age.delete();
     retire_age = age_t'(next_age);
     rst_n = 1'b1;
@@ -1111,6 +1392,9 @@ module tb_store_queue;
     fence_completions = 0;
     counted_commits = 0;
     counted_drains = 0;
+    atomic_heads_checked = 0;
+    atomics_done = 0;
+    atomics_flushed = 0;
     checker_on = 1'b0;
     clear_inputs();
     retire_age = '0;
@@ -1125,6 +1409,7 @@ module tb_store_queue;
     if (std_ready !== 1'b1) fail("data port not ready in the second cycle after reset");
     checker_on = 1'b1;
 
+    directed_atomic_head();
     directed_half_drained();
     directed_three_stores();
     directed_wait_right_store();
@@ -1167,8 +1452,11 @@ module tb_store_queue;
         cycle, checked_loads, forwarded_bytes, waited_loads, held_loads, completions);
     $display("tb_store_queue: %0d fence completions merged, %0d commits and %0d drains counted",
              fence_completions, counted_commits, counted_drains);
+    $display("tb_store_queue: %0d atomic head cycles checked, %0d atomics done, %0d flushed",
+             atomic_heads_checked, atomics_done, atomics_flushed);
     if (checked_loads < 1000 || forwarded_bytes < 1000 || waited_loads < 50 || held_loads < 5 ||
-        fence_completions < 100 || counted_commits < 1000 || counted_drains < 1000) begin
+        fence_completions < 100 || counted_commits < 1000 || counted_drains < 1000 ||
+        atomic_heads_checked < 200 || atomics_done < 50 || atomics_flushed < 3) begin
       fail("random traffic too thin to mean anything");
     end
     if (errors != 0) $fatal(1, "tb_store_queue: %0d errors", errors);

@@ -5,7 +5,8 @@
 // to the load queue's violation search. A store that misses the TLB parks in
 // one of two retry slots until its walk is done, and the core waits meanwhile.
 // Two slots are enough because only the store behind the missing one can
-// already be in the pipe.
+// already be in the pipe. LR, SC and AMO take the same path without a split,
+// and LR looks up load permissions and reports load faults.
 module sp_sta_pipe
   import sp_lsu_pkg::*;
 (
@@ -170,9 +171,9 @@ module sp_sta_pipe
       s0_op.half   = 1'b0;
     end
 
-    // Split at the 8-byte boundary
+    // Split at the 8-byte boundary. A misaligned atomic faults whole in stage 1.
     s0_mask     = access_mask(s0_op.offset, s0_op.size);
-    s0_op.split = |s0_mask[15:8];
+    s0_op.split = |s0_mask[15:8] && s0_op.kind == KIND_STORE;
     s0_op.mask  = s0_op.half ? s0_mask[15:8] : s0_mask[7:0];
   end
 
@@ -189,6 +190,7 @@ module sp_sta_pipe
   logic   s1_range_ok;
   logic   [2:0] s1_align_mask;
   logic   s1_misaligned;
+  logic   s1_load_perm;
   logic   s1_wait;
   logic   s1_park;
   xlate_t s1_xlate;
@@ -199,21 +201,25 @@ module sp_sta_pipe
   assign s1_range_ok = xlate_on ? (&s1_r.addr[XLEN-1:VA_W-1] || ~|s1_r.addr[XLEN-1:VA_W-1])
                                 : ~|s1_r.addr[XLEN-1:PA_W];
 
-  // SC and AMO must be naturally aligned
+  // LR, SC and AMO must be naturally aligned
   assign s1_align_mask = 3'(size_bytes(s1_r.size) - 4'd1);
-  assign s1_misaligned = (s1_r.kind == KIND_SC || s1_r.kind == KIND_AMO) &&
-                         |(s1_r.offset & s1_align_mask);
+  assign s1_misaligned = s1_r.kind != KIND_STORE && |(s1_r.offset & s1_align_mask);
+  assign s1_load_perm = s1_r.kind == KIND_LR;
 
   assign o_tlb_req.valid = s1_valid_r && !s1_kill && s1_range_ok && !s1_misaligned;
   assign o_tlb_req.va = s1_r.addr[VA_W-1:0];
-  assign o_tlb_req.store = 1'b1;
+  assign o_tlb_req.store = !s1_load_perm;
 
   always_comb begin
     s1_xlate.fault = s1_misaligned || !s1_range_ok || i_tlb_rsp.fault;
     if (s1_misaligned) begin
-      s1_xlate.cause = CAUSE_ST_MISALIGNED;
+      s1_xlate.cause = s1_load_perm ? CAUSE_LD_MISALIGNED : CAUSE_ST_MISALIGNED;
     end else if (!s1_range_ok) begin
-      s1_xlate.cause = xlate_on ? CAUSE_ST_PAGE : CAUSE_ST_ACCESS;
+      if (s1_load_perm) begin
+        s1_xlate.cause = xlate_on ? CAUSE_LD_PAGE : CAUSE_LD_ACCESS;
+      end else begin
+        s1_xlate.cause = xlate_on ? CAUSE_ST_PAGE : CAUSE_ST_ACCESS;
+      end
     end else begin
       s1_xlate.cause = i_tlb_rsp.cause;
     end
@@ -374,6 +380,11 @@ module sp_sta_pipe
   a_half1_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       half1_valid_r |-> (s1_valid_r && !s1_r.half && s1_r.pos == half1_r.pos));
+
+  // Only plain stores split
+  a_atomic_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && s1_r.kind != KIND_STORE
+      |-> !s1_r.split);
 
   // Every search follows a store-queue write of its half
   a_search_after_write :

@@ -39,6 +39,9 @@ module sp_store_queue_formal
     input logic   [1:0] i_std_entry,
     input xdata_t       i_std_data,
 
+    // Atomics unit
+    input logic i_atomic_done_req,
+
     // Drain
     input logic        [       1:0] i_drain_ready,
     input drain_slot_t [       1:0] i_drain_slot,
@@ -73,6 +76,7 @@ module sp_store_queue_formal
     logic       wrap;
     age_t       age;
     logic       atomic;
+    logic       lr;
     mem_size_e  size;
     logic       fault;
     logic       addr0;
@@ -178,6 +182,8 @@ module sp_store_queue_formal
   mem_size_e                     rd_size;
   mem_kind_e                     rd_kind;
   age_t                          rd_age;
+  atomic_head_t                  atomic_head;
+  atomic_done_t                  atomic_done;
 
   sp_store_queue #(
       .SQ_ENTRIES(N),
@@ -213,6 +219,8 @@ module sp_store_queue_formal
       .o_undrained      (),
       .o_commit_cnt     (),
       .o_drain_cnt      (),
+      .o_atomic_head    (atomic_head),
+      .i_atomic_done    (atomic_done),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
       .i_drain_slot     (i_drain_slot),
@@ -237,6 +245,24 @@ module sp_store_queue_formal
   assign occupancy = distance(head_lin, tail_lin);
   assign window = next_age_r - retire_r;
 
+  // Atomics unit: done with an LR, SC or AMO at the head once it could have
+  // completed, with the retire pointer moving past it in the same cycle so
+  // that every age below the pointer stays committed
+  shadow_t head_model;
+  logic atomic_done_legal;
+
+  assign head_model = shadow_r[head.idx[IDX_W-1:0]];
+  assign atomic_done_legal = rst_n && i_atomic_done_req && head_model.valid &&
+      head_model.atomic && !head_model.committed && head_model.age == retire_r &&
+      head_model.done && !head_model.fault && head_model.addr0 &&
+      (head_model.lr || head_model.data_known);
+
+  always_comb begin
+    atomic_done = '0;
+    atomic_done.valid = atomic_done_legal;
+    atomic_done.sq_idx = head.idx;
+  end
+
   // Retire pointer: only past completed stores without a fault
   age_t retire_try;
   logic retire_legal;
@@ -254,15 +280,16 @@ module sp_store_queue_formal
     end
   end
 
-  assign retire_age  = (rst_n && retire_legal) ? retire_try : retire_r;
+  assign retire_age = atomic_done_legal ? retire_r + 1'b1 :
+      (rst_n && retire_legal) ? retire_try : retire_r;
 
   // Flush at an age between the retire pointer and the next dispatch
   assign flush_valid = rst_n && i_flush_req && (i_flush_offset <= next_age_r - retire_age);
-  assign flush_age   = retire_age + i_flush_offset;
+  assign flush_age = retire_age + i_flush_offset;
 
   // Dispatch: slots packed from 0, never past the free entries, never in or
   // right after a flush
-  assign alloc_open  = rst_n && !flush_valid && !flush_prev_r;
+  assign alloc_open = rst_n && !flush_valid && !flush_prev_r;
 
   always_comb begin
     logic run;
@@ -279,7 +306,8 @@ module sp_store_queue_formal
       alloc[k].valid = alloc_take[k];
       alloc[k].pos = position(advance(tail_lin, k));
       alloc[k].age = next_age_r + AGE_W'(k);
-      alloc[k].kind = (i_alloc_kind[k] inside {KIND_SC, KIND_AMO}) ? i_alloc_kind[k] : KIND_STORE;
+      alloc[k].kind = (i_alloc_kind[k] inside {KIND_LR, KIND_SC, KIND_AMO}) ?
+          i_alloc_kind[k] : KIND_STORE;
       alloc[k].size = i_alloc_size[k];
       alloc[k].ord = i_alloc_release[k] ? ORD_REL_PC : ORD_NONE;
     end
@@ -297,12 +325,18 @@ module sp_store_queue_formal
   assign addr_legal = rst_n && i_addr_req && addr_target.valid && !addr_target.committed &&
       !addr_target.fault && !(addr_target.addr0 && (!addr_target.split || addr_target.addr1));
 
+  logic addr_fault;
+
+  // The address pipe never splits an atomic: a misaligned one faults
+  assign addr_fault = i_addr_fault ||
+      (addr_target.atomic && !addr_target.addr0 && addr_mask_first[15:8] != '0);
+
   always_comb begin
     addr = '0;
     addr.valid = addr_legal;
     addr.sq_idx = SQ_IDX_W'(i_addr_entry);
     addr.word_addr = i_addr_word;
-    if (i_addr_fault) begin
+    if (addr_fault) begin
       addr.fault = 1'b1;
       addr.cause = CAUSE_ST_PAGE;
       addr.half  = addr_target.addr0;
@@ -410,7 +444,10 @@ module sp_store_queue_formal
 
   always_comb begin
     drain_pos_nxt = drain_pos_r;
-    if (drain_cand1 && drain_ready[1])
+    // The hand-over pointer waits at an atomic, which is done at the head
+    if (atomic_done_legal && drain_pos_r.idx == head.idx) begin
+      drain_pos_nxt = position(advance(pos_linear(drain_pos_r), 1));
+    end else if (drain_cand1 && drain_ready[1])
       drain_pos_nxt = position(advance(pos_linear(drain_pos_r), 2));
     else if (drain_cand0 && drain_ready[0])
       drain_pos_nxt = position(advance(pos_linear(drain_pos_r), 1));
@@ -421,7 +458,7 @@ module sp_store_queue_formal
       shadow_nxt[i] = shadow_r[i];
 
       if (addr_legal && i_addr_entry == IDX_W'(i)) begin
-        if (i_addr_fault) begin
+        if (addr_fault) begin
           shadow_nxt[i].fault = 1'b1;
         end else if (!shadow_r[i].addr0) begin
           shadow_nxt[i].addr0  = 1'b1;
@@ -454,6 +491,12 @@ module sp_store_queue_formal
 
       if (commit_now[i]) shadow_nxt[i].committed = 1'b1;
 
+      // A finished atomic counts as handed over and drained
+      if (atomic_done_legal && head.idx == SQ_IDX_W'(i)) begin
+        shadow_nxt[i].handed   = 1'b1;
+        shadow_nxt[i].drained0 = 1'b1;
+      end
+
       if (hand_now[i]) begin
         shadow_nxt[i].handed = 1'b1;
         shadow_nxt[i].wc0 = hand_second[i] ? i_drain_slot[1].wc0 : i_drain_slot[0].wc0;
@@ -473,6 +516,7 @@ module sp_store_queue_formal
           shadow_nxt[i].wrap = alloc[k].pos.wrap;
           shadow_nxt[i].age = alloc[k].age;
           shadow_nxt[i].atomic = alloc[k].kind != KIND_STORE;
+          shadow_nxt[i].lr = alloc[k].kind == KIND_LR;
           shadow_nxt[i].size = alloc[k].size;
         end
       end
@@ -614,11 +658,13 @@ module sp_store_queue_formal
   logic [LIN_W-1:0] oldest_dist;
   sq_pos_t oldest_pos;
   logic wait_match;
+  logic hold_match;
 
   always_comb begin
     oldest_dist = '0;
     oldest_pos  = '0;
     wait_match  = 1'b0;
+    hold_match  = 1'b0;
     for (int unsigned b = 0; b < WORD_BYTES; b++) begin
       if (s4_r.fwd[b] && s4_r.behind[b] > oldest_dist) begin
         oldest_dist = s4_r.behind[b];
@@ -627,6 +673,7 @@ module sp_store_queue_formal
         oldest_pos.idx = SQ_IDX_W'(s4_r.entry[b]);
       end
       if (s4_r.waits[b] && fwd_rsp[0].wait_idx == SQ_IDX_W'(s4_r.entry[b])) wait_match = 1'b1;
+      if (s4_r.hold[b] && fwd_rsp[0].wait_idx == SQ_IDX_W'(s4_r.entry[b])) hold_match = 1'b1;
     end
   end
 
@@ -663,8 +710,10 @@ module sp_store_queue_formal
     for (int unsigned i = 0; i < N; i++) begin
       shadow_t entry;
       entry = shadow_r[i];
+      // A finished LR may have no data, and the queue has freed it
       level_match[i] =
-          data_valid[i] == (!entry.valid || entry.fault || (entry.data_known && entry.addr0)) &&
+          data_valid[i] == (!entry.valid || entry.fault || (entry.data_known && entry.addr0) ||
+                            (entry.lr && entry.handed)) &&
           addr_valid[i] == (!entry.valid || entry.fault ||
                             (entry.addr0 && (!entry.split || entry.addr1)));
       alloc_safe[i] = !entry.valid ||
@@ -676,7 +725,8 @@ module sp_store_queue_formal
     for (int unsigned k = 0; k < 2; k++) begin
       cmpl_match[k] = !cmpl[k].valid;
       for (int unsigned i = 0; i < N; i++) begin
-        if (shadow_r[i].valid && !shadow_r[i].committed && shadow_r[i].age == cmpl[k].age &&
+        if (shadow_r[i].valid && !shadow_r[i].committed && !shadow_r[i].atomic &&
+            shadow_r[i].age == cmpl[k].age &&
             shadow_r[i].done && (shadow_r[i].data_known || shadow_r[i].fault) &&
             cmpl[k].fault == shadow_r[i].fault) begin
           cmpl_match[k] = 1'b1;
@@ -684,6 +734,23 @@ module sp_store_queue_formal
       end
     end
   end
+
+  // The head entry as the atomics unit sees it
+  logic atomic_head_expect;
+  logic atomic_ready_expect;
+  logic atomic_head_ok;
+
+  assign atomic_head_expect = head_model.valid && head_model.atomic && !head_model.handed;
+  assign atomic_ready_expect = head_model.done && (head_model.fault ||
+      (head_model.addr0 && (head_model.lr || head_model.data_known)));
+  assign atomic_head_ok = atomic_head.valid == atomic_head_expect && (!atomic_head_expect || (
+      atomic_head.ready == atomic_ready_expect && atomic_head.sq_idx == head.idx &&
+      atomic_head.age == head_model.age && atomic_head.fault == head_model.fault &&
+      (!atomic_ready_expect || head_model.fault || (
+       atomic_head.word_addr == head_model.word0 && atomic_head.mask == head_model.mask0 &&
+       (head_model.lr || atomic_head.data == lanes(
+      head_model.data, head_model.offset
+  ))))));
 
   logic alloc_overwrites;
   logic flush_ok;
@@ -722,7 +789,8 @@ module sp_store_queue_formal
   p_wait_data :
   assert property (@(posedge i_clk) !check_rsp || fwd_rsp[0].wait_data == (s4_r.waits != '0));
   p_wait_idx :
-  assert property (@(posedge i_clk) !check_rsp || !fwd_rsp[0].wait_data || wait_match);
+  assert property (@(posedge i_clk)
+      !check_rsp || (s4_r.hold != '0 ? hold_match : (!fwd_rsp[0].wait_data || wait_match)));
   p_wait_atomic :
   assert property (@(posedge i_clk) !check_rsp || fwd_rsp[0].wait_atomic == (s4_r.hold != '0));
   p_any_store :
@@ -743,6 +811,8 @@ module sp_store_queue_formal
   assert property (@(posedge i_clk) !rst_n || level_match == '1);
   p_cmpl :
   assert property (@(posedge i_clk) !rst_n || cmpl_match == '1);
+  p_atomic_head :
+  assert property (@(posedge i_clk) !rst_n || atomic_head_ok);
 
   // Every entry the queue holds matches its shadow. These are the induction
   // invariants of the forwarding proof and read the queue's own registers.
@@ -757,7 +827,8 @@ module sp_store_queue_formal
     assign model = shadow_r[i];
     assign drained_all = model.handed && model.drained0 && (model.drained1 || !model.split);
     assign valid_ok = (!u_dut.ctrl_r[i].valid || model.valid) &&
-        (!model.valid || drained_all || u_dut.ctrl_r[i].valid);
+        (!model.valid || drained_all || u_dut.ctrl_r[i].valid) &&
+        (!model.atomic || !model.handed || !u_dut.ctrl_r[i].valid);
     assign ctrl_ok = !u_dut.ctrl_r[i].valid || (
         u_dut.ctrl_r[i].committed == model.committed &&
         u_dut.ctrl_r[i].addr0 == model.addr0 &&
@@ -776,7 +847,8 @@ module sp_store_queue_formal
         u_dut.info_r[i].age == model.age &&
         u_dut.info_r[i].size == model.size &&
         u_dut.info_r[i].kind == (model.atomic ? u_dut.info_r[i].kind : KIND_STORE) &&
-        (u_dut.info_r[i].kind inside {KIND_SC, KIND_AMO}) == model.atomic &&
+        (u_dut.info_r[i].kind inside {KIND_LR, KIND_SC, KIND_AMO}) == model.atomic &&
+        u_dut.info_r[i].atomic == model.atomic && (u_dut.info_r[i].kind == KIND_LR) == model.lr &&
         (!model.addr0 || (u_dut.info_r[i].word0 == model.word0 &&
                            u_dut.info_r[i].mask0 == model.mask0 &&
                            u_dut.info_r[i].offset == model.offset)) &&
@@ -795,7 +867,10 @@ module sp_store_queue_formal
     assign model_ok = (!model.addr1 || (model.addr0 && model.split)) &&
         (!model.done || model.fault || (model.addr0 && (!model.split || model.addr1))) &&
         (!model.completed || (model.done && (model.data_known || model.fault))) &&
-        (!model.committed || (model.completed && !model.fault)) &&
+        (!model.committed || (model.completed && !model.fault) || model.atomic) &&
+        (!model.completed || !model.atomic) &&
+        (!model.lr || model.atomic) &&
+        (!model.atomic || (!model.split && model.committed == model.handed)) &&
         (!model.handed || model.committed) &&
         (!(model.drained0 || model.drained1) || model.handed);
 
@@ -847,7 +922,7 @@ module sp_store_queue_formal
   assert property (@(posedge i_clk)
       !rst_n || (int'(tail_r.idx) < N && int'(drain_pos_r.idx) < N && int'(head.idx) < N));
   p_drain_pos :
-  assert property (@(posedge i_clk) !rst_n || u_dut.drain_pos_r == drain_pos_r);
+  assert property (@(posedge i_clk) !rst_n || u_dut.u_head.drain_pos_r == drain_pos_r);
 
   // Reachability of the interesting answers
   c_fwd_three :
@@ -860,6 +935,11 @@ module sp_store_queue_formal
   cover property (@(posedge i_clk) check_rsp && s4_r.fwd != '0 && s4_r.behind[0] == LIN_W'(N));
   c_handed_forward :
   cover property (@(posedge i_clk) check_rsp && s4_r.fwd[0] && handed_first);
+  c_atomic_done_behind_store :
+  cover property (@(posedge i_clk) atomic_done_legal && head_model.data_known && !head_model.lr &&
+      occupancy > 1);
+  c_hold :
+  cover property (@(posedge i_clk) check_rsp && s4_r.hold != '0 && s4_r.fwd != '0);
 
   //--------------------------------------------------------------------
   // The same properties as concurrent assertions for the simulators
@@ -886,7 +966,7 @@ module sp_store_queue_formal
       check_rsp |-> fwd_rsp[0].wait_data == (s4_r.waits != '0));
   a_wait_idx :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      check_rsp && fwd_rsp[0].wait_data |-> wait_match);
+      check_rsp |-> (s4_r.hold != '0 ? hold_match : (!fwd_rsp[0].wait_data || wait_match)));
   a_wait_atomic :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       check_rsp |-> fwd_rsp[0].wait_atomic == (s4_r.hold != '0));
@@ -912,6 +992,8 @@ module sp_store_queue_formal
   a_cmpl :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       cmpl[0].valid || cmpl[1].valid |-> cmpl_match == '1);
+  a_atomic_head :
+  assert property (@(posedge i_clk) disable iff (!rst_n) atomic_head_ok);
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module sp_store_queue_formal_tb;
   logic std_req;
   logic [1:0] std_entry;
   xdata_t std_data;
+  logic atomic_done_req;
   logic [1:0] drain_ready;
   drain_slot_t [1:0] drain_slot;
   logic [WC_MAX-1:0] wc_done;
@@ -35,32 +36,33 @@ module sp_store_queue_formal_tb;
   sp_store_queue_formal #(
       .SQ_ENTRIES(4)
   ) u_harness (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc_req    (alloc_req),
-      .i_alloc_kind   (alloc_kind),
-      .i_alloc_size   (alloc_size),
-      .i_alloc_release(alloc_release),
-      .i_flush_req    (flush_req),
-      .i_flush_offset (flush_offset),
-      .i_retire_step  (retire_step),
-      .i_addr_req     (addr_req),
-      .i_addr_entry   (addr_entry),
-      .i_addr_fault   (addr_fault),
-      .i_addr_offset  (addr_offset),
-      .i_addr_word    (addr_word),
-      .i_done_req     (done_req),
-      .i_done_entry   (done_entry),
-      .i_std_req      (std_req),
-      .i_std_entry    (std_entry),
-      .i_std_data     (std_data),
-      .i_drain_ready  (drain_ready),
-      .i_drain_slot   (drain_slot),
-      .i_wc_done      (wc_done),
-      .i_load_req     (load_req),
-      .i_load_offset  (load_offset),
-      .i_load_word    (load_word),
-      .i_load_mask    (load_mask)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alloc_req      (alloc_req),
+      .i_alloc_kind     (alloc_kind),
+      .i_alloc_size     (alloc_size),
+      .i_alloc_release  (alloc_release),
+      .i_flush_req      (flush_req),
+      .i_flush_offset   (flush_offset),
+      .i_retire_step    (retire_step),
+      .i_addr_req       (addr_req),
+      .i_addr_entry     (addr_entry),
+      .i_addr_fault     (addr_fault),
+      .i_addr_offset    (addr_offset),
+      .i_addr_word      (addr_word),
+      .i_done_req       (done_req),
+      .i_done_entry     (done_entry),
+      .i_std_req        (std_req),
+      .i_std_entry      (std_entry),
+      .i_std_data       (std_data),
+      .i_atomic_done_req(atomic_done_req),
+      .i_drain_ready    (drain_ready),
+      .i_drain_slot     (drain_slot),
+      .i_wc_done        (wc_done),
+      .i_load_req       (load_req),
+      .i_load_offset    (load_offset),
+      .i_load_word      (load_word),
+      .i_load_mask      (load_mask)
   );
 
   always #5 i_clk = ~i_clk;
@@ -74,7 +76,7 @@ module sp_store_queue_formal_tb;
     i_rst_n <= $urandom_range(999) != 0;
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       alloc_req[k] <= $urandom_range(2) == 0;
-      alloc_kind[k] <= ($urandom_range(7) == 0) ? KIND_SC : KIND_STORE;
+      alloc_kind[k] <= ($urandom_range(7) == 0) ? mem_kind_e'($urandom_range(2, 4)) : KIND_STORE;
       alloc_size[k] <= mem_size_e'($urandom_range(3));
       alloc_release[k] <= $urandom_range(1);
     end
@@ -91,6 +93,7 @@ module sp_store_queue_formal_tb;
     std_req <= $urandom_range(1);
     std_entry <= 2'($urandom_range(3));
     std_data <= {$urandom, $urandom};
+    atomic_done_req <= $urandom_range(3) == 0;
     drain_ready <= 2'($urandom_range(3));
     drain_slot[0] <= drain_slot_t'($urandom_range(63));
     drain_slot[1] <= drain_slot_t'($urandom_range(63));
@@ -105,11 +108,15 @@ module sp_store_queue_formal_tb;
   int unsigned forwarded = 0;
   int unsigned waited = 0;
   int unsigned handed = 0;
+  int unsigned atomics = 0;
+  int unsigned held = 0;
 
   always @(posedge i_clk) begin
     if (u_harness.check_rsp && u_harness.s4_r.fwd != '0) forwarded++;
     if (u_harness.check_rsp && u_harness.s4_r.waits != '0) waited++;
     if (u_harness.rst_n && u_harness.drain_cand0 && u_harness.drain_ready[0]) handed++;
+    if (u_harness.atomic_done_legal) atomics++;
+    if (u_harness.check_rsp && u_harness.s4_r.hold != '0) held++;
   end
 
   initial begin
@@ -118,7 +125,11 @@ module sp_store_queue_formal_tb;
     $display(
         "sp_store_queue_formal_tb: %0d cycles, %0d loads forwarded, %0d waited, %0d stores handed over",
         CYCLES, forwarded, waited, handed);
-    if (forwarded == 0 || waited == 0 || handed == 0) $fatal(1, "stimulus never reached a check");
+    $display("sp_store_queue_formal_tb: %0d atomics done, %0d loads held on an atomic", atomics,
+             held);
+    if (forwarded == 0 || waited == 0 || handed == 0 || atomics == 0 || held == 0) begin
+      $fatal(1, "stimulus never reached a check");
+    end
     $finish;
   end
 

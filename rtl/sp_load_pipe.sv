@@ -5,7 +5,8 @@
 // the cache and searches the store queue. Plain hits write back from stage 3,
 // and stage 4 merges forwarded bytes, joins split halves and reports to the
 // load queue. The pipe never stalls, so an op that cannot finish goes back to
-// the load queue.
+// the load queue. Pipe 0 also writes back the atomics unit's results, and
+// starts nothing new while one waits, so the writeback register frees soon.
 module sp_load_pipe
   import sp_lsu_pkg::*;
 #(
@@ -72,6 +73,10 @@ module sp_load_pipe
     output lq_exec_t   o_exec,
     output lq_report_t o_report,
     output lq_wb_t     o_lq_wb,
+
+    // Atomics unit result, taken by pipe 0 only
+    input  atomic_wb_t i_atomic_wb,
+    output logic       o_atomic_wb_ack,
 
     // Writeback
     output logic                  o_wb_valid,
@@ -156,26 +161,36 @@ module sp_load_pipe
   // Stage 0
   //--------------------------------------------------------------------
 
-  logic          ready_r;
-  logic          ready_nxt;
-  logic          half1_valid_r;
-  logic          half1_valid_nxt;
-  op_t           half1_r;
+  logic              ready_r;
+  logic              ready_nxt;
+  logic              half1_valid_r;
+  logic              half1_valid_nxt;
+  op_t               half1_r;
 
-  logic          s0_half1;
-  logic          s0_replay;
-  logic          s0_core;
-  logic          s0_valid;
-  logic          s0_kill;
-  op_t           s0_op;
-  xdata_t        core_addr;
-  xdata_t        replay_addr;
-  xdata_t        half1_addr;
-  logic   [15:0] s0_mask;
+  logic              s0_half1;
+  logic              s0_replay;
+  logic              s0_core;
+  logic              s0_valid;
+  logic              s0_kill;
+  op_t               s0_op;
+  xdata_t            core_addr;
+  xdata_t            replay_addr;
+  xdata_t            half1_addr;
+  logic       [15:0] s0_mask;
+
+  // An atomic writeback waits for a free writeback register. While it is
+  // offered, no replay starts and issue ready goes low, so the stages in
+  // flight drain. We test the request, not its acknowledge, because the
+  // acknowledge depends on stage 4's late outcome.
+  atomic_wb_t        atomic_wb;
+  logic              atomic_wait;
+
+  assign atomic_wb = (PIPE_ID == 0) ? i_atomic_wb : '0;
+  assign atomic_wait = atomic_wb.valid;
 
   // Source select: second half, then replay, then the core
   assign s0_half1 = half1_valid_r;
-  assign s0_replay = !half1_valid_r && i_replay.valid;
+  assign s0_replay = !half1_valid_r && i_replay.valid && !atomic_wait;
   assign s0_core = i_issue_valid && ready_r;
   assign s0_valid = s0_half1 || s0_replay || s0_core;
 
@@ -223,7 +238,7 @@ module sp_load_pipe
 
   assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age);
   assign half1_valid_nxt = s0_valid && !s0_kill && s0_op.split && !s0_op.half;
-  assign ready_nxt = !i_replay_nxt_valid && !half1_valid_nxt;
+  assign ready_nxt = !i_replay_nxt_valid && !half1_valid_nxt && !atomic_wait;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -344,10 +359,7 @@ module sp_load_pipe
   line_addr_t s3_line;
   logic   s3_fwd_hit;
   logic   s3_plain;
-  logic   s3_wb_ready;
   logic   s3_wb;
-  logic   s3_h0_fault;
-  xdata_t s3_data;
   late_t  s3_late;
   logic   s4_wb;
 
@@ -441,9 +453,9 @@ module sp_load_pipe
       s4_half.outcome = OUT_SLEEP;
       s4_half.reason  = s4_r.hold;
     end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_atomic) begin
-      // The load queue has no wake-up for atomics yet, so we retry instead
       s4_half.outcome = OUT_SLEEP;
-      s4_half.reason  = WAIT_NONE;
+      s4_half.reason  = WAIT_ATOMIC;
+      s4_half.wait_id = i_fwd_rsp.wait_idx;
     end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_data) begin
       s4_half.outcome = OUT_SLEEP;
       s4_half.reason  = WAIT_ST_DATA;
@@ -567,107 +579,54 @@ module sp_load_pipe
   end
 
   //--------------------------------------------------------------------
-  // Stage 3 writeback
+  // Writeback
   //--------------------------------------------------------------------
 
-  // A hit without forwarding, or a fault, can finish in stage 3. Half 1 of a
-  // split load finishes here too when half 0, now in stage 4, is done or
-  // faulted, so line-crossing hits do not hold up the hits behind them.
+  // A hit without forwarding, or a fault, can finish in stage 3
   assign s3_plain = s3_xlate_r.status.fault ||
                     (s3_cache_r.hit && !s3_fwd_hit && s3_r.hold == WAIT_NONE);
-  assign s3_h0_fault = s4_half.outcome == OUT_FAULT;
 
-  always_comb begin
-    s3_wb_ready = 1'b0;
-    if (s3_valid_r && !s3_kill) begin
-      if (!s3_r.split) begin
-        s3_wb_ready = s3_plain;
-      end else if (s3_r.half) begin
-        s3_wb_ready = s3_h0_fault || (s4_half.outcome == OUT_DONE && s3_plain);
-      end
-    end
-  end
-
-  assign s3_wb = s3_wb_ready && !s4_wb;
-
-  sp_load_pipe_align u_s3_align (
-      .i_word0 (s3_r.split ? s4_half.data : s3_cache_r.data),
-      .i_word1 (s3_cache_r.data),
-      .i_offset(s3_r.load_addr[2:0]),
-      .i_size  (s3_r.info.size),
-      .i_sign  (s3_r.info.sign),
-      .o_data  (s3_data)
+  sp_load_pipe_wb u_wb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s3_valid     (s3_valid_r && !s3_kill),
+      .i_s3_plain     (s3_plain),
+      .i_s3_split     (s3_r.split),
+      .i_s3_half      (s3_r.half),
+      .i_s3_lq_idx    (s3_r.lq_idx),
+      .i_s3_info      (s3_r.info),
+      .i_s3_offset    (s3_r.load_addr[2:0]),
+      .i_s3_cache_data(s3_cache_r.data),
+      .i_s3_fault     (s3_xlate_r.status.fault),
+      .i_s3_cause     (s3_xlate_r.status.cause),
+      .i_s3_tval      (s3_r.addr[VA_W-1:0]),
+      .i_s3_line      (s3_line),
+      .o_s3_wb        (s3_wb),
+      .i_h0_outcome   (s4_half.outcome),
+      .i_h0_data      (s4_half.data),
+      .i_h0_cause     (s4_half.cause),
+      .i_h0_tval      (s4_half.tval),
+      .i_s4_wb        (s4_wb),
+      .i_s4_lq_idx    (s4_r.lq_idx),
+      .i_s4_info      (s4_r.info),
+      .i_s4_data      (s4_data),
+      .i_s4_fault     (s4_outcome == OUT_FAULT),
+      .i_s4_cause     (s4_cause),
+      .i_s4_tval      (s4_tval),
+      .i_s4_line      (s4_line_r),
+      .i_s4_split     (s4_r.split),
+      .i_atomic_wb    (atomic_wb),
+      .o_atomic_wb_ack(o_atomic_wb_ack),
+      .o_lq_wb        (o_lq_wb),
+      .o_wb_valid     (o_wb_valid),
+      .o_wb_lq_idx    (o_wb_lq_idx),
+      .o_wb_age       (o_wb_age),
+      .o_wb_rd        (o_wb_rd),
+      .o_wb_data      (o_wb_data),
+      .o_wb_fault     (o_wb_fault),
+      .o_wb_cause     (o_wb_cause),
+      .o_wb_tval      (o_wb_tval)
   );
-
-  //--------------------------------------------------------------------
-  // Writeback register
-  //--------------------------------------------------------------------
-
-  logic       wb_valid_r;
-  line_addr_t wb_line_r;
-  logic       wb_split_r;
-  logic       wb_acquire_r;
-
-  function automatic logic acquire_class(ord_class_e ord);
-    return ord == ORD_ACQ_PC || ord == ORD_ACQ_SC || ord == ORD_ACQ_REL;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= 1'b0;
-    end else begin
-      wb_valid_r <= s3_wb || s4_wb;
-    end
-  end
-
-  // Line and class for the load queue's searches, beside the data path
-  always_ff @(posedge i_clk) begin
-    if (s4_wb) begin
-      wb_line_r    <= s4_line_r;
-      wb_split_r   <= s4_r.split;
-      wb_acquire_r <= acquire_class(s4_r.info.ord);
-    end else if (s3_wb) begin
-      wb_line_r    <= s3_line;
-      wb_split_r   <= s3_r.split;
-      wb_acquire_r <= acquire_class(s3_r.info.ord);
-    end
-  end
-
-  assign o_lq_wb.valid   = wb_valid_r;
-  assign o_lq_wb.fault   = o_wb_fault;
-  assign o_lq_wb.lq_idx  = o_wb_lq_idx;
-  assign o_lq_wb.age     = o_wb_age;
-  assign o_lq_wb.line    = wb_line_r;
-  assign o_lq_wb.split   = wb_split_r;
-  assign o_lq_wb.acquire = wb_acquire_r;
-
-  always_ff @(posedge i_clk) begin
-    if (s4_wb) begin
-      o_wb_lq_idx <= s4_r.lq_idx;
-      o_wb_age    <= s4_r.info.age;
-      o_wb_rd     <= s4_r.info.rd;
-      o_wb_data   <= s4_data;
-      o_wb_fault  <= s4_outcome == OUT_FAULT;
-      o_wb_cause  <= s4_cause;
-      o_wb_tval   <= s4_tval;
-    end else if (s3_wb) begin
-      o_wb_lq_idx <= s3_r.lq_idx;
-      o_wb_age    <= s3_r.info.age;
-      o_wb_rd     <= s3_r.info.rd;
-      o_wb_data   <= s3_data;
-      if (s3_r.split && s3_h0_fault) begin
-        o_wb_fault <= 1'b1;
-        o_wb_cause <= s4_half.cause;
-        o_wb_tval  <= s4_half.tval;
-      end else begin
-        o_wb_fault <= s3_xlate_r.status.fault;
-        o_wb_cause <= s3_xlate_r.status.cause;
-        o_wb_tval  <= s3_r.addr[VA_W-1:0];
-      end
-    end
-  end
-
-  assign o_wb_valid = wb_valid_r;
 
   //--------------------------------------------------------------------
   // Assertions
@@ -707,11 +666,6 @@ module sp_load_pipe
       (s3_valid_r && s3_r.split && s3_r.half) |->
       (s4_valid_r && s4_r.split && !s4_r.half && s4_r.lq_idx == s3_r.lq_idx))
   else $error("load pipe %0d: a_half0_ahead", PIPE_ID);
-
-  // One writer of the writeback register per cycle
-  a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_wb && s4_wb))
-  else $error("load pipe %0d: a_one_writer", PIPE_ID);
 
   // A load written back from stage 3 reports a final outcome
   a_wrote_final :

@@ -83,49 +83,47 @@ module sp_load_queue
   } entry_state_e;
 
   // Entry control
-  entry_state_e [       N-1:0]                state_r;
-  entry_state_e [       N-1:0]                state_nxt;
-  logic         [       N-1:0][   HALVES-1:0] executed_r;
-  logic         [       N-1:0][   HALVES-1:0] executed_nxt;
-  logic         [       N-1:0]                retired_r;
-  logic         [       N-1:0]                retired_nxt;
-  logic         [       N-1:0]                src_cache_r;
-  logic         [       N-1:0]                src_cache_nxt;
+  entry_state_e [N-1:0]                state_r;
+  entry_state_e [N-1:0]                state_nxt;
+  logic         [N-1:0][   HALVES-1:0] executed_r;
+  logic         [N-1:0][   HALVES-1:0] executed_nxt;
+  logic         [N-1:0]                retired_r;
+  logic         [N-1:0]                retired_nxt;
+  logic         [N-1:0]                src_cache_r;
+  logic         [N-1:0]                src_cache_nxt;
 
   // Entry contents, in flops
-  lq_static_t   [       N-1:0]                info_r;
-  logic         [       N-1:0]                wrap_r;
-  logic         [       N-1:0][VA_KEEP_W-1:0] va_r;
+  lq_static_t   [N-1:0]                info_r;
+  logic         [N-1:0]                wrap_r;
+  logic         [N-1:0][VA_KEEP_W-1:0] va_r;
 
   // Head
-  lq_pos_t                                    head_r;
-  lq_pos_t                                    head_nxt;
-  logic         [       N-1:0]                from_head_r;
-  logic         [       N-1:0]                from_head_nxt;
-  logic         [       N-1:0]                at_head_r;
-  logic         [       N-1:0]                at_head_nxt;
-
-  // Replay candidates
-  lq_replay_t   [LD_PIPES-1:0]                cand_r;
-  lq_replay_t   [LD_PIPES-1:0]                cand_nxt;
+  lq_pos_t                             head_r;
+  lq_pos_t                             head_nxt;
+  logic         [N-1:0]                from_head_r;
+  logic         [N-1:0]                from_head_nxt;
+  logic         [N-1:0]                at_head_r;
+  logic         [N-1:0]                at_head_nxt;
 
   // Per-entry events of this cycle
-  logic         [       N-1:0]                valid;
-  logic         [       N-1:0]                alloc_hit;
-  logic         [       N-1:0]                issue_hit;
-  logic         [       N-1:0]                take_hit;
-  logic         [       N-1:0]                kill;
-  logic         [       N-1:0]                free_mask;
-  logic         [       N-1:0]                wake;
-  logic         [       N-1:0]                report_wake;
-  logic         [       N-1:0]                held;
-  logic         [       N-1:0]                live;
-  logic         [       N-1:0]                done;
+  logic         [N-1:0]                valid;
+  logic         [N-1:0]                alloc_hit;
+  logic         [N-1:0]                issue_hit;
+  logic         [N-1:0]                take_hit;
+  logic         [N-1:0]                kill;
+  logic         [N-1:0]                free_mask;
+  logic         [N-1:0]                wake;
+  logic         [N-1:0]                report_wake;
+  logic         [N-1:0]                held;
+  logic         [N-1:0]                live;
+  logic         [N-1:0]                done;
+  logic         [N-1:0]                ready_vec;
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      valid[i] = state_r[i] != ST_FREE;
-      done[i]  = state_r[i] == ST_DONE;
+      valid[i]     = state_r[i] != ST_FREE;
+      done[i]      = state_r[i] == ST_DONE;
+      ready_vec[i] = state_r[i] == ST_READY;
     end
   end
 
@@ -144,7 +142,7 @@ module sp_load_queue
       take_hit[i]  = 1'b0;
       for (int unsigned p = 0; p < LD_PIPES; p++) begin
         issue_hit[i] |= i_issue_valid[p] && 32'(i_issue_idx[p]) == i;
-        take_hit[i] |= i_replay_take[p] && cand_r[p].valid && 32'(cand_r[p].lq_idx) == i;
+        take_hit[i] |= i_replay_take[p] && o_replay[p].valid && 32'(o_replay[p].lq_idx) == i;
       end
     end
   end
@@ -158,6 +156,12 @@ module sp_load_queue
   end
 
   // Wait table
+  sq_pos_t [N-1:0] sq_pos;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) sq_pos[i] = info_r[i].sq_pos;
+  end
+
   sp_load_queue_wait #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .LD_PIPES  (LD_PIPES)
@@ -166,6 +170,7 @@ module sp_load_queue
       .i_rst_n        (i_rst_n),
       .i_alloc        (i_alloc),
       .i_alloc_dep    (i_alloc_dep),
+      .i_sq_pos       (sq_pos),
       .i_report       (i_report),
       .i_rd_idx       (i_rd_idx),
       .o_rd_hold      (o_rd_hold),
@@ -354,69 +359,24 @@ module sp_load_queue
   // Replay pick
   //--------------------------------------------------------------------
 
-  // Pipe p replays the entries whose index is p modulo the pipe count, so each
-  // pick covers only its own share of the queue.
-  logic [LD_PIPES-1:0][N-1:0] replay_req;
-  logic [LD_PIPES-1:0][N-1:0] replay_grant;
-  logic [LD_PIPES-1:0] replay_valid;
-  logic [LD_PIPES-1:0][IDX_W-1:0] replay_idx;
+  logic [N-1:0] replay_ready;
 
-  always_comb begin
-    for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      for (int unsigned i = 0; i < N; i++) begin
-        replay_req[p][i] = i % LD_PIPES == p && state_r[i] == ST_READY && !take_hit[i] && !held[i];
-      end
-    end
-  end
+  assign replay_ready = ready_vec & ~take_hit & ~held;
 
-  for (genvar p = 0; p < LD_PIPES; p++) begin : g_replay
-    sp_load_queue_pick #(
-        .N(N)
-    ) u_pick (
-        .i_req      (replay_req[p]),
-        .i_from_head(from_head_r),
-        .o_grant    (replay_grant[p]),
-        .o_valid    (replay_valid[p])
-    );
-
-    sp_onehot_enc #(
-        .N(N)
-    ) u_enc (
-        .i_onehot(replay_grant[p]),
-        .o_index (replay_idx[p])
-    );
-  end
-
-  // A flush drops next cycle's candidates, picked before the flush was seen
-  always_comb begin
-    for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      cand_nxt[p].valid             = replay_valid[p] && !i_flush_valid;
-      cand_nxt[p].lq_idx            = '0;
-      cand_nxt[p].lq_idx[IDX_W-1:0] = replay_idx[p];
-      cand_nxt[p].va                = '0;
-      cand_nxt[p].info              = '0;
-      for (int unsigned i = 0; i < N; i++) begin
-        cand_nxt[p].va |= replay_grant[p][i] ? va_r[i] : '0;
-        cand_nxt[p].info |= replay_grant[p][i] ? info_r[i] : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      cand_r[p] <= cand_nxt[p];
-      if (!i_rst_n) begin
-        cand_r[p].valid <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      o_replay[p] = cand_r[p];
-      o_replay_nxt_valid[p] = i_rst_n && cand_nxt[p].valid;
-    end
-  end
+  sp_load_queue_replay #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .LD_PIPES  (LD_PIPES)
+  ) u_replay (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush_valid     (i_flush_valid),
+      .i_ready           (replay_ready),
+      .i_from_head       (from_head_r),
+      .i_va              (va_r),
+      .i_info            (info_r),
+      .o_replay          (o_replay),
+      .o_replay_nxt_valid(o_replay_nxt_valid)
+  );
 
   // Core issue read
   always_comb begin
@@ -499,12 +459,9 @@ module sp_load_queue
   logic [N-1:0] sleep_without_va;
   logic [N-1:0] retired_not_done;
   logic [DISP_SLOTS-1:0] alloc_out_of_order;
-  logic [LD_PIPES-1:0] cand_valid;
   logic [LD_PIPES-1:0] cand_not_ready;
   logic [LD_PIPES-1:0] cand_held;
-  logic [N-1:0] replay_ready;
   logic [LD_PIPES-1:0] take_without_cand;
-  logic [LD_PIPES-1:0] report_reason_unknown;
   logic head_entry_ok;
 
   function automatic logic [N-1:0] decode_lq(logic [LQ_IDX_W-1:0] idx);
@@ -517,7 +474,6 @@ module sp_load_queue
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      replay_ready[i] = state_r[i] == ST_READY;
       alloc_into_busy[i] = alloc_hit[i] && valid[i];
       issue_not_waiting[i] = issue_hit[i] && state_r[i] != ST_ISSUE_WAIT;
       retired_not_done[i] = retired_r[i] && valid[i] && state_r[i] != ST_DONE;
@@ -547,12 +503,9 @@ module sp_load_queue
     end
 
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      cand_valid[p] = cand_r[p].valid;
-      cand_not_ready[p] = cand_r[p].valid && !(|(replay_ready & decode_lq(cand_r[p].lq_idx)));
-      cand_held[p] = cand_r[p].valid && |(held & decode_lq(cand_r[p].lq_idx));
-      take_without_cand[p] = i_replay_take[p] && !cand_r[p].valid;
-      report_reason_unknown[p] = i_report[p].valid && i_report[p].outcome == OUT_SLEEP &&
-          i_report[p].reason == WAIT_ATOMIC;
+      cand_not_ready[p] = o_replay[p].valid && !(|(ready_vec & decode_lq(o_replay[p].lq_idx)));
+      cand_held[p] = o_replay[p].valid && |(held & decode_lq(o_replay[p].lq_idx));
+      take_without_cand[p] = i_replay_take[p] && !o_replay[p].valid;
     end
 
     // The head is the oldest live entry whenever the queue holds any
@@ -600,23 +553,12 @@ module sp_load_queue
   a_sleep_after_exec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_without_va == '0);
 
-  a_report_reason_built :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_reason_unknown == '0);
-
   // Replay candidates are ready entries, never flushed or in flight
   a_cand_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_not_ready == '0);
 
   a_take_with_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_without_cand == '0);
-
-  a_cand_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      LD_PIPES < 2 || !(cand_r[0].valid && cand_r[LD_PIPES-1].valid &&
-                        cand_r[0].lq_idx == cand_r[LD_PIPES-1].lq_idx));
-
-  a_no_cand_after_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |=> cand_valid == '0);
 
   // A dispatch wait only clears, so a candidate picked without one keeps it clear
   a_cand_not_held :

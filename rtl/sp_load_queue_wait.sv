@@ -4,7 +4,8 @@
 // carries from dispatch: a predicted store whose address must be known, and an
 // RCsc release store that must drain. Every wait is a level, so a sleeping
 // entry wakes in the first cycle its level is over, and a load that reports a
-// sleep in a cycle where the level is already over goes straight to ready.
+// sleep in a cycle where the level is already over goes straight to ready. A
+// load behind an LR, SC or AMO waits until the store queue head has passed it.
 module sp_load_queue_wait
   import sp_lsu_pkg::*;
 #(
@@ -17,6 +18,9 @@ module sp_load_queue_wait
     // Allocation
     input lq_alloc_t [DISP_SLOTS-1:0] i_alloc,
     input mdp_dep_t  [DISP_SLOTS-1:0] i_alloc_dep,
+
+    // Store queue position each load recorded at dispatch
+    input sq_pos_t [LQ_ENTRIES-1:0] i_sq_pos,
 
     // Reports and core issue reads
     input  lq_report_t [LD_PIPES-1:0]               i_report,
@@ -50,10 +54,12 @@ module sp_load_queue_wait
   logic    [N-1:0]               held_nxt;
 
   // Levels a sleeping load waits on, true when it may replay. The dependence
-  // and release waits are the entry's own and come in as held.
-  function automatic logic wait_over(
-      wait_e reason, logic [SQ_IDX_W-1:0] id, logic held, logic [PTW_SLOTS-1:0] tlb_miss_busy,
-      logic [FB_MAX-1:0] fb_busy, logic fb_full, logic [SQ_MAX-1:0] sq_data_valid);
+  // and release waits are the entry's own and come in as held, and an atomic
+  // that the head has passed comes in as op_gone.
+  function automatic logic wait_over(wait_e reason, logic [SQ_IDX_W-1:0] id, logic held,
+                                     logic op_gone, logic [PTW_SLOTS-1:0] tlb_miss_busy,
+                                     logic [FB_MAX-1:0] fb_busy, logic fb_full,
+                                     logic [SQ_MAX-1:0] sq_data_valid);
     case (reason)
       WAIT_TLB_MISS: return !tlb_miss_busy[id[PTW_ID_W-1:0]];
       WAIT_TLB_FULL: return !(&tlb_miss_busy);
@@ -62,10 +68,19 @@ module sp_load_queue_wait
       WAIT_ST_DATA:  return sq_data_valid[id];
       WAIT_ST_ADDR:  return !held;
       WAIT_RELEASE:  return !held;
-      // Nothing drives the atomic level yet, so it and a plain replay go
-      // again at once.
+      WAIT_ATOMIC:   return op_gone;
       default:       return 1'b1;
     endcase
+  endfunction
+
+  // Position of an older store queue entry from its index. It lies within one
+  // lap before the load's recorded position, and an equal index is a whole lap
+  // behind.
+  function automatic sq_pos_t older_pos(logic [SQ_IDX_W-1:0] id, sq_pos_t load_pos);
+    sq_pos_t pos;
+    pos.idx  = id;
+    pos.wrap = (id < load_pos.idx) ? load_pos.wrap : !load_pos.wrap;
+    return pos;
   endfunction
 
   //--------------------------------------------------------------------
@@ -148,13 +163,31 @@ module sp_load_queue_wait
     end
   end
 
-  // Wake-up, from levels every cycle and at the report itself
+  // Wake-up, from levels every cycle and at the report itself. The atomic
+  // wait compares against the head, so a freed entry that a younger store
+  // has taken again never looks like the atomic.
+  logic [N-1:0] atomic_gone;
+  logic [N-1:0] report_atomic_gone;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      atomic_gone[i] = sq_older(older_pos(wait_id_r[i], i_sq_pos[i]), i_sq_head);
+      report_atomic_gone[i] = 1'b0;
+      for (int unsigned p = 0; p < LD_PIPES; p++) begin
+        if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
+          report_atomic_gone[i] = sq_older(older_pos(i_report[p].wait_id, i_sq_pos[i]), i_sq_head);
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       o_wake[i] = wait_over(
         reason_r[i],
         wait_id_r[i],
         held_nxt[i],
+        atomic_gone[i],
         i_tlb_miss_busy,
         i_fb_busy,
         i_fb_full,
@@ -167,6 +200,7 @@ module sp_load_queue_wait
             i_report[p].reason,
             i_report[p].wait_id,
             held_nxt[i],
+            report_atomic_gone[i],
             i_tlb_miss_busy,
             i_fb_busy,
             i_fb_full,

@@ -15,9 +15,11 @@ sp_dispatch.sv
 sp_dtlb.sv
 sp_load_pipe.sv
 sp_load_pipe_align.sv
+sp_load_pipe_wb.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
 sp_load_queue_perf.sv
+sp_load_queue_replay.sv
 sp_load_queue_viol.sv
 sp_load_queue_wait.sv
 sp_mdp.sv

@@ -448,6 +448,8 @@ module sp_lsu
         .o_exec            (lq_exec[p]),
         .o_report          (lq_report[p]),
         .o_lq_wb           (lq_wb[p]),
+        .i_atomic_wb       ('0),
+        .o_atomic_wb_ack   (),
         .o_wb_valid        (o_wb_valid[p]),
         .o_wb_lq_idx       (o_wb_lq_idx[p]),
         .o_wb_age          (o_wb_age[p]),

@@ -101,6 +101,8 @@ module tb_load_mark;
       .o_exec            (exec[0]),
       .o_report          (report[0]),
       .o_lq_wb           (lq_wb[0]),
+      .i_atomic_wb       ('0),
+      .o_atomic_wb_ack   (),
       .o_wb_valid        (wb_valid),
       .o_wb_lq_idx       (wb_lq_idx),
       .o_wb_age          (wb_age),

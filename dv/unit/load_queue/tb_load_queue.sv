@@ -136,6 +136,9 @@ module tb_load_queue;
     sq_pos_t    dep_pos;
     bit         rel_wait;
     sq_pos_t    rel_pos;
+    bit         atomic_wait;
+    sq_pos_t    atomic_pos;
+    int         replay_cycle;
   } load_t;
 
   load_t ld[int];
@@ -162,6 +165,8 @@ module tb_load_queue;
   int holds_seen;
   int performed_loads;
   int reexec_sent;
+  int atomic_sleeps;
+  int atomic_report_wakes;
 
   // Expectations for the registered outputs of the next cycle
   bit exp_viol_valid;
@@ -249,6 +254,8 @@ module tb_load_queue;
     sq_pos_t     src_oldest;
     bit          late_wb;
     bit          marked;
+    bit          atomic;
+    sq_pos_t     atomic_pos;
   } op_t;
 
   op_t pipe_ops[LD_PIPES][$];
@@ -433,6 +440,7 @@ module tb_load_queue;
       if (ld[s].dep_wait && (sq_addr_valid[ld[s].dep_pos.idx] || sq_before(ld[s].dep_pos, sq_head)))
         ld[s].dep_wait = 0;
       if (ld[s].rel_wait && sq_before(ld[s].rel_pos, sq_head)) ld[s].rel_wait = 0;
+      if (ld[s].atomic_wait && sq_before(ld[s].atomic_pos, sq_head)) ld[s].atomic_wait = 0;
     end
   endtask
 
@@ -458,7 +466,14 @@ module tb_load_queue;
         end
         OUT_SLEEP: begin
           ld[s].sleeping = 1;
-          ld[s].reason = report_op[p].hold != WAIT_NONE ? report_op[p].hold : WAIT_NONE;
+          ld[s].reason   = report[p].reason;
+          // The atomic's entry may already be gone in the cycle of the report
+          if (report[p].reason == WAIT_ATOMIC) begin
+            ld[s].atomic_pos  = report_op[p].atomic_pos;
+            ld[s].atomic_wait = !sq_before(report_op[p].atomic_pos, sq_head);
+            atomic_sleeps++;
+            if (!ld[s].atomic_wait) atomic_report_wakes++;
+          end
           ld[s].executed[0] = 0;
           ld[s].executed[1] = 0;
           ld[s].marked = 0;
@@ -634,6 +649,9 @@ module tb_load_queue;
     l.dep_pos = '0;
     l.rel_wait = 0;
     l.rel_pos = '0;
+    l.atomic_wait = 0;
+    l.atomic_pos = '0;
+    l.replay_cycle = -1;
     l.age = next_age;
     next_age = (next_age + 1 + $urandom_range(1)) % 512;
     l.pos = tail_pos;
@@ -706,9 +724,31 @@ module tb_load_queue;
         sq_next(sq_head_m, $urandom_range(sq_count(sq_head_m, ld[s].sq_pos) - 1)) : sq_head_m;
     op.late_wb = directed ? 1'b0 : 1'($urandom_range(1));
     op.marked = 0;
-    ld[s].in_pipe = 1;
+
+    // A sleep behind an older LR, SC or AMO, one that the head may pass
+    // before the report
+    op.atomic = 0;
+    op.atomic_pos = '0;
+    if (force_atomic && hold == WAIT_NONE) begin
+      op.outcome = OUT_SLEEP;
+      op.atomic = 1;
+      op.atomic_pos = force_atomic_pos;
+      force_atomic = 0;
+    end else if (op.outcome == OUT_SLEEP && hold == WAIT_NONE && $urandom_range(
+            1
+        ) == 0 && sq_count(
+            sq_head_m, ld[s].sq_pos
+        ) > 0) begin
+      op.atomic = 1;
+      op.atomic_pos = sq_next(
+          sq_head_m,
+          $urandom_range(
+              sq_count(sq_head_m, ld[s].sq_pos) > 2 ? 2 : sq_count(sq_head_m, ld[s].sq_pos) - 1)
+      );
+    end
+    ld[s].in_pipe  = 1;
     ld[s].sleeping = 0;
-    ld[s].issued = 1;
+    ld[s].issued   = 1;
     pipe_ops[p].push_back(op);
     if (ld[s].split) half1_busy[p] = s;
   endtask
@@ -735,6 +775,8 @@ module tb_load_queue;
           continue;
         end
         if (ld[s].rel_wait || ld[s].dep_wait) fail($sformatf("load %0d replayed while held", s));
+        if (ld[s].atomic_wait) fail($sformatf("load %0d replayed before its atomic left", s));
+        ld[s].replay_cycle = cycle;
         if (replay[p].info.age != age_t'(ld[s].age)) fail("replay candidate carries the wrong age");
         replay_take[p] = 1'b1;
         start_op(p, s, WAIT_NONE);
@@ -811,8 +853,10 @@ module tb_load_queue;
           report[p].valid = 1'b1;
           report[p].lq_idx = ld[s].pos.idx;
           report[p].outcome = op.outcome;
-          report[p].reason = op.outcome == OUT_SLEEP ? op.hold : WAIT_NONE;
-          report[p].wait_id = '0;
+          report[p].reason = op.outcome != OUT_SLEEP ? WAIT_NONE :
+              op.hold != WAIT_NONE ? op.hold : op.atomic ? WAIT_ATOMIC : WAIT_NONE;
+          report[p].wait_id = op.outcome == OUT_SLEEP && op.hold == WAIT_NONE && op.atomic ?
+              op.atomic_pos.idx : '0;
           report[p].src_cache = op.src_cache;
           report[p].src_oldest = op.src_oldest;
           report[p].marked = op.marked;
@@ -909,7 +953,9 @@ module tb_load_queue;
       st = sq_next(sq_head_m, $urandom_range(sq_count(sq_head_m, sq_tail_m) - 1));
       st_addr_known[st.idx] = 1'b1;
     end
-    if ($urandom_range(
+    if (head_hold) begin
+      if (cycle == head_step_cycle) sq_head_m = sq_next(sq_head_m, 1);
+    end else if ($urandom_range(
             2
         ) == 0 && sq_count(
             sq_head_m, limit
@@ -931,6 +977,10 @@ module tb_load_queue;
   //--------------------------------------------------------------------
 
   // Directed tests force these for the next cycle
+  bit force_atomic;
+  sq_pos_t force_atomic_pos;
+  bit head_hold;
+  int head_step_cycle;
   int force_mark;
   line_addr_t force_mark_line;
   int force_reexec;
@@ -1294,6 +1344,40 @@ module tb_load_queue;
     drain_all();
   endtask
 
+  // A load sleeps behind an atomic at the store queue head and replays two
+  // cycles after the later of its report and the head passing the atomic:
+  // the head passes it before the report, in the report's cycle, one cycle
+  // later or several cycles later.
+  task automatic directed_atomic_wait();
+    int delays[4] = '{-2, 0, 1, 5};
+    head_hold = 1;
+    for (int k = 0; k < 4; k++) begin
+      int a;
+      int rc;
+      int want;
+      while (sq_count(sq_head_m, sq_tail_m) < 2) random_cycle(0);
+      dispatch_group('{0}, '{ORD_NONE}, a);
+      force_atomic = 1;
+      force_atomic_pos = sq_head_m;
+      want_issue = a;
+      random_cycle(0);
+      rc = cycle + 4;
+      head_step_cycle = rc + delays[k];
+      for (int i = 0; i < 16 && ld[a].replay_cycle < 0; i++) random_cycle(0);
+      want = (head_step_cycle > rc ? head_step_cycle : rc) + 2;
+      if (ld[a].replay_cycle != want) begin
+        fail($sformatf(
+             "atomic wait, head step %0d cycles after the report: replay in cycle %0d, expected %0d",
+             delays[k],
+             ld[a].replay_cycle,
+             want
+             ));
+      end
+      drain_all();
+    end
+    head_hold = 0;
+  endtask
+
   task automatic drain_all();
     for (int i = 0; i < 400 && lq_list.size() > 0; i++) random_cycle(0);
     if (lq_list.size() > 0) fail("directed loads never left the queue");
@@ -1322,6 +1406,9 @@ module tb_load_queue;
     force_mark = 0;
     force_reexec = -1;
     force_flush = -1;
+    force_atomic = 0;
+    head_hold = 0;
+    head_step_cycle = -1;
   endtask
 
   task automatic do_reset();
@@ -1367,6 +1454,8 @@ module tb_load_queue;
     holds_seen = 0;
     performed_loads = 0;
     reexec_sent = 0;
+    atomic_sleeps = 0;
+    atomic_report_wakes = 0;
     checker_on = 0;
     clear_inputs();
     sq_head = '0;
@@ -1388,6 +1477,7 @@ module tb_load_queue;
     directed_older_marked();
     directed_acquire();
     directed_reexec();
+    directed_atomic_wait();
 
     set_knobs(0);
     for (int i = 0; i < int'(RANDOM_CYCLES); i++) begin
@@ -1409,8 +1499,10 @@ module tb_load_queue;
     $display(
         "tb_load_queue: %0d violations: %0d store, %0d same line, %0d acquire, %0d re-execution",
         viol_reports, viol_store, viol_same_line, viol_acquire, viol_reexec);
+    $display("tb_load_queue: %0d sleeps behind an atomic, %0d of them woken at the report",
+             atomic_sleeps, atomic_report_wakes);
     if (performed_loads < 2000 || viol_same_line < 10 || viol_acquire < 10 || viol_reexec < 10 ||
-        viol_store < 10 || holds_seen < 50) begin
+        viol_store < 10 || holds_seen < 50 || atomic_sleeps < 50 || atomic_report_wakes < 5) begin
       fail("random traffic too thin to mean anything");
     end
     if (errors != 0) $fatal(1, "tb_load_queue: %0d errors", errors);

@@ -1,0 +1,185 @@
+// Load pipe writeback register and its writers.
+//
+// Stage 4 writes first. A hit or a fault in stage 3 writes when stage 4 does
+// not, and otherwise moves on to write from stage 4 a cycle later. The atomics
+// unit's result, on pipe 0 only, takes the register in any cycle stage 4 leaves
+// free, ahead of stage 3. Its writeback has load queue index zero and makes no
+// load queue event.
+module sp_load_pipe_wb
+  import sp_lsu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Stage 3: a hit or fault that may write now
+    input  logic                      i_s3_valid,
+    input  logic                      i_s3_plain,
+    input  logic                      i_s3_split,
+    input  logic                      i_s3_half,
+    input  logic       [LQ_IDX_W-1:0] i_s3_lq_idx,
+    // The writeback uses only some of a load's static fields
+    // verilator lint_off UNUSEDSIGNAL
+    input  lq_static_t                i_s3_info,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       [         2:0] i_s3_offset,
+    input  xdata_t                    i_s3_cache_data,
+    input  logic                      i_s3_fault,
+    input  cause_e                    i_s3_cause,
+    input  va_t                       i_s3_tval,
+    input  line_addr_t                i_s3_line,
+    output logic                      o_s3_wb,
+
+    // Half 0 of a split load in stage 4, beside its half 1 in stage 3
+    input ld_outcome_e i_h0_outcome,
+    input xdata_t      i_h0_data,
+    input cause_e      i_h0_cause,
+    input va_t         i_h0_tval,
+
+    // Stage 4 writeback
+    input logic                      i_s4_wb,
+    input logic       [LQ_IDX_W-1:0] i_s4_lq_idx,
+    // verilator lint_off UNUSEDSIGNAL
+    input lq_static_t                i_s4_info,
+    // verilator lint_on UNUSEDSIGNAL
+    input xdata_t                    i_s4_data,
+    input logic                      i_s4_fault,
+    input cause_e                    i_s4_cause,
+    input va_t                       i_s4_tval,
+    input line_addr_t                i_s4_line,
+    input logic                      i_s4_split,
+
+    // Atomics unit
+    input  atomic_wb_t i_atomic_wb,
+    output logic       o_atomic_wb_ack,
+
+    // Load queue and core
+    output lq_wb_t                o_lq_wb,
+    output logic                  o_wb_valid,
+    output logic   [LQ_IDX_W-1:0] o_wb_lq_idx,
+    output age_t                  o_wb_age,
+    output rd_t                   o_wb_rd,
+    output xdata_t                o_wb_data,
+    output logic                  o_wb_fault,
+    output cause_e                o_wb_cause,
+    output va_t                   o_wb_tval
+);
+
+  function automatic logic acquire_class(ord_class_e ord);
+    return ord == ORD_ACQ_PC || ord == ORD_ACQ_SC || ord == ORD_ACQ_REL;
+  endfunction
+
+  // Stage 3 writer
+  //
+  // Half 1 of a split load finishes here too when half 0, now in stage 4, is
+  // done or faulted, so line-crossing hits do not hold up the hits behind them.
+  logic   s3_h0_fault;
+  logic   s3_wb_ready;
+  xdata_t s3_data;
+
+  assign s3_h0_fault = i_h0_outcome == OUT_FAULT;
+
+  always_comb begin
+    s3_wb_ready = 1'b0;
+    if (i_s3_valid) begin
+      if (!i_s3_split) begin
+        s3_wb_ready = i_s3_plain;
+      end else if (i_s3_half) begin
+        s3_wb_ready = s3_h0_fault || (i_h0_outcome == OUT_DONE && i_s3_plain);
+      end
+    end
+  end
+
+  assign o_atomic_wb_ack = i_atomic_wb.valid && !i_s4_wb;
+  assign o_s3_wb = s3_wb_ready && !i_s4_wb && !o_atomic_wb_ack;
+
+  sp_load_pipe_align u_s3_align (
+      .i_word0 (i_s3_split ? i_h0_data : i_s3_cache_data),
+      .i_word1 (i_s3_cache_data),
+      .i_offset(i_s3_offset),
+      .i_size  (i_s3_info.size),
+      .i_sign  (i_s3_info.sign),
+      .o_data  (s3_data)
+  );
+
+  // Register
+  logic       wb_valid_r;
+  logic       wb_atomic_r;
+  line_addr_t wb_line_r;
+  logic       wb_split_r;
+  logic       wb_acquire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r  <= 1'b0;
+      wb_atomic_r <= 1'b0;
+    end else begin
+      wb_valid_r  <= o_s3_wb || i_s4_wb || o_atomic_wb_ack;
+      wb_atomic_r <= o_atomic_wb_ack;
+    end
+  end
+
+  // Line and class for the load queue's searches, beside the data path
+  always_ff @(posedge i_clk) begin
+    if (i_s4_wb) begin
+      wb_line_r    <= i_s4_line;
+      wb_split_r   <= i_s4_split;
+      wb_acquire_r <= acquire_class(i_s4_info.ord);
+    end else if (o_s3_wb) begin
+      wb_line_r    <= i_s3_line;
+      wb_split_r   <= i_s3_split;
+      wb_acquire_r <= acquire_class(i_s3_info.ord);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s4_wb) begin
+      o_wb_lq_idx <= i_s4_lq_idx;
+      o_wb_age    <= i_s4_info.age;
+      o_wb_rd     <= i_s4_info.rd;
+      o_wb_data   <= i_s4_data;
+      o_wb_fault  <= i_s4_fault;
+      o_wb_cause  <= i_s4_cause;
+      o_wb_tval   <= i_s4_tval;
+    end else if (o_atomic_wb_ack) begin
+      o_wb_lq_idx <= '0;
+      o_wb_age    <= i_atomic_wb.age;
+      o_wb_rd     <= i_atomic_wb.rd;
+      o_wb_data   <= i_atomic_wb.data;
+      o_wb_fault  <= i_atomic_wb.fault;
+      o_wb_cause  <= i_atomic_wb.cause;
+      o_wb_tval   <= i_atomic_wb.tval;
+    end else if (o_s3_wb) begin
+      o_wb_lq_idx <= i_s3_lq_idx;
+      o_wb_age    <= i_s3_info.age;
+      o_wb_rd     <= i_s3_info.rd;
+      o_wb_data   <= s3_data;
+      if (i_s3_split && s3_h0_fault) begin
+        o_wb_fault <= 1'b1;
+        o_wb_cause <= i_h0_cause;
+        o_wb_tval  <= i_h0_tval;
+      end else begin
+        o_wb_fault <= i_s3_fault;
+        o_wb_cause <= i_s3_cause;
+        o_wb_tval  <= i_s3_tval;
+      end
+    end
+  end
+
+  assign o_wb_valid = wb_valid_r;
+
+  assign o_lq_wb.valid = wb_valid_r && !wb_atomic_r;
+  assign o_lq_wb.fault = o_wb_fault;
+  assign o_lq_wb.lq_idx = o_wb_lq_idx;
+  assign o_lq_wb.age = o_wb_age;
+  assign o_lq_wb.line = wb_line_r;
+  assign o_lq_wb.split = wb_split_r;
+  assign o_lq_wb.acquire = wb_acquire_r;
+
+`ifndef SYNTHESIS
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_s3_wb, i_s4_wb, o_atomic_wb_ack}
+  ));
+`endif
+
+endmodule

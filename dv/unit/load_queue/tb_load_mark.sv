@@ -39,6 +39,16 @@ module tb_load_mark;
   logic wb_valid;
   logic [LQ_IDX_W-1:0] wb_lq_idx;
   age_t wb_age;
+  rd_t wb_rd;
+  xdata_t wb_data;
+  logic wb_fault;
+  cause_e wb_cause;
+  va_t wb_tval;
+
+  // Atomics unit result and forwarding that sends loads to stage 4
+  atomic_wb_t atomic_wb;
+  logic atomic_ack;
+  logic fwd_hit;
 
   // Pipe surroundings: translation off, every lookup a hit
   tlb_req_t tlb_req;
@@ -51,9 +61,14 @@ module tb_load_mark;
   ld_miss_rsp_t miss_rsp;
   xlate_ctrl_t xlate;
 
-  assign xlate = '0;
+  assign xlate  = '0;
   assign dc_rsp = '{hit: 1'b1, way: '0, state: MESI_E, data: 64'h0123_4567_89ab_cdef};
-  assign fwd_rsp = '0;
+  always_comb begin
+    fwd_rsp = '0;
+    fwd_rsp.fwd_mask = 8'h0f;
+    fwd_rsp.fwd_data = 64'h0000_0000_5555_5555;
+    fwd_rsp.any_store = 1'b1;
+  end
   assign miss_rsp = '{ack: 1'b1, full: 1'b0, installed: 1'b0, fb_id: '0};
 
   always_comb begin
@@ -93,7 +108,7 @@ module tb_load_mark;
       .o_dc_s2_tag       (),
       .i_dc_rsp          (dc_rsp),
       .o_fwd_req         (fwd_req),
-      .i_fwd_hit         (1'b0),
+      .i_fwd_hit         (fwd_hit),
       .i_fwd_rsp         (fwd_rsp),
       .o_miss_req        (miss_req),
       .i_miss_rsp        (miss_rsp),
@@ -101,16 +116,16 @@ module tb_load_mark;
       .o_exec            (exec[0]),
       .o_report          (report[0]),
       .o_lq_wb           (lq_wb[0]),
-      .i_atomic_wb       ('0),
-      .o_atomic_wb_ack   (),
+      .i_atomic_wb       (atomic_wb),
+      .o_atomic_wb_ack   (atomic_ack),
       .o_wb_valid        (wb_valid),
       .o_wb_lq_idx       (wb_lq_idx),
       .o_wb_age          (wb_age),
-      .o_wb_rd           (),
-      .o_wb_data         (),
-      .o_wb_fault        (),
-      .o_wb_cause        (),
-      .o_wb_tval         ()
+      .o_wb_rd           (wb_rd),
+      .o_wb_data         (wb_data),
+      .o_wb_fault        (wb_fault),
+      .o_wb_cause        (wb_cause),
+      .o_wb_tval         (wb_tval)
   );
 
   sp_load_queue #(
@@ -182,6 +197,8 @@ module tb_load_mark;
     issue_lq_idx = '0;
     issue_base = '0;
     retire_age = '0;
+    atomic_wb = '0;
+    fwd_hit = 1'b0;
     rst_n = 1'b0;
     repeat (3) step();
     rst_n = 1'b1;
@@ -259,6 +276,94 @@ module tb_load_mark;
     cases++;
   endtask
 
+  // Atomic writeback on pipe 0: eight loads issue back to back, some of them
+  // forwarded so that they leave from stage 4, and the atomics unit offers its
+  // result from a given cycle on. The result must be acknowledged within a few
+  // cycles and appear on the port the cycle after, with load queue index zero
+  // and no load queue event, while every load still writes back exactly once.
+  task automatic run_atomic_case(int delay, int fwd_seed);
+    localparam int LOADS = 8;
+    int next_load;
+    int offer_cycle;
+    int ack_cycle;
+    bit offered_prev;
+    int wb_count[LOADS];
+    do_reset();
+    for (int i = 0; i < LOADS; i++) begin
+      dispatch(i % 4, i, 10 + i, ORD_NONE, SIZE_D);
+      if (i % 4 == 3) begin
+        step();
+        alloc = '0;
+      end
+    end
+    step();
+    foreach (wb_count[i]) wb_count[i] = 0;
+    next_load = 0;
+    offer_cycle = -1;
+    ack_cycle = -1;
+    offered_prev = 0;
+    for (int c = 0; c < 40; c++) begin
+      // This cycle's inputs
+      issue_valid = next_load < LOADS && issue_ready;
+      issue_lq_idx = LQ_IDX_W'(next_load);
+      issue_base = xdata_t'(LINE_BASE + 8 * next_load);
+      fwd_hit = ((fwd_seed >> (c % 16)) & 1) != 0;
+      atomic_wb = '0;
+      if (c >= delay && ack_cycle < 0) begin
+        atomic_wb = '{
+            valid: 1'b1,
+            age: age_t'(5),
+            rd: rd_t'(8'h5a),
+            data: 64'hfeed_0000_0000_0001,
+            fault: 1'b0,
+            cause: CAUSE_LD_ACCESS,
+            tval: '0
+        };
+        if (offer_cycle < 0) offer_cycle = c;
+      end
+      if (offered_prev && issue_ready)
+        fail($sformatf("atomic delay %0d: issue ready while offered", delay));
+      #2;
+      if (atomic_ack && !atomic_wb.valid) fail("atomic acknowledge without a request");
+      if (atomic_ack) ack_cycle = c;
+      offered_prev = atomic_wb.valid && !atomic_ack;
+      if (issue_valid) next_load++;
+      step();
+
+      // The register as this cycle's edge left it
+      if (wb_valid && ack_cycle == c) begin
+        if (wb_lq_idx != 0 || wb_age != 5 || wb_rd != 8'h5a || wb_data != 64'hfeed_0000_0000_0001 ||
+            wb_fault) begin
+          fail($sformatf("atomic delay %0d: writeback fields", delay));
+        end
+        if (lq_wb[0].valid)
+          fail($sformatf("atomic delay %0d: load queue event for the atomic", delay));
+      end else if (ack_cycle == c) begin
+        fail($sformatf("atomic delay %0d: no writeback after the acknowledge", delay));
+      end else if (wb_valid) begin
+        if (!lq_wb[0].valid) fail("load writeback without a load queue event");
+        if (int'(wb_lq_idx) < LOADS) wb_count[int'(wb_lq_idx)]++;
+        else fail("writeback of an unknown load");
+      end
+    end
+    issue_valid = 1'b0;
+    atomic_wb   = '0;
+    if (ack_cycle < 0) fail($sformatf("atomic delay %0d: never acknowledged", delay));
+    else if (ack_cycle - offer_cycle > 6) begin
+      fail($sformatf(
+           "atomic delay %0d: acknowledged %0d cycles after the offer",
+           delay,
+           ack_cycle - offer_cycle
+           ));
+    end
+    foreach (wb_count[i]) begin
+      if (wb_count[i] != 1) begin
+        fail($sformatf("atomic delay %0d: load %0d written back %0d times", delay, i, wb_count[i]));
+      end
+    end
+    cases++;
+  endtask
+
   initial begin
     errors = 0;
     cases  = 0;
@@ -276,6 +381,13 @@ module tb_load_mark;
     for (int d = 0; d <= 8; d++) begin
       run_case("split, first line", LINE_BASE + 60, SIZE_D, d, LINE_BASE >> 6, d >= 2);
       run_case("split, second line", LINE_BASE + 60, SIZE_D, d, (LINE_BASE >> 6) + 1, d >= 3);
+    end
+
+    for (int d = 0; d <= 10; d++) begin
+      run_atomic_case(d, 0);
+      run_atomic_case(d, 'hffff);
+      run_atomic_case(d, 'h5a5a);
+      run_atomic_case(d, 'h3333);
     end
 
     $display("tb_load_mark: %0d cases", cases);

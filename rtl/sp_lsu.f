@@ -15,9 +15,11 @@ sp_dispatch.sv
 sp_dtlb.sv
 sp_load_pipe.sv
 sp_load_pipe_align.sv
+sp_load_pipe_wb.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
 sp_load_queue_perf.sv
+sp_load_queue_replay.sv
 sp_load_queue_viol.sv
 sp_load_queue_wait.sv
 sp_mdp.sv
@@ -28,6 +30,8 @@ sp_ordering.sv
 sp_sta_pipe.sv
 sp_store_drain.sv
 sp_store_queue.sv
+sp_store_queue_cmpl.sv
 sp_store_queue_count.sv
 sp_store_queue_fwd.sv
+sp_store_queue_head.sv
 sp_lsu.sv

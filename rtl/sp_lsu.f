@@ -22,6 +22,7 @@ sp_load_queue_viol.sv
 sp_load_queue_wait.sv
 sp_mdp.sv
 sp_miss_unit.sv
+sp_miss_unit_alloc.sv
 sp_miss_unit_snoop.sv
 sp_miss_unit_wb.sv
 sp_ordering.sv

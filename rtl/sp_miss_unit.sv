@@ -1,10 +1,10 @@
 // Fill buffers and the L2 request node
 //
-// Load misses and the drain's ownership requests share the fill buffers, one
-// buffer per line, so a second miss on a line merges into the buffer that is
-// already there. A buffer sends its Get or Upgrade, collects the two response
-// beats in flops, hands the line to the line pipe and sends CompAck once the
-// install is done. Dirty victims go to the write-back buffer, and a Get for a
+// Load misses and the ownership requests of the drain and the atomics unit
+// share the fill buffers, one buffer per line, so a second request on a line
+// merges into the buffer that is already there. A buffer sends its Get or
+// Upgrade, collects the two response beats in flops, hands the line to the
+// line pipe and sends CompAck once the install is done. Dirty victims go to the write-back buffer, and a Get for a
 // line that sits there waits in its fill buffer until the PutAck. Snoops are
 // taken one at a time through the line pipe; a line the cache no longer
 // holds is answered from the write-back buffer or with SnoopAck.
@@ -22,10 +22,13 @@ module sp_miss_unit
     input  ld_miss_req_t [LD_PIPES-1:0] i_ld_miss,
     output ld_miss_rsp_t [LD_PIPES-1:0] o_ld_miss_rsp,
 
-    // Ownership requests from the drain
+    // Ownership requests from the drain and the atomics unit
     input  own_req_t i_own_req,
     output logic     o_own_ack,
     output fb_id_t   o_own_fb_id,
+    input  own_req_t i_atomic_own_req,
+    output logic     o_atomic_own_ack,
+    output fb_id_t   o_atomic_own_fb_id,
 
     // Line pipe
     output install_req_t o_install,
@@ -82,8 +85,7 @@ module sp_miss_unit
   localparam int unsigned WB_W = (WB_ENTRIES > 1) ? $clog2(WB_ENTRIES) : 1;
   localparam int unsigned WB_COUNT_W = $clog2(WB_MAX + 1);
   localparam int unsigned FB_COUNT_W = $clog2(FILL_BUFFERS + 1);
-  localparam int unsigned REQUESTERS = LD_PIPES + 1;
-  localparam int unsigned OWN = LD_PIPES;
+  localparam int unsigned REQUESTERS = LD_PIPES + 2;
 
   // PutM ids sit above the fill buffer ids
   localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
@@ -159,115 +161,44 @@ module sp_miss_unit
     end
   end
 
-  // Requesters: the load pipes, then the drain
-  logic       [REQUESTERS-1:0]                   rq_valid;
-  line_addr_t [REQUESTERS-1:0]                   rq_line;
-  logic       [REQUESTERS-1:0][FILL_BUFFERS-1:0] rq_match;
-  logic       [REQUESTERS-1:0]                   rq_share;
-  logic       [REQUESTERS-1:0][             1:0] rq_share_src;
-  logic       [REQUESTERS-1:0]                   rq_need;
-  logic       [REQUESTERS-1:0][             1:0] rq_rank;
-  logic       [REQUESTERS-1:0]                   rq_alloc;
-  logic       [REQUESTERS-1:0]                   rq_ok;
-  fb_idx_t    [REQUESTERS-1:0]                   rq_own_id;
-  fb_idx_t    [REQUESTERS-1:0]                   rq_id;
-  logic       [REQUESTERS-1:0]                   rq_wb_hold;
+  // Requesters: the load pipes, the drain, then the atomics unit
+  logic       [REQUESTERS-1:0] alloc;
+  fb_idx_t    [REQUESTERS-1:0] alloc_id;
+  logic       [REQUESTERS-1:0] alloc_hold;
+  line_addr_t [REQUESTERS-1:0] alloc_line;
+  l2_req_op_e [REQUESTERS-1:0] alloc_op;
+  way_t       [REQUESTERS-1:0] alloc_way;
 
-  always_comb begin
-    for (int unsigned r = 0; r < LD_PIPES; r++) begin
-      rq_valid[r] = i_ld_miss[r].valid;
-      rq_line[r]  = i_ld_miss[r].line;
-    end
-    rq_valid[OWN] = i_own_req.valid;
-    rq_line[OWN]  = i_own_req.line;
-  end
-
-  // Two free buffers a cycle: the lowest and the highest
-  fb_idx_t alloc_id[2];
-  logic    alloc_avail[2];
-
-  always_comb begin
-    alloc_id[0]    = '0;
-    alloc_id[1]    = '0;
-    alloc_avail[0] = 1'b0;
-    for (int f = FILL_BUFFERS - 1; f >= 0; f--) begin
-      if (fb_free[f]) begin
-        alloc_id[0]    = FB_W'(f);
-        alloc_avail[0] = 1'b1;
-      end
-    end
-    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-      if (fb_free[f]) begin
-        alloc_id[1] = FB_W'(f);
-      end
-    end
-    alloc_avail[1] = alloc_avail[0] && (alloc_id[1] != alloc_id[0]);
-  end
-
-  // Match, share and allocate
-  always_comb begin
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-        rq_match[r][f] = rq_valid[r] && fb_live[f] && line_r[f] == rq_line[r];
-      end
-
-      // A requester on the line of an earlier one in this cycle shares its answer
-      rq_share[r]     = 1'b0;
-      rq_share_src[r] = '0;
-      for (int j = int'(r) - 1; j >= 0; j--) begin
-        if (rq_valid[j] && rq_line[j] == rq_line[r]) begin
-          rq_share[r]     = 1'b1;
-          rq_share_src[r] = 2'(j);
-        end
-      end
-
-      rq_need[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]);
-
-      rq_wb_hold[r] = i_evict.valid && i_evict.dirty && i_evict.line == rq_line[r];
-      for (int unsigned w = 0; w < WB_ENTRIES; w++) begin
-        rq_wb_hold[r] = rq_wb_hold[r] || (wb_held[w] && wb_line[w] == rq_line[r]);
-      end
-    end
-
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      rq_rank[r] = '0;
-      for (int unsigned j = 0; j < r; j++) begin
-        rq_rank[r] = rq_rank[r] + 2'(rq_need[j]);
-      end
-      rq_alloc[r] = rq_need[r] && ((rq_rank[r] == 2'd0) ? alloc_avail[0] :
-                                   (rq_rank[r] == 2'd1) ? alloc_avail[1] : 1'b0);
-
-      rq_own_id[r] = (rq_rank[r] == 2'd0) ? alloc_id[0] : alloc_id[1];
-      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-        if (rq_match[r][f]) begin
-          rq_own_id[r] = FB_W'(f);
-        end
-      end
-    end
-
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      rq_ok[r] = rq_valid[r] && (|rq_match[r] || rq_alloc[r]);
-      rq_id[r] = rq_own_id[r];
-      for (int unsigned j = 0; j < r; j++) begin
-        if (rq_share[r] && rq_share_src[r] == 2'(j)) begin
-          rq_ok[r] = |rq_match[j] || rq_alloc[j];
-          rq_id[r] = rq_own_id[j];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < LD_PIPES; r++) begin
-      o_ld_miss_rsp[r].ack       = rq_ok[r];
-      o_ld_miss_rsp[r].full      = rq_valid[r] && !rq_ok[r];
-      o_ld_miss_rsp[r].installed = rq_ok[r] && fb_installed[rq_id[r]];
-      o_ld_miss_rsp[r].fb_id     = FB_ID_W'(rq_id[r]);
-    end
-  end
-
-  assign o_own_ack   = rq_ok[OWN];
-  assign o_own_fb_id = FB_ID_W'(rq_id[OWN]);
+  sp_miss_unit_alloc #(
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WB_ENTRIES  (WB_ENTRIES),
+      .LD_PIPES    (LD_PIPES)
+  ) u_alloc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ld_miss         (i_ld_miss),
+      .o_ld_miss_rsp     (o_ld_miss_rsp),
+      .i_own_req         (i_own_req),
+      .o_own_ack         (o_own_ack),
+      .o_own_fb_id       (o_own_fb_id),
+      .i_atomic_own_req  (i_atomic_own_req),
+      .o_atomic_own_ack  (o_atomic_own_ack),
+      .o_atomic_own_fb_id(o_atomic_own_fb_id),
+      .i_fb_live         (fb_live),
+      .i_fb_free         (fb_free),
+      .i_fb_installed    (fb_installed),
+      .i_fb_line         (line_r),
+      .i_wb_held         (wb_held),
+      .i_wb_line         (wb_line),
+      .i_evict_dirty     (i_evict.valid && i_evict.dirty),
+      .i_evict_line      (i_evict.line),
+      .o_alloc           (alloc),
+      .o_alloc_id        (alloc_id),
+      .o_alloc_hold      (alloc_hold),
+      .o_alloc_line      (alloc_line),
+      .o_alloc_op        (alloc_op),
+      .o_alloc_way       (alloc_way)
+  );
 
   // Request channel: one Get or one two-beat PutM at a time
   logic    req_valid_r;
@@ -588,8 +519,8 @@ module sp_miss_unit
 
     // New buffers
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      if (rq_alloc[r]) begin
-        state_nxt[rq_own_id[r]] = rq_wb_hold[r] ? FB_HOLD : FB_REQ;
+      if (alloc[r]) begin
+        state_nxt[alloc_id[r]] = alloc_hold[r] ? FB_HOLD : FB_REQ;
       end
     end
   end
@@ -619,15 +550,10 @@ module sp_miss_unit
     end
 
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      if (rq_alloc[r]) begin
-        line_r[rq_own_id[r]] <= rq_line[r];
-        if (r == OWN) begin
-          op_r[rq_own_id[r]]  <= i_own_req.upgrade ? L2_UPGRADE : L2_GETM;
-          way_r[rq_own_id[r]] <= i_own_req.way;
-        end else begin
-          op_r[rq_own_id[r]]  <= L2_GETS;
-          way_r[rq_own_id[r]] <= '0;
-        end
+      if (alloc[r]) begin
+        line_r[alloc_id[r]] <= alloc_line[r];
+        op_r[alloc_id[r]]   <= alloc_op[r];
+        way_r[alloc_id[r]]  <= alloc_way[r];
       end
     end
   end
@@ -796,11 +722,6 @@ module sp_miss_unit
           !(fb_live[i] && fb_live[j] && line_r[i] == line_r[j]));
     end
   end
-
-  // An Upgrade is asked only for a line that is not in the write-back buffer
-  a_upgrade_not_in_writeback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rq_alloc[OWN] && i_own_req.upgrade |-> !rq_wb_hold[OWN]);
 
   // Matchable for two cycles after the install
   for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_linger

@@ -47,6 +47,9 @@ module tb_miss_unit
   own_req_t                    own_req;
   logic                        own_ack;
   fb_id_t                      own_fb_id;
+  own_req_t                    atomic_own_req;
+  logic                        atomic_own_ack;
+  fb_id_t                      atomic_own_fb_id;
   install_req_t                install;
   logic                        install_ready;
   logic                        install_done_valid;
@@ -96,6 +99,9 @@ module tb_miss_unit
       .i_own_req           (own_req),
       .o_own_ack           (own_ack),
       .o_own_fb_id         (own_fb_id),
+      .i_atomic_own_req    (atomic_own_req),
+      .o_atomic_own_ack    (atomic_own_ack),
+      .o_atomic_own_fb_id  (atomic_own_fb_id),
       .o_install           (install),
       .i_install_ready     (install_ready),
       .i_install_done_valid(install_done_valid),
@@ -314,6 +320,7 @@ module tb_miss_unit
     rst_n = 1'b0;
     ld_miss = '0;
     own_req = '0;
+    atomic_own_req = '0;
     evict = '0;
     rsp_valid = 1'b0;
     snp_valid = 1'b0;
@@ -356,6 +363,26 @@ module tb_miss_unit
     fb = int'(own_fb_id);
     step();
     own_req = '0;
+  endtask
+
+  task automatic atomic_own(line_addr_t line, bit upgrade, way_t way, output int fb);
+    int unsigned start = cycle;
+    atomic_own_req.valid   = 1'b1;
+    atomic_own_req.line    = line;
+    atomic_own_req.upgrade = upgrade;
+    atomic_own_req.way     = way;
+    #1;
+    while (!atomic_own_ack) begin
+      step();
+      #1;
+      if (cycle - start > TIMEOUT) begin
+        fail("atomic ownership request never taken");
+        break;
+      end
+    end
+    fb = int'(atomic_own_fb_id);
+    step();
+    atomic_own_req = '0;
   endtask
 
   task automatic expect_req(l2_req_op_e op, line_addr_t line, output req_msg_t msg);
@@ -696,6 +723,193 @@ module tb_miss_unit
     cases_run++;
   endtask
 
+  // The atomics unit's ownership requests: GetM from I, Upgrade from S with
+  // its way pinned, and no Get while the line is in the write-back buffer
+  task automatic case_atomic_ownership();
+    line_addr_t x = some_line(1);
+    line_addr_t y = some_line(2);
+    line_addr_t z = some_line(3);
+    line_data_t d0 = random_line();
+    line_data_t d1 = random_line();
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    do_reset();
+    atomic_own(x, 1'b0, '0, fb);
+    expect_req(L2_GETM, x, req);
+    if (int'(req.id) != fb) fail($sformatf("atomic GetM id %0d, fill buffer %0d", req.id, fb));
+    if (!fb_busy[fb]) fail("atomic fill buffer not busy");
+    respond(L2_DATA, fb, MESI_M, d0);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    if (!cache.exists(x) || cache[x].state != MESI_M || cache[x].data != d0) begin
+      fail("atomic GetM not installed in M with its data");
+    end
+    if (fb_busy[fb]) fail("atomic fill buffer busy after its install");
+
+    fill(y, MESI_S, d1);
+    atomic_own(y, 1'b1, way_t'(2), fb);
+    expect_req(L2_UPGRADE, y, req);
+    if (!pin[fb].valid || pin[fb].way != way_t'(2) || pin[fb].set != set_t'(y)) begin
+      fail("atomic Upgrade does not pin its way");
+    end
+    respond(L2_UPGRADE_ACK, fb, MESI_M, '0);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    if (!cache.exists(y) || cache[y].state != MESI_M || cache[y].data != d1) begin
+      fail("UpgradeAck did not leave the shared line in M");
+    end
+    if (pin[fb].valid) fail("pin left after the atomic Upgrade");
+
+    fill(z, MESI_E, d0);
+    cache[z].state = MESI_M;
+    cache[z].data = d1;
+    req_ready = 1'b0;
+    evict_line(z);
+    atomic_own(z, 1'b0, '0, fb);
+    req_ready = 1'b1;
+    expect_req(L2_PUTM, z, req);
+    if (req.data != d1) fail("PutM carries other data");
+    expect_quiet(10);
+    respond(L2_PUT_ACK, int'(req.id), MESI_I, '0);
+    expect_req(L2_GETM, z, req);
+    if (int'(req.id) != fb) fail("atomic GetM after PutAck from another buffer");
+    respond(L2_DATA, fb, MESI_M, d1);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // An atomic request merges into the buffer of its line, whether a load's
+  // or the drain's, also in the cycle the drain asks; it is refused once that
+  // buffer has installed
+  task automatic case_atomic_merge();
+    line_addr_t x = some_line(4);
+    line_addr_t y = some_line(5);
+    line_data_t d0 = random_line();
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    int fb2;
+    int stalled;
+    do_reset();
+    load_miss(x, fb);
+    atomic_own(x, 1'b0, '0, fb2);
+    if (fb2 != fb) fail($sformatf("atomic request on %0d, the line's buffer is %0d", fb2, fb));
+    expect_req(L2_GETS, x, req);
+    respond(L2_DATA, fb, MESI_E, d0);
+    expect_ack(L2_COMP_ACK, fb, ack);
+    expect_quiet(10);
+
+    own_req.valid        = 1'b1;
+    own_req.line         = y;
+    atomic_own_req.valid = 1'b1;
+    atomic_own_req.line  = y;
+    #1;
+    checks++;
+    if (!own_ack || !atomic_own_ack || own_fb_id != atomic_own_fb_id) begin
+      fail("drain and atomic requests on one line in one cycle do not share a buffer");
+    end
+    fb = int'(own_fb_id);
+    step();
+    own_req        = '0;
+    atomic_own_req = '0;
+    expect_req(L2_GETM, y, req);
+    expect_quiet(5);
+
+    // Installed but CompAck held back: the atomic request is refused
+    ack_stall_percent = 100;
+    respond(L2_DATA, fb, MESI_M, d0);
+    stalled = 0;
+    while (!line_installed(
+        y, fb
+    ) && stalled < TIMEOUT) begin
+      step();
+      stalled++;
+    end
+    if (stalled >= TIMEOUT) fail("GetM never installed");
+    atomic_own_req.valid = 1'b1;
+    atomic_own_req.line  = y;
+    for (int k = 0; k < 4; k++) begin
+      #1;
+      checks++;
+      if (atomic_own_ack) fail("atomic request merged into an installed buffer");
+      step();
+    end
+    atomic_own_req = '0;
+    ack_stall_percent = 0;
+    expect_ack(L2_COMP_ACK, fb, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  function automatic bit line_installed(line_addr_t line, int fb);
+    return cache.exists(line) && !fb_busy[fb];
+  endfunction
+
+  // With one free buffer, the drain and the atomics unit take turns
+  task automatic case_atomic_turns();
+    line_addr_t held[$];
+    int held_fb[$];
+    int order[$];
+    line_addr_t drain_line;
+    line_addr_t atomic_line;
+    bit drain_waiting;
+    bit atomic_waiting;
+    req_msg_t req;
+    ack_msg_t ack;
+    int fb;
+    do_reset();
+    for (int f = 0; f < int'(FILL_BUFFERS) - 1; f++) begin
+      held.push_back(some_line(f));
+      load_miss(held[$], fb);
+      held_fb.push_back(fb);
+      expect_req(L2_GETS, held[$], req);
+    end
+    drain_waiting  = 1'b0;
+    atomic_waiting = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      if (!drain_waiting) begin
+        drain_line    = line_addr_t'({16'(round + 'h100), 4'(round)});
+        drain_waiting = 1'b1;
+      end
+      if (!atomic_waiting) begin
+        atomic_line    = line_addr_t'({16'(round + 'h200), 4'(round)});
+        atomic_waiting = 1'b1;
+      end
+      own_req.valid        = 1'b1;
+      own_req.line         = drain_line;
+      atomic_own_req.valid = 1'b1;
+      atomic_own_req.line  = atomic_line;
+      #1;
+      checks++;
+      if (own_ack == atomic_own_ack) fail("not exactly one of two requests took the free buffer");
+      if (own_ack) begin
+        order.push_back(0);
+        drain_waiting = 1'b0;
+        fb = int'(own_fb_id);
+      end else begin
+        order.push_back(1);
+        atomic_waiting = 1'b0;
+        fb = int'(atomic_own_fb_id);
+      end
+      step();
+      own_req        = '0;
+      atomic_own_req = '0;
+      expect_req(L2_GETM, order[$] == 0 ? drain_line : atomic_line, req);
+      respond(L2_DATA, fb, MESI_M, random_line());
+      expect_ack(L2_COMP_ACK, fb, ack);
+    end
+    checks++;
+    if (order[0] == order[1] || order[1] == order[2] || order[2] == order[3]) begin
+      fail($sformatf("turns %p do not alternate", order));
+    end
+    foreach (held[i]) begin
+      respond(L2_DATA, held_fb[i], MESI_E, random_line());
+      expect_ack(L2_COMP_ACK, held_fb[i], ack);
+    end
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -708,6 +922,7 @@ module tb_miss_unit
     rst_n = 1'b0;
     ld_miss = '0;
     own_req = '0;
+    atomic_own_req = '0;
     evict = '0;
     rsp_valid = 1'b0;
     rsp_op = L2_DATA;
@@ -733,11 +948,14 @@ module tb_miss_unit
       case_reset_during_snoop();
     end
     case_ack_mix();
+    case_atomic_ownership();
+    case_atomic_merge();
+    case_atomic_turns();
 
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 15 || checks < 50) fail("the run missed a case");
+    if (cases_run != 18 || checks < 60) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

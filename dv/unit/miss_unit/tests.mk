@@ -2,7 +2,8 @@
 MISS_UNIT_BUILDS := large min
 MISS_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_onehot_enc.sv \
                      rtl/common/sp_rr_arb.sv \
-                     rtl/sp_miss_unit_snoop.sv rtl/sp_miss_unit_wb.sv rtl/sp_miss_unit.sv \
+                     rtl/sp_miss_unit_snoop.sv rtl/sp_miss_unit_wb.sv rtl/sp_miss_unit_alloc.sv \
+                     rtl/sp_miss_unit.sv \
                      dv/unit/miss_unit/tb_miss_unit.sv
 
 MISS_UNIT_PARAMS_large := -GLD_PIPES=2 -GFILL_BUFFERS=16 -GWB_ENTRIES=4

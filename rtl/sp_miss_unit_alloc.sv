@@ -1,0 +1,240 @@
+// Fill buffer allocation of the miss unit
+//
+// The load pipes, the drain and the atomics unit ask for a fill buffer by
+// line. A request on a line that already has a buffer, or that an earlier
+// requester asks for in the same cycle, merges into it; the others take one
+// of the two free buffers a cycle, loads first, then the drain and the
+// atomics unit in turns. An atomic request that finds its line's buffer
+// already installed is refused, because it would wait for an install that
+// has passed.
+module sp_miss_unit_alloc
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned WB_ENTRIES = 4,
+    parameter int unsigned LD_PIPES = 2,
+    localparam int unsigned FB_W = $clog2(FILL_BUFFERS),
+    localparam int unsigned REQUESTERS = LD_PIPES + 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requests
+    input  ld_miss_req_t [LD_PIPES-1:0] i_ld_miss,
+    output ld_miss_rsp_t [LD_PIPES-1:0] o_ld_miss_rsp,
+    input  own_req_t                    i_own_req,
+    output logic                        o_own_ack,
+    output fb_id_t                      o_own_fb_id,
+    input  own_req_t                    i_atomic_own_req,
+    output logic                        o_atomic_own_ack,
+    output fb_id_t                      o_atomic_own_fb_id,
+
+    // Fill buffers and write-back entries
+    input logic       [FILL_BUFFERS-1:0] i_fb_live,
+    input logic       [FILL_BUFFERS-1:0] i_fb_free,
+    input logic       [FILL_BUFFERS-1:0] i_fb_installed,
+    input line_addr_t [FILL_BUFFERS-1:0] i_fb_line,
+    input logic       [  WB_ENTRIES-1:0] i_wb_held,
+    input line_addr_t [  WB_ENTRIES-1:0] i_wb_line,
+    input logic                          i_evict_dirty,
+    input line_addr_t                    i_evict_line,
+
+    // New buffers, one per requester at most
+    output logic       [REQUESTERS-1:0]           o_alloc,
+    output logic       [REQUESTERS-1:0][FB_W-1:0] o_alloc_id,
+    output logic       [REQUESTERS-1:0]           o_alloc_hold,
+    output line_addr_t [REQUESTERS-1:0]           o_alloc_line,
+    output l2_req_op_e [REQUESTERS-1:0]           o_alloc_op,
+    output way_t       [REQUESTERS-1:0]           o_alloc_way
+);
+
+  localparam int unsigned OWN = LD_PIPES;
+  localparam int unsigned ATOMIC = LD_PIPES + 1;
+
+  typedef logic [FB_W-1:0] fb_idx_t;
+
+  logic       [REQUESTERS-1:0]                   rq_valid;
+  line_addr_t [REQUESTERS-1:0]                   rq_line;
+  logic       [REQUESTERS-1:0][FILL_BUFFERS-1:0] rq_match;
+  logic       [REQUESTERS-1:0]                   rq_share;
+  logic       [REQUESTERS-1:0][             1:0] rq_share_src;
+  logic       [REQUESTERS-1:0]                   rq_need;
+  logic       [REQUESTERS-1:0][  REQUESTERS-1:0] rq_ahead;
+  logic       [REQUESTERS-1:0][             1:0] rq_rank;
+  logic       [REQUESTERS-1:0]                   rq_alloc;
+  logic       [REQUESTERS-1:0]                   rq_ok;
+  fb_idx_t    [REQUESTERS-1:0]                   rq_own_id;
+  fb_idx_t    [REQUESTERS-1:0]                   rq_id;
+  logic       [REQUESTERS-1:0]                   rq_wb_hold;
+  logic                                          atomic_first_r;
+  logic                                          atomic_first_nxt;
+
+  always_comb begin
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
+      rq_valid[r] = i_ld_miss[r].valid;
+      rq_line[r]  = i_ld_miss[r].line;
+    end
+    rq_valid[OWN]    = i_own_req.valid;
+    rq_line[OWN]     = i_own_req.line;
+    rq_valid[ATOMIC] = i_atomic_own_req.valid;
+    rq_line[ATOMIC]  = i_atomic_own_req.line;
+  end
+
+  // Two free buffers a cycle: the lowest and the highest
+  fb_idx_t alloc_id[2];
+  logic    alloc_avail[2];
+
+  always_comb begin
+    alloc_id[0]    = '0;
+    alloc_id[1]    = '0;
+    alloc_avail[0] = 1'b0;
+    for (int f = FILL_BUFFERS - 1; f >= 0; f--) begin
+      if (i_fb_free[f]) begin
+        alloc_id[0]    = FB_W'(f);
+        alloc_avail[0] = 1'b1;
+      end
+    end
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      if (i_fb_free[f]) begin
+        alloc_id[1] = FB_W'(f);
+      end
+    end
+    alloc_avail[1] = alloc_avail[0] && (alloc_id[1] != alloc_id[0]);
+  end
+
+  // Order for free buffers: loads, then the drain and the atomics unit in
+  // the order of the turn bit
+  always_comb begin
+    rq_ahead = '0;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      for (int unsigned j = 0; j < LD_PIPES; j++) begin
+        rq_ahead[r][j] = j < r;
+      end
+    end
+    rq_ahead[OWN][ATOMIC] = atomic_first_r;
+    rq_ahead[ATOMIC][OWN] = !atomic_first_r;
+  end
+
+  // Match, share and allocate
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+        rq_match[r][f] = rq_valid[r] && i_fb_live[f] && i_fb_line[f] == rq_line[r];
+      end
+
+      // A requester on the line of an earlier one in this cycle shares its answer
+      rq_share[r]     = 1'b0;
+      rq_share_src[r] = '0;
+      for (int j = int'(r) - 1; j >= 0; j--) begin
+        if (rq_valid[j] && rq_line[j] == rq_line[r]) begin
+          rq_share[r]     = 1'b1;
+          rq_share_src[r] = 2'(j);
+        end
+      end
+
+      rq_need[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]);
+
+      rq_wb_hold[r] = i_evict_dirty && i_evict_line == rq_line[r];
+      for (int unsigned w = 0; w < WB_ENTRIES; w++) begin
+        rq_wb_hold[r] = rq_wb_hold[r] || (i_wb_held[w] && i_wb_line[w] == rq_line[r]);
+      end
+    end
+
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      rq_rank[r] = '0;
+      for (int unsigned j = 0; j < REQUESTERS; j++) begin
+        rq_rank[r] = rq_rank[r] + 2'(rq_need[j] && rq_ahead[r][j]);
+      end
+      rq_alloc[r] = rq_need[r] && ((rq_rank[r] == 2'd0) ? alloc_avail[0] :
+                                   (rq_rank[r] == 2'd1) ? alloc_avail[1] : 1'b0);
+
+      rq_own_id[r] = (rq_rank[r] == 2'd0) ? alloc_id[0] : alloc_id[1];
+      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+        if (rq_match[r][f]) begin
+          rq_own_id[r] = FB_W'(f);
+        end
+      end
+    end
+
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      rq_ok[r] = rq_valid[r] && (|rq_match[r] || rq_alloc[r]);
+      rq_id[r] = rq_own_id[r];
+      for (int unsigned j = 0; j < r; j++) begin
+        if (rq_share[r] && rq_share_src[r] == 2'(j)) begin
+          rq_ok[r] = |rq_match[j] || rq_alloc[j];
+          rq_id[r] = rq_own_id[j];
+        end
+      end
+    end
+  end
+
+  // Answers
+  always_comb begin
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
+      o_ld_miss_rsp[r].ack       = rq_ok[r];
+      o_ld_miss_rsp[r].full      = rq_valid[r] && !rq_ok[r];
+      o_ld_miss_rsp[r].installed = rq_ok[r] && i_fb_installed[rq_id[r]];
+      o_ld_miss_rsp[r].fb_id     = FB_ID_W'(rq_id[r]);
+    end
+  end
+
+  assign o_own_ack          = rq_ok[OWN];
+  assign o_own_fb_id        = FB_ID_W'(rq_id[OWN]);
+  assign o_atomic_own_ack   = rq_ok[ATOMIC] && !i_fb_installed[rq_id[ATOMIC]];
+  assign o_atomic_own_fb_id = FB_ID_W'(rq_id[ATOMIC]);
+
+  // Turns: whichever of the two was served gives way next time
+  always_comb begin
+    atomic_first_nxt = atomic_first_r;
+    if (o_atomic_own_ack) begin
+      atomic_first_nxt = 1'b0;
+    end else if (o_own_ack && rq_valid[ATOMIC]) begin
+      atomic_first_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atomic_first_r <= 1'b0;
+    end else begin
+      atomic_first_r <= atomic_first_nxt;
+    end
+  end
+
+  // New buffers
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      o_alloc[r]      = rq_alloc[r];
+      o_alloc_id[r]   = rq_own_id[r];
+      o_alloc_hold[r] = rq_wb_hold[r];
+      o_alloc_line[r] = rq_line[r];
+      o_alloc_op[r]   = L2_GETS;
+      o_alloc_way[r]  = '0;
+    end
+    o_alloc_op[OWN]     = i_own_req.upgrade ? L2_UPGRADE : L2_GETM;
+    o_alloc_way[OWN]    = i_own_req.way;
+    o_alloc_op[ATOMIC]  = i_atomic_own_req.upgrade ? L2_UPGRADE : L2_GETM;
+    o_alloc_way[ATOMIC] = i_atomic_own_req.way;
+  end
+
+`ifndef SYNTHESIS
+  // An Upgrade is asked only for a line that is not in the write-back buffer
+  a_upgrade_not_in_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_alloc[OWN] && i_own_req.upgrade |-> !rq_wb_hold[OWN]);
+
+  a_atomic_upgrade_not_in_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_alloc[ATOMIC] && i_atomic_own_req.upgrade |-> !rq_wb_hold[ATOMIC]);
+
+  // Two new buffers a cycle at most, and never the same one twice
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_alloc
+    for (genvar j = r + 1; j < REQUESTERS; j++) begin : g_pair
+      a_alloc_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          rq_alloc[r] && rq_alloc[j] |-> rq_own_id[r] != rq_own_id[j]);
+    end
+  end
+`endif
+
+endmodule

@@ -27,6 +27,7 @@ module sp_dcache
     output logic                      o_install_ready,
     output logic                      o_install_done_valid,
     output fb_id_t                    o_install_done_id,
+    output logic         [ FB_ID_W:0] o_install_now,
     output evict_t                    o_evict,
     input  pin_t         [FB_MAX-1:0] i_pin,
 
@@ -42,6 +43,13 @@ module sp_dcache
     output logic       o_snoop_ready,
     output snoop_rsp_t o_snoop_rsp,
     input  snp_hold_t  i_snp_hold,
+
+    // LR, SC and AMO
+    input  atomic_req_t i_atomic,
+    output logic        o_atomic_ready,
+    input  logic        i_atomic_resv,
+    input  logic        i_atomic_kill,
+    output atomic_rsp_t o_atomic_rsp,
 
     // Snoop and eviction marks
     output line_mark_t o_mark
@@ -90,6 +98,7 @@ module sp_dcache
   logic       [   SET_BITS-1:0]                             line_rd_set;
   logic       [   WAY_BITS-1:0]                             line_rd_way;
   logic                                                     line_wr_valid;
+  logic       [      BANKS-1:0]                             line_wr_banks;
   logic       [   SET_BITS-1:0]                             line_wr_set;
   logic       [   WAY_BITS-1:0]                             line_wr_way;
   line_data_t                                               line_wr_data;
@@ -108,6 +117,8 @@ module sp_dcache
   logic       [      BANKS-1:0]                             bq_drain_match;
   line_addr_t                                               bq_snoop_line;
   logic       [      BANKS-1:0]                             bq_snoop_match;
+  line_addr_t                                               bq_atomic_line;
+  logic       [      BANKS-1:0]                             bq_atomic_match;
   logic                                                     bq_resolve_valid;
   wc_id_t                                                   bq_resolve_wc;
   logic                                                     bq_resolve_confirm;
@@ -194,7 +205,7 @@ module sp_dcache
           && (!bq_op_way_known[b] || bq_op_way[b] == WAY_BITS'(w));
       assign queue_write = bq_grant[b] && bq_op_write[b] && bq_op_way[b] == WAY_BITS'(w);
       assign line_read = line_rd_valid && (line_rd_all || line_rd_way == WAY_BITS'(w));
-      assign line_write = line_wr_valid && line_wr_way == WAY_BITS'(w);
+      assign line_write = line_wr_valid && line_wr_banks[b] && line_wr_way == WAY_BITS'(w);
 
       assign enable = load_read || queue_read || queue_write || line_read || line_write;
       assign write = queue_write || line_write;
@@ -376,6 +387,7 @@ module sp_dcache
       .o_install_ready     (o_install_ready),
       .o_install_done_valid(o_install_done_valid),
       .o_install_done_id   (o_install_done_id),
+      .o_install_now       (o_install_now),
       .o_evict             (o_evict),
       .i_pin               (i_pin),
       .i_drain             (i_drain),
@@ -387,6 +399,11 @@ module sp_dcache
       .o_snoop_ready       (o_snoop_ready),
       .o_snoop_rsp         (o_snoop_rsp),
       .i_snp_hold          (i_snp_hold),
+      .i_atomic            (i_atomic),
+      .o_atomic_ready      (o_atomic_ready),
+      .i_atomic_resv       (i_atomic_resv),
+      .i_atomic_kill       (i_atomic_kill),
+      .o_atomic_rsp        (o_atomic_rsp),
       .o_mark              (o_mark),
       .o_p0_set            (rd_set[RD_P0]),
       .i_p0_state          (rd_state[RD_P0]),
@@ -410,6 +427,7 @@ module sp_dcache
       .o_line_rd_way       (line_rd_way),
       .i_bank_rdata        (bank_rdata),
       .o_line_wr_valid     (line_wr_valid),
+      .o_line_wr_banks     (line_wr_banks),
       .o_line_wr_set       (line_wr_set),
       .o_line_wr_way       (line_wr_way),
       .o_line_wr_data      (line_wr_data),
@@ -425,6 +443,8 @@ module sp_dcache
       .i_bq_drain_match    (bq_drain_match),
       .o_bq_snoop_line     (bq_snoop_line),
       .i_bq_snoop_match    (bq_snoop_match),
+      .o_bq_atomic_line    (bq_atomic_line),
+      .i_bq_atomic_match   (bq_atomic_match),
       .o_bq_resolve_valid  (bq_resolve_valid),
       .o_bq_resolve_wc     (bq_resolve_wc),
       .o_bq_resolve_confirm(bq_resolve_confirm),
@@ -457,6 +477,8 @@ module sp_dcache
         .o_drain_match    (bq_drain_match[b]),
         .i_snoop_line     (bq_snoop_line),
         .o_snoop_match    (bq_snoop_match[b]),
+        .i_atomic_line    (bq_atomic_line),
+        .o_atomic_match   (bq_atomic_match[b]),
         .i_resolve_valid  (bq_resolve_valid),
         .i_resolve_wc     (bq_resolve_wc),
         .i_resolve_confirm(bq_resolve_confirm),

@@ -29,13 +29,16 @@ module sp_dcache_bank_queue
     input  xdata_t     i_alloc_data,
     output logic       o_free,
 
-    // P0 hazard checks: an install's set, a drain's or a snoop's line
+    // P0 hazard checks: an install's set, the line of a drain, a snoop or an
+    // atomic
     input  logic       [SET_BITS-1:0] i_install_set,
     output logic                      o_install_match,
     input  line_addr_t                i_drain_line,
     output logic                      o_drain_match,
     input  line_addr_t                i_snoop_line,
     output logic                      o_snoop_match,
+    input  line_addr_t                i_atomic_line,
+    output logic                      o_atomic_match,
 
     // Resolve at P2
     input logic                  i_resolve_valid,
@@ -121,6 +124,7 @@ module sp_dcache_bank_queue
     o_install_match = 1'b0;
     o_drain_match   = 1'b0;
     o_snoop_match   = 1'b0;
+    o_atomic_match  = 1'b0;
     for (int i = 0; i < int'(DEPTH); i++) begin
       if (entry_r[i].valid && entry_r[i].set == i_install_set) begin
         o_install_match = 1'b1;
@@ -130,6 +134,9 @@ module sp_dcache_bank_queue
       end
       if (entry_r[i].valid && {entry_r[i].tag, entry_r[i].set} == i_snoop_line) begin
         o_snoop_match = 1'b1;
+      end
+      if (entry_r[i].valid && {entry_r[i].tag, entry_r[i].set} == i_atomic_line) begin
+        o_atomic_match = 1'b1;
       end
     end
   end

@@ -1,12 +1,12 @@
 // Line pipe of the data cache, the only writer of tags, state and data
 //
-// P0 takes an install, then a snoop, then a drain, and refuses an install
-// whose set, or a snoop or drain whose line, is still busy in P1 to P4 or in
-// a bank queue. P1 reads the tag copy, a dirty victim or the snooped line,
-// P2 compares tags and resolves the drain's bank queue entries, P3 answers
-// the drain and presents the victim, and P4 writes state, tags and install
-// data and answers the snoop. Drain data goes into the bank queues at P0 and
-// never travels down the pipe.
+// P0 takes an install, then a snoop, then an atomic, then a drain, and
+// refuses an install whose set, or another op whose line, is still busy in P1
+// to P4 or in a bank queue. P1 reads the tag copy, a dirty victim or the
+// whole line of a snoop or an atomic, P2 compares tags and resolves the
+// drain's bank queue entries, P3 answers the drain and presents the victim,
+// and P4 writes state, tags and data and answers the snoop or the atomic.
+// Drain data goes into the bank queues at P0 and never travels down the pipe.
 module sp_dcache_line_pipe
   import sp_lsu_pkg::*;
 #(
@@ -24,6 +24,7 @@ module sp_dcache_line_pipe
     output logic                      o_install_ready,
     output logic                      o_install_done_valid,
     output fb_id_t                    o_install_done_id,
+    output logic         [ FB_ID_W:0] o_install_now,
     output evict_t                    o_evict,
     input  pin_t         [FB_MAX-1:0] i_pin,
 
@@ -39,6 +40,13 @@ module sp_dcache_line_pipe
     output logic       o_snoop_ready,
     output snoop_rsp_t o_snoop_rsp,
     input  snp_hold_t  i_snp_hold,
+
+    // LR, SC and AMO from the atomics unit
+    input  atomic_req_t i_atomic,
+    output logic        o_atomic_ready,
+    input  logic        i_atomic_resv,
+    input  logic        i_atomic_kill,
+    output atomic_rsp_t o_atomic_rsp,
 
     // Line whose state a snoop or an eviction changes
     output line_mark_t o_mark,
@@ -70,6 +78,7 @@ module sp_dcache_line_pipe
     output logic       [WAY_BITS-1:0]           o_line_rd_way,
     input  xdata_t     [   BANKS-1:0][WAYS-1:0] i_bank_rdata,
     output logic                                o_line_wr_valid,
+    output logic       [   BANKS-1:0]           o_line_wr_banks,
     output logic       [SET_BITS-1:0]           o_line_wr_set,
     output logic       [WAY_BITS-1:0]           o_line_wr_way,
     output line_data_t                          o_line_wr_data,
@@ -87,6 +96,8 @@ module sp_dcache_line_pipe
     input  logic       [   BANKS-1:0] i_bq_drain_match,
     output line_addr_t                o_bq_snoop_line,
     input  logic       [   BANKS-1:0] i_bq_snoop_match,
+    output line_addr_t                o_bq_atomic_line,
+    input  logic       [   BANKS-1:0] i_bq_atomic_match,
     output logic                      o_bq_resolve_valid,
     output wc_id_t                    o_bq_resolve_wc,
     output logic                      o_bq_resolve_confirm,
@@ -107,6 +118,7 @@ module sp_dcache_line_pipe
     logic                valid;
     logic                install;
     logic                snoop;
+    logic                atomic;
     logic                invalidate;
     logic                hit;
     mesi_e               old_state;
@@ -182,6 +194,16 @@ module sp_dcache_line_pipe
   logic                                    snoop_can;
   logic                                    take_snoop;
 
+  // P0 atomic
+  line_addr_t                              atomic_line;
+  logic       [SET_BITS-1:0]               atomic_set;
+  logic       [TAG_BITS-1:0]               atomic_tag;
+  logic                                    atomic_line_busy;
+  logic                                    atomic_in_pipe;
+  logic                                    atomic_can;
+  logic                                    take_atomic;
+  logic       [    WAYS-1:0]               atomic_pinned;
+
   logic                                    bubble;
   logic       [         3:0]               stage_valid;
   logic       [         3:0]               stage_install;
@@ -200,6 +222,13 @@ module sp_dcache_line_pipe
   line_data_t                              snoop_data_r;
   logic                                    snoop_change;
   logic                                    p4_written;
+  logic                                    p2_atomic;
+  logic                                    p3_atomic;
+  logic                                    p4_atomic;
+  logic                                    atomic_p2_write;
+  logic                                    atomic_write;
+  logic       [   BANKS-1:0]               atomic_write_banks;
+  xdata_t                                  atomic_write_word;
 
   function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
     logic [WAY_BITS-1:0] result;
@@ -232,6 +261,7 @@ module sp_dcache_line_pipe
       .i_upin_valid(upin_valid),
       .i_upin_set  (upin_set),
       .i_upin_way  (upin_way),
+      .i_atomic_pin(atomic_pinned),
       .o_way       (victim_way),
       .o_found     (victim_found),
       .o_pinned    (pinned)
@@ -248,6 +278,7 @@ module sp_dcache_line_pipe
   assign o_bq_install_set = install_set;
   assign o_bq_drain_line  = i_drain.line;
   assign o_bq_snoop_line  = i_snoop.line;
+  assign o_bq_atomic_line = atomic_line;
 
   // An install conflicts with anything in its set, because its victim can
   // be any line there. Drains of different lines in one set do not meet.
@@ -260,6 +291,7 @@ module sp_dcache_line_pipe
     install_set_busy = i_bq_install_match != '0;
     drain_line_busy  = i_bq_drain_match != '0;
     snoop_line_busy  = i_bq_snoop_match != '0;
+    atomic_line_busy = i_bq_atomic_match != '0;
     for (int s = 0; s < 4; s++) begin
       if (stage_valid[s] && stage_set[s] == install_set) begin
         install_set_busy = 1'b1;
@@ -271,6 +303,10 @@ module sp_dcache_line_pipe
       if (stage_valid[s] && stage_set[s] == snoop_set
           && (stage_install[s] || stage_tag[s] == snoop_tag)) begin
         snoop_line_busy = 1'b1;
+      end
+      if (stage_valid[s] && stage_set[s] == atomic_set
+          && (stage_install[s] || stage_tag[s] == atomic_tag)) begin
+        atomic_line_busy = 1'b1;
       end
     end
   end
@@ -289,6 +325,18 @@ module sp_dcache_line_pipe
   assign snoop_can = i_rst_n && !bubble && !snoop_line_busy && !snoop_held && !take_install;
   assign take_snoop = i_snoop.valid && snoop_can;
   assign o_snoop_ready = snoop_can;
+
+  // P0 atomic. One atomic is in the pipe at a time, because its request is
+  // kept in one register until P4.
+  assign atomic_line = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
+  assign atomic_set = atomic_line[SET_BITS-1:0];
+  assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
+  assign atomic_in_pipe = (p1_r.valid && p1_r.atomic) || p2_atomic || p3_atomic || p4_atomic;
+
+  assign atomic_can = i_rst_n && !bubble && !atomic_line_busy && !atomic_in_pipe && !take_install
+      && !take_snoop;
+  assign take_atomic = i_atomic.valid && atomic_can;
+  assign o_atomic_ready = take_atomic;
 
   // P0 drain
   assign drain_set = i_drain.line[SET_BITS-1:0];
@@ -311,7 +359,7 @@ module sp_dcache_line_pipe
   assign drain_behind_snoop = i_snoop.valid && !snoop_held && i_snoop.line == i_drain.line;
 
   assign drain_can = i_rst_n && !bubble && !drain_line_busy && drain_room && !drain_behind_install
-      && !drain_behind_snoop && !take_install && !take_snoop;
+      && !drain_behind_snoop && !take_install && !take_snoop && !take_atomic;
   assign take_drain = i_drain.valid && drain_can;
   assign o_drain_ready = drain_can;
 
@@ -327,6 +375,7 @@ module sp_dcache_line_pipe
     for (int b = 0; b < int'(BANKS); b++) begin
       urgent_nxt[b] = (i_install.valid && !take_install && i_bq_install_match[b])
           || (i_snoop.valid && !take_snoop && !snoop_held && i_bq_snoop_match[b])
+          || (i_atomic.valid && !take_atomic && i_bq_atomic_match[b])
           || (i_drain.valid && !take_drain
               && (i_bq_drain_match[b] || (drain_banks[b] && !i_bq_free[b])));
     end
@@ -356,6 +405,11 @@ module sp_dcache_line_pipe
       p1_nxt.invalidate = i_snoop.invalidate;
       p1_nxt.set        = snoop_set;
       p1_nxt.tag        = snoop_tag;
+    end else if (take_atomic) begin
+      p1_nxt.valid  = 1'b1;
+      p1_nxt.atomic = 1'b1;
+      p1_nxt.set    = atomic_set;
+      p1_nxt.tag    = atomic_tag;
     end else if (take_drain) begin
       p1_nxt.valid = 1'b1;
       p1_nxt.set   = drain_set;
@@ -367,8 +421,8 @@ module sp_dcache_line_pipe
   // P1 reads
   assign o_tag_rd_en     = p1_r.valid;
   assign o_tag_rd_set    = p1_r.set;
-  assign o_line_rd_valid = p1_r.valid && (p1_r.victim_dirty || p1_r.snoop);
-  assign o_line_rd_all   = p1_r.snoop;
+  assign o_line_rd_valid = p1_r.valid && (p1_r.victim_dirty || p1_r.snoop || p1_r.atomic);
+  assign o_line_rd_all   = p1_r.snoop || p1_r.atomic;
   assign o_line_rd_set   = p1_r.set;
   assign o_line_rd_way   = p1_r.way;
 
@@ -383,10 +437,13 @@ module sp_dcache_line_pipe
   assign p2_hit_way   = way_index(p2_hit_ways);
   assign p2_hit_state = i_p2_state[p2_hit_way];
 
-  assign p1_drain     = p1_r.valid && !p1_r.install && !p1_r.snoop;
-  assign p2_drain     = p2_r.valid && !p2_r.install && !p2_r.snoop;
-  assign p3_drain     = p3_r.valid && !p3_r.install && !p3_r.snoop;
-  assign p4_drain     = p4_r.valid && !p4_r.install && !p4_r.snoop;
+  assign p1_drain     = p1_r.valid && !p1_r.install && !p1_r.snoop && !p1_r.atomic;
+  assign p2_drain     = p2_r.valid && !p2_r.install && !p2_r.snoop && !p2_r.atomic;
+  assign p3_drain     = p3_r.valid && !p3_r.install && !p3_r.snoop && !p3_r.atomic;
+  assign p4_drain     = p4_r.valid && !p4_r.install && !p4_r.snoop && !p4_r.atomic;
+  assign p2_atomic    = p2_r.valid && p2_r.atomic;
+  assign p3_atomic    = p3_r.valid && p3_r.atomic;
+  assign p4_atomic    = p4_r.valid && p4_r.atomic;
 
   always_comb begin
     p3_nxt = p2_r;
@@ -402,6 +459,12 @@ module sp_dcache_line_pipe
       end else begin
         p3_nxt.new_state = MESI_S;
       end
+    end
+    if (p2_atomic) begin
+      p3_nxt.way        = p2_hit_way;
+      p3_nxt.hit        = p2_hit;
+      p3_nxt.line_write = atomic_p2_write;
+      p3_nxt.new_state  = MESI_M;
     end
     if (p2_drain) begin
       p3_nxt.way = p2_hit_way;
@@ -465,35 +528,72 @@ module sp_dcache_line_pipe
     end
   end
 
-  // P4 writes
-  assign o_state_wr_valid = (p4_r.valid && p4_r.install) || snoop_change || p4_written;
-  assign o_state_wr_set   = p4_r.set;
-  assign o_state_wr_way   = p4_r.way;
+  // P4 writes. An atomic writes its one bank word and no tag.
+  assign o_state_wr_valid = (p4_r.valid && p4_r.install) || snoop_change || p4_written
+      || atomic_write;
+  assign o_state_wr_set = p4_r.set;
+  assign o_state_wr_way = p4_r.way;
   assign o_state_wr_state = (p4_r.install || p4_r.snoop) ? p4_r.new_state : MESI_M;
 
-  assign o_touch_valid = (p4_r.valid && p4_r.install) || p4_written;
-  assign o_touch_set   = p4_r.set;
-  assign o_touch_way   = p4_r.way;
+  assign o_touch_valid = (p4_r.valid && p4_r.install) || p4_written || atomic_write;
+  assign o_touch_set = p4_r.set;
+  assign o_touch_way = p4_r.way;
 
-  assign o_tag_wr_valid = p4_r.valid && p4_r.line_write;
-  assign o_tag_wr_set   = p4_r.set;
-  assign o_tag_wr_way   = p4_r.way;
-  assign o_tag_wr_tag   = p4_r.tag;
+  assign o_tag_wr_valid = p4_r.valid && p4_r.line_write && !p4_r.atomic;
+  assign o_tag_wr_set = p4_r.set;
+  assign o_tag_wr_way = p4_r.way;
+  assign o_tag_wr_tag = p4_r.tag;
 
-  assign o_line_wr_valid = p4_r.valid && p4_r.line_write;
-  assign o_line_wr_set   = p4_r.set;
-  assign o_line_wr_way   = p4_r.way;
-  assign o_line_wr_data  = slot_data_r[p4_r.slot];
+  assign o_line_wr_valid = (p4_r.valid && p4_r.line_write && !p4_r.atomic) || atomic_write;
+  assign o_line_wr_banks = p4_r.atomic ? atomic_write_banks : '1;
+  assign o_line_wr_set = p4_r.set;
+  assign o_line_wr_way = p4_r.way;
+  assign o_line_wr_data = p4_r.atomic ? {BANKS{atomic_write_word}} : slot_data_r[p4_r.slot];
 
   // Drains answer from P3, a cycle ahead of their state write, so that the
   // write-combine entry frees early. Nothing can meet the line before P4.
-  assign o_drain_rsp.valid  = p3_drain;
-  assign o_drain_rsp.wc_id  = p3_r.wc;
+  assign o_drain_rsp.valid = p3_drain;
+  assign o_drain_rsp.wc_id = p3_r.wc;
   assign o_drain_rsp.result = p3_r.result;
-  assign o_drain_rsp.way    = way_t'(p3_r.way);
+  assign o_drain_rsp.way = way_t'(p3_r.way);
 
   assign o_install_done_valid = install_done_valid_r;
-  assign o_install_done_id    = install_done_id_r;
+  assign o_install_done_id = install_done_id_r;
+  assign o_install_now = {p4_r.valid && p4_r.install, p4_r.fb_id};
+
+  // Atomics
+  sp_dcache_lp_atomic #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_atomic (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_atomic      (i_atomic),
+      .i_take        (take_atomic),
+      .i_p2_valid    (p2_atomic),
+      .i_p2_hit      (p2_hit),
+      .i_p2_state    (p2_hit_state),
+      .i_p2_way      (p2_hit_way),
+      .i_bank_rdata  (i_bank_rdata),
+      .i_resv        (i_atomic_resv),
+      .o_p2_write    (atomic_p2_write),
+      .i_p3_valid    (p3_atomic),
+      .i_p4_valid    (p4_atomic),
+      .i_p4_hit      (p4_r.hit),
+      .i_p4_set      (p4_r.set),
+      .i_p4_way      (p4_r.way),
+      .i_kill        (i_atomic_kill),
+      .o_write       (atomic_write),
+      .o_write_banks (atomic_write_banks),
+      .o_write_word  (atomic_write_word),
+      .o_rsp         (o_atomic_rsp),
+      .i_install_done(p4_r.valid && p4_r.install),
+      .i_install_line({p4_r.tag, p4_r.set}),
+      .i_install_way (p4_r.way),
+      .i_victim_set  (install_set),
+      .i_hold        (i_snp_hold),
+      .o_pinned      (atomic_pinned)
+  );
 
   // Install data slots
   always_comb begin
@@ -631,6 +731,21 @@ module sp_dcache_line_pipe
 
   a_line_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_line_rd_valid && o_line_wr_valid));
+
+  a_atomic_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_atomic.valid && !o_atomic_ready |=> i_atomic.valid && $stable(
+      i_atomic.word_addr
+  ));
+
+  // An atomic never meets a queued write of its line, and its write finds
+  // nothing else on the banks
+  a_atomic_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_atomic |-> i_bq_atomic_match == '0);
+
+  a_atomic_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      atomic_write |-> !o_line_rd_valid && !o_tag_rd_en);
 
   // A line is in one way at most
   a_hit_unique :

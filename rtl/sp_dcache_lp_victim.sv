@@ -2,8 +2,8 @@
 //
 // An upgrade keeps the way its drain reported. Any other install takes an
 // open invalid way, else the pseudo-LRU way if it is open, else the lowest
-// open way. A way is closed while a fill buffer's Upgrade or the line pipe's
-// own upgrade pin holds it.
+// open way. A way is closed while a fill buffer's Upgrade, the line pipe's
+// own upgrade pin or the atomics' pins hold it.
 module sp_dcache_lp_victim
   import sp_lsu_pkg::*;
 #(
@@ -19,6 +19,7 @@ module sp_dcache_lp_victim
     input logic         [WC_MAX-1:0]               i_upin_valid,
     input logic         [WC_MAX-1:0][SET_BITS-1:0] i_upin_set,
     input logic         [WC_MAX-1:0][WAY_BITS-1:0] i_upin_way,
+    input logic         [  WAYS-1:0]               i_atomic_pin,
 
     output logic [WAY_BITS-1:0] o_way,
     output logic                o_found,
@@ -57,7 +58,7 @@ module sp_dcache_lp_victim
 
   // Pins
   always_comb begin
-    pinned = '0;
+    pinned = i_atomic_pin;
     for (int f = 0; f < int'(FB_MAX); f++) begin
       if (i_pin[f].valid && i_pin[f].set[SET_BITS-1:0] == install_set) begin
         pinned[i_pin[f].way[WAY_BITS-1:0]] = 1'b1;

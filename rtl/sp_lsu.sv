@@ -525,6 +525,7 @@ module sp_lsu
       .o_install_ready     (install_ready),
       .o_install_done_valid(install_done_valid),
       .o_install_done_id   (install_done_id),
+      .o_install_now       (),
       .o_evict             (evict),
       .i_pin               (fb_pin),
       .i_drain             (dc_drain_req),
@@ -536,6 +537,11 @@ module sp_lsu
       .o_snoop_ready       (dc_snoop_ready),
       .o_snoop_rsp         (dc_snoop_rsp),
       .i_snp_hold          ('0),
+      .i_atomic            ('0),
+      .o_atomic_ready      (),
+      .i_atomic_resv       (1'b0),
+      .i_atomic_kill       (1'b0),
+      .o_atomic_rsp        (),
       .o_mark              (dc_mark)
   );
 

@@ -7,7 +7,10 @@
 // each victim (present, in the install's set, not pinned, evicted only from
 // a full set, dirty data equal to the model) and then follows it. Snoops
 // are checked against the model's line at the snoop's P0, and every cycle's
-// mark against the snoop state changes and victims the model expects.
+// mark against the snoop state changes and victims the model expects. The
+// testbench also plays the atomics unit: LR, SC and AMO are checked at their
+// P4 answer against the model's line at their P0 and a reference of the AMO
+// arithmetic, and their ownership misses go through the same installs.
 // Testbench integers index small arrays, so their upper bits go unused
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_dcache
@@ -49,6 +52,8 @@ module tb_dcache
     bit           evicted;
     line_addr_t   victim;
     int           accept_cycle;
+    bit           held;
+    line_addr_t   held_line;
   } install_flight_t;
 
   typedef enum int {
@@ -77,6 +82,20 @@ module tb_dcache
     mesi_e      new_state;
     line_data_t data;
   } snoop_flight_t;
+
+  // An atomic in the line pipe and the answer the model expects at its P4
+  typedef struct {
+    bit             valid;
+    atomic_req_t    req;
+    int             answer_cycle;
+    bit             hit;
+    int             way;
+    atomic_result_e expected;
+    bit             writes;
+    bit             kill;
+    xdata_t         old_word;
+    xdata_t         new_word;
+  } atomic_flight_t;
 
   typedef struct {
     bit         valid;
@@ -112,6 +131,12 @@ module tb_dcache
   snoop_rsp_t                  snoop_rsp;
   snp_hold_t                   snp_hold;
   line_mark_t                  mark;
+  atomic_req_t                 atomic;
+  logic                        atomic_ready;
+  logic                        atomic_resv;
+  logic                        atomic_kill;
+  atomic_rsp_t                 atomic_rsp;
+  logic         [   FB_ID_W:0] install_now;
 
   sp_dcache #(
       .L1_KIB  (L1_KIB),
@@ -129,6 +154,7 @@ module tb_dcache
       .o_install_ready     (install_ready),
       .o_install_done_valid(install_done_valid),
       .o_install_done_id   (install_done_id),
+      .o_install_now       (install_now),
       .o_evict             (evict),
       .i_pin               (pin),
       .i_drain             (drain),
@@ -140,6 +166,11 @@ module tb_dcache
       .o_snoop_ready       (snoop_ready),
       .o_snoop_rsp         (snoop_rsp),
       .i_snp_hold          (snp_hold),
+      .i_atomic            (atomic),
+      .o_atomic_ready      (atomic_ready),
+      .i_atomic_resv       (atomic_resv),
+      .i_atomic_kill       (atomic_kill),
+      .o_atomic_rsp        (atomic_rsp),
       .o_mark              (mark)
   );
 
@@ -183,6 +214,27 @@ module tb_dcache
   int unsigned                  snoops_dirty;
   int unsigned                  snoops_refused;
   int unsigned                  marks_seen;
+
+  // Atomics and the snoop hold
+  bit                           allow_atomics;
+  bit                           atomic_presenting;
+  atomic_req_t                  atomic_next;
+  bit                           atomic_next_resv;
+  bit                           atomic_next_kill;
+  bit                           atomic_owning;
+  atomic_flight_t               atomic_flight;
+  atomic_result_e               atomic_results     [          $];
+  bit                           atomic_killed_log  [          $];
+  line_addr_t                   snoop_hold_line;
+  int                           snoop_hold_left;
+  logic            [ FB_ID_W:0] install_now_q;
+  int unsigned                  atomics_done       [          3];
+  int unsigned                  atomics_written;
+  int unsigned                  atomics_killed;
+  int unsigned                  atomics_refused;
+  int unsigned                  atomic_owns;
+  int unsigned                  sc_fails;
+  int unsigned                  held_snoop_cycles;
 
   int unsigned                  cycle;
   int unsigned                  errors;
@@ -307,6 +359,119 @@ module tb_dcache
       if (!fb_used[f]) return f;
     end
     return -1;
+  endfunction
+
+  function automatic logic [63:0] unsigned_part(longint value, mem_size_e size);
+    logic [63:0] bits = value;
+    return (size == SIZE_D) ? bits : {32'h0, bits[31:0]};
+  endfunction
+
+  // The word an LR, SC or AMO leaves, from the RISC-V definitions
+  function automatic xdata_t atomic_reference(atomic_req_t req, xdata_t old_word);
+    bit high = req.size == SIZE_W && req.mask[4];
+    longint a;
+    longint b;
+    longint r;
+    xdata_t result = old_word;
+    if (req.size == SIZE_D) begin
+      a = longint'(old_word);
+      b = longint'(req.data);
+    end else begin
+      a = longint'(signed'(high ? old_word[63:32] : old_word[31:0]));
+      b = longint'(signed'(high ? req.data[63:32] : req.data[31:0]));
+    end
+    case (req.amo_op)
+      AMO_ADD:  r = a + b;
+      AMO_XOR:  r = a ^ b;
+      AMO_AND:  r = a & b;
+      AMO_OR:   r = a | b;
+      AMO_MIN:  r = (a < b) ? a : b;
+      AMO_MAX:  r = (a > b) ? a : b;
+      AMO_MINU: r = (unsigned_part(a, req.size) < unsigned_part(b, req.size)) ? a : b;
+      AMO_MAXU: r = (unsigned_part(a, req.size) > unsigned_part(b, req.size)) ? a : b;
+      default:  r = b;
+    endcase
+    if (req.kind == KIND_SC) r = b;
+    if (req.kind == KIND_LR) return old_word;
+    if (req.size == SIZE_D) result = 64'(r);
+    else if (high) result[63:32] = 32'(r);
+    else result[31:0] = 32'(r);
+    return result;
+  endfunction
+
+  function automatic atomic_req_t make_atomic(line_addr_t line, mem_kind_e kind, amo_op_e op,
+                                              mem_size_e size, int bank, bit high, xdata_t data);
+    atomic_req_t req;
+    req           = '0;
+    req.valid     = 1'b1;
+    req.kind      = kind;
+    req.amo_op    = op;
+    req.size      = size;
+    req.word_addr = {line, BANK_W'(bank)};
+    req.mask      = (size == SIZE_D) ? 8'hff : high ? 8'hf0 : 8'h0f;
+    req.data      = data;
+    return req;
+  endfunction
+
+  function automatic atomic_req_t random_atomic(line_addr_t line);
+    /* verilator no_inline_task */
+    int pick = $urandom_range(0, 9);
+    mem_kind_e kind = (pick < 3) ? KIND_LR : (pick < 6) ? KIND_SC : KIND_AMO;
+    xdata_t data = {$urandom(), $urandom()};
+    // Edge operands now and then, for the compares
+    if ($urandom_range(0, 3) == 0) data = {2{32'h8000_0000}};
+    if ($urandom_range(0, 5) == 0) data = '1;
+    return make_atomic(
+        line,
+        kind,
+        amo_op_e'($urandom_range(
+            0, 8
+        )),
+        ($urandom_range(
+            0, 1
+        ) != 0) ? SIZE_D : SIZE_W,
+        $urandom_range(
+            0, BANKS - 1
+        ),
+        $urandom_range(
+            0, 1
+        ) != 0,
+        data
+    );
+  endfunction
+
+  // An ownership job for the fill of a drain (wc from 0) or of the atomic
+  // (wc -2), with the data the L2 would send
+  function automatic install_job_t own_job(line_addr_t line, bit upgrade, way_t way, int id);
+    install_job_t job;
+    job.req          = '0;
+    job.req.valid    = 1'b1;
+    job.req.line     = line;
+    job.req.state    = MESI_M;
+    job.req.has_data = 1'b1;
+    job.req.data     = memory_line(line);
+    job.wc           = id;
+    job.pin_delay    = 0;
+    if (upgrade) begin
+      job.kind         = JOB_UPGRADE;
+      job.req.upgrade  = 1'b1;
+      job.req.way      = way;
+      job.req.has_data = $urandom_range(0, 1) != 0;
+      job.req.data     = cache[line].data;
+      job.pin_delay    = $urandom_range(0, 4);
+    end else begin
+      job.kind = JOB_GETM;
+    end
+    return job;
+  endfunction
+
+  function automatic void start_atomic(atomic_req_t req, bit resv, bit kill);
+    line_addr_t line = req.word_addr[WORD_ADDR_W-1:BANK_W];
+    line_busy[line]   = 1'b1;
+    atomic_presenting = 1'b1;
+    atomic_next       = req;
+    atomic_next_resv  = resv;
+    atomic_next_kill  = kill;
   endfunction
 
   //--------------------------------------------------------------------
@@ -454,6 +619,33 @@ module tb_dcache
       end
     end
     snoop = snoop_presenting ? snoop_next : '0;
+
+    // Atomics unit: one op at a time. The reservation holds still from P0
+    // to P4, and the kill counts only in P4, so both toggle at other times.
+    if (allow_atomics && !atomic_presenting && !atomic_flight.valid && !atomic_owning
+        && pool.size() != 0 && $urandom_range(
+            0, 99
+        ) < 4) begin
+      line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+      if (!line_busy.exists(line) && !pinned_line(line)) begin
+        start_atomic(random_atomic(line), $urandom_range(0, 3) != 0, $urandom_range(0, 15) == 0);
+      end
+    end
+    atomic = atomic_presenting ? atomic_next : '0;
+    atomic_resv = atomic_flight.valid ? atomic_next_resv : 1'($urandom_range(0, 1));
+    if (atomic_flight.valid && int'(cycle) == atomic_flight.answer_cycle) begin
+      atomic_kill = atomic_flight.kill;
+    end else begin
+      atomic_kill = 1'($urandom_range(0, 1));
+    end
+
+    // Snoop hold
+    snp_hold = '0;
+    if (snoop_hold_left > 0) begin
+      snp_hold.valid = 1'b1;
+      snp_hold.line  = snoop_hold_line;
+      snoop_hold_left--;
+    end
   endfunction
 
   //--------------------------------------------------------------------
@@ -542,8 +734,143 @@ module tb_dcache
     end
   endfunction
 
+  // The model's line as the atomic finds it at P0, which nothing else can
+  // change before its P4
+  function automatic void atomic_accepted();
+    atomic_req_t req = atomic_next;
+    line_addr_t line = req.word_addr[WORD_ADDR_W-1:BANK_W];
+    int bank = int'(req.word_addr[BANK_W-1:0]);
+    bit owned;
+    atomic_flight.valid        = 1'b1;
+    atomic_flight.req          = req;
+    atomic_flight.answer_cycle = int'(cycle) + 4;
+    atomic_flight.hit          = cache.exists(line);
+    atomic_flight.way          = atomic_flight.hit ? cache[line].way : -1;
+    atomic_flight.kill         = atomic_next_kill;
+    owned                      = atomic_flight.hit && cache[line].state inside {MESI_E, MESI_M};
+    if (req.kind == KIND_SC) begin
+      atomic_flight.expected = (owned && atomic_next_resv) ? ATOMIC_DONE : ATOMIC_SC_FAIL;
+    end else if (!atomic_flight.hit) begin
+      atomic_flight.expected = ATOMIC_NEED_GETM;
+    end else if (!owned) begin
+      atomic_flight.expected = ATOMIC_NEED_UPGRADE;
+    end else begin
+      atomic_flight.expected = ATOMIC_DONE;
+    end
+    atomic_flight.writes   = atomic_flight.expected == ATOMIC_DONE && req.kind != KIND_LR;
+    atomic_flight.old_word = atomic_flight.hit ? cache[line].data[bank*XLEN+:XLEN] : '0;
+    atomic_flight.new_word = atomic_reference(req, atomic_flight.old_word);
+  endfunction
+
+  function automatic void observe_atomic();
+    atomic_flight_t flight = atomic_flight;
+    line_addr_t line = flight.req.word_addr[WORD_ADDR_W-1:BANK_W];
+    int bank = int'(flight.req.word_addr[BANK_W-1:0]);
+
+    // The registered install done follows the install's P4 by one cycle
+    if (install_now_q[FB_ID_W] != install_done_valid
+        || (install_done_valid && install_now_q[FB_ID_W-1:0] != install_done_id)) begin
+      fail($sformatf(
+           "install now %0h a cycle before install done %0b %0d",
+           install_now_q,
+           install_done_valid,
+           install_done_id
+           ));
+    end
+    install_now_q = install_now;
+
+    if (!atomic_rsp.valid) begin
+      if (flight.valid && int'(cycle) >= flight.answer_cycle) begin
+        fail($sformatf("atomic on line %0h not answered in its P4", line));
+        atomic_flight.valid = 1'b0;
+      end
+      return;
+    end
+    if (!flight.valid || int'(cycle) != flight.answer_cycle) begin
+      fail("atomic answer without an atomic in P4");
+      return;
+    end
+    checks++;
+    atomic_flight.valid = 1'b0;
+    atomic_results.push_back(atomic_rsp.result);
+    atomic_killed_log.push_back(atomic_rsp.killed);
+    last_progress = cycle;
+    if (atomic_rsp.result != flight.expected || atomic_rsp.killed != flight.kill) begin
+      fail($sformatf(
+           "%s line %0h: %s killed %0b, model %s killed %0b",
+           flight.req.kind.name(),
+           line,
+           atomic_rsp.result.name(),
+           atomic_rsp.killed,
+           flight.expected.name(),
+           flight.kill
+           ));
+    end
+    if (flight.hit && atomic_rsp.old_data != flight.old_word) begin
+      fail($sformatf(
+           "%s line %0h bank %0d: old word %0h, model %0h",
+           flight.req.kind.name(),
+           line,
+           bank,
+           atomic_rsp.old_data,
+           flight.old_word
+           ));
+    end
+    if (flight.hit && cache.exists(line)) begin
+      if (flight.way >= 0 && int'(atomic_rsp.way) != flight.way) begin
+        fail($sformatf(
+             "atomic line %0h in way %0d, loads saw way %0d", line, atomic_rsp.way, flight.way));
+      end else begin
+        cache[line].way = int'(atomic_rsp.way);
+      end
+    end
+
+    if (flight.kill) begin
+      atomics_killed++;
+      line_busy.delete(line);
+      if (snoop_hold_line == line) snoop_hold_left = 0;
+      return;
+    end
+    if (flight.writes) begin
+      line_before[line].push_back(cache[line].data);
+      cache[line].data[bank*XLEN+:XLEN] = flight.new_word;
+      cache[line].state = MESI_M;
+      atomics_written++;
+    end
+    case (flight.expected)
+      ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE: begin
+        install_job_t job;
+        job = own_job(line, flight.expected == ATOMIC_NEED_UPGRADE, atomic_rsp.way, -2);
+        if (flight.expected == ATOMIC_NEED_UPGRADE && hold_line.exists(line)) begin
+          held_jobs.push_back(job);
+        end else begin
+          install_queue.push_back(job);
+        end
+        atomic_owning = 1'b1;
+        atomic_owns++;
+        if (snoop_hold_line == line) snoop_hold_left = 0;
+      end
+      ATOMIC_SC_FAIL: begin
+        sc_fails++;
+        line_busy.delete(line);
+        if (snoop_hold_line == line) snoop_hold_left = 0;
+      end
+      default: begin
+        atomics_done[int'(flight.req.kind)-int'(KIND_LR)]++;
+        line_busy.delete(line);
+        if (snoop_hold_line == line) snoop_hold_left = 0;
+        // An LR opens a hold window on its line
+        if (flight.req.kind == KIND_LR && allow_atomics) begin
+          snoop_hold_line = line;
+          snoop_hold_left = $urandom_range(0, 40);
+        end
+      end
+    endcase
+  endfunction
+
   function automatic void observe();
     observe_snoop();
+    observe_atomic();
     // Install done: the line, and the loss of its victim, are visible to
     // loads whose stage 1 is in this cycle or later
     if (install_done_valid) begin
@@ -594,11 +921,24 @@ module tb_dcache
         fb_used[f] = 1'b0;
         if (flight.job.wc >= 0) begin
           wc[flight.job.wc].phase = WC_READY;
+        end else if (flight.job.wc == -2) begin
+          // The atomics unit sends the op again
+          atomic_owning     = 1'b0;
+          atomic_presenting = 1'b1;
+          atomic_next_kill  = $urandom_range(0, 15) == 0;
         end else begin
           line_busy.delete(line);
         end
         last_progress = cycle;
       end
+    end
+
+    // The atomics unit holds snoops to its line from the cycle after the
+    // install it waited for until the op has gone through again
+    if (install_now[FB_ID_W] && fb_used[int'(install_now[FB_ID_W-1:0])]
+        && install_flight[int'(install_now[FB_ID_W-1:0])].job.wc == -2) begin
+      snoop_hold_line = install_flight[int'(install_now[FB_ID_W-1:0])].job.req.line;
+      snoop_hold_left = 1 << 20;
     end
 
     // Drain done
@@ -639,21 +979,8 @@ module tb_dcache
           wc[id].phase = WC_WRITTEN;
         end else begin
           install_job_t job;
-          job.req          = '0;
-          job.req.valid    = 1'b1;
-          job.req.line     = line;
-          job.req.state    = MESI_M;
-          job.req.has_data = 1'b1;
-          job.req.data     = memory_line(line);
-          job.wc           = id;
-          job.pin_delay    = 0;
+          job = own_job(line, drain_rsp.result == DRAIN_NEED_UPGRADE, drain_rsp.way, id);
           if (drain_rsp.result == DRAIN_NEED_UPGRADE) begin
-            job.kind         = JOB_UPGRADE;
-            job.req.upgrade  = 1'b1;
-            job.req.way      = drain_rsp.way;
-            job.req.has_data = $urandom_range(0, 1) != 0;
-            job.req.data     = cache[line].data;
-            job.pin_delay    = $urandom_range(0, 4);
             if (cache[line].way >= 0 && way_t'(cache[line].way) != drain_rsp.way) begin
               fail($sformatf(
                    "line %0h reported in way %0d, loads saw way %0d",
@@ -662,8 +989,6 @@ module tb_dcache
                    cache[line].way
                    ));
             end
-          end else begin
-            job.kind = JOB_GETM;
           end
           if (job.kind == JOB_UPGRADE && hold_line.exists(line)) held_jobs.push_back(job);
           else install_queue.push_back(job);
@@ -702,6 +1027,9 @@ module tb_dcache
           victim_seen = 1'b1;
         end
         if (pinned_line(evict.line)) fail($sformatf("pinned line %0h evicted", evict.line));
+        if (install_flight[found].held && install_flight[found].held_line == evict.line) begin
+          fail($sformatf("line %0h under the snoop hold evicted", evict.line));
+        end
         if (evict.dirty != (cache[evict.line].state == MESI_M)) begin
           fail($sformatf(
                "victim %0h dirty %0b in state %s",
@@ -813,6 +1141,8 @@ module tb_dcache
       install_flight[f].set_lines    = lines_in_set(set_of(job.req.line));
       install_flight[f].evicted      = 1'b0;
       install_flight[f].accept_cycle = int'(cycle);
+      install_flight[f].held         = snp_hold.valid;
+      install_flight[f].held_line    = snp_hold.line;
       install_presenting             = 1'b0;
       if (job.kind != JOB_UPGRADE && cache.exists(job.req.line)) begin
         fail($sformatf("install of line %0h that is present", job.req.line));
@@ -859,12 +1189,24 @@ module tb_dcache
       wc_presenting = -1;
     end
 
-    // Snoop accepted
+    // Snoop accepted, never to the held line
     if (snoop_presenting && snoop_ready) begin
+      if (snp_hold.valid && snp_hold.line == snoop_next.line) begin
+        fail($sformatf("snoop to held line %0h entered the line pipe", snoop_next.line));
+      end
       snoop_accepted(snoop_next);
       snoop_presenting = 1'b0;
     end else if (snoop_presenting) begin
       snoops_refused++;
+      if (snp_hold.valid && snp_hold.line == snoop_next.line) held_snoop_cycles++;
+    end
+
+    // Atomic accepted
+    if (atomic_presenting && atomic_ready) begin
+      atomic_accepted();
+      atomic_presenting = 1'b0;
+    end else if (atomic_presenting) begin
+      atomics_refused++;
     end
   endfunction
 
@@ -883,6 +1225,7 @@ module tb_dcache
     foreach (fb_used[f]) if (fb_used[f]) return 1'b0;
     foreach (wc[id]) if (wc[id].phase != WC_IDLE) return 1'b0;
     if (snoop_presenting || snoop_flight.valid) return 1'b0;
+    if (atomic_presenting || atomic_flight.valid || atomic_owning) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -925,6 +1268,7 @@ module tb_dcache
     allow_fills   = 1'b0;
     allow_drains  = 1'b0;
     allow_snoops  = 1'b0;
+    allow_atomics = 1'b0;
     last_progress = cycle;
     while (!idle()) begin
       @(posedge clk);
@@ -994,6 +1338,13 @@ module tb_dcache
     snoop_presenting = 1'b0;
     snoop_flight.valid = 1'b0;
     mark_expect.delete();
+    atomic = '0;
+    atomic_presenting = 1'b0;
+    atomic_owning = 1'b0;
+    atomic_flight.valid = 1'b0;
+    snoop_hold_left = 0;
+    snp_hold = '0;
+    install_now_q = '0;
     // Loads go in from the first cycle after reset
     repeat (2) @(posedge clk);
     #2;
@@ -1145,9 +1496,11 @@ module tb_dcache
   endtask
 
   task automatic directed_begin(string name);
-    allow_fills  = 1'b0;
-    allow_drains = 1'b0;
-    allow_snoops = 1'b0;
+    allow_fills   = 1'b0;
+    allow_drains  = 1'b0;
+    allow_snoops  = 1'b0;
+    allow_atomics = 1'b0;
+    snoop_hold_left = 0;
     hot_banks    = 1'b0;
     load_percent = 0;
     quiesce(name);
@@ -1596,8 +1949,8 @@ module tb_dcache
     set = empty_set('0);
     target = new_line(set);
     fill_line(name, target, MESI_E);
-    snp_hold.valid = 1'b1;
-    snp_hold.line  = target;
+    snoop_hold_line = target;
+    snoop_hold_left = 1 << 20;
     present_snoop(target, 1'b1);
     start_drain(0, random_drain(target, 0));
     wait_phase(name, 0, WC_IDLE);
@@ -1607,7 +1960,7 @@ module tb_dcache
       #2;
       if (snoop_flight.valid || !snoop_presenting) fail($sformatf("%s: held snoop entered", name));
     end
-    snp_hold = '0;
+    snoop_hold_left = 0;
     wait_snoop(name);
     if (!snoop_flight.dirty) fail($sformatf("%s: snoop missed the drained data", name));
     directed_end(name);
@@ -1634,6 +1987,323 @@ module tb_dcache
     if (!cache.exists(target) || cache[target].state != MESI_M) begin
       fail($sformatf("%s: line not in M after its store", name));
     end
+    directed_end(name);
+  endtask
+
+  //--------------------------------------------------------------------
+  // Directed atomic cases
+  //--------------------------------------------------------------------
+
+  task automatic wait_atomic(string name);
+    int unsigned start = cycle;
+    while (atomic_presenting || atomic_flight.valid || atomic_owning) begin
+      @(posedge clk);
+      #2;
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%s: atomic never finished", name));
+        show_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  // Present an atomic at the next falling edge, as the drive does
+  task automatic present_atomic(atomic_req_t req, bit resv, bit kill);
+    @(negedge clk);
+    atomic_results.delete();
+    atomic_killed_log.delete();
+    start_atomic(req, resv, kill);
+    atomic = atomic_next;
+  endtask
+
+  task automatic run_atomic(string name, atomic_req_t req, bit resv, bit kill);
+    present_atomic(req, resv, kill);
+    wait_atomic(name);
+  endtask
+
+  // Make a fresh line in the given state: 0 M, 1 E, 2 S, 3 absent
+  task automatic make_state(string name, line_addr_t line, int state);
+    if (state == 3) return;
+    fill_line(name, line, state == 2 ? MESI_S : MESI_E);
+    if (state == 0) begin
+      start_drain(0, random_drain(line, 0));
+      wait_phase(name, 0, WC_IDLE);
+    end
+  endtask
+
+  // Every op on a line in M, E, S and I: the first answer is the table's,
+  // and LR and AMO then fetch ownership and go through
+  task automatic case_atomic_states();
+    string name = "atomic states";
+    string states[4] = '{"M", "E", "S", "I"};
+    atomic_result_e table_result[4][4] = '{
+        '{ATOMIC_DONE, ATOMIC_DONE, ATOMIC_SC_FAIL, ATOMIC_DONE},
+        '{ATOMIC_DONE, ATOMIC_DONE, ATOMIC_SC_FAIL, ATOMIC_DONE},
+        '{ATOMIC_NEED_UPGRADE, ATOMIC_SC_FAIL, ATOMIC_SC_FAIL, ATOMIC_NEED_UPGRADE},
+        '{ATOMIC_NEED_GETM, ATOMIC_SC_FAIL, ATOMIC_SC_FAIL, ATOMIC_NEED_GETM}
+    };
+    directed_begin(name);
+    for (int state = 0; state < 4; state++) begin
+      for (int op = 0; op < 4; op++) begin
+        line_addr_t line = new_line(empty_set('0));
+        mem_kind_e kind = (op == 0) ? KIND_LR : (op == 3) ? KIND_AMO : KIND_SC;
+        bit high = op % 2 != 0;
+        atomic_req_t req;
+        make_state(name, line, state);
+        req = make_atomic(
+            line,
+            kind,
+            AMO_ADD,
+            (state % 2 == 0) ? SIZE_D : SIZE_W,
+            $urandom_range(
+                0, BANKS - 1
+            ),
+            high,
+            {
+              $urandom(), $urandom()
+            }
+        );
+        run_atomic(name, req, op != 2, 1'b0);
+        checks++;
+        if (atomic_results.size() == 0 || atomic_results[0] != table_result[state][op]) begin
+          fail($sformatf(
+               "%s: %s on a line in %s answered %s first, expected %s",
+               name,
+               kind.name(),
+               states[state],
+               (atomic_results.size() != 0) ? atomic_results[0].name() : "nothing",
+               table_result[state][op].name()
+               ));
+        end
+        if (atomic_results.size() != 0 && atomic_results[$] == ATOMIC_DONE && kind != KIND_LR
+            && (!cache.exists(
+                line
+            ) || cache[line].state != MESI_M)) begin
+          fail($sformatf("%s: %s left its line out of M", name, kind.name()));
+        end
+        if (state == 1 && kind == KIND_LR && cache[line].state != MESI_E) begin
+          fail($sformatf("%s: LR changed the state of a line in E", name));
+        end
+      end
+    end
+    directed_end(name);
+  endtask
+
+  // A kill in the P4 cycle writes nothing: the AMO's word stays, and the
+  // SC's line stays clean in E, which a SnpShared then shows
+  task automatic case_atomic_kill();
+    string name = "atomic kill";
+    line_addr_t line;
+    xdata_t kept;
+    int bank = $urandom_range(0, BANKS - 1);
+    directed_begin(name);
+    line = new_line(empty_set('0));
+    make_state(name, line, 0);
+    kept = cache[line].data[bank*XLEN+:XLEN];
+    run_atomic(name, make_atomic(line, KIND_AMO, AMO_SWAP, SIZE_D, bank, 1'b0, ~kept), 1'b1, 1'b1);
+    checks++;
+    if (atomic_killed_log.size() != 1 || !atomic_killed_log[0])
+      fail($sformatf("%s: not killed", name));
+    if (cache[line].data[bank*XLEN+:XLEN] != kept) fail($sformatf("%s: model word changed", name));
+    line = new_line(empty_set('0));
+    make_state(name, line, 1);
+    run_atomic(name, make_atomic(line, KIND_SC, AMO_SWAP, SIZE_W, bank, 1'b1, '1), 1'b1, 1'b1);
+    present_snoop(line, 1'b0);
+    wait_snoop(name);
+    checks++;
+    if (snoop_flight.dirty) fail($sformatf("%s: killed SC made its line dirty", name));
+    directed_end(name);
+  endtask
+
+  // An AMO on a word whose drain waits parked (round 0) or in the write
+  // queue (round 1) while loads hold the bank: P0 refuses it until the queue
+  // has written, and the AMO reads the drained bytes
+  task automatic case_atomic_behind_drain();
+    string name = "atomic behind queued write";
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t  target;
+      line_addr_t  other;
+      int unsigned refused;
+      directed_begin(name);
+      target = new_line(empty_set('0));
+      make_state(name, target, 1);
+      other = new_line(empty_set(set_of(target)));
+      fill_line(name, other, MESI_E);
+      pool.delete();
+      pool.push_back(target);
+      pool.push_back(other);
+      hot_banks    = 1'b1;
+      load_percent = 100;
+      repeat (4) @(posedge clk);
+      #2;
+      start_drain(0, bank0_drain(target, 0));
+      wait_phase(name, 0, round == 0 ? WC_SENT : WC_WRITTEN);
+      if (round == 1) begin
+        @(posedge clk);
+        #2;
+      end
+      refused = atomics_refused;
+      run_atomic(name, make_atomic(target, KIND_AMO, AMO_ADD, SIZE_D, 0, 1'b0, 64'h1), 1'b1, 1'b0);
+      checks++;
+      if (atomics_refused == refused) fail($sformatf("%s: round %0d never refused", name, round));
+      directed_end(name);
+    end
+  endtask
+
+  // Round 0: a SnpUnique and an AMO of one dirty line at P0 together; the
+  // snoop goes first and the AMO misses. Round 1: an AMO right behind an
+  // install into its set waits for the install to leave the pipe.
+  task automatic case_atomic_meets_snoop_install();
+    string name = "atomic meets snoop and install";
+    line_addr_t target;
+    int unsigned refused;
+    directed_begin(name);
+    target = new_line(empty_set('0));
+    make_state(name, target, 0);
+    @(negedge clk);
+    atomic_results.delete();
+    atomic_killed_log.delete();
+    start_atomic(make_atomic(target, KIND_AMO, AMO_OR, SIZE_W, 3, 1'b0, 64'hff), 1'b1, 1'b0);
+    atomic                = atomic_next;
+    snoop_presenting      = 1'b1;
+    snoop_next            = '0;
+    snoop_next.valid      = 1'b1;
+    snoop_next.line       = target;
+    snoop_next.invalidate = 1'b1;
+    snoop                 = snoop_next;
+    wait_snoop(name);
+    wait_atomic(name);
+    checks++;
+    if (!snoop_flight.dirty) fail($sformatf("%s: snoop did not find the dirty line", name));
+    if (atomic_results.size() == 0 || atomic_results[0] != ATOMIC_NEED_GETM) begin
+      fail($sformatf("%s: AMO did not miss after the snoop", name));
+    end
+    directed_end(name);
+
+    directed_begin(name);
+    target = new_line(empty_set('0));
+    make_state(name, target, 1);
+    push_fill(new_line(set_of(target)), MESI_E);
+    while (install_presenting || install_queue.size() != 0) begin
+      @(posedge clk);
+      #2;
+    end
+    refused = atomics_refused;
+    run_atomic(name, make_atomic(target, KIND_AMO, AMO_MAXU, SIZE_D, 5, 1'b0, '1), 1'b1, 1'b0);
+    checks++;
+    if (atomics_refused == refused) fail($sformatf("%s: AMO entered beside the install", name));
+    if (atomic_results.size() != 1 || atomic_results[0] != ATOMIC_DONE) begin
+      fail($sformatf("%s: AMO behind the install did not go through", name));
+    end
+    directed_end(name);
+  endtask
+
+  // LR, then a SnpUnique to the line waits under the hold while the SC goes
+  // through; the snoop then carries the SC's data
+  task automatic case_atomic_held_snoop();
+    string name = "held snoop and SC";
+    line_addr_t target;
+    int unsigned start;
+    directed_begin(name);
+    target = new_line(empty_set('0));
+    make_state(name, target, 1);
+    run_atomic(name, make_atomic(target, KIND_LR, AMO_ADD, SIZE_D, 2, 1'b0, '0), 1'b1, 1'b0);
+    snoop_hold_line = target;
+    snoop_hold_left = 1 << 20;
+    present_snoop(target, 1'b1);
+    start = cycle;
+    while (cycle - start < 10) begin
+      @(posedge clk);
+      #2;
+    end
+    run_atomic(name, make_atomic(target, KIND_SC, AMO_ADD, SIZE_D, 2, 1'b0, 64'h5a5a), 1'b1, 1'b0);
+    checks++;
+    if (atomic_results.size() != 1 || atomic_results[0] != ATOMIC_DONE) begin
+      fail($sformatf("%s: SC under the hold did not succeed", name));
+    end
+    if (!snoop_presenting || snoop_flight.valid) fail($sformatf("%s: held snoop entered", name));
+    snoop_hold_left = 0;
+    wait_snoop(name);
+    if (!snoop_flight.dirty) fail($sformatf("%s: snoop missed the SC's data", name));
+    directed_end(name);
+  endtask
+
+  task automatic wait_victim(string name, int unsigned limit);
+    int unsigned start = cycle;
+    while (!victim_seen) begin
+      @(posedge clk);
+      #2;
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%s: expected victim %0h not evicted within %0d cycles", name, victim_line, limit));
+        show_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  // A full set with the held line (after its LR) and one open shared line:
+  // the install takes the open line while the hold lasts. With that line
+  // pinned too, the install waits until the hold ends and then takes the
+  // held line.
+  task automatic case_held_not_evicted();
+    string name = "held line not evicted";
+    logic [SET_BITS-1:0] set;
+    line_addr_t held;
+    line_addr_t open_line;
+    line_addr_t incoming;
+    line_addr_t others[$];
+    line_addr_t open_list[$];
+    int unsigned start;
+    directed_begin(name);
+    set  = empty_set('0);
+    held = new_line(set);
+    make_state(name, held, 1);
+    open_line = new_line(set);
+    fill_line(name, open_line, MESI_S);
+    for (int w = 2; w < int'(L1_WAYS); w++) begin
+      others.push_back(new_line(set));
+      fill_line(name, others[$], MESI_S);
+    end
+    pin_lines(name, others, 1);
+    run_atomic(name, make_atomic(held, KIND_LR, AMO_ADD, SIZE_W, 1, 1'b1, '0), 1'b1, 1'b0);
+    snoop_hold_line = held;
+    snoop_hold_left = 1 << 20;
+    expect_victim(open_line);
+    incoming = new_line(set);
+    push_fill(incoming, MESI_S);
+    wait_victim(name, 100);
+    victim_expected = 1'b0;
+    start = cycle;
+    while (!settled(
+        incoming
+    ) && cycle - start < WATCHDOG) begin
+      @(posedge clk);
+      #2;
+    end
+
+    // Every way closed: the install waits for the hold to end
+    if (!settled(incoming)) fail($sformatf("%s: install never went in", name));
+    foreach (cache[line]) begin
+      if (set_of(line) == set && line != held && !pinned_line(line)) open_list.push_back(line);
+    end
+    pin_lines(name, open_list, WC_IDS - 1);
+    expect_victim(held);
+    push_fill(new_line(set), MESI_E);
+    start = cycle;
+    while (cycle - start < 40) begin
+      @(posedge clk);
+      #2;
+      if (install_queue.size() == 0 && !install_presenting) begin
+        fail($sformatf("%s: install accepted with every way pinned or held", name));
+        break;
+      end
+    end
+    snoop_hold_left = 0;
+    wait_victim(name, WATCHDOG);
+    foreach (others[i]) release_line(others[i]);
+    foreach (open_list[i]) release_line(open_list[i]);
+    check_victim(name);
     directed_end(name);
   endtask
 
@@ -1702,6 +2372,23 @@ module tb_dcache
     snoop_flight.valid = 1'b0;
     snoop = '0;
     snp_hold = '0;
+    atomic = '0;
+    atomic_resv = 1'b0;
+    atomic_kill = 1'b0;
+    allow_atomics = 1'b0;
+    atomic_presenting = 1'b0;
+    atomic_owning = 1'b0;
+    atomic_flight.valid = 1'b0;
+    snoop_hold_line = '0;
+    snoop_hold_left = 0;
+    install_now_q = '0;
+    foreach (atomics_done[k]) atomics_done[k] = 0;
+    atomics_written = 0;
+    atomics_killed = 0;
+    atomics_refused = 0;
+    atomic_owns = 0;
+    sc_fails = 0;
+    held_snoop_cycles = 0;
     snoops_done = 0;
     snoops_dirty = 0;
     snoops_refused = 0;
@@ -1733,6 +2420,7 @@ module tb_dcache
       allow_fills  = phase != 4;
       allow_drains = 1'b1;
       allow_snoops = phase != 4;
+      allow_atomics = phase != 4;
       hot_banks    = phase == 1;
       load_percent = (phase == 0) ? 60 : (phase == 3) ? 70 : (phase == 2) ? 80 : 100;
       if (phase == 4) begin
@@ -1772,6 +2460,12 @@ module tb_dcache
     case_snoop_meets_install();
     case_snoop_hold();
     case_upgrade_lost_copy();
+    case_atomic_states();
+    case_atomic_kill();
+    case_atomic_behind_drain();
+    case_atomic_meets_snoop_install();
+    case_atomic_held_snoop();
+    case_held_not_evicted();
 
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
@@ -1785,9 +2479,16 @@ module tb_dcache
     $display("  directed runs %0d, probe ops refused %0d", directed_cases, probes_refused);
     $display("  snoops %0d (dirty %0d, refused cycles %0d), marks %0d", snoops_done, snoops_dirty,
              snoops_refused, marks_seen);
+    $display("  atomics done LR %0d SC %0d AMO %0d, written %0d, SC failed %0d, killed %0d",
+             atomics_done[0], atomics_done[1], atomics_done[2], atomics_written, sc_fails,
+             atomics_killed);
+    $display("  atomic ownership fetches %0d, refused cycles %0d, held snoop cycles %0d",
+             atomic_owns, atomics_refused, held_snoop_cycles);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 15 || probes_refused != 3 || snoops_done < 50
-        || snoops_dirty == 0 || marks_seen == 0) begin
+        || resets == 0 || directed_cases != 23 || probes_refused != 3 || snoops_done < 50
+        || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
+        || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
+        || held_snoop_cycles == 0) begin
       fail("the run missed a main case");
     end
     if (errors != 0) begin

@@ -151,7 +151,6 @@ module sp_dcache
   // Bank arbitration
   //--------------------------------------------------------------------
 
-  assign line_busy = line_rd_valid || line_wr_valid;
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_ld_req
     assign ld_set[p]  = i_ld_req[p].set[SET_BITS-1:0];
@@ -428,6 +427,7 @@ module sp_dcache
       .i_bank_rdata        (bank_rdata),
       .o_line_wr_valid     (line_wr_valid),
       .o_line_wr_banks     (line_wr_banks),
+      .o_line_busy         (line_busy),
       .o_line_wr_set       (line_wr_set),
       .o_line_wr_way       (line_wr_way),
       .o_line_wr_data      (line_wr_data),
@@ -520,6 +520,10 @@ module sp_dcache
   a_line_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_busy |-> o_ld_grant == '0 && bq_grant == '0);
+
+  a_line_busy_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_rd_valid || line_wr_valid |-> line_busy);
 
   // Queues start empty
   a_queues_idle_after_reset :

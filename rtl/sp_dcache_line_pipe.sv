@@ -79,6 +79,7 @@ module sp_dcache_line_pipe
     input  xdata_t     [   BANKS-1:0][WAYS-1:0] i_bank_rdata,
     output logic                                o_line_wr_valid,
     output logic       [   BANKS-1:0]           o_line_wr_banks,
+    output logic                                o_line_busy,
     output logic       [SET_BITS-1:0]           o_line_wr_set,
     output logic       [WAY_BITS-1:0]           o_line_wr_way,
     output line_data_t                          o_line_wr_data,
@@ -545,6 +546,10 @@ module sp_dcache_line_pipe
   assign o_tag_wr_tag = p4_r.tag;
 
   assign o_line_wr_valid = (p4_r.valid && p4_r.line_write && !p4_r.atomic) || atomic_write;
+
+  // The banks are taken whether or not a kill stops the atomic's write, so
+  // that the kill reaches only the write enables and not the load grants
+  assign o_line_busy = o_line_rd_valid || (p4_r.valid && p4_r.line_write);
   assign o_line_wr_banks = p4_r.atomic ? atomic_write_banks : '1;
   assign o_line_wr_set = p4_r.set;
   assign o_line_wr_way = p4_r.way;

@@ -5,10 +5,12 @@ common/sp_onehot_enc.sv
 common/sp_rr_arb.sv
 common/sp_fifo.sv
 common/sp_ram_1rw.sv
+sp_atomic_alu.sv
 sp_dcache.sv
 sp_dcache_bank_queue.sv
 sp_dcache_lp_victim.sv
 sp_dcache_lp_drain_done.sv
+sp_dcache_lp_atomic.sv
 sp_dcache_line_pipe.sv
 sp_dcache_state.sv
 sp_dispatch.sv
@@ -24,6 +26,7 @@ sp_load_queue_viol.sv
 sp_load_queue_wait.sv
 sp_mdp.sv
 sp_miss_unit.sv
+sp_miss_unit_alloc.sv
 sp_miss_unit_snoop.sv
 sp_miss_unit_wb.sv
 sp_ordering.sv

@@ -6,6 +6,7 @@ common/sp_rr_arb.sv
 common/sp_fifo.sv
 common/sp_ram_1rw.sv
 sp_atomic_alu.sv
+sp_atomic.sv
 sp_dcache.sv
 sp_dcache_bank_queue.sv
 sp_dcache_lp_victim.sv

@@ -11,7 +11,8 @@ module sp_lsu
     parameter int unsigned L1_WAYS      = 4,
     parameter int unsigned WC_ENTRIES   = 8,
     parameter int unsigned WB_ENTRIES   = 4,
-    parameter int unsigned BAR_ENTRIES  = 4
+    parameter int unsigned BAR_ENTRIES  = 4,
+    parameter int unsigned HOLD_CYCLES  = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -214,6 +215,8 @@ module sp_lsu
   // Ordering unit
   bar_alloc_t   [DISP_SLOTS-1:0]               bar_alloc;
   cmpl_t                                       bar_cmpl;
+  reexec_req_t                                 bar_reexec;
+  logic                                        bar_reexec_ready;
   reexec_req_t                                 reexec;
   logic                                        reexec_ready;
   logic         [    LQ_IDX_W:0]               ld_unperf;
@@ -252,6 +255,28 @@ module sp_lsu
 
   // Dependence prediction
   mdp_train_t                                  mdp_train;
+
+  // Exclusives and atomics
+  atomic_head_t                                atomic_head;
+  atomic_done_t                                atomic_done;
+  atomic_req_t                                 dc_atomic_req;
+  logic                                        dc_atomic_ready;
+  logic                                        dc_atomic_resv;
+  logic                                        dc_atomic_kill;
+  atomic_rsp_t                                 dc_atomic_rsp;
+  logic         [     FB_ID_W:0]               install_now;
+  snp_hold_t                                   snp_hold;
+  own_req_t                                    atomic_own_req;
+  logic                                        atomic_own_ack;
+  fb_id_t                                      atomic_own_fb_id;
+  reexec_req_t                                 atomic_reexec;
+  logic                                        atomic_reexec_ready;
+  atomic_wb_t                                  atomic_wb;
+  atomic_wb_t   [  LD_PIPES-1:0]               ld_atomic_wb;
+  // Only pipe 0 takes the atomics unit's writeback
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [  LD_PIPES-1:0]               ld_atomic_wb_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sp_dispatch #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -297,8 +322,8 @@ module sp_lsu
       .i_st_undrained  (st_undrained),
       .i_st_commit_cnt (st_commit_cnt),
       .i_st_drain_cnt  (st_drain_cnt),
-      .o_reexec        (reexec),
-      .i_reexec_ready  (reexec_ready),
+      .o_reexec        (bar_reexec),
+      .i_reexec_ready  (bar_reexec_ready),
       .o_cmpl          (bar_cmpl),
       .o_bar_free      (o_bar_free)
   );
@@ -397,8 +422,8 @@ module sp_lsu
       .o_undrained      (st_undrained),
       .o_commit_cnt     (st_commit_cnt),
       .o_drain_cnt      (st_drain_cnt),
-      .o_atomic_head    (),
-      .i_atomic_done    ('0),
+      .o_atomic_head    (atomic_head),
+      .i_atomic_done    (atomic_done),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_store_ready),
       .i_drain_slot     (drain_store_slot),
@@ -448,8 +473,8 @@ module sp_lsu
         .o_exec            (lq_exec[p]),
         .o_report          (lq_report[p]),
         .o_lq_wb           (lq_wb[p]),
-        .i_atomic_wb       ('0),
-        .o_atomic_wb_ack   (),
+        .i_atomic_wb       (ld_atomic_wb[p]),
+        .o_atomic_wb_ack   (ld_atomic_wb_ack[p]),
         .o_wb_valid        (o_wb_valid[p]),
         .o_wb_lq_idx       (o_wb_lq_idx[p]),
         .o_wb_age          (o_wb_age[p]),
@@ -459,7 +484,13 @@ module sp_lsu
         .o_wb_cause        (o_wb_cause[p]),
         .o_wb_tval         (o_wb_tval[p])
     );
+
+    if (p > 0) begin : g_no_atomic
+      assign ld_atomic_wb[p] = '0;
+    end
   end
+
+  assign ld_atomic_wb[0] = atomic_wb;
 
   sp_sta_pipe u_sta_pipe (
       .i_clk          (i_clk),
@@ -529,7 +560,7 @@ module sp_lsu
       .o_install_ready     (install_ready),
       .o_install_done_valid(install_done_valid),
       .o_install_done_id   (install_done_id),
-      .o_install_now       (),
+      .o_install_now       (install_now),
       .o_evict             (evict),
       .i_pin               (fb_pin),
       .i_drain             (dc_drain_req),
@@ -540,12 +571,12 @@ module sp_lsu
       .i_snoop             (dc_snoop),
       .o_snoop_ready       (dc_snoop_ready),
       .o_snoop_rsp         (dc_snoop_rsp),
-      .i_snp_hold          ('0),
-      .i_atomic            ('0),
-      .o_atomic_ready      (),
-      .i_atomic_resv       (1'b0),
-      .i_atomic_kill       (1'b0),
-      .o_atomic_rsp        (),
+      .i_snp_hold          (snp_hold),
+      .i_atomic            (dc_atomic_req),
+      .o_atomic_ready      (dc_atomic_ready),
+      .i_atomic_resv       (dc_atomic_resv),
+      .i_atomic_kill       (dc_atomic_kill),
+      .o_atomic_rsp        (dc_atomic_rsp),
       .o_mark              (dc_mark)
   );
 
@@ -561,9 +592,9 @@ module sp_lsu
       .i_own_req           (own_req),
       .o_own_ack           (own_ack),
       .o_own_fb_id         (own_fb_id),
-      .i_atomic_own_req    ('0),
-      .o_atomic_own_ack    (),
-      .o_atomic_own_fb_id  (),
+      .i_atomic_own_req    (atomic_own_req),
+      .o_atomic_own_ack    (atomic_own_ack),
+      .o_atomic_own_fb_id  (atomic_own_fb_id),
       .o_install           (install_req),
       .i_install_ready     (install_ready),
       .i_install_done_valid(install_done_valid),
@@ -622,8 +653,39 @@ module sp_lsu
       .o_wc_done      (wc_done)
   );
 
-  // No SC or AMO is accepted until the atomics unit is built
-  assign o_amo_busy = 1'b0;
+  sp_atomic #(
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_atomic (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_head        (atomic_head),
+      .o_done        (atomic_done),
+      .i_retire_age  (i_retire_age),
+      .i_flush_valid (i_flush_valid),
+      .i_flush_age   (i_flush_age),
+      .o_dc_req      (dc_atomic_req),
+      .i_dc_ready    (dc_atomic_ready),
+      .o_dc_resv     (dc_atomic_resv),
+      .o_dc_kill     (dc_atomic_kill),
+      .i_dc_rsp      (dc_atomic_rsp),
+      .i_install_now (install_now),
+      .i_mark        (dc_mark),
+      .o_snp_hold    (snp_hold),
+      .o_own_req     (atomic_own_req),
+      .i_own_ack     (atomic_own_ack),
+      .i_own_fb_id   (atomic_own_fb_id),
+      .i_fb_busy     (fb_busy),
+      .o_reexec      (atomic_reexec),
+      .i_reexec_ready(atomic_reexec_ready),
+      .o_wb          (atomic_wb),
+      .i_wb_ack      (ld_atomic_wb_ack[0]),
+      .o_amo_busy    (o_amo_busy)
+  );
+
+  // Re-execution requests: the atomics unit's first, then the ordering unit's
+  assign reexec              = atomic_reexec.valid ? atomic_reexec : bar_reexec;
+  assign atomic_reexec_ready = reexec_ready;
+  assign bar_reexec_ready    = reexec_ready && !atomic_reexec.valid;
 
 `ifndef SYNTHESIS
   // Registered outputs take their reset values at the first edge in reset,
@@ -658,36 +720,79 @@ module sp_lsu
   a_l2_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid &&
-      $stable({o_l2_req_op, o_l2_req_line, o_l2_req_id, o_l2_req_data, o_l2_req_last}));
+      $stable(
+      {o_l2_req_op, o_l2_req_line, o_l2_req_id, o_l2_req_data, o_l2_req_last}
+  ));
 
   a_l2_ack_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_l2_ack_valid && !i_l2_ack_ready |=> o_l2_ack_valid &&
-      $stable({o_l2_ack_op, o_l2_ack_id, o_l2_ack_data, o_l2_ack_last}));
+      $stable(
+      {o_l2_ack_op, o_l2_ack_id, o_l2_ack_data, o_l2_ack_last}
+  ));
 
   a_ptw_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ptw_req_valid && !i_ptw_req_ready |=> o_ptw_req_valid &&
-      $stable({o_ptw_req_id, o_ptw_req_vpn}));
+      $stable(
+      {o_ptw_req_id, o_ptw_req_vpn}
+  ));
 
   // Rules the core keeps
   a_retire_forward :
-  assert property (@(posedge i_clk) disable iff (o_rst_status)
-      !age_older(i_retire_age, $past(i_retire_age)));
+  assert property (@(posedge i_clk) disable iff (o_rst_status) !age_older(
+      i_retire_age, $past(i_retire_age)
+  ));
 
   a_flush_not_retired :
-  assert property (@(posedge i_clk) disable iff (o_rst_status)
-      i_flush_valid |-> !age_older(i_flush_age, i_retire_age));
+  assert property (@(posedge i_clk) disable iff (o_rst_status) i_flush_valid |-> !age_older(
+      i_flush_age, i_retire_age
+  ));
 
   a_core_inputs_known :
+  assert property (@(posedge i_clk) disable iff (o_rst_status) !$isunknown(
+      {i_flush_valid, i_ld_valid, i_sta_valid, i_std_valid, i_tlbi_valid}
+  ));
+
+  // The core never flushes an SC or AMO while o_amo_busy is high. The op's
+  // age is the retire pointer of the cycle before busy rises.
+  age_t amo_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!o_amo_busy) begin
+      amo_age_r <= i_retire_age;
+    end
+  end
+
+  a_amo_busy_no_flush :
   assert property (@(posedge i_clk) disable iff (o_rst_status)
-      !$isunknown({i_flush_valid, i_ld_valid, i_sta_valid, i_std_valid, i_tlbi_valid}));
+      o_amo_busy && i_flush_valid |-> age_older(
+      amo_age_r, i_flush_age
+  ));
+
+  // Busy stays up while the retire pointer is on the op, and falls only after
+  // the pointer has moved past it
+  a_amo_busy_held :
+  assert property (@(posedge i_clk) disable iff (o_rst_status)
+      o_amo_busy && i_retire_age == amo_age_r |=> o_amo_busy);
+
+  a_amo_busy_falls :
+  assert property (@(posedge i_clk) disable iff (o_rst_status) o_amo_busy ##1 !o_amo_busy |-> $past(
+      i_retire_age
+  ) != amo_age_r);
 
   // Rules the L2 and the walker keep
   a_l2_inputs_known :
-  assert property (@(posedge i_clk) disable iff (o_rst_status)
-      !$isunknown({i_l2_req_ready, i_l2_rsp_valid, i_l2_snp_valid, i_l2_ack_ready,
-                   i_ptw_req_ready, i_ptw_rsp_valid}));
+  assert property (@(posedge i_clk) disable iff (o_rst_status) !$isunknown(
+      {
+        i_l2_req_ready,
+        i_l2_rsp_valid,
+        i_l2_snp_valid,
+        i_l2_ack_ready,
+        i_ptw_req_ready,
+        i_ptw_rsp_valid
+      }
+  ));
 `endif
 
 endmodule

@@ -763,6 +763,9 @@ module tb_atomic;
                 fb_time[f]  = cycle + $urandom_range(3, 40);
                 fb_grant[f] = chance(50) ? MESI_E : MESI_M;
               end else if (fb_state[f] == FB_INSTALLED) begin
+                // Kept until the unit has seen it idle, as the miss unit
+                // does while the CompAck is out
+                if (fb_time[f] < cycle + 2) fb_time[f] = cycle + 2;
                 n_fill_gone++;
               end
             end
@@ -879,7 +882,13 @@ module tb_atomic;
       hold_valid = 1'b0;
     end
     if (amo_commit && !hold_window) hold_valid = 1'b0;
-    if (cancel_now && !cur.fault && cur.kind inside {KIND_LR, KIND_SC}) begin
+    // A flush that removes an LR or SC at the head clears the reservation,
+    // whether or not the unit has taken it
+    if ((cancel_now && !cur.fault && cur.kind inside {KIND_LR, KIND_SC}) ||
+        (head.valid && !head.fault && head.kind inside {KIND_LR, KIND_SC} &&
+         flush_hits(
+            head.age
+        ))) begin
       resv_valid = 1'b0;
       hold_valid = 1'b0;
     end

@@ -329,12 +329,13 @@ module sp_atomic
       (state_r == OP_START && !flush_hit && !op_r.fault && op_r.kind == KIND_SC && !resv_match);
 
   // A cancelled LR or SC clears the reservation, unless it faulted and never
-  // reached the cache. That includes one that a flush removes from the head
-  // before we take it, for example in the cycle its data arrives, so that the
-  // outcome does not depend on how far the op got. The short hold of a fetched
+  // reached the cache. That includes one at the retire pointer that a flush
+  // removes from the head before we take it, for example in the cycle its
+  // data arrives, so that the outcome does not depend on how far the op got.
+  // A younger one that a trap flush takes with it leaves the reservation. The short hold of a fetched
   // line ends with its op.
   assign head_cancel = head_flushed && i_head.valid && !i_head.fault &&
-      (i_head.kind == KIND_LR || i_head.kind == KIND_SC);
+      i_head.age == i_retire_age && (i_head.kind == KIND_LR || i_head.kind == KIND_SC);
   assign cancel_resv = ((cancel || rsp_killed) && !op_r.fault &&
       (op_r.kind == KIND_LR || op_r.kind == KIND_SC)) || head_cancel;
   assign cancel_fetch = (cancel || rsp_killed) && hold_valid_r && !hold_window_r;

@@ -882,11 +882,11 @@ module tb_atomic;
       hold_valid = 1'b0;
     end
     if (amo_commit && !hold_window) hold_valid = 1'b0;
-    // A flush that removes an LR or SC at the head clears the reservation,
-    // whether or not the unit has taken it
+    // A flush that removes an LR or SC at the head and the retire pointer
+    // clears the reservation, whether or not the unit has taken it
     if ((cancel_now && !cur.fault && cur.kind inside {KIND_LR, KIND_SC}) ||
         (head.valid && !head.fault && head.kind inside {KIND_LR, KIND_SC} &&
-         flush_hits(
+         head.age == retire_age && flush_hits(
             head.age
         ))) begin
       resv_valid = 1'b0;

@@ -105,6 +105,7 @@ module sp_atomic
   logic       finished_nxt;
   logic       busy_r;
   logic       busy_nxt;
+  logic       passed_r;
 
   logic       resv_valid_r;
   logic       resv_valid_nxt;
@@ -296,9 +297,13 @@ module sp_atomic
         end
       end
 
+      // The entry is freed once the retire pointer has left the op, so the
+      // core never sees its credit before it has retired the op
       OP_DONE: begin
-        state_nxt    = OP_IDLE;
-        finished_nxt = 1'b1;
+        if (passed_r) begin
+          state_nxt    = OP_IDLE;
+          finished_nxt = 1'b1;
+        end
       end
 
       default: state_nxt = OP_IDLE;
@@ -427,6 +432,7 @@ module sp_atomic
       kill_r        <= 1'b0;
       finished_r    <= 1'b0;
       busy_r        <= 1'b0;
+      passed_r      <= 1'b0;
       resv_valid_r  <= 1'b0;
       hold_valid_r  <= 1'b0;
       hold_window_r <= 1'b0;
@@ -436,6 +442,7 @@ module sp_atomic
       kill_r        <= kill_nxt;
       finished_r    <= finished_nxt;
       busy_r        <= busy_nxt;
+      passed_r      <= state_r == OP_DONE && !passed_r && i_retire_age != op_r.age && !flush_hit;
       resv_valid_r  <= resv_valid_nxt;
       hold_valid_r  <= hold_valid_nxt;
       hold_window_r <= hold_window_nxt;
@@ -489,7 +496,7 @@ module sp_atomic
   assign o_wb.cause         = op_r.cause;
   assign o_wb.tval          = op_r.tval;
 
-  assign o_done.valid       = state_r == OP_DONE && !flush_hit;
+  assign o_done.valid       = state_r == OP_DONE && passed_r && !flush_hit;
   assign o_done.sq_idx      = op_r.sq_idx;
 
   assign o_amo_busy         = busy_r;

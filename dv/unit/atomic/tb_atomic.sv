@@ -156,6 +156,8 @@ module tb_atomic;
   bit      cur_wb_taken;
   bit      cur_done;
   bit      cur_wb_port;  // writeback on the pipe's port this cycle
+  bit      cur_wb_seen;
+  bit      cur_retired;
   int      cur_t0;
   int      cur_head_at;
   int      cur_ready_at;
@@ -299,6 +301,8 @@ module tb_atomic;
     cur_wb_taken     = 1'b0;
     cur_done         = 1'b0;
     cur_wb_port      = 1'b0;
+    cur_wb_seen      = 1'b0;
+    cur_retired      = 1'b0;
     cur_wait_fb      = -1;
     cur_own_fetch    = 1'b0;
     cur_stale        = chance(p_stale_head);
@@ -500,7 +504,7 @@ module tb_atomic;
     // Core: flush, retire pointer
     flush_valid = 1'b0;
     flush_age   = '0;
-    if (cur_live && cur_flush_at >= 0 && cycle >= cur_flush_at) begin
+    if (cur_live && !cur_retired && cur_flush_at >= 0 && cycle >= cur_flush_at) begin
       age_t a;
       // At the op, at an older op that has not retired, or younger
       case ($urandom_range(
@@ -527,7 +531,7 @@ module tb_atomic;
       core_flush_pending = 1'b0;
     end
 
-    if (cur_live && !cur_done && cycle >= cur_retire_at) begin
+    if (cur_live && !cur_done && !cur_retired && cycle >= cur_retire_at) begin
       retire_model = cur.age;
     end
     retire_age = retire_model;
@@ -839,8 +843,8 @@ module tb_atomic;
 
     // Free
     if (done.valid) begin
-      if (!cur_wb_taken || cur_wb_ack_cycle != cycle - 1)
-        error("free without a writeback just before");
+      if (!cur_wb_taken || cur_wb_ack_cycle >= cycle) error("free without a writeback before it");
+      if (retire_age == cur.age) error("free while the retire pointer is on the op");
       if (done.sq_idx !== cur.sq_idx) error("free of the wrong entry");
       if (cancel_now) error("free in the cycle of a flush that removes the op");
       cur_done = 1'b1;
@@ -912,21 +916,27 @@ module tb_atomic;
     // Retire after the writeback reaches the port
     if (cur_wb_port) begin
       cur_wb_port   = 1'b0;
+      cur_wb_seen   = 1'b1;
       cur_retire_at = cycle + 1 + cur_retire_delay;
     end
     if (wb.valid && wb_ack) cur_wb_port = 1'b1;
 
-    // Next op
-    if (cur_live && (cur_cancelled || (cur_done && cycle >= cur_retire_at && !cur_wb_port))) begin
-      if (cur_cancelled) begin
-        next_age = flush_hits(cur.age) ? flush_age : cur.age;
-      end else if (cur.fault && chance(50)) begin
-        // The core takes the fault with a flush at the op
+    // The core retires the op, or takes its fault with a flush at it
+    if (cur_live && cur_wb_seen && !cur_cancelled && !cur_retired && cycle >= cur_retire_at) begin
+      cur_retired = 1'b1;
+      if (cur.fault && chance(50)) begin
         core_flush_pending = 1'b1;
         core_flush_age = cur.age;
-        next_age = cur.age;
       end else begin
         retire_model = cur.age + 1'b1;
+      end
+    end
+
+    // Next op
+    if (cur_live && (cur_cancelled || cur_done)) begin
+      if (cur_cancelled) begin
+        next_age = flush_hits(cur.age) ? flush_age : cur.age;
+      end else begin
         next_age = cur.age + 1'b1;
       end
       next_age = next_age + age_t'($urandom_range(0, 2));

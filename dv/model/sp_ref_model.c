@@ -90,6 +90,8 @@ typedef struct {
   int ord;
   int pred;
   int succ;
+  uint64_t result;  // SC result or AMO old value
+  int op;           // AMO operation
 } event_t;
 
 typedef struct {
@@ -101,6 +103,11 @@ typedef struct {
   uint64_t stores;
   uint64_t fences;
   uint64_t faults;
+  uint64_t atomics;
+  int resv_valid;
+  int resv_sure;
+  uint64_t resv_line;
+  int strict;
 } core_t;
 
 static struct {
@@ -359,7 +366,7 @@ u64 sp_model_load(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, 
     value |= (uint64_t)byte << (8 * i);
   }
   if (sign && bytes < 8 && ((value >> (8 * bytes - 1)) & 1)) value |= ~0ull << (8 * bytes);
-  event_t event = {seq, cycle, SP_KIND_LOAD, 0, 0, va, pa[0], size, seen, ord, 0, 0};
+  event_t event = {seq, cycle, SP_KIND_LOAD, 0, 0, va, pa[0], size, seen, ord, 0, 0, 0, 0};
   log_event(core, &event);
   core->loads++;
   return value;
@@ -391,7 +398,7 @@ void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size
     write_byte(&core->own, pa[i], byte, 1, (int64_t)seq);
     write_byte(&model.memory, pa[i], byte, 0, (int64_t)seq);
   }
-  event_t event = {seq, cycle, SP_KIND_STORE, 0, 0, va, pa[0], size, data, ord, 0, 0};
+  event_t event = {seq, cycle, SP_KIND_STORE, 0, 0, va, pa[0], size, data, ord, 0, 0, 0, 0};
   log_event(core, &event);
   core->stores++;
 }
@@ -399,7 +406,7 @@ void sp_model_store(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size
 // Fences change no value a single core sees, so they are only logged
 void sp_model_fence(int core_id, u64 seq, u64 cycle, int pred, int succ) {
   core_t *core = core_of(core_id);
-  event_t event = {seq, cycle, SP_KIND_FENCE, 0, 0, 0, 0, 0, 0, 0, pred & 3, succ & 3};
+  event_t event = {seq, cycle, SP_KIND_FENCE, 0, 0, 0, 0, 0, 0, 0, pred & 3, succ & 3, 0, 0};
   log_event(core, &event);
   core->fences++;
 }
@@ -407,9 +414,141 @@ void sp_model_fence(int core_id, u64 seq, u64 cycle, int pred, int succ) {
 void sp_model_fault(int core_id, u64 seq, u64 cycle, int is_store, u64 va, int size, int cause) {
   core_t *core = core_of(core_id);
   int kind = is_store ? SP_KIND_STORE : SP_KIND_LOAD;
-  event_t event = {seq, cycle, kind, 1, cause, va, 0, size, 0, 0, 0, 0};
+  event_t event = {seq, cycle, kind, 1, cause, va, 0, size, 0, 0, 0, 0, 0, 0};
   log_event(core, &event);
   core->faults++;
+}
+
+// Exclusives and atomics
+int sp_model_expect_atomic(int xlate, u64 va, int size, int kind, int *cause, u64 *tval, u64 *pa) {
+  if (va & ((1ull << size) - 1)) {
+    *cause = kind == SP_KIND_LR ? SP_CAUSE_LD_MISALIGNED : SP_CAUSE_ST_MISALIGNED;
+    *tval = va;
+    *pa = 0;
+    return 1;
+  }
+  return sp_model_expect(xlate, va, size, kind != SP_KIND_LR, cause, tval, pa);
+}
+
+static uint64_t size_mask(int size) { return size >= 3 ? ~0ull : (1ull << (8 << size)) - 1; }
+
+static uint64_t sign_extend(uint64_t value, int size) {
+  int bits = 8 << size;
+  value &= size_mask(size);
+  if (bits < 64 && ((value >> (bits - 1)) & 1)) value |= ~0ull << bits;
+  return value;
+}
+
+u64 sp_model_amo_value(int op, int size, u64 old, u64 operand) {
+  uint64_t mask = size_mask(size);
+  uint64_t a = old & mask, b = operand & mask;
+  int64_t sa = (int64_t)sign_extend(a, size), sb = (int64_t)sign_extend(b, size);
+  uint64_t result;
+  switch (op) {
+    case SP_AMO_SWAP: result = b; break;
+    case SP_AMO_ADD: result = a + b; break;
+    case SP_AMO_XOR: result = a ^ b; break;
+    case SP_AMO_AND: result = a & b; break;
+    case SP_AMO_OR: result = a | b; break;
+    case SP_AMO_MIN: result = sa < sb ? a : b; break;
+    case SP_AMO_MAX: result = sa > sb ? a : b; break;
+    case SP_AMO_MINU: result = a < b ? a : b; break;
+    case SP_AMO_MAXU: result = a > b ? a : b; break;
+    default: result = a; break;
+  }
+  return result & mask;
+}
+
+// Raw bytes of an aligned access as this core sees them in program order
+static uint64_t read_own(core_t *core, const uint64_t pa[8], int size) {
+  uint64_t value = 0;
+  for (int i = 0; i < (1 << size); i++) {
+    line_t *own = map_get(&core->own, pa[i] >> 6);
+    uint8_t byte = (own && ((own->written >> (pa[i] & 63)) & 1)) ? own->data[pa[i] & 63]
+                                                                 : memory_byte(pa[i]);
+    value |= (uint64_t)byte << (8 * i);
+  }
+  return value;
+}
+
+static void write_own(core_t *core, const uint64_t pa[8], int size, uint64_t data, uint64_t seq) {
+  for (int i = 0; i < (1 << size); i++) {
+    uint8_t byte = (uint8_t)(data >> (8 * i));
+    write_byte(&core->own, pa[i], byte, 1, (int64_t)seq);
+    write_byte(&model.memory, pa[i], byte, 0, (int64_t)seq);
+  }
+}
+
+u64 sp_model_lr(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, u64 seen, int ord) {
+  core_t *core = core_of(core_id);
+  uint64_t pa[8], tval;
+  int cause;
+  xlate_t xl = unpack_xlate(xlate);
+  if (access(&xl, va, size, 0, pa, &cause, &tval)) return 0;
+  uint64_t value = sign_extend(read_own(core, pa, size), size);
+  core->resv_valid = 1;
+  core->resv_sure = 1;
+  core->resv_line = pa[0] >> 6;
+  event_t event = {seq, cycle, SP_KIND_LR, 0, 0, va, pa[0], size, seen, ord, 0, 0, 0, 0};
+  log_event(core, &event);
+  core->atomics++;
+  return value;
+}
+
+int sp_model_sc(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, u64 data, u64 seen,
+                int ord, int shared) {
+  core_t *core = core_of(core_id);
+  uint64_t pa[8], tval;
+  int cause;
+  int allowed;
+  xlate_t xl = unpack_xlate(xlate);
+  if (access(&xl, va, size, 1, pa, &cause, &tval)) return 0;
+  if (shared) allowed = 3;
+  else if (!core->resv_valid || core->resv_line != pa[0] >> 6) allowed = 2;
+  else if (core->strict && core->resv_sure) allowed = 1;
+  else allowed = 3;
+  if (seen == 0 && (allowed & 1)) write_own(core, pa, size, data, seq);
+  core->resv_valid = 0;
+  core->resv_sure = 1;
+  event_t event = {seq, cycle, SP_KIND_SC, 0, 0, va, pa[0], size, data, ord, 0, 0, seen, 0};
+  log_event(core, &event);
+  core->atomics++;
+  return allowed;
+}
+
+u64 sp_model_amo(int core_id, u64 seq, u64 cycle, int xlate, u64 va, int size, int op, u64 operand,
+                 u64 seen, int ord, int shared, u64 *stored) {
+  core_t *core = core_of(core_id);
+  uint64_t pa[8], tval;
+  int cause;
+  xlate_t xl = unpack_xlate(xlate);
+  *stored = 0;
+  if (access(&xl, va, size, 1, pa, &cause, &tval)) return 0;
+  uint64_t old = shared ? seen & size_mask(size) : read_own(core, pa, size);
+  *stored = sp_model_amo_value(op, size, old, operand);
+  write_own(core, pa, size, *stored, seq);
+  event_t event = {seq, cycle, SP_KIND_AMO, 0, 0, va, pa[0], size, operand, ord, 0, 0, seen, op};
+  log_event(core, &event);
+  core->atomics++;
+  return sign_extend(old, size);
+}
+
+void sp_model_resv_strict(int core_id, int strict) { core_of(core_id)->strict = strict != 0; }
+
+void sp_model_resv_unsure(int core_id) { core_of(core_id)->resv_sure = 0; }
+
+void sp_model_resv_cancel(int core_id) {
+  core_t *core = core_of(core_id);
+  core->resv_valid = 0;
+  core->resv_sure = 1;
+}
+
+// 0 no reservation, 1 a certain one, 2 one that may have been cleared
+int sp_model_resv_state(int core_id, u64 *line) {
+  core_t *core = core_of(core_id);
+  *line = core->resv_line;
+  if (!core->resv_valid) return 0;
+  return core->resv_sure ? 1 : 2;
 }
 
 // Touched lines, for the read-back at the end and the resync after a reset
@@ -465,15 +604,17 @@ int sp_model_dump_log(int core_id, const char *path) {
   FILE *file = fopen(path, "w");
   if (!file) return 1;
   static const char *const set_names[4] = {"-", "w", "r", "rw"};
-  fprintf(file, "seq cycle kind va pa size value fault cause ord pred succ\n");
+  static const char *const kind_names[6] = {"ld", "st", "lr", "sc", "amo", "fence"};
+  fprintf(file, "seq cycle kind va pa size value fault cause ord pred succ result op\n");
   for (size_t i = 0; i < core->log_count; i++) {
     event_t *e = &core->log[i];
-    const char *kind = e->kind == SP_KIND_FENCE ? "fence" : e->kind == SP_KIND_STORE ? "st" : "ld";
-    fprintf(file, "%llu %llu %s 0x%llx 0x%llx %d 0x%016llx %d %d %d %s %s\n",
+    const char *kind = e->kind >= 0 && e->kind <= SP_KIND_FENCE ? kind_names[e->kind] : "?";
+    fprintf(file, "%llu %llu %s 0x%llx 0x%llx %d 0x%016llx %d %d %d %s %s 0x%llx %d\n",
             (unsigned long long)e->seq, (unsigned long long)e->cycle, kind,
             (unsigned long long)e->va, (unsigned long long)e->pa,
             e->kind == SP_KIND_FENCE ? 0 : 1 << e->size, (unsigned long long)e->value, e->fault,
-            e->cause, e->ord, set_names[e->pred & 3], set_names[e->succ & 3]);
+            e->cause, e->ord, set_names[e->pred & 3], set_names[e->succ & 3],
+            (unsigned long long)e->result, e->op);
   }
   fclose(file);
   return 0;

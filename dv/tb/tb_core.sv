@@ -50,7 +50,8 @@ module tb_core
     output logic        o_flush_valid,
     output age_t        o_flush_age,
     input  logic        i_viol_valid,
-    input  age_t        i_viol_age
+    input  age_t        i_viol_age,
+    input  logic        i_amo_busy
 );
 
   localparam int AGES = 1 << AGE_W;
@@ -85,6 +86,14 @@ module tb_core
     longint unsigned issue_cycle;
     longint unsigned done_cycle;
     int dispatches;
+    bit atomic;
+    mem_kind_e atomic_kind;
+    amo_op_e amo_op;
+    int data_from;
+    longint unsigned data_delta;
+    int loop_lr;
+    int attempts;
+    longint unsigned ready_cycle;
   } prog_op_t;
 
   typedef struct {
@@ -110,6 +119,10 @@ module tb_core
     int cause;
     va_t tval;
     longint unsigned data;
+    bit atomic;
+    longint unsigned std_value;
+    longint unsigned head_cycle;
+    longint unsigned ready_cycle;
   } inst_t;
 
   // Program and knobs
@@ -128,6 +141,19 @@ module tb_core
   int viol_flush_delay_max = 3;
   int core_id = 0;
   int force_flush_prog = NONE;
+
+  // A forced flush with a delay waits until its op has been at the retire
+  // pointer with every operand accepted for that many cycles. It is refused,
+  // and dropped, where the atomic busy rule forbids it.
+  int force_flush_delay = NONE;
+  bit force_flush_refused = 0;
+  bit force_flush_missed = 0;
+  longint unsigned force_flush_cycle = 0;
+
+  // A failed SC of an increment loop re-runs its LR and SC
+  int loop_attempt_limit = 1000;
+  bit restart_valid = 0;
+  int restart_prog = NONE;
 
   // Fences go out only against o_bar_free. With fences off they are dropped
   // at dispatch and counted, because the barrier credit reads zero in a build
@@ -183,6 +209,15 @@ module tb_core
   int unchecked_loads = 0;
   int resets = 0;
   longint unsigned first_dispatch = 0;
+  int retired_atomics = 0;
+  int sc_successes = 0;
+  int sc_failures = 0;
+  int loop_retries = 0;
+  int atomic_cancels = 0;
+  int flushes_refused = 0;
+  longint unsigned atomic_left_cycle = 0;
+  longint unsigned busy_rise_cycle = 0;
+  bit busy_before = 0;
 
   bit trace = 0;
   initial trace = $test$plusargs("coretrace");
@@ -203,6 +238,7 @@ module tb_core
   logic s_viol_valid;
   age_t s_viol_age;
   age_t s_ret_age;
+  logic s_amo_busy;
 
   always @(posedge i_clk) begin
     s_ld_fire <= o_ld_valid & i_ld_ready;
@@ -220,6 +256,7 @@ module tb_core
     s_viol_valid <= i_viol_valid;
     s_viol_age <= i_viol_age;
     s_ret_age <= o_retire_age;
+    s_amo_busy <= i_amo_busy;
   end
 
   // Program building
@@ -255,6 +292,14 @@ module tb_core
     op.issue_cycle = 0;
     op.done_cycle = 0;
     op.dispatches = 0;
+    op.atomic = 0;
+    op.atomic_kind = store ? KIND_STORE : KIND_LOAD;
+    op.amo_op = AMO_SWAP;
+    op.data_from = NONE;
+    op.data_delta = 0;
+    op.loop_lr = NONE;
+    op.attempts = 0;
+    op.ready_cycle = 0;
     prog.push_back(op);
     return prog.size() - 1;
   endfunction
@@ -289,7 +334,52 @@ module tb_core
     return p;
   endfunction
 
+  // LR, SC and AMO. An SC or AMO with data_from set sends the value that op
+  // wrote back plus data_delta, once that value is known.
+  function automatic int push_atomic(mem_kind_e kind, amo_op_e amo_op, mem_size_e size,
+                                     longint unsigned va, longint unsigned data, ord_class_e ord);
+    int p = push_op(0, size, 0, va, data);
+    prog[p].atomic = 1;
+    prog[p].atomic_kind = kind;
+    prog[p].amo_op = amo_op;
+    prog[p].ord = ord;
+    return p;
+  endfunction
+
+  function automatic int push_lr(mem_size_e size, longint unsigned va);
+    return push_atomic(KIND_LR, AMO_SWAP, size, va, 0, ORD_NONE);
+  endfunction
+
+  function automatic int push_sc(mem_size_e size, longint unsigned va, longint unsigned data);
+    return push_atomic(KIND_SC, AMO_SWAP, size, va, data, ORD_NONE);
+  endfunction
+
+  function automatic int push_amo(amo_op_e amo_op, mem_size_e size, longint unsigned va,
+                                  longint unsigned operand);
+    return push_atomic(KIND_AMO, amo_op, size, va, operand, ORD_NONE);
+  endfunction
+
+  function automatic int push_sc_after(int source, mem_size_e size, longint unsigned va,
+                                       longint unsigned delta);
+    int p = push_sc(size, va, 0);
+    prog[p].data_from = source;
+    prog[p].data_delta = delta;
+    return p;
+  endfunction
+
+  // LR and SC of one word, the SC storing the loaded value plus delta. The
+  // pair runs again until the SC succeeds; the SC's index is returned.
+  function automatic int push_inc_loop(mem_size_e size, longint unsigned va, longint unsigned delta,
+                                       ord_class_e lr_ord, ord_class_e sc_ord);
+    int lr = push_atomic(KIND_LR, AMO_SWAP, size, va, 0, lr_ord);
+    int sc = push_sc_after(lr, size, va, delta);
+    prog[sc].ord = sc_ord;
+    prog[sc].loop_lr = lr;
+    return sc;
+  endfunction
+
   function automatic mem_kind_e kind_of(int p);
+    if (prog[p].atomic) return prog[p].atomic_kind;
     if (prog[p].fence) return KIND_FENCE;
     return prog[p].store ? KIND_STORE : KIND_LOAD;
   endfunction
@@ -320,7 +410,7 @@ module tb_core
     if (prog[p].retired || prog[p].faulted) return 1;
     if (a == NONE) return 0;
     if (prog[p].fence) return 1;
-    return prog[p].store ? inst[a].sta_issued : inst[a].ld_issued;
+    return prog[p].store || prog[p].atomic ? inst[a].sta_issued : inst[a].ld_issued;
   endfunction
 
   function automatic bit in_window(age_t a);
@@ -346,6 +436,13 @@ module tb_core
     if (prog[p].fence)
       return $sformatf("op %0d (fence %s,%s)", p, set_text(prog[p].pred), set_text(prog[p].succ));
     if (prog[p].store) kind = "store";
+    if (prog[p].atomic) begin
+      case (prog[p].atomic_kind)
+        KIND_LR: kind = "lr";
+        KIND_SC: kind = "sc";
+        default: kind = $sformatf("amo %s", prog[p].amo_op.name());
+      endcase
+    end
     if (prog[p].ord != ORD_NONE) ord = $sformatf(" %s", prog[p].ord.name());
     return $sformatf("op %0d (%s%s %0dB va 0x%0h)", p, kind, ord, 1 << prog[p].size, prog[p].va);
   endfunction
@@ -356,7 +453,7 @@ module tb_core
     if (inst[a].fence) begin
       live_fences--;
       if (!inst[a].done) open_fences--;
-    end else if (inst[a].store) begin
+    end else if (inst[a].store || inst[a].atomic) begin
       sq_owner[inst[a].qidx] = NONE;
       live_stores--;
     end else begin
@@ -396,6 +493,8 @@ module tb_core
     ret_age = next_age;
     pend_valid = 0;
     trap_valid = 0;
+    restart_valid = 0;
+    sp_model_resv_cancel(core_id);
     last_retire = now;
   endfunction
 
@@ -416,6 +515,7 @@ module tb_core
       for (age_t b = a; b != next_age; b++) begin
         if (inst[b].valid) begin
           if (first == NONE) first = inst[b].prog;
+          if (inst[b].atomic) flush_atomic(b);
           remove(b);
         end
       end
@@ -427,6 +527,67 @@ module tb_core
     flush_cycle = now;
     flush_age   = a;
     if (pend_valid && !age_older(pend_age, a)) pend_valid = 0;
+  endfunction
+
+  // An SC that a flush removes at the retire pointer with its operands in is
+  // cancelled, which clears the reservation. Elsewhere an LR or SC may or may
+  // not have reached the reservation, so the model is told it cannot be sure.
+  function automatic void flush_atomic(age_t b);
+    mem_kind_e kind = prog[inst[b].prog].atomic_kind;
+    bit at_head = b == ret_age && inst[b].ready_cycle != 0;
+    if (at_head && kind != KIND_LR) atomic_cancels++;
+    if (kind == KIND_SC && at_head) sp_model_resv_cancel(core_id);
+    else if (kind != KIND_AMO) sp_model_resv_unsure(core_id);
+  endfunction
+
+  function automatic bit is_sc_amo(age_t a);
+    return inst[a].valid && inst[a].atomic && prog[inst[a].prog].atomic_kind != KIND_LR;
+  endfunction
+
+  // The core must not flush at or older than an SC or AMO while o_amo_busy
+  // is high. Only the op at the retire pointer can be past its commit point.
+  function automatic bit flush_blocked(age_t a);
+    return i_amo_busy && a == ret_age && ret_age != next_age && is_sc_amo(ret_age) &&
+        inst[ret_age].ready_cycle != 0;
+  endfunction
+
+  function automatic void note_head();
+    age_t a = ret_age;
+    if (ret_age == next_age || !inst[a].valid) return;
+    if (inst[a].head_cycle == 0) inst[a].head_cycle = now;
+    if (inst[a].atomic && inst[a].ready_cycle == 0 && inst[a].sta_issued &&
+        (prog[inst[a].prog].atomic_kind == KIND_LR || inst[a].std_issued))
+      inst[a].ready_cycle = now;
+  endfunction
+
+  // o_amo_busy: high only after an SC or AMO could have performed at the
+  // retire pointer, and until the cycle after the pointer passed it; and high
+  // while a performed SC or AMO waits there for retirement
+  function automatic void check_amo_busy();
+    age_t a = ret_age;
+    bit at_head = ret_age != next_age && is_sc_amo(a);
+    if (i_amo_busy && !busy_before) busy_rise_cycle = now;
+    busy_before = i_amo_busy;
+    if (i_amo_busy) begin
+      bit could = at_head && inst[a].ready_cycle != 0 && now >= inst[a].ready_cycle + 2 &&
+          !(inst[a].done && inst[a].fault);
+      if (!could && !(atomic_left_cycle != 0 && now <= atomic_left_cycle + 1)) begin
+        tb_error($sformatf(
+                 "o_amo_busy high with no SC or AMO past its commit point (retire pointer %0d%s)",
+                 ret_age,
+                 at_head ? {" on ", op_text(inst[a].prog)} : ""
+                 ));
+      end
+    end else if (at_head && inst[a].done && !inst[a].fault) begin
+      tb_error($sformatf(
+               "o_amo_busy low while %s (age %0d), written back in cycle %0d, waits for retirement",
+               op_text(
+                   inst[a].prog
+               ),
+               a,
+               inst[a].done_cycle
+               ));
+    end
   endfunction
 
   // Events of the cycle that ended
@@ -465,7 +626,7 @@ module tb_core
       if (trace)
         tb_note(
             $sformatf(
-            "core: store data issued, age %0d data 0x%016h", std_sel, prog[inst[std_sel].prog].data
+            "core: store data issued, age %0d data 0x%016h", std_sel, inst[std_sel].std_value
             ));
       std_sel = NONE;
     end
@@ -489,6 +650,10 @@ module tb_core
                 ));
       if (ignored_in_flush(a)) continue;
       writebacks++;
+      if (in_window(a) && inst[a].valid && inst[a].atomic) begin
+        take_atomic_writeback(p, a);
+        continue;
+      end
       if (idx >= LQ_ENTRIES || lq_owner[idx] == NONE) begin
         tb_error(
             $sformatf(
@@ -524,6 +689,47 @@ module tb_core
     end
   endfunction
 
+  // An LR, SC or AMO reports once, on load pipe 0, while the retire pointer
+  // is held on it
+  function automatic void take_atomic_writeback(int pipe, age_t a);
+    int p = inst[a].prog;
+    mem_kind_e kind = prog[p].atomic_kind;
+    bit fault = s_wb_fault[pipe];
+    if (pipe != 0) begin
+      tb_error($sformatf("writeback of %s (age %0d) on pipe %0d", op_text(p), a, pipe));
+    end else if (s_wb_lq_idx[pipe] != '0) begin
+      tb_error($sformatf(
+               "writeback of %s (age %0d) with LQ index %0d", op_text(p), a, s_wb_lq_idx[pipe]));
+    end else if (inst[a].done) begin
+      tb_error($sformatf("second writeback for age %0d (%s)", a, op_text(p)));
+    end else if (s_ret_age != a) begin
+      tb_error($sformatf(
+               "writeback of %s (age %0d) while the retire pointer was at %0d", op_text(p), a, s_ret_age
+               ));
+    end else if (!inst[a].sta_issued || inst[a].sta_cycle >= now - 1 ||
+                 (!fault && kind != KIND_LR && (!inst[a].std_issued || inst[a].std_cycle >= now - 1))) begin
+      tb_error($sformatf(
+               "writeback of %s (age %0d) before its address and data were accepted", op_text(p), a));
+    end else if (s_wb_rd[pipe] != inst[a].rd) begin
+      tb_error($sformatf(
+               "writeback for age %0d carries rd %0d, dispatched with %0d", a, s_wb_rd[pipe], inst[a].rd
+               ));
+    end else begin
+      inst[a].done = 1;
+      inst[a].done_cycle = now - 1;
+      inst[a].fault = fault;
+      inst[a].cause = int'(s_wb_cause[pipe]);
+      inst[a].tval = s_wb_tval[pipe];
+      inst[a].data = s_wb_data[pipe];
+      if (fault && kind == KIND_LR && !(s_wb_cause[pipe] inside {CAUSE_LD_MISALIGNED, CAUSE_LD_ACCESS, CAUSE_LD_PAGE}))
+        tb_error($sformatf("LR writeback for age %0d with cause %0d", a, s_wb_cause[pipe]));
+      if (fault && kind != KIND_LR && !(s_wb_cause[pipe] inside {CAUSE_ST_MISALIGNED, CAUSE_ST_ACCESS, CAUSE_ST_PAGE}))
+        tb_error($sformatf("%s writeback for age %0d with cause %0d", op_text(p), a, s_wb_cause[pipe]));
+      if (!fault && kind != KIND_LR && !s_amo_busy)
+        tb_error($sformatf("o_amo_busy low in the writeback cycle of %s (age %0d)", op_text(p), a));
+    end
+  endfunction
+
   // A fence completes once its predecessor set is met. Completion in cycle T
   // is registered, so an older store must have been committed by cycle T-1.
   longint unsigned last_store_retire = 0;
@@ -537,6 +743,17 @@ module tb_core
     if (fault) tb_error($sformatf("fence age %0d completed with a fault", a));
     for (age_t b = ret_age; b != a; b++) begin
       if (!inst[b].valid || inst[b].fence) continue;
+      // An older LR, SC or AMO counts as a store that drains when it performs,
+      // which is only after the retire pointer has reached it
+      if (inst[b].atomic) begin
+        if ((prog[p].pred.r || prog[p].pred.w) &&
+            (inst[b].head_cycle == 0 || inst[b].head_cycle >= now - 1)) begin
+          tb_error($sformatf(
+                   "%s completed before the older %s could perform", op_text(p), op_text(inst[b].prog)
+                   ));
+        end
+        continue;
+      end
       if (prog[p].pred.r && !inst[b].store && (!inst[b].done || inst[b].done_cycle > now - 1)) begin
         tb_error($sformatf(
                  "%s completed before the older %s had performed", op_text(p), op_text(inst[b].prog)));
@@ -563,7 +780,9 @@ module tb_core
       if (trace) tb_note($sformatf("core: completion age %0d fault %0d", a, s_cmpl[k].fault));
       if (ignored_in_flush(a)) continue;
       completions++;
-      if (!inst[a].valid || !(inst[a].store || inst[a].fence) || !in_window(a)) begin
+      if (in_window(a) && inst[a].valid && inst[a].atomic) begin
+        tb_error($sformatf("completion %0d for %s (age %0d)", k, op_text(inst[a].prog), a));
+      end else if (!inst[a].valid || !(inst[a].store || inst[a].fence) || !in_window(a)) begin
         tb_error($sformatf("completion %0d for age %0d that names no live store or fence", k, a));
       end else if (inst[a].fence) begin
         take_fence_completion(a, s_cmpl[k].fault);
@@ -600,7 +819,8 @@ module tb_core
     violations++;
     if (age_older(a, s_ret_age)) begin
       tb_error($sformatf("violation for age %0d, older than the retire pointer %0d", a, s_ret_age));
-    end else if (!in_window(a) || !inst[a].valid || inst[a].store || !inst[a].ld_issued) begin
+    end else if (!in_window(a) || !inst[a].valid || inst[a].store || inst[a].atomic ||
+                 !inst[a].ld_issued) begin
       tb_error($sformatf("violation for age %0d that names no issued live load", a));
     end else if (!pend_valid || age_older(a, pend_age)) begin
       pend_valid = 1;
@@ -658,7 +878,7 @@ module tb_core
       longint unsigned exp_tval, exp_pa;
       if (pend_valid && !age_older(a, pend_age)) break;
       if (prog[p].hold_retire || !inst[a].done) break;
-      if (now < inst[a].done_cycle + (inst[a].store || inst[a].fence ? 1 : 2)) break;
+      if (now < inst[a].done_cycle + (inst[a].store || inst[a].fence || inst[a].atomic ? 1 : 2)) break;
       if (chance(retire_stall_percent)) break;
 
       if (inst[a].fence) begin
@@ -669,8 +889,12 @@ module tb_core
         continue;
       end
 
-      exp_fault = sp_model_expect(xl, prog[p].va, int'(prog[p].size), int'(prog[p].store),
-                                  exp_cause, exp_tval, exp_pa);
+      if (prog[p].atomic)
+        exp_fault = sp_model_expect_atomic(xl, prog[p].va, int'(prog[p].size),
+                                           int'(prog[p].atomic_kind), exp_cause, exp_tval, exp_pa);
+      else
+        exp_fault = sp_model_expect(xl, prog[p].va, int'(prog[p].size), int'(prog[p].store),
+                                    exp_cause, exp_tval, exp_pa);
       if (exp_fault != 0 && !inst[a].fault) begin
         tb_error($sformatf(
                  "%s: model expects fault cause %0d tval 0x%0h, LSU reported none",
@@ -703,13 +927,19 @@ module tb_core
                  ));
       end
       if (exp_fault != 0 || inst[a].fault) begin
-        sp_model_fault(core_id, longint'(p), now, int'(prog[p].store), prog[p].va,
-                       int'(prog[p].size), exp_cause);
+        sp_model_fault(core_id, longint'(p), now,
+                       int'(prog[p].store || (prog[p].atomic && prog[p].atomic_kind != KIND_LR)),
+                       prog[p].va, int'(prog[p].size), exp_cause);
         prog[p].faulted = 1;
         trap_valid = 1;
         trap_age = a;
         traps++;
         break;
+      end
+
+      if (prog[p].atomic) begin
+        if (!retire_atomic(a, p, xl, exp_pa)) break;
+        continue;
       end
 
       if (prog[p].store) begin
@@ -761,12 +991,131 @@ module tb_core
     end
   endfunction
 
+  // Returns zero when a failed SC of an increment loop restarts its pair
+  function automatic bit retire_atomic(age_t a, int p, int xl, longint unsigned pa);
+    mem_kind_e kind = prog[p].atomic_kind;
+    int bytes = 1 << prog[p].size;
+    longint unsigned mask = bytes == 8 ? '1 : (64'd1 << (8 * bytes)) - 1;
+    longint unsigned seen = inst[a].data;
+    bit shared = in_shared(pa, prog[p].size);
+    bit restart = 0;
+    case (kind)
+      KIND_LR: begin
+        longint unsigned expected = sp_model_lr(core_id, longint'(p), now, xl, prog[p].va,
+                                                int'(prog[p].size), seen, int'(prog[p].ord));
+        if (shared) unchecked_loads++;
+        else if (expected != seen)
+          tb_error($sformatf(
+                   "%s (age %0d, pa 0x%0h): value 0x%016h, model 0x%016h",
+                   op_text(
+                       p
+                   ),
+                   a,
+                   pa,
+                   seen,
+                   expected
+                   ));
+        log_atomic(p, pa, seen & mask, 0, 1);
+      end
+      KIND_SC: begin
+        longint unsigned data = inst[a].std_value;
+        int allowed = sp_model_sc(core_id, longint'(p), now, xl, prog[p].va, int'(prog[p].size),
+                                  data, seen, int'(prog[p].ord), int'(shared));
+        if (seen > 1) begin
+          tb_error($sformatf("%s (age %0d): result 0x%0h, neither 0 nor 1", op_text(p), a, seen));
+        end else if (seen == 0 && !allowed[0]) begin
+          tb_error($sformatf(
+                   "%s (age %0d, pa 0x%0h) succeeded without a reservation on its line",
+                   op_text(
+                       p
+                   ),
+                   a,
+                   pa
+                   ));
+        end else if (seen == 1 && !allowed[1]) begin
+          tb_error($sformatf(
+                   "%s (age %0d, pa 0x%0h) failed after an LR to its line that nothing could have cleared",
+                   op_text(
+                       p
+                   ),
+                   a,
+                   pa
+                   ));
+        end
+        if (seen == 0) sc_successes++;
+        else sc_failures++;
+        prog[p].attempts++;
+        log_atomic(p, pa, 0, data & mask, int'(seen == 0));
+        restart = seen != 0 && prog[p].loop_lr != NONE;
+      end
+      default: begin
+        longint unsigned stored;
+        longint unsigned expected = sp_model_amo(
+            core_id,
+            longint'(p),
+            now,
+            xl,
+            prog[p].va,
+            int'(prog[p].size),
+            int'(prog[p].amo_op),
+            inst[a].std_value,
+            seen,
+            int'(prog[p].ord),
+            int'(shared),
+            stored
+        );
+        if (shared) unchecked_loads++;
+        else if (expected != seen)
+          tb_error($sformatf(
+                   "%s (age %0d, pa 0x%0h, operand 0x%016h): old value 0x%016h, model 0x%016h",
+                   op_text(
+                       p
+                   ),
+                   a,
+                   pa,
+                   inst[a].std_value,
+                   seen,
+                   expected
+                   ));
+        log_atomic(p, pa, seen & mask, stored, 1);
+      end
+    endcase
+    prog[p].value = seen;
+    retired_atomics++;
+    if (kind != KIND_LR) atomic_left_cycle = now;
+    retire_op(a, p);
+    if (!restart) return 1;
+
+    // The loop's branch: the pair runs again and what followed it is flushed
+    prog[p].retired = 0;
+    prog[prog[p].loop_lr].retired = 0;
+    loop_retries++;
+    if (prog[p].attempts >= loop_attempt_limit)
+      tb_error($sformatf("%s failed %0d times in a row", op_text(p), prog[p].attempts));
+    restart_valid = 1;
+    restart_prog  = prog[p].loop_lr;
+    return 0;
+  endfunction
+
+  function automatic void log_atomic(int p, longint unsigned pa, longint unsigned loaded,
+                                     longint unsigned stored, int success);
+    if (!ax_log) return;
+`ifdef SP_AXIOM
+    sp_ax_atomic(core_id, int'(prog[p].atomic_kind), int'(prog[p].ord), pa, 1 << prog[p].size,
+                 loaded, stored, success);
+`else
+    tb_error("ax_log is set but the axiomatic checker is not built in (SP_AXIOM undefined)");
+    ax_log = 0;
+`endif
+  endfunction
+
   function automatic void retire_op(age_t a, int p);
     if (trace) tb_note($sformatf("core: retired age %0d %s", a, op_text(p)));
     prog[p].retired = 1;
-    prog[p].issue_cycle = inst[a].store ? inst[a].sta_cycle : inst[a].ld_cycle;
+    prog[p].issue_cycle = inst[a].store || inst[a].atomic ? inst[a].sta_cycle : inst[a].ld_cycle;
     prog[p].disp_cycle = inst[a].disp_cycle;
     prog[p].done_cycle = inst[a].done_cycle;
+    prog[p].ready_cycle = inst[a].ready_cycle;
     remove(a);
     advance_retire();
     last_retire = now;
@@ -798,13 +1147,19 @@ module tb_core
 
   function automatic void choose_flush();
     flush_now = 0;
-    if (trap_valid) begin
+    if (restart_valid) begin
+      restart_valid = 0;
+      if (ret_age != next_age) apply_flush(ret_age, 0);
+      disp_idx = restart_prog;
+    end else if (trap_valid && !flush_blocked(trap_age)) begin
       trap_valid = 0;
       apply_flush(trap_age, 1);
-    end else if (pend_valid && now >= pend_due) begin
+    end else if (pend_valid && now >= pend_due && !flush_blocked(pend_age)) begin
       pend_valid = 0;
       flushes_viol++;
       apply_flush(pend_age, 0);
+    end else if (force_flush_prog != NONE && force_flush_delay != NONE) begin
+      force_delayed();
     end else if (force_flush_prog != NONE && find_live(force_flush_prog) != NONE) begin
       age_t a = age_t'(find_live(force_flush_prog));
       force_flush_prog = NONE;
@@ -816,10 +1171,36 @@ module tb_core
       int   span = age_distance(ret_age, next_age);
       age_t a = ret_age + age_t'(rand_below(span));
       while (!inst[a].valid) a++;
-      if (!pend_valid || age_older(a, pend_age)) begin
+      if (flush_blocked(a)) begin
+        flushes_refused++;
+      end else if (!pend_valid || age_older(a, pend_age)) begin
         flushes_random++;
         apply_flush(a, 0);
       end
+    end
+  endfunction
+
+  function automatic void force_delayed();
+    int live = find_live(force_flush_prog);
+    age_t a;
+    if (live == NONE) begin
+      if (prog[force_flush_prog].retired || prog[force_flush_prog].faulted) begin
+        force_flush_missed = 1;
+        force_flush_prog   = NONE;
+      end
+      return;
+    end
+    a = age_t'(live);
+    if (inst[a].ready_cycle == 0 || now < inst[a].ready_cycle + longint'(force_flush_delay)) return;
+    force_flush_prog  = NONE;
+    force_flush_cycle = now;
+    if (flush_blocked(a)) begin
+      force_flush_refused = 1;
+      flushes_refused++;
+      if (trace) tb_note($sformatf("core: flush at age %0d refused, o_amo_busy is high", a));
+    end else begin
+      flushes_random++;
+      apply_flush(a, 0);
     end
   endfunction
 
@@ -849,7 +1230,7 @@ module tb_core
         live_fences++;
         open_fences++;
         bar_stall = 0;
-      end else if (prog[p].store) begin
+      end else if (prog[p].store || prog[p].atomic) begin
         if (stores >= int'(i_sq_free)) break;
         qidx = (int'(i_sq_tail.idx) + stores) % SQ_ENTRIES;
         if (sq_owner[qidx] != NONE) begin
@@ -875,6 +1256,8 @@ module tb_core
       inst[a].valid = 1;
       inst[a].prog = p;
       inst[a].store = prog[p].store;
+      inst[a].atomic = prog[p].atomic;
+      inst[a].std_value = prog[p].data;
       inst[a].fence = prog[p].fence;
       inst[a].rd = rd_t'($urandom);
       inst[a].qidx = qidx;
@@ -895,11 +1278,11 @@ module tb_core
       o_disp_valid[s] = 1;
       o_disp_op[s].kind = kind_of(p);
       o_disp_op[s].size = prog[p].size;
-      o_disp_op[s].sign = prog[p].sign;
+      o_disp_op[s].sign = prog[p].atomic ? 1'b0 : prog[p].sign;
       o_disp_op[s].ord = prog[p].ord;
       o_disp_op[s].pred = prog[p].pred;
       o_disp_op[s].succ = prog[p].succ;
-      o_disp_op[s].amo_op = AMO_SWAP;
+      o_disp_op[s].amo_op = prog[p].amo_op;
       o_disp_op[s].age = a;
       o_disp_op[s].rd = inst[a].rd;
       o_disp_op[s].pc = pc_of(p);
@@ -954,9 +1337,12 @@ module tb_core
             if (ld_sel[q] == int'(a)) ok = 0;
           end
         end
-        1: ok = inst[a].store && !inst[a].sta_issued && inst[a].sta_at <= now && !prog[p].hold_sta;
+        1:
+        ok = (inst[a].store || inst[a].atomic) && !inst[a].sta_issued && inst[a].sta_at <= now &&
+            !prog[p].hold_sta;
         default:
-        ok = inst[a].store && !inst[a].std_issued && inst[a].std_at <= now && !prog[p].hold_std;
+        ok = (inst[a].store || (inst[a].atomic && prog[p].atomic_kind != KIND_LR)) &&
+            !inst[a].std_issued && inst[a].std_at <= now && !prog[p].hold_std && data_known(a);
       endcase
       if (!ok) continue;
       if (oldest) return int'(a);
@@ -966,12 +1352,42 @@ module tb_core
     return chosen;
   endfunction
 
+  // Store data that depends on an earlier op goes out once that op's value is
+  // known. A source that faulted counts as zero.
+  function automatic bit data_known(age_t a);
+    longint unsigned value;
+    return source_value(a, value);
+  endfunction
+
+  function automatic bit source_value(age_t a, output longint unsigned value);
+    int p = inst[a].prog;
+    int source = prog[p].data_from;
+    int live;
+    value = prog[p].data;
+    if (source == NONE) return 1;
+    if (prog[source].retired) begin
+      value = prog[source].value + prog[p].data_delta;
+      return 1;
+    end
+    if (prog[source].faulted) begin
+      value = prog[p].data_delta;
+      return 1;
+    end
+    live = find_live(source);
+    if (live == NONE || !inst[live].done || inst[live].fault) return 0;
+    value = inst[live].data + prog[p].data_delta;
+    return 1;
+  endfunction
+
   function automatic void choose_issue();
     for (int p = 0; p < LD_PIPES; p++) begin
       if (ld_sel[p] == NONE && chance(issue_percent)) ld_sel[p] = pick(0, p);
     end
     if (sta_sel == NONE && chance(issue_percent)) sta_sel = pick(1, 0);
-    if (std_sel == NONE && chance(issue_percent)) std_sel = pick(2, 0);
+    if (std_sel == NONE && chance(issue_percent)) begin
+      std_sel = pick(2, 0);
+      if (std_sel != NONE) void'(source_value(age_t'(std_sel), inst[std_sel].std_value));
+    end
   endfunction
 
   function automatic void drive();
@@ -994,7 +1410,7 @@ module tb_core
     o_sta_offset = sta_sel != NONE ? prog[inst[sta_sel].prog].offset : '0;
     o_std_valid = std_sel != NONE;
     o_std_sq_idx = std_sel != NONE ? SQ_IDX_W'(inst[std_sel].qidx) : '0;
-    o_std_data = std_sel != NONE ? prog[inst[std_sel].prog].data : '0;
+    o_std_data = std_sel != NONE ? inst[std_sel].std_value : '0;
     o_retire_age = ret_age;
     o_flush_valid = flush_now;
     o_flush_age = flush_now ? flush_age : '0;
@@ -1042,7 +1458,9 @@ module tb_core
       take_completions();
       take_violation();
       check_credits();
+      check_amo_busy();
       retire();
+      note_head();
       choose_flush();
       dispatch();
       choose_issue();

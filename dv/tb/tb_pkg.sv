@@ -73,6 +73,67 @@ package tb_pkg;
     input int size,
     input int cause
   );
+  import "DPI-C" function int sp_model_expect_atomic(
+    input int xlate,
+    input longint unsigned va,
+    input int size,
+    input int kind,
+    output int cause,
+    output longint unsigned tval,
+    output longint unsigned pa
+  );
+  import "DPI-C" function longint unsigned sp_model_amo_value(
+    input int op,
+    input int size,
+    input longint unsigned old,
+    input longint unsigned operand
+  );
+  import "DPI-C" function longint unsigned sp_model_lr(
+    input int core_id,
+    input longint unsigned seq,
+    input longint unsigned cycle,
+    input int xlate,
+    input longint unsigned va,
+    input int size,
+    input longint unsigned seen,
+    input int ord
+  );
+  import "DPI-C" function int sp_model_sc(
+    input int core_id,
+    input longint unsigned seq,
+    input longint unsigned cycle,
+    input int xlate,
+    input longint unsigned va,
+    input int size,
+    input longint unsigned data,
+    input longint unsigned seen,
+    input int ord,
+    input int shared
+  );
+  import "DPI-C" function longint unsigned sp_model_amo(
+    input int core_id,
+    input longint unsigned seq,
+    input longint unsigned cycle,
+    input int xlate,
+    input longint unsigned va,
+    input int size,
+    input int op,
+    input longint unsigned operand,
+    input longint unsigned seen,
+    input int ord,
+    input int shared,
+    output longint unsigned stored
+  );
+  import "DPI-C" function void sp_model_resv_strict(
+    input int core_id,
+    input int strict
+  );
+  import "DPI-C" function void sp_model_resv_unsure(input int core_id);
+  import "DPI-C" function void sp_model_resv_cancel(input int core_id);
+  import "DPI-C" function int sp_model_resv_state(
+    input int core_id,
+    output longint unsigned line
+  );
   import "DPI-C" function int sp_model_touched_count();
   import "DPI-C" function longint unsigned sp_model_touched_line(input int index);
   import "DPI-C" function longint unsigned sp_model_touched_mask(input int index);
@@ -100,6 +161,16 @@ package tb_pkg;
     input longint unsigned pa,
     input int size,
     input longint unsigned value
+  );
+  import "DPI-C" function void sp_ax_atomic(
+    input int node,
+    input int kind,
+    input int ord,
+    input longint unsigned pa,
+    input int size,
+    input longint unsigned loaded,
+    input longint unsigned stored,
+    input int success
   );
   import "DPI-C" function void sp_ax_init(input int nodes);
   import "DPI-C" function void sp_ax_init_word(

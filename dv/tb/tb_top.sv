@@ -246,7 +246,8 @@ module tb_top
       .o_flush_valid(flush_valid),
       .o_flush_age  (flush_age),
       .i_viol_valid (viol_valid),
-      .i_viol_age   (viol_age)
+      .i_viol_age   (viol_age),
+      .i_amo_busy   (amo_busy)
   );
 
   tb_walker u_walker (
@@ -336,8 +337,8 @@ module tb_top
   else tb_error("o_std_ready low outside reset");
   assert property (@(posedge clk) started && reset_settled |-> ptw_rsp_ready == !rst_status)
   else tb_error("o_ptw_rsp_ready low outside reset");
-  assert property (@(posedge clk) disable iff (!clocked) !amo_busy)
-  else tb_error("o_amo_busy set although the core dispatches no SC or AMO");
+  assert property (@(posedge clk) reset_settled && rst_status |-> !amo_busy)
+  else tb_error("o_amo_busy high while o_rst_status is high");
   assert property (@(posedge clk) disable iff (!clocked) int'(bar_free) <= BAR_MAX)
   else tb_error("o_bar_free above the largest barrier table");
   assert property (@(posedge clk) started |-> int'(lq_free) <= LQ_ENTRIES && int'(sq_free) <= SQ_ENTRIES)
@@ -577,6 +578,10 @@ module tb_top
         "summary: %0d fences retired, %0d fence completions, %0d fences dropped with fences off, %0d loads in the shared range not value-checked",
         u_core.retired_fences, u_core.fence_completions, u_core.fences_skipped,
         u_core.unchecked_loads);
+    $display(
+        "summary: %0d LR, SC and AMO retired, SC %0d succeeded and %0d failed, %0d loop retries, %0d SC or AMO cancelled by a flush, %0d flushes refused while o_amo_busy was high",
+        u_core.retired_atomics, u_core.sc_successes, u_core.sc_failures, u_core.loop_retries,
+        u_core.atomic_cancels, u_core.flushes_refused);
     $display(
         "summary: L2 GetS %0d (S %0d), GetM %0d, Upgrade %0d (with data %0d), PutM %0d, most fills %0d, Gets for lines granted M %0d; walks %0d",
         u_l2.count_gets, u_l2.count_share, u_l2.count_getm, u_l2.count_upgrade,

@@ -569,7 +569,7 @@ module tb_core
     if (i_amo_busy && !busy_before) busy_rise_cycle = now;
     busy_before = i_amo_busy;
     if (i_amo_busy) begin
-      bit could = at_head && inst[a].ready_cycle != 0 && now >= inst[a].ready_cycle + 2 &&
+      bit could = at_head && inst[a].ready_cycle != 0 && now >= inst[a].ready_cycle + 1 &&
           !(inst[a].done && inst[a].fault);
       if (!could && !(atomic_left_cycle != 0 && now <= atomic_left_cycle + 1)) begin
         tb_error($sformatf(

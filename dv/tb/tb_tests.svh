@@ -1593,6 +1593,528 @@ task automatic test_mdp_clear();
 endtask
 
 //--------------------------------------------------------------------
+// Exclusives and atomics
+//--------------------------------------------------------------------
+
+localparam longint unsigned ATOMIC_BASE = 64'h4_e000_0000;
+
+// Nothing else takes these lines, so an SC after an LR to its line must
+// succeed, and the model is told so
+task automatic atomic_core();
+  calm_core();
+  sp_model_resv_strict(0, 1);
+endtask
+
+function automatic longint unsigned sext_word(longint unsigned value);
+  return longint'(signed'(value[31:0]));
+endfunction
+
+function automatic longint unsigned sized(mem_size_e size, longint unsigned value);
+  return size == SIZE_W ? sext_word(value) : value;
+endfunction
+
+// AMO result written from the operation table, apart from the C model
+function automatic longint unsigned amo_expect(amo_op_e op, mem_size_e size, longint unsigned old,
+                                               longint unsigned operand);
+  bit word = size == SIZE_W;
+  longint unsigned a = word ? {32'd0, old[31:0]} : old;
+  longint unsigned b = word ? {32'd0, operand[31:0]} : operand;
+  longint sa = word ? longint'(signed'(old[31:0])) : signed'(old);
+  longint sb = word ? longint'(signed'(operand[31:0])) : signed'(operand);
+  longint unsigned r;
+  case (op)
+    AMO_SWAP: r = b;
+    AMO_ADD: r = a + b;
+    AMO_XOR: r = a ^ b;
+    AMO_AND: r = a & b;
+    AMO_OR: r = a | b;
+    AMO_MIN: r = sa < sb ? a : b;
+    AMO_MAX: r = sa > sb ? a : b;
+    AMO_MINU: r = a < b ? a : b;
+    default: r = a > b ? a : b;
+  endcase
+  return word ? {32'd0, r[31:0]} : r;
+endfunction
+
+function automatic void expect_value(string what, longint unsigned seen, longint unsigned expected);
+  if (seen != expected)
+    tb_error($sformatf("%s: 0x%016h, expected 0x%016h", what, seen, expected));
+endfunction
+
+// Every AMO operation on words and doublewords, with old values and
+// operands at the signed and unsigned edges. A word AMO goes to either half
+// of a doubleword whose other half must not change.
+task automatic test_amo_ops();
+  longint unsigned edges[12] = '{
+      64'h0,
+      64'h1,
+      64'h7fff_ffff,
+      64'h8000_0000,
+      64'hffff_ffff,
+      64'h1_0000_0000,
+      64'h7fff_ffff_ffff_ffff,
+      64'h8000_0000_0000_0000,
+      64'hffff_ffff_ffff_ffff,
+      64'hffff_ffff_8000_0000,
+      64'h0000_0001_7fff_fffe,
+      64'h5a5a_a5a5_c3c3_3c3c
+  };
+  int checked = 0;
+  atomic_core();
+  warm(ATOMIC_BASE, 8);
+  for (int s = 0; s < 2; s++) begin
+    mem_size_e size = s == 0 ? SIZE_W : SIZE_D;
+    for (int op = 0; op <= int'(AMO_MAXU); op++) begin
+      amo_op_e amo_op = amo_op_e'(op);
+      for (int i = 0; i < 12; i++) begin
+        int amos[12];
+        int loads[12];
+        longint unsigned fills[12];
+        longint unsigned vas[12];
+        for (int j = 0; j < 12; j++) begin
+          longint unsigned word = ATOMIC_BASE + 8 * longint'((i * 12 + j) % 64);
+          bit upper = size == SIZE_W && j % 2 == 1;
+          longint unsigned pattern = 64'hdead_beef_0bad_f00d ^ longint'(j);
+          fills[j] = size == SIZE_D ? edges[i] : upper ? {edges[i][31:0], pattern[31:0]} :
+              {pattern[63:32], edges[i][31:0]};
+          vas[j] = word + (upper ? 4 : 0);
+          void'(u_core.push_store(SIZE_D, word, fills[j]));
+          amos[j] = u_core.push_amo(amo_op, size, vas[j], edges[j]);
+          loads[j] = u_core.push_load(SIZE_D, 0, word);
+        end
+        run_program();
+        for (int j = 0; j < 12; j++) begin
+          bit upper = size == SIZE_W && j % 2 == 1;
+          longint unsigned result = amo_expect(amo_op, size, edges[i], edges[j]);
+          longint unsigned word = size == SIZE_D ? result : upper ?
+              {result[31:0], fills[j][31:0]} : {fills[j][63:32], result[31:0]};
+          string what = $sformatf("%s %s old 0x%0h operand 0x%0h", amo_op.name(),
+                                  size.name(), edges[i], edges[j]);
+          expect_value({what, ", returned"}, u_core.prog[amos[j]].value, sized(size, edges[i]));
+          expect_value({what, ", word after"}, u_core.prog[loads[j]].value, word);
+          checked++;
+        end
+        if (errors != 0) finish(0);
+      end
+    end
+  end
+  $display("amo_ops: %0d AMOs checked against the model and the operation table", checked);
+  if (checked != 2 * 9 * 144) tb_error($sformatf("only %0d of %0d AMOs checked", checked, 2 * 9 * 144));
+endtask
+
+// AMO add, then a load of the same bytes issued at once: the load must see
+// the sum, never the old value or the operand. The AMO's address is late in
+// some rounds, so that the load has read the cache before it resolves.
+task automatic test_amo_load();
+  longint unsigned base = ATOMIC_BASE + 64'h1000;
+  atomic_core();
+  warm(base, 4);
+  for (int v = 0; v < 48; v++) begin
+    longint unsigned word = base + 64 * longint'(v % 4) + 8 * longint'(v % 8);
+    mem_size_e size = v % 2 == 1 ? SIZE_D : SIZE_W;
+    longint unsigned va = word + (size == SIZE_W && v % 4 >= 2 ? 4 : 0);
+    longint unsigned operand = random_data() | 64'h0000_0100_0000_0100;
+    longint unsigned old, sum;
+    int amo, load, whole;
+    if (v % 3 == 0) void'(u_core.push_store(SIZE_D, word, random_data()));
+    amo = u_core.push_amo(AMO_ADD, size, va, operand);
+    u_core.prog[amo].delay_sta = v % 6 == 5 ? 12 : v % 4;
+    u_core.prog[amo].delay_std = v % 5;
+    load = u_core.push_load(size, 1, va);
+    u_core.prog[load].delay_ld = 0;
+    whole = u_core.push_load(SIZE_D, 0, word);
+    u_core.prog[whole].delay_ld = v % 3;
+    run_program();
+    old = u_core.prog[amo].value;
+    sum = amo_expect(AMO_ADD, size, old, operand);
+    expect_value($sformatf("round %0d: load after AMO add", v), u_core.prog[load].value,
+                 sized(size, sum));
+    if (u_core.prog[load].value == sized(size, operand))
+      tb_error($sformatf("round %0d: the load returned the AMO's operand", v));
+  end
+  $display("amo_load: 48 AMO adds each followed by a load of the same bytes, %0d violation flushes",
+           u_core.flushes_viol);
+endtask
+
+// An SC with no reservation, then a load of the same bytes issued at once:
+// the SC returns 1 and the load sees the old value, never the SC's data
+task automatic test_sc_fail_load();
+  longint unsigned base = ATOMIC_BASE + 64'h2000;
+  atomic_core();
+  warm(base, 4);
+  for (int v = 0; v < 32; v++) begin
+    longint unsigned word = base + 64 * longint'(v % 4) + 8 * longint'(v % 8);
+    mem_size_e size = v % 2 == 1 ? SIZE_D : SIZE_W;
+    longint unsigned va = word + (size == SIZE_W && v % 4 >= 2 ? 4 : 0);
+    longint unsigned old = sp_model_mem_word(word);
+    longint unsigned data = ~old;
+    longint unsigned expected = size == SIZE_D ? old : va == word ? sext_word(old) :
+        sext_word(old >> 32);
+    int sc, load;
+    sc = u_core.push_sc(size, va, data);
+    u_core.prog[sc].delay_sta = v % 4;
+    u_core.prog[sc].delay_std = v % 3;
+    load = u_core.push_load(size, 1, va);
+    u_core.prog[load].delay_ld = 0;
+    run_program();
+    expect_value($sformatf("round %0d: SC without a reservation", v), u_core.prog[sc].value, 1);
+    expect_value($sformatf("round %0d: load after the failed SC", v), u_core.prog[load].value,
+                 expected);
+  end
+endtask
+
+function automatic void expect_sc(string what, int sc, longint unsigned expected);
+  expect_value($sformatf("%s, %s", what, u_core.op_text(sc)), u_core.prog[sc].value, expected);
+endfunction
+
+// SC with no LR before it, after an SC, and after an LR to another line
+task automatic test_sc_no_lr();
+  longint unsigned x = ATOMIC_BASE + 64'h3000;
+  longint unsigned y = ATOMIC_BASE + 64'h3100;
+  int cold, first, pair, again, other, cleared;
+  atomic_core();
+  cold = u_core.push_sc(SIZE_D, x, 64'h11);
+  run_program();
+  warm(x, 1);
+  warm(y, 1);
+  first = u_core.push_sc(SIZE_W, x + 4, 64'h12);
+  void'(u_core.push_lr(SIZE_D, x));
+  pair = u_core.push_sc(SIZE_D, x, 64'h13);
+  again = u_core.push_sc(SIZE_D, x, 64'h14);
+  void'(u_core.push_lr(SIZE_D, y));
+  other = u_core.push_sc(SIZE_D, x, 64'h15);
+  cleared = u_core.push_sc(SIZE_D, y, 64'h16);
+  run_program();
+  expect_sc("SC to a cold line before any LR", cold, 1);
+  expect_sc("SC before any LR", first, 1);
+  expect_sc("SC after its LR", pair, 0);
+  expect_sc("second SC after the pair", again, 1);
+  expect_sc("SC to a line other than the LR's", other, 1);
+  expect_sc("SC after a failed SC cleared the reservation", cleared, 1);
+endtask
+
+// A second LR replaces the reservation
+task automatic test_lr_replace();
+  longint unsigned x = ATOMIC_BASE + 64'h3200;
+  longint unsigned y = ATOMIC_BASE + 64'h3300;
+  int old_line, new_line, same_line, same_word;
+  atomic_core();
+  warm(x, 1);
+  warm(y, 1);
+  void'(u_core.push_lr(SIZE_D, x));
+  void'(u_core.push_lr(SIZE_D, y));
+  old_line = u_core.push_sc(SIZE_D, x, 64'h21);
+  void'(u_core.push_lr(SIZE_D, x));
+  void'(u_core.push_lr(SIZE_W, y + 4));
+  new_line = u_core.push_sc(SIZE_W, y + 4, 64'h22);
+  void'(u_core.push_lr(SIZE_D, y));
+  void'(u_core.push_lr(SIZE_D, x + 16));
+  same_line = u_core.push_sc(SIZE_D, x, 64'h23);
+  void'(u_core.push_lr(SIZE_D, x));
+  void'(u_core.push_lr(SIZE_W, x + 40));
+  same_word = u_core.push_sc(SIZE_W, x + 40, 64'h24);
+  run_program();
+  expect_sc("LR x, LR y, SC x", old_line, 1);
+  expect_sc("LR x, LR y, SC y", new_line, 0);
+  expect_sc("LR y, LR x+16, SC x", same_line, 0);
+  expect_sc("LR x, LR x+40, SC x+40", same_word, 0);
+endtask
+
+// The reservation is on the line and survives this core's AMOs, stores and
+// loads between LR and SC
+task automatic test_resv_keep();
+  longint unsigned x = ATOMIC_BASE + 64'h3400;
+  int after_amo, after_store, other_word, after_load;
+  atomic_core();
+  warm(x, 1);
+  void'(u_core.push_lr(SIZE_D, x));
+  void'(u_core.push_amo(AMO_ADD, SIZE_D, x + 8, 64'h31));
+  after_amo = u_core.push_sc(SIZE_D, x, 64'h32);
+  void'(u_core.push_lr(SIZE_D, x));
+  void'(u_core.push_store(SIZE_D, x + 24, 64'h33));
+  after_store = u_core.push_sc(SIZE_D, x, 64'h34);
+  void'(u_core.push_lr(SIZE_W, x));
+  other_word = u_core.push_sc(SIZE_D, x + 32, 64'h35);
+  void'(u_core.push_lr(SIZE_D, x));
+  void'(u_core.push_load(SIZE_D, 0, x + 48));
+  after_load = u_core.push_sc(SIZE_D, x, 64'h36);
+  run_program();
+  expect_sc("LR, AMO to the line, SC", after_amo, 0);
+  expect_sc("LR, store to the line, SC", after_store, 0);
+  expect_sc("LR, SC to another word of the line", other_word, 0);
+  expect_sc("LR, load of the line, SC", after_load, 0);
+endtask
+
+// LR and SC pairs on lines that are absent, shared and modified, with fixed
+// and dependent data, and increment loops that must each take one attempt
+task automatic test_lrsc_pair();
+  longint unsigned base = ATOMIC_BASE + 64'h4000;
+  longint unsigned counter = ATOMIC_BASE + 64'h4800;
+  int upgrades;
+  int loops[$];
+  longint unsigned start;
+  atomic_core();
+  for (int v = 0; v < 12; v++) begin
+    longint unsigned line = base + 64 * longint'(v);
+    mem_size_e size = v % 2 == 1 ? SIZE_D : SIZE_W;
+    longint unsigned va = line + 8 * longint'(v % 8) + (size == SIZE_W && v % 4 == 2 ? 4 : 0);
+    longint unsigned data = random_data();
+    int lr, sc, load;
+    case (v % 3)
+      0: ;
+      1: begin
+        u_l2.share_percent = 100;
+        void'(u_core.push_load(SIZE_D, 0, line + 56));
+        run_program();
+        drain();
+        u_l2.share_percent = 0;
+      end
+      default: warm(line, 1);
+    endcase
+    upgrades = u_l2.count_upgrade;
+    lr = u_core.push_lr(size, va);
+    sc = v >= 6 ? u_core.push_sc_after(lr, size, va, 64'h101) : u_core.push_sc(size, va, data);
+    load = u_core.push_load(size, 1, va);
+    u_core.prog[load].delay_ld = 0;
+    run_program();
+    expect_sc($sformatf("pair %0d", v), sc, 0);
+    expect_value($sformatf("pair %0d: load after the SC", v), u_core.prog[load].value,
+                 sized(size, v >= 6 ? u_core.prog[lr].value + 64'h101 : data));
+    if (v % 3 == 1 && u_l2.count_upgrade == upgrades)
+      tb_error($sformatf("pair %0d: the LR to a shared line asked for no upgrade", v));
+  end
+  warm(counter, 1);
+  start = sp_model_mem_word(counter);
+  for (int i = 0; i < 20; i++) begin
+    loops.push_back(u_core.push_inc_loop(SIZE_D, counter, 64'h3, ORD_NONE, ORD_NONE));
+    if (i % 4 == 3) void'(u_core.push_load(SIZE_D, 0, counter));
+  end
+  void'(u_core.push_load(SIZE_D, 0, counter));
+  run_program();
+  drain();
+  expect_value("counter after 20 loops of +3", sp_model_mem_word(counter), start + 60);
+  foreach (loops[i]) begin
+    if (u_core.prog[loops[i]].attempts != 1)
+      tb_error($sformatf("loop %0d took %0d attempts with nothing to disturb it", i,
+                         u_core.prog[loops[i]].attempts));
+  end
+endtask
+
+// Flush against the commit point. A calibration run measures the cycle of
+// the commit point (the cycle before o_amo_busy rises) from the cycle in
+// which the op was at the retire pointer with its operands. Then the flush is
+// requested at every offset up to three cycles past it. A flush the core
+// makes must cancel the op; one it refuses because o_amo_busy is high must
+// leave the op standing.
+localparam longint unsigned SWEEP_DELTA = 64'h1111;
+localparam longint unsigned SWEEP_OPERAND = 64'h0101_0000_0000_0202;
+
+typedef struct {
+  bit flushed;
+  bit refused;
+  bit missed;
+  longint unsigned ready;
+  longint unsigned busy;
+  longint unsigned result;
+  longint unsigned word;
+  longint unsigned old;
+} sweep_t;
+
+task automatic sweep_trial(bit amo, longint unsigned x, int offset, output sweep_t out);
+  int op, lr, load;
+  int flushes = u_core.flushes_random;
+  longint unsigned busy_before = u_core.busy_rise_cycle;
+  out.old = sp_model_mem_word(x);
+  if (amo) begin
+    op = u_core.push_amo(AMO_ADD, SIZE_D, x, SWEEP_OPERAND);
+  end else begin
+    lr = u_core.push_lr(SIZE_D, x);
+    op = u_core.push_sc_after(lr, SIZE_D, x, SWEEP_DELTA);
+  end
+  load = u_core.push_load(SIZE_D, 0, x);
+  u_core.force_flush_refused = 0;
+  u_core.force_flush_missed = 0;
+  if (offset >= 0) begin
+    u_core.force_flush_prog  = op;
+    u_core.force_flush_delay = offset;
+  end
+  run_program();
+  drain();
+  u_core.force_flush_prog = NO_OP;
+  u_core.force_flush_delay = NO_OP;
+  out.flushed = u_core.flushes_random != flushes;
+  out.refused = u_core.force_flush_refused;
+  out.missed = u_core.force_flush_missed;
+  out.ready = out.flushed || out.refused ? u_core.force_flush_cycle - longint'(offset) :
+      u_core.prog[op].ready_cycle;
+  out.busy = u_core.busy_rise_cycle != busy_before ? u_core.busy_rise_cycle : 0;
+  out.result = u_core.prog[op].value;
+  out.word = u_core.prog[load].value;
+endtask
+
+task automatic flush_sweep(bit amo);
+  longint unsigned x = ATOMIC_BASE + (amo ? 64'h5000 : 64'h5400);
+  string name = amo ? "AMO add" : "SC";
+  sweep_t trial;
+  int commit;
+  bit flushed_at[int];
+  bit refused_at[int];
+  atomic_core();
+  warm(x, 1);
+  sweep_trial(amo, x, -1, trial);
+  if (trial.busy == 0) begin
+    tb_error($sformatf("calibration: o_amo_busy never rose for the %s", name));
+    finish(0);
+  end
+  commit = int'(trial.busy - 1 - trial.ready);
+  $display("flush sweep, %s: at the retire pointer with its operands in cycle %0d, o_amo_busy from cycle %0d, so the commit point is %0d cycles later",
+           name, trial.ready, trial.busy, commit);
+  if (commit < 1 || commit > 60) begin
+    tb_error($sformatf("calibration: commit point %0d cycles after the op was ready", commit));
+    finish(0);
+  end
+  for (int offset = 0; offset <= commit + 3; offset++) begin
+    longint unsigned want_result, want_word;
+    string outcome;
+    sweep_trial(amo, x, offset, trial);
+    outcome = trial.flushed ? "flushed" : trial.refused ? "refused" : "op retired first";
+    if (trial.flushed) flushed_at[offset] = 1;
+    if (trial.refused) refused_at[offset] = 1;
+    if (amo) begin
+      want_result = trial.old;
+      want_word = trial.old + SWEEP_OPERAND;
+    end else begin
+      want_result = trial.flushed ? 1 : 0;
+      want_word = trial.flushed ? trial.old : trial.old + SWEEP_DELTA;
+    end
+    $display("flush sweep, %s: offset %0d (commit point %0d): %s, result %0d, word 0x%0h",
+             name, offset, commit, outcome, trial.result, trial.word);
+    expect_value($sformatf("%s, flush at offset %0d (%s): result", name, offset, outcome),
+                 trial.result, want_result);
+    expect_value($sformatf("%s, flush at offset %0d (%s): word after", name, offset, outcome),
+                 trial.word, want_word);
+    if (trial.flushed && offset > commit)
+      tb_error($sformatf("%s: the core could flush at offset %0d, after the commit point at %0d, because o_amo_busy was low",
+                         name, offset, commit));
+    if (trial.refused && trial.busy != 0 && int'(trial.busy - 1 - trial.ready) != commit)
+      $display("flush sweep, %s: offset %0d found the commit point at %0d, not %0d", name, offset,
+               int'(trial.busy - 1 - trial.ready), commit);
+    if (errors != 0) finish(0);
+  end
+  if (!flushed_at.exists(commit - 1))
+    tb_error($sformatf("%s: no flush one cycle before the commit point", name));
+  if (!flushed_at.exists(commit))
+    tb_error($sformatf("%s: no flush in the cycle of the commit point", name));
+  if (!refused_at.exists(commit + 1))
+    tb_error($sformatf("%s: no refused flush one cycle after the commit point", name));
+  $display("flush sweep, %s: %0d flushes made, %0d refused, %0d ops cancelled", name,
+           flushed_at.num(), refused_at.num(), u_core.atomic_cancels);
+endtask
+
+task automatic test_sc_flush_sweep();
+  flush_sweep(0);
+endtask
+
+task automatic test_amo_flush_sweep();
+  flush_sweep(1);
+endtask
+
+// LR, SC and AMO with page faults and misaligned addresses. A faulting op
+// makes no access and leaves the reservation as it is.
+task automatic test_atomic_fault();
+  longint unsigned ok = 64'h31_0000_0000;
+  longint unsigned absent = ok + KIB4;
+  longint unsigned read_only = ok + 2 * KIB4;
+  int faults = 0;
+  int kept[$];
+  atomic_core();
+  map_page(ok, 64'h5_3000_0000, PAGE_4K, PTE_RW);
+  map_page(absent, 64'h5_3000_1000, PAGE_4K, 0);
+  map_page(read_only, 64'h5_3000_2000, PAGE_4K, PTE_V | PTE_R | PTE_A);
+  set_xlate(1, TEST_ASID, PRIV_S, 0, 0);
+  warm(ok, 4);
+  for (int round = 0; round < 2; round++) begin
+    u_core.delay_max = round * 5;
+    void'(u_core.push_lr(SIZE_D, absent + 64));
+    void'(u_core.push_sc(SIZE_W, absent + 68, random_data()));
+    void'(u_core.push_amo(AMO_ADD, SIZE_D, absent + 72, random_data()));
+    void'(u_core.push_lr(SIZE_D, read_only + 8));
+    void'(u_core.push_sc(SIZE_D, read_only + 8, random_data()));
+    void'(u_core.push_amo(AMO_SWAP, SIZE_W, read_only + 16, random_data()));
+    void'(u_core.push_load(SIZE_D, 0, read_only + 8));
+    void'(u_core.push_load(SIZE_D, 0, read_only + 16));
+    void'(u_core.push_lr(SIZE_W, ok + 2));
+    void'(u_core.push_lr(SIZE_D, ok + 12));
+    void'(u_core.push_sc(SIZE_W, ok + 17, random_data()));
+    void'(u_core.push_sc(SIZE_D, ok + 20, random_data()));
+    void'(u_core.push_amo(AMO_ADD, SIZE_W, ok + 38, random_data()));
+    void'(u_core.push_amo(AMO_MAXU, SIZE_D, ok + 44, random_data()));
+    for (int w = 0; w < 6; w++) void'(u_core.push_load(SIZE_D, 0, ok + 8 * longint'(w)));
+    faults += 11;
+    // The reservation stays through a faulting SC or AMO
+    void'(u_core.push_lr(SIZE_D, ok + 64));
+    void'(u_core.push_sc(SIZE_W, ok + 66, random_data()));
+    void'(u_core.push_amo(AMO_OR, SIZE_D, ok + 84, random_data()));
+    kept.push_back(u_core.push_sc(SIZE_D, ok + 64, random_data()));
+    void'(u_core.push_lr(SIZE_D, ok + 128));
+    void'(u_core.push_sc(SIZE_D, read_only + 128, random_data()));
+    void'(u_core.push_sc(SIZE_D, absent + 128, random_data()));
+    kept.push_back(u_core.push_sc(SIZE_D, ok + 128, random_data()));
+    faults += 4;
+    run_program();
+  end
+  set_xlate(0, 0, PRIV_M, 0, 0);
+  void'(u_core.push_lr(SIZE_W, ATOMIC_BASE + 64'h6002));
+  void'(u_core.push_sc(SIZE_D, ATOMIC_BASE + 64'h6004, random_data()));
+  void'(u_core.push_amo(AMO_MIN, SIZE_W, ATOMIC_BASE + 64'h6001, random_data()));
+  void'(u_core.push_load(SIZE_D, 0, ATOMIC_BASE + 64'h6000));
+  faults += 3;
+  run_program();
+  $display("atomic_fault: %0d faults taken, %0d expected", u_core.traps, faults);
+  if (u_core.traps != faults)
+    tb_error($sformatf("%0d faults taken, %0d expected", u_core.traps, faults));
+  foreach (kept[i]) expect_sc("SC after a faulting op between it and its LR", kept[i], 0);
+endtask
+
+// Random programs with LR, SC, AMO and increment loops among loads and
+// stores, with random flushes. Evictions can clear a reservation here, so an
+// SC may fail, but it may succeed only after an LR to its line.
+task automatic test_random_atomic();
+  int pending_lr = NO_OP;
+  busy_core();
+  space_flat();
+  sp_model_resv_strict(0, 0);
+  for (int i = 0; i < 4000; i++) begin
+    if (chance(12)) begin
+      mem_size_e size = chance(50) ? SIZE_W : SIZE_D;
+      longint unsigned va = pick_address(size, 0) & ~longint'((1 << size) - 1);
+      int pick = rand_below(10);
+      if (chance_per_mille(10)) va += 2;
+      case (pick)
+        0, 1, 2: void'(u_core.push_amo(amo_op_e'(rand_below(9)), size, va, random_data()));
+        3, 4: pending_lr = u_core.push_lr(size, va);
+        5: void'(u_core.push_sc(size, va, random_data()));
+        6, 7: begin
+          if (pending_lr != NO_OP)
+            void'(u_core.push_sc_after(pending_lr, u_core.prog[pending_lr].size,
+                                       u_core.prog[pending_lr].va, random_data()));
+          pending_lr = NO_OP;
+        end
+        default: void'(u_core.push_inc_loop(size, va, 64'h1, ORD_NONE, ORD_NONE));
+      endcase
+    end else begin
+      gen_random(1, 40, 20);
+    end
+  end
+  run_program();
+  $display("random_atomic: %0d LR, SC and AMO retired, %0d SC succeeded, %0d failed, %0d loop retries",
+           u_core.retired_atomics, u_core.sc_successes, u_core.sc_failures, u_core.loop_retries);
+  if (u_core.retired_atomics < 200)
+    tb_error($sformatf("only %0d LR, SC and AMO retired", u_core.retired_atomics));
+  if (u_core.sc_successes == 0) tb_error("no SC succeeded");
+endtask
+
+//--------------------------------------------------------------------
 // Program replays
 //--------------------------------------------------------------------
 
@@ -1642,6 +2164,17 @@ task automatic run_test(string name);
     "mdp_pair": test_mdp_pair();
     "mdp_clear": test_mdp_clear();
     "ax_single": test_ax_single();
+    "amo_ops": test_amo_ops();
+    "amo_load": test_amo_load();
+    "sc_fail_load": test_sc_fail_load();
+    "sc_no_lr": test_sc_no_lr();
+    "lr_replace": test_lr_replace();
+    "resv_keep": test_resv_keep();
+    "lrsc_pair": test_lrsc_pair();
+    "sc_flush_sweep": test_sc_flush_sweep();
+    "amo_flush_sweep": test_amo_flush_sweep();
+    "atomic_fault": test_atomic_fault();
+    "random_atomic": test_random_atomic();
     "replay": test_replay();
     default: begin
       tb_error({"unknown test ", name});

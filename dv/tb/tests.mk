@@ -25,10 +25,13 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
                 merge_miss evict_wb upgrade fb_exhaust wc_coalesce bank_drain tlbi_walk \
                 target_lat4 target_lat5 target_mdp random_ord fence_latency fence_table \
-                fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single
+                fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single \
+                amo_ops amo_load sc_fail_load sc_no_lr lr_replace resv_keep lrsc_pair \
+                sc_flush_sweep amo_flush_sweep atomic_fault
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large
-TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2
+TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \
+              random_atomic:1 random_atomic:2
 
 build/tb_%/Vtb_top: $(TB_DEPS)
 	@mkdir -p $(@D)

@@ -2077,7 +2077,7 @@ task automatic test_atomic_fault();
 endtask
 
 // Random programs with LR, SC, AMO and increment loops among loads and
-// stores, with random flushes. Evictions can clear a reservation here, so an
+// stores, a fifth of them with an ordering class, and random flushes. Evictions can clear a reservation here, so an
 // SC may fail, but it may succeed only after an LR to its line.
 task automatic test_random_atomic();
   int pending_lr = NO_OP;
@@ -2089,19 +2089,25 @@ task automatic test_random_atomic();
       mem_size_e size = chance(50) ? SIZE_W : SIZE_D;
       longint unsigned va = pick_address(size, 0) & ~longint'((1 << size) - 1);
       int pick = rand_below(10);
+      ord_class_e ord = chance(20) ? ord_class_e'(rand_range(1, 5)) : ORD_NONE;
+      int p = NO_OP;
       if (chance_per_mille(10)) va += 2;
       case (pick)
-        0, 1, 2: void'(u_core.push_amo(amo_op_e'(rand_below(9)), size, va, random_data()));
-        3, 4: pending_lr = u_core.push_lr(size, va);
-        5: void'(u_core.push_sc(size, va, random_data()));
+        0, 1, 2: p = u_core.push_amo(amo_op_e'(rand_below(9)), size, va, random_data());
+        3, 4: begin
+          pending_lr = u_core.push_lr(size, va);
+          p = pending_lr;
+        end
+        5: p = u_core.push_sc(size, va, random_data());
         6, 7: begin
           if (pending_lr != NO_OP)
-            void'(u_core.push_sc_after(pending_lr, u_core.prog[pending_lr].size,
-                                       u_core.prog[pending_lr].va, random_data()));
+            p = u_core.push_sc_after(pending_lr, u_core.prog[pending_lr].size,
+                                     u_core.prog[pending_lr].va, random_data());
           pending_lr = NO_OP;
         end
-        default: void'(u_core.push_inc_loop(size, va, 64'h1, ORD_NONE, ORD_NONE));
+        default: void'(u_core.push_inc_loop(size, va, 64'h1, ord, ORD_NONE));
       endcase
+      if (p != NO_OP) u_core.prog[p].ord = ord;
     end else begin
       gen_random(1, 40, 20);
     end
@@ -2112,6 +2118,61 @@ task automatic test_random_atomic();
   if (u_core.retired_atomics < 200)
     tb_error($sformatf("only %0d LR, SC and AMO retired", u_core.retired_atomics));
   if (u_core.sc_successes == 0) tb_error("no SC succeeded");
+endtask
+
+// The checker hook with LR, SC and AMO on one node: doublewords in a shared
+// range take loads, stores, swaps and LR/SC pairs with unique values, and
+// the run must be allowed
+task automatic test_ax_atomic();
+  localparam longint unsigned SHARED = 64'h4_ea00_0000;
+  localparam int WORDS = 32;
+`ifdef SP_AXIOM
+  int verdict;
+  busy_core();
+  sp_model_resv_strict(0, 0);
+  sp_ax_init(1);
+  sp_ax_shared(SHARED, SHARED + 8 * WORDS);
+  for (int w = 0; w < WORDS; w++) begin
+    longint unsigned pa = SHARED + 8 * longint'(w);
+    sp_ax_init_word(pa, sp_model_init_word(pa));
+  end
+  u_core.ax_log = 1;
+  u_core.shared_lo = SHARED;
+  u_core.shared_hi = SHARED + 8 * WORDS;
+  for (int i = 0; i < 1500; i++) begin
+    longint unsigned pa = SHARED + 8 * longint'(rand_below(WORDS));
+    ord_class_e ord = chance(20) ? ord_class_e'(rand_range(1, 5)) : ORD_NONE;
+    int p;
+    case (rand_below(10))
+      0, 1: p = u_core.push_amo(AMO_SWAP, SIZE_D, pa, random_data());
+      2, 3: begin
+        p = u_core.push_lr(SIZE_D, pa);
+        u_core.prog[p].ord = ord;
+        p = u_core.push_sc(SIZE_D, pa, random_data());
+      end
+      4, 5: p = u_core.push_store(SIZE_D, pa, random_data());
+      default: p = u_core.push_load(SIZE_D, 0, pa);
+    endcase
+    if (u_core.prog[p].atomic) u_core.prog[p].ord = ord;
+  end
+  run_program();
+  u_core.ax_log = 0;
+  u_core.shared_lo = 0;
+  u_core.shared_hi = 0;
+  for (int w = 0; w < WORDS; w++) begin
+    longint unsigned pa = SHARED + 8 * longint'(w);
+    sp_ax_coherence(0, pa, sp_model_mem_word(pa));
+  end
+  verdict = sp_ax_check({test_name, ".axiom"});
+  $display("ax_atomic: %0d LR, SC and AMO retired, %0d SC succeeded, checker verdict %0d",
+           u_core.retired_atomics, u_core.sc_successes, verdict);
+  if (u_core.retired_atomics == 0) tb_error("no LR, SC or AMO retired");
+  if (verdict != 0)
+    tb_error($sformatf("the checker gave %0d for one core's run (0 is allowed), see %s.axiom",
+                       verdict, test_name));
+`else
+  tb_error("the axiomatic checker is not built in, so the hook cannot be tested");
+`endif
 endtask
 
 //--------------------------------------------------------------------
@@ -2175,6 +2236,7 @@ task automatic run_test(string name);
     "amo_flush_sweep": test_amo_flush_sweep();
     "atomic_fault": test_atomic_fault();
     "random_atomic": test_random_atomic();
+    "ax_atomic": test_ax_atomic();
     "replay": test_replay();
     default: begin
       tb_error({"unknown test ", name});

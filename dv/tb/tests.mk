@@ -27,7 +27,7 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 target_lat4 target_lat5 target_mdp random_ord fence_latency fence_table \
                 fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single \
                 amo_ops amo_load sc_fail_load sc_no_lr lr_replace resv_keep lrsc_pair \
-                sc_flush_sweep amo_flush_sweep atomic_fault
+                sc_flush_sweep amo_flush_sweep atomic_fault ax_atomic
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \

@@ -1331,7 +1331,8 @@ module tb_core
       p = inst[a].prog;
       case (kind)
         0: begin
-          ok = !inst[a].store && !inst[a].fence && !inst[a].ld_issued && inst[a].ld_at <= now && !prog[p].hold_ld &&
+          ok = !inst[a].store && !inst[a].fence && !inst[a].atomic && !inst[a].ld_issued &&
+              inst[a].ld_at <= now && !prog[p].hold_ld &&
               (prog[p].pipe == NONE || prog[p].pipe == pipe);
           for (int q = 0; q < LD_PIPES; q++) begin
             if (ld_sel[q] == int'(a)) ok = 0;

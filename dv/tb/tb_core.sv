@@ -120,6 +120,7 @@ module tb_core
     va_t tval;
     longint unsigned data;
     bit atomic;
+    bit sq_released;
     longint unsigned std_value;
     longint unsigned head_cycle;
     longint unsigned ready_cycle;
@@ -454,8 +455,7 @@ module tb_core
       live_fences--;
       if (!inst[a].done) open_fences--;
     end else if (inst[a].store || inst[a].atomic) begin
-      sq_owner[inst[a].qidx] = NONE;
-      live_stores--;
+      release_sq(a);
     end else begin
       lq_owner[inst[a].qidx] = NONE;
       live_loads--;
@@ -466,6 +466,15 @@ module tb_core
     end
     if (sta_sel == int'(a)) sta_sel = NONE;
     if (std_sel == int'(a)) std_sel = NONE;
+  endfunction
+
+  // The LSU may free an LR, SC or AMO's entry once it has written back, but
+  // not before the store data the core still owes it has arrived
+  function automatic void release_sq(age_t a);
+    if (inst[a].sq_released) return;
+    sq_owner[inst[a].qidx] = NONE;
+    live_stores--;
+    inst[a].sq_released = 1;
   endfunction
 
   function automatic void advance_retire();
@@ -535,6 +544,7 @@ module tb_core
   function automatic void flush_atomic(age_t b);
     mem_kind_e kind = prog[inst[b].prog].atomic_kind;
     bit at_head = b == ret_age && inst[b].ready_cycle != 0;
+    if (inst[b].done && inst[b].fault) return;
     if (at_head && kind != KIND_LR) atomic_cancels++;
     if (kind == KIND_SC && at_head) sp_model_resv_cancel(core_id);
     else if (kind != KIND_AMO) sp_model_resv_unsure(core_id);
@@ -623,6 +633,7 @@ module tb_core
     if (s_std_fire && std_sel != NONE) begin
       inst[std_sel].std_issued = 1;
       inst[std_sel].std_cycle  = now - 1;
+      if (inst[std_sel].atomic && inst[std_sel].done) release_sq(age_t'(std_sel));
       if (trace)
         tb_note(
             $sformatf(
@@ -727,6 +738,7 @@ module tb_core
         tb_error($sformatf("%s writeback for age %0d with cause %0d", op_text(p), a, s_wb_cause[pipe]));
       if (!fault && kind != KIND_LR && !s_amo_busy)
         tb_error($sformatf("o_amo_busy low in the writeback cycle of %s (age %0d)", op_text(p), a));
+      if (kind == KIND_LR || inst[a].std_issued) release_sq(a);
     end
   endfunction
 

@@ -2051,14 +2051,22 @@ task automatic test_atomic_fault();
     void'(u_core.push_amo(AMO_MAXU, SIZE_D, ok + 44, random_data()));
     for (int w = 0; w < 6; w++) void'(u_core.push_load(SIZE_D, 0, ok + 8 * longint'(w)));
     faults += 11;
-    // The reservation stays through a faulting SC or AMO
+    run_program();
+
+    // The reservation stays through a faulting SC or AMO. The SC that must
+    // succeed runs after the trap, because the trap's flush also removes the
+    // younger ops.
     void'(u_core.push_lr(SIZE_D, ok + 64));
     void'(u_core.push_sc(SIZE_W, ok + 66, random_data()));
+    run_program();
     void'(u_core.push_amo(AMO_OR, SIZE_D, ok + 84, random_data()));
+    run_program();
     kept.push_back(u_core.push_sc(SIZE_D, ok + 64, random_data()));
     void'(u_core.push_lr(SIZE_D, ok + 128));
     void'(u_core.push_sc(SIZE_D, read_only + 128, random_data()));
+    run_program();
     void'(u_core.push_sc(SIZE_D, absent + 128, random_data()));
+    run_program();
     kept.push_back(u_core.push_sc(SIZE_D, ok + 128, random_data()));
     faults += 4;
     run_program();

@@ -228,16 +228,47 @@ Litmus tests
 
 The litmus tests in ``dv/tests/cases/litmus`` list, for every combination of
 values their loads can return, whether the model allows it. A file has a
-``litmus NAME`` line, one ``node`` line before each node's operations
-(``ld[.CLASS] LOC``, ``st[.CLASS] LOC VALUE``, ``amo[.CLASS] LOC VALUE``,
-``fence PRED SUCC``, with a class of ``acq_pc``, ``acq_sc``, ``rel_pc``,
-``rel_sc`` or ``acq_rel``), an
+``litmus NAME`` line, one ``node`` line before each node's operations, an
 optional ``final LOC...`` line, and then one ``allowed`` or ``forbidden`` line
-per outcome. An AMO is a swap, and the value it returns counts as a load. An
-outcome lists the loads' values in file order, followed by the
-final value of each location of the final line. Every location is one 8-byte
-word in its own line, at 64 times its order of first use, and starts at zero.
-The format has no LR or SC.
+per outcome. The operations are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Operation
+     - Entry in the outcome
+   * - ``ld[.CLASS] LOC``
+     - Load
+     - Value read
+   * - ``st[.CLASS] LOC VALUE``
+     - Store
+     - None
+   * - ``lr[.CLASS] LOC``
+     - LR
+     - Value read
+   * - ``sc[.CLASS] LOC VALUE``
+     - SC, writing the value when it succeeds
+     - 0 for success and 1 for failure, as the LSU writes it back
+   * - ``amo[.OP][.CLASS] LOC VALUE``
+     - AMO swap (``.swap`` or no operation) or add (``.add``) of the value
+     - Value read
+   * - ``fence PRED SUCC``
+     - Fence with sets ``r``, ``w`` or ``rw``
+     - None
+
+A class is ``acq_pc``, ``acq_sc``, ``rel_pc``, ``rel_sc`` or ``acq_rel``. An
+outcome lists the entries in file order, followed by the final value of each
+location of the final line. Every location is one 8-byte word in its own line,
+at 64 times its order of first use, and starts at zero. An SC pairs with the
+node's latest LR as in the model above, and can fail in any execution, so a
+file lists outcomes with every SC failing as well as succeeding. The values
+written to a location must be unique and non-zero in every execution. AMO adds
+to one location therefore take distinct powers of two, and no other store
+writes there. For example, in ``SB+lr.sc.aqrl`` (two nodes each running LR,
+SC.aqrl and a load of the other's word) the outcome ``0 0 0 0 0 0`` says that
+both LRs read zero, both SCs succeeded and both loads read zero, which is
+forbidden.
 
 .. list-table::
    :header-rows: 1
@@ -282,8 +313,17 @@ The format has no LR or SC.
      - two swaps on one word
      - both swaps, or neither, read the initial value
    * - SB and MP with AMOs
-     - AMO swaps in place of the stores, plain and with RCpc acquire, and a release AMO as the flag
-     - as for SB and MP
+     - AMO swaps in place of the stores, plain, with RCpc acquire, with release, with acquire and release, and an RCsc release AMO before an RCsc acquire load; a release AMO as the flag, an acquire AMO taking the flag, and acquire-release AMOs on both sides
+     - as for SB and MP (allowed for the release AMO in SB)
+   * - SB with LR and SC
+     - LR, then an SC of the same word, then a load of the other node's word, with the SC acquire, release, acquire and release (the fault of the design review document in which both loads read zero), or an RCsc release before an RCsc acquire load
+     - both SCs succeed and both loads read zero (allowed for the release SC)
+   * - MP with LR and SC
+     - the flag set by an LR and a release SC and read by an acquire LR, RCpc and with acquire and release on both
+     - the SC succeeded, and the reader's LR saw the flag but not the data
+   * - Atomicity
+     - two AMO adds of 1 and 2 on one word, and two LR/SC pairs on one word
+     - an add misses the other (final value not 3), or both SCs succeed on LRs that read the same value
 
 The multi-node testbench reads a file through ``sp_lit_load`` and the other
 ``sp_lit_*`` functions of ``dv/model/sp_axiom.h``, maps each location's offset
@@ -295,7 +335,7 @@ Self-test
 ---------
 
 ``make run-axiom_selftest`` builds ``dv/model/axiom_test.c`` with the checker
-and fails on any mismatch. It runs four parts.
+and fails on any mismatch. It runs five parts.
 
 .. list-table::
    :header-rows: 1
@@ -305,7 +345,9 @@ and fails on any mismatch. It runs four parts.
    * - Labelled executions (``dv/tests/cases/axiom``)
      - Each file gives the events of every node with their values, the L2's coherence messages, and the expected answer. There are cases that only the fence rule, the fence sets, the fence chain, the acquire rule, the release rule, the release chain, the RCsc rule, the acquire-and-release class, the atomic-write-read rule, an AMO in a fence's R set and the LR and SC atomicity reject, allowed counterparts for most, coherence violations, lost and corrupt write-back data, reads of values no store wrote, and undecided cases.
    * - Litmus outcomes
-     - For every litmus file, every choice of load values (zero or any store to the load's word) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test, which searches for a global memory order that keeps every ppo rule pair by pair and in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
+     - For every litmus file, every choice of SC results, every choice of the store each load, LR or AMO reads (the initial value or any store to its word, which fixes the values AMO adds write) and every coherence order that keeps each node's stores in program order is built and checked. The checker's answer for each execution must match a second, plain implementation in the test, which searches for a global memory order that keeps every ppo rule pair by pair and in which each load returns what the load value axiom of RVWMO gives. An outcome must be listed as allowed exactly when some execution with it is allowed, and every listed outcome must occur.
+   * - Litmus reader
+     - Six malformed files are refused (an SC result other than 0 or 1, missing or extra operands, an unknown AMO operation, a value no AMO add can reach, a value written twice), and the operations, classes and outcome positions of a file with LR, SC and AMO lines are read back.
    * - Random programs
      - 3,000 small programs on two or three nodes and two words with loads, stores, fences and random classes, and 3,000 more that add LR, SC (successful or not) and AMO. Every execution of each (every choice of read values and every coherence order) is compared with the plain implementation, as for the litmus files. The plain implementation checks LR and SC atomicity on coherence order and performs an AMO at one point of its global memory order.
    * - Long run

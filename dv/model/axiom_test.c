@@ -259,7 +259,9 @@ typedef struct {
   int pred;
   int succ;
   int location;
-  u64 value;     // written by a store, SC or AMO
+  int amo_op;
+  u64 operand;   // the file's value: written by a store, SC or AMO swap, added by an AMO add
+  u64 value;     // written in the execution under check
   int success;   // of an SC
 } lit_event_t;
 
@@ -267,8 +269,14 @@ static lit_event_t events[MAX_EVENTS];
 static int event_count;
 static int node_count;
 static int collect_outcomes;
-static int load_event[SP_LIT_MAX_OUTCOME];
+static int load_event[SP_LIT_MAX_OUTCOME];  // loads, LRs and AMOs
+static int load_source[SP_LIT_MAX_OUTCOME];
 static int loads;
+static int outcome_event[SP_LIT_MAX_OUTCOME];
+static int outcome_events;
+static int sc_event[SP_LIT_MAX_OUTCOME];
+static int sc_count;
+static int repeated_values;
 static int location_count;
 static int stores_of[MAX_LOCATIONS][MAX_EVENTS];
 static int store_count[MAX_LOCATIONS];
@@ -477,7 +485,10 @@ static void record_execution(void) {
   if (!collect_outcomes) return;
   u64 outcome[SP_LIT_MAX_OUTCOME];
   int length = 0;
-  for (int i = 0; i < loads; i++) outcome[length++] = load_value[i];
+  for (int i = 0; i < outcome_events; i++) {
+    const lit_event_t *x = &events[outcome_event[i]];
+    outcome[length++] = x->kind == SP_AX_SC ? !x->success : value_read(outcome_event[i]);
+  }
   for (int f = 0; f < sp_lit_finals(); f++) {
     int l = (int)(sp_lit_final_addr(f) / 64);
     outcome[length++] = store_count[l] ? events[co[l][store_count[l] - 1]].value : 0;
@@ -527,19 +538,75 @@ static void each_coherence(int location, int *taken) {
   each_interleaving(location, 0, taken);
 }
 
+// Stores, successful SCs and AMOs of each location, in event order
+static void collect_writers(void) {
+  memset(store_count, 0, sizeof(store_count));
+  for (int e = 0; e < event_count; e++) {
+    if (writes(&events[e])) stores_of[events[e].location][store_count[events[e].location]++] = e;
+  }
+}
+
+// Value an event writes once every load has a source. An AMO add that reads,
+// through other adds, from itself has no value, and 0 is returned.
+static int resolve_write(int e, int depth) {
+  lit_event_t *x = &events[e];
+  if (x->kind != SP_AX_AMO || x->amo_op != SP_LIT_AMO_ADD) {
+    x->value = x->operand;
+    return 1;
+  }
+  if (depth > event_count) return 0;
+  int position = 0;
+  while (load_event[position] != e) position++;
+  int source = load_source[position];
+  if (source >= 0 && !resolve_write(source, depth + 1)) return 0;
+  x->value = (source >= 0 ? events[source].value : 0) + x->operand;
+  return 1;
+}
+
 static void each_load_value(int position) {
   if (position == loads) {
+    for (int e = 0; e < event_count; e++) {
+      if (writes(&events[e]) && !resolve_write(e, 0)) return;
+    }
+    for (int i = 0; i < loads; i++) {
+      load_value[i] = load_source[i] < 0 ? 0 : events[load_source[i]].value;
+    }
+    // The checker judges a word only while its written values are unique and non-zero
+    for (int l = 0; l < location_count; l++) {
+      for (int i = 0; i < store_count[l]; i++) {
+        u64 value = events[stores_of[l][i]].value;
+        int repeated = value == 0;
+        for (int j = 0; j < i; j++) repeated |= events[stores_of[l][j]].value == value;
+        if (repeated) {
+          repeated_values++;
+          return;
+        }
+      }
+    }
     int taken[MAX_LOCATIONS * SP_LIT_MAX_NODES] = {0};
     each_coherence(0, taken);
     return;
   }
   int l = events[load_event[position]].location;
-  load_value[position] = 0;
+  load_source[position] = -1;
   each_load_value(position + 1);
   for (int i = 0; i < store_count[l]; i++) {
-    load_value[position] = events[stores_of[l][i]].value;
+    load_source[position] = stores_of[l][i];
     each_load_value(position + 1);
   }
+}
+
+// Every SC of a litmus file either succeeds or fails
+static void each_sc_result(int k) {
+  if (k == sc_count) {
+    collect_writers();
+    each_load_value(0);
+    return;
+  }
+  events[sc_event[k]].success = 0;
+  each_sc_result(k + 1);
+  events[sc_event[k]].success = 1;
+  each_sc_result(k + 1);
 }
 
 static void run_litmus_file(const char *path, int *files, int *outcomes_checked) {
@@ -552,35 +619,40 @@ static void run_litmus_file(const char *path, int *files, int *outcomes_checked)
   // Events in node order, with each node's program order
   event_count = 0;
   loads = 0;
+  sc_count = 0;
   location_count = 0;
   node_count = sp_lit_nodes();
   collect_outcomes = 1;
-  memset(store_count, 0, sizeof(store_count));
   for (int n = 0; n < node_count; n++) {
     for (int i = 0; i < sp_lit_ops(n); i++) {
       lit_event_t *x = &events[event_count];
       u64 addr;
       x->node = n;
-      sp_lit_op(n, i, &x->kind, &x->ord, &x->pred, &x->succ, &addr, &x->value);
+      sp_lit_op(n, i, &x->kind, &x->ord, &x->pred, &x->succ, &addr, &x->operand);
+      x->amo_op = x->kind == SP_AX_AMO ? sp_lit_amo_op(n, i) : 0;
+      x->value = x->operand;
       x->location = (int)(addr / 64);
       if (x->location + 1 > location_count) location_count = x->location + 1;
       x->success = 0;
-      if (x->kind == SP_AX_STORE || x->kind == SP_AX_AMO) {
-        stores_of[x->location][store_count[x->location]++] = event_count;
-      }
+      if (reads(x)) load_event[loads++] = event_count;
+      if (x->kind == SP_AX_SC) sc_event[sc_count++] = event_count;
       event_count++;
     }
   }
+  outcome_events = 0;
   for (int i = 0; i < sp_lit_loads(); i++) {
     int node, index, e = 0;
     sp_lit_load_at(i, &node, &index);
     while (events[e].node != node) e++;
-    load_event[loads++] = e + index;
+    outcome_event[outcome_events++] = e + index;
   }
 
-  outcome_count = executions = disagreements = undecided = 0;
-  each_load_value(0);
+  outcome_count = executions = disagreements = undecided = repeated_values = 0;
+  each_sc_result(0);
   if (undecided) fail("%s: the checker could not decide %d executions", path, undecided);
+  if (repeated_values) {
+    fail("%s: %d choices of load values write one value twice to a location", path, repeated_values);
+  }
 
   // Every outcome produced must be listed with the right label, and every listed one produced
   int length = loads + sp_lit_finals();
@@ -681,8 +753,8 @@ static void random_programs(int programs, int with_atomics) {
           open_lr = -1;
           if (x->success && store_count[x->location] == 3) x->success = 0;
           if (x->success) {
-            x->value = next_value++;
-            stores_of[x->location][store_count[x->location]++] = event_count;
+            x->operand = next_value++;
+            store_count[x->location]++;
           }
         } else if ((pick < 3 || pick == 8) && loads < 5) {
           x->kind = pick == 8 ? SP_AX_LR : SP_AX_LOAD;
@@ -692,8 +764,8 @@ static void random_programs(int programs, int with_atomics) {
                    (pick != 10 || loads < 5)) {
           x->kind = pick == 10 ? SP_AX_AMO : SP_AX_STORE;
           if (pick == 10) load_event[loads++] = event_count;
-          x->value = next_value++;
-          stores_of[x->location][store_count[x->location]++] = event_count;
+          x->operand = next_value++;
+          store_count[x->location]++;
         } else {
           x->kind = SP_AX_FENCE;
           x->ord = SP_AX_ORD_NONE;
@@ -707,8 +779,10 @@ static void random_programs(int programs, int with_atomics) {
     int accesses = loads;
     for (int l = 0; l < location_count; l++) accesses += store_count[l];
     if (!accesses) continue;
-    executions = disagreements = undecided = 0;
+    collect_writers();
+    executions = disagreements = undecided = repeated_values = 0;
     each_load_value(0);
+    if (repeated_values) fail("random program %d: a value written twice", program);
     compared += executions;
     disagreeing += disagreements;
     if (undecided) fail("random program %d: %d executions undecided", program, undecided);
@@ -798,6 +872,49 @@ static void timed_run(int break_it) {
   if (seconds > 5.0) fail("long run: took %.2f s, more than 5 s", seconds);
 }
 
+// Litmus lines the reader must refuse, and one it must take apart correctly
+static int load_text(const char *text) {
+  const char *path = "build/axiom/loader.lit";
+  FILE *file = fopen(path, "w");
+  if (!file) return -1;
+  fputs(text, file);
+  fclose(file);
+  return sp_lit_load(path);
+}
+
+static void loader_checks(void) {
+  static const char *refused[] = {
+      "litmus A\nnode\nlr x\nsc x 1\nallowed 0 2\n",
+      "litmus A\nnode\nsc x\nallowed 0\n",
+      "litmus A\nnode\nlr x 1\nallowed 0\n",
+      "litmus A\nnode\namo.mul x 2\nallowed 0\n",
+      "litmus A\nnode\namo.add x 1\nnode\namo.add x 2\nfinal x\nallowed 0 1 4\n",
+      "litmus A\nnode\nsc x 1\nnode\nst x 1\nallowed 0\n",
+  };
+  int before = failures;
+  for (size_t i = 0; i < sizeof(refused) / sizeof(refused[0]); i++) {
+    if (load_text(refused[i]) == 0) fail("litmus reader took bad case %zu", i);
+  }
+  if (load_text("litmus A\nnode\nlr.acq_pc x\nsc.rel_sc x 5\namo.add.acq_rel y 3\namo y 4\n"
+                "final y\nallowed 0 0 0 3 7\n") != 0) {
+    fail("litmus reader refused a good case");
+  } else {
+    int kind, ord, pred, succ, node, index;
+    u64 addr, value;
+    sp_lit_op(0, 1, &kind, &ord, &pred, &succ, &addr, &value);
+    if (kind != SP_AX_SC || ord != SP_AX_ORD_REL_SC || value != 5) fail("litmus reader: SC line");
+    sp_lit_op(0, 2, &kind, &ord, &pred, &succ, &addr, &value);
+    if (kind != SP_AX_AMO || ord != SP_AX_ORD_ACQ_REL || value != 3 || addr != 64 ||
+        sp_lit_amo_op(0, 2) != SP_LIT_AMO_ADD || sp_lit_amo_op(0, 3) != SP_LIT_AMO_SWAP) {
+      fail("litmus reader: AMO lines");
+    }
+    sp_lit_load_at(1, &node, &index);
+    if (sp_lit_loads() != 4 || index != 1) fail("litmus reader: outcome positions");
+  }
+  printf("litmus reader: %zu bad cases refused and one taken apart, %s\n",
+         sizeof(refused) / sizeof(refused[0]), failures == before ? "as expected" : "with failures");
+}
+
 int main(int argc, char **argv) {
   if (argc != 3) {
     fprintf(stderr, "usage: axiom_test CASE_FOLDER LITMUS_FOLDER\n");
@@ -807,6 +924,7 @@ int main(int argc, char **argv) {
   run_cases(argv[1], &cases, counts);
   printf("executions: %d cases, %d allowed, %d forbidden, %d undecided as labelled\n", cases,
          counts[0], counts[1], counts[2]);
+  loader_checks();
   run_litmus(argv[2], &files, &outcomes);
   printf("litmus: %d files, %d outcomes, %d executions against the plain model\n", files, outcomes,
          total_executions);

@@ -1024,6 +1024,7 @@ typedef struct {
   int pred;
   int succ;
   int location;
+  int amo_op;
   u64 value;
 } lit_op_t;
 
@@ -1074,6 +1075,23 @@ static int parse_ord(const char *suffix, int *ord) {
   return 0;
 }
 
+// AMO operation suffix, swap when there is none
+static const char *parse_amo_op(const char *suffix, int *amo_op) {
+  static const struct {
+    const char *name;
+    int op;
+  } ops[] = {{".swap", SP_LIT_AMO_SWAP}, {".add", SP_LIT_AMO_ADD}};
+  *amo_op = SP_LIT_AMO_SWAP;
+  for (size_t i = 0; i < sizeof(ops) / sizeof(ops[0]); i++) {
+    size_t length = strlen(ops[i].name);
+    if (!strncmp(suffix, ops[i].name, length) && (suffix[length] == 0 || suffix[length] == '.')) {
+      *amo_op = ops[i].op;
+      return suffix + length;
+    }
+  }
+  return suffix;
+}
+
 static int parse_number(const char *text, u64 *value) {
   char *end;
   if (!text || !*text) return 0;
@@ -1084,6 +1102,34 @@ static int parse_number(const char *text, u64 *value) {
 static int lit_error(const char *path, int line, const char *what) {
   fprintf(stderr, "%s:%d: %s\n", path, line, what);
   return 1;
+}
+
+// A store, an SC or an AMO swap writes the value on its line
+static int lit_constant_writer(const lit_op_t *op) {
+  return op->kind == SP_AX_STORE || op->kind == SP_AX_SC ||
+         (op->kind == SP_AX_AMO && op->amo_op == SP_LIT_AMO_SWAP);
+}
+
+// Whether value is the initial zero, a constant written to the location, or
+// one of them plus the operands of some of the AMO adds to it
+static int lit_value_possible(int location, u64 value, int from, u64 added) {
+  for (int n = from / SP_LIT_MAX_OPS; n < lit.nodes; n++) {
+    for (int k = n == from / SP_LIT_MAX_OPS ? from % SP_LIT_MAX_OPS : 0; k < lit.ops[n]; k++) {
+      const lit_op_t *op = &lit.op[n][k];
+      if (op->kind == SP_AX_AMO && op->amo_op == SP_LIT_AMO_ADD && op->location == location &&
+          lit_value_possible(location, value, n * SP_LIT_MAX_OPS + k + 1, added + op->value)) {
+        return 1;
+      }
+    }
+  }
+  if (value == added) return 1;
+  for (int n = 0; n < lit.nodes; n++) {
+    for (int k = 0; k < lit.ops[n]; k++) {
+      const lit_op_t *op = &lit.op[n][k];
+      if (lit_constant_writer(op) && op->location == location && op->value + added == value) return 1;
+    }
+  }
+  return 0;
 }
 
 int sp_lit_load(const char *path) {
@@ -1182,13 +1228,25 @@ int sp_lit_load(const char *path) {
           lit.load_node[lit.loads] = node;
           lit.load_index[lit.loads++] = lit.ops[node];
         }
-      } else if (!strncmp(word[0], "st", 2) || !strncmp(word[0], "amo", 3)) {
+      } else if (!strncmp(word[0], "lr", 2)) {
+        op->kind = SP_AX_LR;
+        ok = words == 2 && parse_ord(word[0] + 2, &op->ord) &&
+             (op->location = lit_location(word[1])) >= 0 &&
+             lit.loads + lit.finals < SP_LIT_MAX_OUTCOME;
+        if (ok) {
+          lit.load_node[lit.loads] = node;
+          lit.load_index[lit.loads++] = lit.ops[node];
+        }
+      } else if (!strncmp(word[0], "st", 2) || !strncmp(word[0], "sc", 2) ||
+                 !strncmp(word[0], "amo", 3)) {
         int amo = word[0][0] == 'a';
-        op->kind = amo ? SP_AX_AMO : SP_AX_STORE;
-        ok = words == 3 && parse_ord(word[0] + (amo ? 3 : 2), &op->ord) &&
+        int sc = word[0][1] == 'c';
+        const char *suffix = amo ? parse_amo_op(word[0] + 3, &op->amo_op) : word[0] + 2;
+        op->kind = amo ? SP_AX_AMO : sc ? SP_AX_SC : SP_AX_STORE;
+        ok = words == 3 && parse_ord(suffix, &op->ord) &&
              (op->location = lit_location(word[1])) >= 0 && parse_number(word[2], &op->value) &&
-             op->value != 0 && (!amo || lit.loads + lit.finals < SP_LIT_MAX_OUTCOME);
-        if (ok && amo) {
+             op->value != 0 && (!(amo || sc) || lit.loads + lit.finals < SP_LIT_MAX_OUTCOME);
+        if (ok && (amo || sc)) {
           lit.load_node[lit.loads] = node;
           lit.load_index[lit.loads++] = lit.ops[node];
         }
@@ -1197,7 +1255,8 @@ int sp_lit_load(const char *path) {
       }
       if (!ok) {
         error = lit_error(path, line,
-                          "expected ld[.ORD] LOC, st[.ORD] LOC VALUE, amo[.ORD] LOC VALUE or fence SET SET");
+                          "expected ld[.ORD] LOC, st[.ORD] LOC VALUE, lr[.ORD] LOC, sc[.ORD] LOC VALUE, "
+                          "amo[.OP][.ORD] LOC VALUE or fence SET SET");
         break;
       }
       lit.ops[node]++;
@@ -1213,12 +1272,11 @@ int sp_lit_load(const char *path) {
   for (int n = 0; n < lit.nodes; n++) {
     for (int i = 0; i < lit.ops[n]; i++) {
       const lit_op_t *a = &lit.op[n][i];
-      if (a->kind != SP_AX_STORE && a->kind != SP_AX_AMO) continue;
+      if (!lit_constant_writer(a)) continue;
       for (int m = 0; m < lit.nodes; m++) {
         for (int j = 0; j < lit.ops[m]; j++) {
           const lit_op_t *b = &lit.op[m][j];
-          if ((m != n || j != i) && (b->kind == SP_AX_STORE || b->kind == SP_AX_AMO) &&
-              b->location == a->location &&
+          if ((m != n || j != i) && lit_constant_writer(b) && b->location == a->location &&
               b->value == a->value) {
             return lit_error(path, line, "two stores to one location write the same value");
           }
@@ -1228,20 +1286,16 @@ int sp_lit_load(const char *path) {
   }
   for (int r = 0; r < lit.results; r++) {
     for (int i = 0; i < lit.loads + lit.finals; i++) {
+      u64 value = lit.result_values[r][i];
+      if (i < lit.loads && lit.op[lit.load_node[i]][lit.load_index[i]].kind == SP_AX_SC) {
+        if (value > 1) return lit_error(path, line, "an SC result must be 0 (success) or 1");
+        continue;
+      }
       int location = i < lit.loads ? lit.op[lit.load_node[i]][lit.load_index[i]].location
                                    : lit.final_location[i - lit.loads];
-      u64 value = lit.result_values[r][i];
-      int written = value == 0;
-      for (int n = 0; n < lit.nodes; n++) {
-        for (int k = 0; k < lit.ops[n]; k++) {
-          const lit_op_t *op = &lit.op[n][k];
-          if ((op->kind == SP_AX_STORE || op->kind == SP_AX_AMO) && op->location == location &&
-              op->value == value) {
-            written = 1;
-          }
-        }
+      if (!lit_value_possible(location, value, 0, 0)) {
+        return lit_error(path, line, "an outcome holds a value no store writes");
       }
-      if (!written) return lit_error(path, line, "an outcome holds a value no store writes");
     }
   }
   return 0;
@@ -1264,6 +1318,11 @@ void sp_lit_op(int node, int index, int *kind, int *ord, int *pred, int *succ,
   *succ = op.succ;
   *addr = (u64)op.location * 64;
   *value = op.value;
+}
+
+int sp_lit_amo_op(int node, int index) {
+  int valid = node >= 0 && node < lit.nodes && index >= 0 && index < lit.ops[node];
+  return valid ? lit.op[node][index].amo_op : -1;
 }
 
 int sp_lit_loads(void) { return lit.loads; }

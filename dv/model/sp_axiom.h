@@ -61,12 +61,14 @@ int sp_ax_check(const char *path);
 // multiple of 64 (its own line), which the testbench adds to a base of its
 // choice. Every location starts at zero. Store values are unique and non-zero.
 //
-// An AMO in a litmus file is a swap that writes its value and returns the old
-// one, which counts as a load in the outcome vector.
+// An AMO in a litmus file is a swap that writes its value, or an add of its
+// value, and returns the old value. An SC writes its value when it succeeds.
 //
-// The outcome vector holds the values of every load, in file order (node by
-// node, each in program order), then the final value of every location the
-// file names on its final line, in that order. sp_lit_is_forbidden and
+// The outcome vector holds one entry for every load, LR, SC and AMO, in file
+// order (node by node, each in program order), then the final value of every
+// location the file names on its final line, in that order. The entry of a
+// load, LR or AMO is the value it read, and that of an SC is its result as the
+// LSU writes it back, 0 for success and 1 for failure. sp_lit_is_forbidden and
 // sp_lit_outcome_forbidden return 0 for an outcome the file lists as allowed,
 // 1 for one it lists as forbidden, and 2 for one it does not list at all
 // (one that no execution can give, such as a value no store wrote).
@@ -77,11 +79,13 @@ int sp_ax_check(const char *path);
 // value at a time.
 //
 // sp_lit_load returns 0 once the file has been read and checked, non-zero
-// otherwise. sp_lit_op gives the value a store or AMO writes, and zero for
-// loads and fences.
+// otherwise. sp_lit_op gives the value a store or SC writes or an AMO's
+// operand, and zero for loads, LRs and fences. sp_lit_amo_op gives an AMO's
+// operation, numbered as amo_op_e.
 #define SP_LIT_MAX_NODES 4
 #define SP_LIT_MAX_OPS 16
 #define SP_LIT_MAX_OUTCOME 16
+enum { SP_LIT_AMO_SWAP = 0, SP_LIT_AMO_ADD = 1 };
 
 int sp_lit_load(const char *path);
 const char *sp_lit_name(void);
@@ -89,6 +93,7 @@ int sp_lit_nodes(void);
 int sp_lit_ops(int node);
 void sp_lit_op(int node, int index, int *kind, int *ord, int *pred, int *succ,
                unsigned long long *addr, unsigned long long *value);
+int sp_lit_amo_op(int node, int index);
 int sp_lit_loads(void);
 void sp_lit_load_at(int position, int *node, int *index);
 int sp_lit_finals(void);

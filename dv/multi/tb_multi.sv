@@ -11,7 +11,8 @@ module tb_multi
     parameter int unsigned L1_KIB = 64,
     parameter int unsigned L1_WAYS = 4,
     parameter int unsigned WC_ENTRIES = 8,
-    parameter int unsigned WB_ENTRIES = 4
+    parameter int unsigned WB_ENTRIES = 4,
+    parameter int unsigned HOLD_CYCLES = 64
 );
 
   // Axiomatic checker
@@ -77,6 +78,7 @@ module tb_multi
     bit              sign;
     longint unsigned va;
     longint unsigned data;
+    amo_op_e         amo_op;
   } node_op_t;
 
   typedef struct {
@@ -346,6 +348,8 @@ module tb_multi
         case (op.kind)
           KIND_FENCE: void'(u_core.push_fence(op.pred, op.succ));
           KIND_STORE: void'(u_core.push_store_ord(op.size, op.va, op.data, op.ord));
+          KIND_LR, KIND_SC, KIND_AMO:
+            tb_error($sformatf("node %0d: the core model cannot dispatch %s", n, op.kind.name()));
           default: void'(u_core.push_load_ord(op.size, op.sign, op.va, op.ord));
         endcase
       end

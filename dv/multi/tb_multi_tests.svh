@@ -9,6 +9,7 @@ localparam int NODE_A = 0;
 localparam int NODE_B = 1;
 
 // What was pushed to each node, by program index
+mem_kind_e op_kind[NODES][$];
 bit op_store[NODES][$];
 longint unsigned op_va[NODES][$];
 longint unsigned op_data[NODES][$];
@@ -31,7 +32,9 @@ function automatic int node_push(int n, bit store, mem_size_e size, bit sign, lo
   op.sign = sign;
   op.va = va;
   op.data = data;
+  op.amo_op = AMO_SWAP;
   feed[n].push_back(op);
+  op_kind[n].push_back(op.kind);
   op_store[n].push_back(store);
   op_va[n].push_back(va);
   op_data[n].push_back(data);
@@ -53,10 +56,35 @@ function automatic int node_push_ord(int n, int kind, int ord, int pred, int suc
   op.sign = 0;
   op.va = kind == KIND_FENCE ? 0 : va;
   op.data = data;
+  op.amo_op = AMO_SWAP;
   feed[n].push_back(op);
+  op_kind[n].push_back(op.kind);
   op_store[n].push_back(op.store);
   op_va[n].push_back(op.va);
   op_data[n].push_back(data);
+  pushed[n]++;
+  return pushed[n] - 1;
+endfunction
+
+// An LR, SC or AMO on a doubleword
+function automatic int push_atomic(int n, mem_kind_e kind, ord_class_e ord, amo_op_e amo_op,
+                                   longint unsigned va, longint unsigned data);
+  node_op_t op;
+  op.kind = kind;
+  op.ord = ord;
+  op.pred = '0;
+  op.succ = '0;
+  op.store = 0;
+  op.size = SIZE_D;
+  op.sign = 0;
+  op.va = va;
+  op.data = kind == KIND_LR ? 0 : data;
+  op.amo_op = amo_op;
+  feed[n].push_back(op);
+  op_kind[n].push_back(kind);
+  op_store[n].push_back(0);
+  op_va[n].push_back(va);
+  op_data[n].push_back(op.data);
   pushed[n]++;
   return pushed[n] - 1;
 endfunction
@@ -247,7 +275,9 @@ function automatic void check_read_order();
     for (int p = 0; p < result_value[n].size() && p < op_va[n].size(); p++) begin
       longint unsigned pa = op_va[n][p];
       int rank = -2;
-      if (op_store[n][p] || pa < shared_lo || pa >= shared_hi || pa[2:0] != 0) continue;
+      if (!(op_kind[n][p] inside {KIND_LOAD, KIND_LR}) || pa < shared_lo || pa >= shared_hi ||
+          pa[2:0] != 0)
+        continue;
       if (result_value[n][p] == sp_model_init_word(pa)) rank = -1;
       else if (word_history.exists(pa)) begin
         foreach (word_history[pa][i]) if (word_history[pa][i] == result_value[n][p]) rank = i;
@@ -920,6 +950,381 @@ task automatic test_release_drain(int rounds);
   end
 endtask
 
+
+//--------------------------------------------------------------------
+// Exclusives and atomics
+//--------------------------------------------------------------------
+
+localparam longint unsigned ATOMIC_BASE = 64'h6_0000_0000;
+// Allowance for a snoop once nothing holds it: its pass through the line pipe
+// and its answer of up to two beats, with the acknowledge channel always ready
+localparam int HOLD_MARGIN = 32;
+
+// The test's words are judged by the checker, and every line of the range
+// that a test touches starts at zero
+function automatic longint unsigned atomic_line(int k);
+  return ATOMIC_BASE + 64'h1000 * longint'(k);
+endfunction
+
+task automatic atomic_setup();
+  setup_shared(ATOMIC_BASE, ATOMIC_BASE + 64'h100_0000, 1);
+  u_l2.keep_events = 1;
+  for (int n = 0; n < NODES; n++) calm_node(n);
+endtask
+
+function automatic void clear_line(longint unsigned pa);
+  u_l2.mem[pa >> 6] = '0;
+endfunction
+
+task automatic wait_result(int n, int p, int limit = 5000);
+  longint unsigned start = now;
+  run_node[n] = 1;
+  while (result_value[n].size() <= p) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+    if (now > start + longint'(limit)) begin
+      tb_error($sformatf("node %0d: op %0d not retired within %0d cycles", n, p, limit));
+      finish(0);
+    end
+  end
+endtask
+
+function automatic void expect_sc(int n, int p, longint unsigned result, string what);
+  if (result_value[n][p] != result)
+    tb_error($sformatf("node %0d: %s returned %0d, expected %0d (0 is success)", n, what,
+                       result_value[n][p], result));
+endfunction
+
+// Index of node n's first snoop answer for the line at or after from, or -1
+function automatic int snoop_answer(int n, longint unsigned line, int from = 0);
+  int plain = u_l2.find_event(n, "SnoopAck", line, from);
+  int data = u_l2.find_event(n, "SnoopAckData", line, from);
+  if (plain < 0) return data;
+  if (data < 0) return plain;
+  return plain < data ? plain : data;
+endfunction
+
+task automatic wait_snoop_answer(int n, longint unsigned line, int from, output int index);
+  longint unsigned start = now;
+  index = snoop_answer(n, line, from);
+  while (index < 0) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+    if (now > start + 5000) begin
+      tb_error($sformatf("node %0d: no snoop answer for line 0x%0h within 5000 cycles", n, line));
+      finish(0);
+    end
+    index = snoop_answer(n, line, from);
+  end
+endtask
+
+// A sees its SC fail after B's store took the line once the hold window of
+// A's LR had closed. The snoop is then answered without a hold.
+task automatic test_sc_after_snoop();
+  longint unsigned x = atomic_line(0);
+  longint unsigned a_value = unique_value(NODE_A);
+  longint unsigned b_value = unique_value(NODE_B);
+  int lr, sc, check, present, answer, mark;
+  atomic_setup();
+  clear_line(x);
+  u_l2.ack_ready_percent = 100;
+
+  // Nothing in between, so the SC succeeds
+  void'(push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0));
+  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  wait_result(NODE_A, sc);
+  expect_sc(NODE_A, sc, 0, "an SC right after its LR");
+
+  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  if (result_value[NODE_A][lr] != a_value)
+    tb_error($sformatf("A's LR read 0x%0h, not its own SC's value", result_value[NODE_A][lr]));
+  wait_cycles_checked(HOLD_CYCLES + HOLD_MARGIN);
+  mark = u_l2.events.size();
+  void'(push_store(NODE_B, SIZE_D, x, b_value));
+  wait_empty(NODE_B);
+  wait_snoop_answer(NODE_A, x >> 6, mark, answer);
+  present = u_l2.find_event(NODE_A, "present SnpUnique", x >> 6, mark);
+  if (present >= 0 && u_l2.events[answer].cycle > u_l2.events[present].cycle + HOLD_MARGIN)
+    tb_error($sformatf("A answered a snoop after its window had closed %0d cycles after it came",
+                       u_l2.events[answer].cycle - u_l2.events[present].cycle));
+
+  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
+  wait_result(NODE_A, sc);
+  expect_sc(NODE_A, sc, 1, "the SC after B's store took the line");
+  check = push_load(NODE_A, SIZE_D, x);
+  wait_result(NODE_A, check);
+  if (result_value[NODE_A][check] != b_value)
+    tb_error($sformatf("A read 0x%0h after its failed SC, not B's 0x%0h",
+                       result_value[NODE_A][check], b_value));
+endtask
+
+// A's reserved line is pushed out by A's own loads to its set once the hold
+// window has closed, so the SC fails. With two ways on the min build the
+// loads leave no room for the line.
+task automatic test_sc_after_evict();
+  longint unsigned x = atomic_line(1);
+  longint unsigned a_value = unique_value(NODE_A);
+  int lr, sc, check, mark;
+  atomic_setup();
+  clear_line(x);
+  for (int k = 1; k <= 2 * int'(L1_WAYS); k++) clear_line(x + SET_STRIDE * longint'(k));
+
+  void'(push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0));
+  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  wait_result(NODE_A, sc);
+  expect_sc(NODE_A, sc, 0, "an SC right after its LR");
+
+  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  wait_cycles_checked(HOLD_CYCLES + HOLD_MARGIN);
+  mark = u_l2.events.size();
+  evict_line(NODE_A, x);
+  wait_idle(NODE_A);
+  wait_event(NODE_A, "PutM", x >> 6);
+  if (u_l2.find_event(NODE_A, "PutM", x >> 6, mark) < 0)
+    tb_error("A's loads to the set did not evict the reserved line");
+
+  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
+  wait_result(NODE_A, sc);
+  expect_sc(NODE_A, sc, 1, "the SC after its line was evicted");
+  check = push_load(NODE_A, SIZE_D, x);
+  wait_result(NODE_A, check);
+  if (result_value[NODE_A][check] != a_value)
+    tb_error($sformatf("A read 0x%0h after its failed SC, not its earlier 0x%0h",
+                       result_value[NODE_A][check], a_value));
+endtask
+
+// A's LR opens the hold window, and no SC follows. B's store to the line
+// sends A a snoop inside the window, which A answers only once the window
+// has ended: no earlier than HOLD_CYCLES after the fill that the LR waited
+// for, and no later than HOLD_CYCLES plus HOLD_MARGIN after the LR's
+// writeback. The SC that A sends afterwards fails.
+task automatic test_hold_expiry();
+  longint unsigned x = atomic_line(2);
+  longint unsigned b_value = unique_value(NODE_B);
+  longint unsigned fill, lr_done, presented, answered;
+  int lr, sc, check, present, answer, mark;
+  atomic_setup();
+  clear_line(x);
+  u_l2.share_percent = 0;
+  u_l2.ack_ready_percent = 100;
+
+  mark = u_l2.events.size();
+  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  lr_done = result_cycle[NODE_A][lr];
+  if (u_l2.find_event(NODE_A, "Data", x >> 6, mark) < 0) tb_error("A's LR did not fetch its line");
+  fill = u_l2.fill_cycle(x >> 6);
+
+  mark = u_l2.events.size();
+  void'(push_store(NODE_B, SIZE_D, x, b_value));
+  run_node[NODE_B] = 1;
+  wait_snoop_answer(NODE_A, x >> 6, mark, answer);
+  present = expect_event(NODE_A, "present SnpUnique", x >> 6, mark);
+  presented = u_l2.events[present].cycle;
+  answered = u_l2.events[answer].cycle;
+  $display("hold window: fill in cycle %0d, LR writeback %0d, snoop presented %0d, answered %0d",
+           fill, lr_done, presented, answered);
+  if (presented >= fill + HOLD_CYCLES)
+    tb_error("the snoop reached A after the window had closed, so the hold was not exercised");
+  if (answered < fill + HOLD_CYCLES)
+    tb_error($sformatf("A answered the snoop in cycle %0d, inside the window that opened no earlier than cycle %0d",
+                       answered, fill));
+  if (answered > lr_done + HOLD_CYCLES + HOLD_MARGIN)
+    tb_error($sformatf("A answered the snoop in cycle %0d, more than %0d cycles after its LR's writeback",
+                       answered, HOLD_CYCLES + HOLD_MARGIN));
+  wait_empty(NODE_B);
+
+  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
+  wait_result(NODE_A, sc);
+  expect_sc(NODE_A, sc, 1, "the SC after the window ended and the snoop took the line");
+  check = push_load(NODE_A, SIZE_D, x);
+  wait_result(NODE_A, check);
+  if (result_value[NODE_A][check] != b_value)
+    tb_error($sformatf("A read 0x%0h after its failed SC, not B's 0x%0h",
+                       result_value[NODE_A][check], b_value));
+endtask
+
+// A's SC comes while B's snoop waits on A's reservation inside the window.
+// The SC succeeds, the snoop is then answered with A's value, and B's store
+// follows A's SC.
+task automatic test_sc_in_window();
+  longint unsigned x = atomic_line(3);
+  longint unsigned a_value = unique_value(NODE_A);
+  longint unsigned b_value = unique_value(NODE_B);
+  longint unsigned fill, lr_done, sc_done, answered;
+  int lr, sc, check, answer, mark;
+  atomic_setup();
+  clear_line(x);
+  u_l2.share_percent = 0;
+  u_l2.ack_ready_percent = 100;
+  u_l2.latency_min = 2;
+  u_l2.latency_max = 6;
+  u_l2.snoop_latency_min = 1;
+  u_l2.snoop_latency_max = 3;
+
+  mark = u_l2.events.size();
+  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  lr_done = result_cycle[NODE_A][lr];
+  if (u_l2.find_event(NODE_A, "Data", x >> 6, mark) < 0) tb_error("A's LR did not fetch its line");
+  fill = u_l2.fill_cycle(x >> 6);
+
+  mark = u_l2.events.size();
+  void'(push_store(NODE_B, SIZE_D, x, b_value));
+  run_node[NODE_B] = 1;
+  wait_event(NODE_A, "present SnpUnique", x >> 6, HOLD_CYCLES);
+  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  wait_result(NODE_A, sc);
+  sc_done = result_cycle[NODE_A][sc];
+  expect_sc(NODE_A, sc, 0, "the SC inside the window with a snoop waiting");
+  if (sc_done >= fill + HOLD_CYCLES)
+    tb_error("the SC wrote back after the window could have closed, so the case was not reached");
+  wait_snoop_answer(NODE_A, x >> 6, mark, answer);
+  answered = u_l2.events[answer].cycle;
+  $display("SC in window: fill in cycle %0d, LR writeback %0d, SC writeback %0d, snoop answered %0d",
+           fill, lr_done, sc_done, answered);
+  if (answered > lr_done + HOLD_CYCLES + HOLD_MARGIN)
+    tb_error($sformatf("A answered the snoop in cycle %0d, after the window's latest end", answered));
+  if (u_l2.events[answer].what != "SnoopAckData" || !word_history.exists(x) ||
+      !in_list(word_history[x], a_value))
+    tb_error("A's snoop answer did not carry its SC's value");
+  wait_empty(NODE_B);
+  check = push_load(NODE_A, SIZE_D, x);
+  wait_result(NODE_A, check);
+  if (result_value[NODE_A][check] != b_value)
+    tb_error($sformatf("A read 0x%0h, not B's 0x%0h, which follows A's SC",
+                       result_value[NODE_A][check], b_value));
+endtask
+
+// Bound on the cycles between two performed ops of one node that contends
+// for one line with every other node. The L2 serves requests in arrival
+// order, so a request waits for at most the other nodes' transactions and
+// then its own. Each takes the snoop's latency, a hold of at most
+// HOLD_CYCLES, the response's latency, and 40 cycles of beats, answers,
+// installs and CompAck. 100 cycles cover the core between two ops.
+function automatic longint unsigned progress_bound();
+  return longint'(NODES) * longint'(HOLD_CYCLES + u_l2.snoop_latency_max + u_l2.latency_max + 40) + 100;
+endfunction
+
+function automatic void check_progress(int n, longint unsigned start, longint unsigned done[$]);
+  longint unsigned last = start;
+  longint unsigned widest = 0;
+  foreach (done[i]) begin
+    if (done[i] - last > widest) widest = done[i] - last;
+    last = done[i];
+  end
+  $display("progress: node %0d performed %0d ops, longest wait %0d cycles (bound %0d)", n,
+           done.size(), widest, progress_bound());
+  if (widest > progress_bound())
+    tb_error($sformatf("node %0d waited %0d cycles between two ops, over the bound of %0d", n,
+                       widest, progress_bound()));
+endfunction
+
+// Every value from 0 to count - 1 is read exactly once
+function automatic void check_sequence(longint unsigned values[$], int count, string what);
+  bit seen[longint unsigned];
+  if (values.size() != count)
+    tb_error($sformatf("%s: %0d values, expected %0d", what, values.size(), count));
+  foreach (values[i]) begin
+    if (values[i] >= longint'(count) || seen.exists(values[i]))
+      tb_error($sformatf("%s: value %0d repeated or out of range", what, values[i]));
+    seen[values[i]] = 1;
+  end
+endfunction
+
+task automatic contend_setup(longint unsigned x);
+  atomic_setup();
+  clear_line(x);
+  u_l2.fair = 1;
+  for (int n = 0; n < NODES; n++) knobs[n] = '{0, 0, 4, 90, 90, 5};
+endtask
+
+task automatic check_count(longint unsigned x, int count);
+  int check;
+  drain_all();
+  check = push_load(NODE_A, SIZE_D, x);
+  wait_result(NODE_A, check);
+  $display("contention: final count %0d, expected %0d", result_value[NODE_A][check], count);
+  if (result_value[NODE_A][check] != longint'(count))
+    tb_error($sformatf("final count %0d, expected %0d", result_value[NODE_A][check], count));
+endtask
+
+// Every node adds 1 to one word with AMO adds
+task automatic test_amo_contend(int per_node);
+  longint unsigned x = atomic_line(4);
+  longint unsigned start;
+  longint unsigned old_values[$];
+  int first[NODES];
+  contend_setup(x);
+  for (int n = 0; n < NODES; n++) begin
+    first[n] = pushed[n];
+    for (int i = 0; i < per_node; i++) void'(push_atomic(n, KIND_AMO, ORD_NONE, AMO_ADD, x, 1));
+  end
+  start = now;
+  run_all();
+  for (int n = 0; n < NODES; n++) begin
+    longint unsigned done[$];
+    for (int i = 0; i < per_node; i++) begin
+      old_values.push_back(result_value[n][first[n]+i]);
+      done.push_back(result_cycle[n][first[n]+i]);
+    end
+    check_progress(n, start, done);
+  end
+  check_sequence(old_values, NODES * per_node, "values the AMO adds read");
+  check_count(x, NODES * per_node);
+endtask
+
+// Every node increments one word with LR/SC loops, retrying a failed SC
+task automatic test_lr_sc_contend(int per_node);
+  longint unsigned x = atomic_line(5);
+  longint unsigned start;
+  longint unsigned read_values[$];
+  longint unsigned done[NODES][$];
+  int lr[NODES];
+  int sc[NODES];
+  int left[NODES];
+  int attempts = 0;
+  int busy = NODES;
+  contend_setup(x);
+  for (int n = 0; n < NODES; n++) begin
+    left[n] = per_node;
+    lr[n] = push_atomic(n, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+    sc[n] = -1;
+    run_node[n] = 1;
+  end
+  start = now;
+  while (busy != 0) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+    if (now > start + longint'(drain_limit)) begin
+      tb_error($sformatf("LR/SC loops not done after %0d cycles", drain_limit));
+      finish(0);
+    end
+    for (int n = 0; n < NODES; n++) begin
+      if (left[n] == 0) continue;
+      if (sc[n] < 0 && result_value[n].size() > lr[n]) begin
+        sc[n] = push_atomic(n, KIND_SC, ORD_NONE, AMO_SWAP, x, result_value[n][lr[n]] + 1);
+      end else if (sc[n] >= 0 && result_value[n].size() > sc[n]) begin
+        attempts++;
+        if (result_value[n][sc[n]] == 0) begin
+          read_values.push_back(result_value[n][lr[n]]);
+          done[n].push_back(result_cycle[n][sc[n]]);
+          left[n]--;
+          if (left[n] == 0) busy--;
+        end
+        if (left[n] != 0) lr[n] = push_atomic(n, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+        sc[n] = -1;
+      end
+    end
+  end
+  $display("contention: %0d SCs for %0d increments", attempts, NODES * per_node);
+  for (int n = 0; n < NODES; n++) check_progress(n, start, done[n]);
+  check_sequence(read_values, NODES * per_node, "values the successful LR/SC pairs read");
+  check_count(x, NODES * per_node);
+endtask
+
 //--------------------------------------------------------------------
 
 task automatic run_test(string name);
@@ -937,6 +1342,12 @@ task automatic run_test(string name);
     "litmus": test_litmus(litmus_runs);
     "acquire_snoop": test_acquire_snoop(40);
     "release_drain": test_release_drain(12);
+    "sc_after_snoop": test_sc_after_snoop();
+    "sc_after_evict": test_sc_after_evict();
+    "hold_expiry": test_hold_expiry();
+    "sc_in_window": test_sc_in_window();
+    "amo_contend": test_amo_contend(40);
+    "lr_sc_contend": test_lr_sc_contend(25);
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

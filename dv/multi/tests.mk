@@ -15,6 +15,9 @@ MULTI_TESTS := random hot_word snoop_before_compack snoop_hits_writeback stale_p
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
                reset_mid random_private acquire_snoop release_drain
 MULTI_TESTS_FOUR := random hot_word
+MULTI_ATOMIC_TESTS := sc_after_snoop sc_after_evict hold_expiry sc_in_window amo_contend \
+                      lr_sc_contend
+MULTI_ATOMIC_TESTS_FOUR := amo_contend lr_sc_contend
 
 build/multi_%/Vtb_multi: $(MULTI_DEPS)
 	@mkdir -p $(@D)
@@ -46,8 +49,10 @@ endef
 $(foreach b,$(MULTI_BUILDS),$(eval TEST_PREREQS += build/multi_$(subst :,_n,$(b))/Vtb_multi))
 $(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
-$(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR),\
+$(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR) $(MULTI_ATOMIC_TESTS_FOUR),\
   $(eval $(call multi_test,top_multi_$(t)_four_$(b),$(b)_n4,$(t),1))))
+$(foreach b,large min,$(foreach t,$(MULTI_ATOMIC_TESTS),\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
 # Four nodes run each case fewer times, because every run costs twice the cycles
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences +litmus_runs=40)))

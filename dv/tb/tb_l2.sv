@@ -56,6 +56,7 @@ module tb_l2
     longint unsigned line;
     int              id;
     line_data_t      data;
+    longint unsigned arrival;
   } request_t;
 
   typedef struct {
@@ -136,6 +137,8 @@ module tb_l2
   longint unsigned data_cycle[longint unsigned];
   bit keep_events = 0;
   bit log_coherence = 0;
+  // Serve the nodes' oldest requests in arrival order instead of a random order
+  bit fair = 0;
 
   // Memory and directory
   line_data_t mem[longint unsigned];
@@ -184,6 +187,7 @@ module tb_l2
   int count_dropped_txn = 0;
   int max_fills = 0;
   bit collecting = 0;
+  longint unsigned arrivals = 0;
 
   bit trace = 0;
   initial trace = $test$plusargs("l2trace");
@@ -517,6 +521,7 @@ module tb_l2
     r.line = line;
     r.id   = id;
     r.data = '0;
+    r.arrival = arrivals++;
     if (r.op == L2_PUTM) begin
       int w = id - WB_BASE;
       if (w < 0 || w >= WB_ENTRIES) begin
@@ -851,6 +856,8 @@ module tb_l2
     if (!snp_active[n] && !hold_snoops[n] && snoops[n].size() != 0 && snoops[n][0].due <= now) begin
       snp_cur[n] = snoops[n].pop_front();
       snp_active[n] = 1;
+      note_event(n, snp_cur[n].op == L2_SNP_SHARED ? "present SnpShared" : "present SnpUnique",
+                 snp_cur[n].line);
     end
     o_snp_valid[n] = snp_active[n];
     o_snp_op[n] = snp_active[n] ? snp_cur[n].op : L2_SNP_SHARED;
@@ -871,6 +878,12 @@ module tb_l2
   // every race for a line
   int order[NODES];
 
+  function automatic bit waits_longer(int a, int b);
+    if (requests[a].size() == 0) return 0;
+    if (requests[b].size() == 0) return 1;
+    return requests[a][0].arrival < requests[b][0].arrival;
+  endfunction
+
   always @(negedge i_clk) begin
     for (int n = 0; n < NODES; n++) begin
       if (s_rst[n] && !i_rst_status[n]) begin
@@ -889,6 +902,15 @@ module tb_l2
     end
     for (int n = 0; n < NODES; n++) order[n] = n;
     if (NODES > 1) order.shuffle();
+    if (fair) begin
+      for (int k = 1; k < NODES; k++) begin
+        for (int j = k; j > 0 && waits_longer(order[j], order[j-1]); j--) begin
+          int swap = order[j];
+          order[j] = order[j-1];
+          order[j-1] = swap;
+        end
+      end
+    end
     for (int k = 0; k < NODES; k++) begin
       if (!i_rst_status[order[k]]) serve_request(order[k]);
     end

@@ -329,7 +329,10 @@ The multi-node testbench reads a file through ``sp_lit_load`` and the other
 ``sp_lit_*`` functions of ``dv/model/sp_axiom.h``, maps each location's offset
 into its shared range, runs the nodes, and asks ``sp_lit_is_forbidden`` (or
 ``sp_lit_outcome_forbidden``) about the outcome it saw. The answer is 0 for an
-allowed outcome, 1 for a forbidden one and 2 for one the file does not list.
+allowed outcome, 1 for a forbidden one and 2 for one the file does not list. Files
+with an LR, SC or AMO run in a litmus test of their own, which passes them to
+the core model as single LR, SC and AMO operations, and the ordinary litmus
+test skips them.
 
 Self-test
 ---------

@@ -79,6 +79,8 @@ module tb_multi
     longint unsigned va;
     longint unsigned data;
     amo_op_e         amo_op;
+    bit              loop;
+    ord_class_e      loop_sc_ord;
   } node_op_t;
 
   typedef struct {
@@ -99,6 +101,7 @@ module tb_multi
   longint unsigned shared_hi = 0;
   bit ax_log = 0;
   bit fences = 0;
+  bit atomics = 0;
 
   // Node status, copied from each node every cycle
   bit node_idle[NODES];
@@ -108,6 +111,7 @@ module tb_multi
   int node_retired_stores[NODES];
   int node_flushes[NODES];
   int node_violations[NODES];
+  int node_loop_retries[NODES];
   longint unsigned node_first_dispatch[NODES];
   bit snoop_ready_seen[NODES];
   // Retired results per program index
@@ -317,7 +321,8 @@ module tb_multi
         .o_flush_valid(flush_valid),
         .o_flush_age  (flush_age),
         .i_viol_valid (viol_valid),
-        .i_viol_age   (viol_age)
+        .i_viol_age   (viol_age),
+        .i_amo_busy   (amo_busy)
     );
 
     tb_walker u_walker (
@@ -348,8 +353,10 @@ module tb_multi
         case (op.kind)
           KIND_FENCE: void'(u_core.push_fence(op.pred, op.succ));
           KIND_STORE: void'(u_core.push_store_ord(op.size, op.va, op.data, op.ord));
-          KIND_LR, KIND_SC, KIND_AMO:
-            tb_error($sformatf("node %0d: the core model cannot dispatch %s", n, op.kind.name()));
+          KIND_LR, KIND_SC, KIND_AMO: begin
+            if (op.loop) void'(u_core.push_inc_loop(op.size, op.va, op.data, op.ord, op.loop_sc_ord));
+            else void'(u_core.push_atomic(op.kind, op.amo_op, op.size, op.va, op.data, op.ord));
+          end
           default: void'(u_core.push_load_ord(op.size, op.sign, op.va, op.ord));
         endcase
       end
@@ -373,6 +380,13 @@ module tb_multi
                                               u_core.prog[copied].skipped)) begin
         result_value[n].push_back(u_core.prog[copied].value);
         result_cycle[n].push_back(u_core.prog[copied].done_cycle);
+        // A loop's LR runs again after a failed SC, so its result is taken
+        // again from the attempt whose SC succeeded
+        if (u_core.prog[copied].loop_lr >= 0) begin
+          result_value[n][u_core.prog[copied].loop_lr] = u_core.prog[u_core.prog[copied].loop_lr].value;
+          result_cycle[n][u_core.prog[copied].loop_lr] =
+              u_core.prog[u_core.prog[copied].loop_lr].done_cycle;
+        end
         copied++;
       end
       node_idle[n] = u_core.idle() && feed[n].size() == 0;
@@ -383,6 +397,7 @@ module tb_multi
       node_retired_stores[n] = u_core.retired_stores;
       node_flushes[n] = u_core.flushes_viol + u_core.flushes_random;
       node_violations[n] = u_core.violations;
+      node_loop_retries[n] = u_core.loop_retries;
       node_first_dispatch[n] = u_core.first_dispatch;
       if (l2_snp_ready[n]) snoop_ready_seen[n] = 1;
     end
@@ -589,6 +604,7 @@ module tb_multi
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     fences = $test$plusargs("fences");
+    atomics = $test$plusargs("atomics");
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     sp_model_init(NODES, longint'(seed));

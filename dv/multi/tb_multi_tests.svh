@@ -33,6 +33,8 @@ function automatic int node_push(int n, bit store, mem_size_e size, bit sign, lo
   op.va = va;
   op.data = data;
   op.amo_op = AMO_SWAP;
+  op.loop = 0;
+  op.loop_sc_ord = ORD_NONE;
   feed[n].push_back(op);
   op_kind[n].push_back(op.kind);
   op_store[n].push_back(store);
@@ -57,6 +59,8 @@ function automatic int node_push_ord(int n, int kind, int ord, int pred, int suc
   op.va = kind == KIND_FENCE ? 0 : va;
   op.data = data;
   op.amo_op = AMO_SWAP;
+  op.loop = 0;
+  op.loop_sc_ord = ORD_NONE;
   feed[n].push_back(op);
   op_kind[n].push_back(op.kind);
   op_store[n].push_back(op.store);
@@ -67,7 +71,7 @@ function automatic int node_push_ord(int n, int kind, int ord, int pred, int suc
 endfunction
 
 // An LR, SC or AMO on a doubleword
-function automatic int push_atomic(int n, mem_kind_e kind, ord_class_e ord, amo_op_e amo_op,
+function automatic int node_push_atomic(int n, mem_kind_e kind, ord_class_e ord, amo_op_e amo_op,
                                    longint unsigned va, longint unsigned data);
   node_op_t op;
   op.kind = kind;
@@ -80,12 +84,45 @@ function automatic int push_atomic(int n, mem_kind_e kind, ord_class_e ord, amo_
   op.va = va;
   op.data = kind == KIND_LR ? 0 : data;
   op.amo_op = amo_op;
+  op.loop = 0;
+  op.loop_sc_ord = ORD_NONE;
   feed[n].push_back(op);
   op_kind[n].push_back(kind);
   op_store[n].push_back(0);
   op_va[n].push_back(va);
   op_data[n].push_back(op.data);
   pushed[n]++;
+  return pushed[n] - 1;
+endfunction
+
+// The core model's increment loop: LR, then an SC of the value read plus
+// delta, run again until the SC succeeds. The SC's index is returned, and the
+// LR's is one less.
+function automatic int node_push_loop(int n, longint unsigned va, longint unsigned delta,
+                                      ord_class_e lr_ord, ord_class_e sc_ord);
+  node_op_t op;
+  op.kind = KIND_SC;
+  op.ord = lr_ord;
+  op.pred = '0;
+  op.succ = '0;
+  op.store = 0;
+  op.size = SIZE_D;
+  op.sign = 0;
+  op.va = va;
+  op.data = delta;
+  op.amo_op = AMO_SWAP;
+  op.loop = 1;
+  op.loop_sc_ord = sc_ord;
+  feed[n].push_back(op);
+  op_kind[n].push_back(KIND_LR);
+  op_kind[n].push_back(KIND_SC);
+  op_store[n].push_back(0);
+  op_store[n].push_back(0);
+  op_va[n].push_back(va);
+  op_va[n].push_back(va);
+  op_data[n].push_back(0);
+  op_data[n].push_back(delta);
+  pushed[n] += 2;
   return pushed[n] - 1;
 endfunction
 
@@ -665,6 +702,10 @@ import "DPI-C" function void sp_lit_op(
   output longint unsigned addr,
   output longint unsigned value
 );
+import "DPI-C" function int sp_lit_amo_op(
+  input int node,
+  input int index
+);
 import "DPI-C" function int sp_lit_loads();
 import "DPI-C" function void sp_lit_load_at(
   input int position,
@@ -740,14 +781,13 @@ task automatic litmus_case(string path, int index, int iterations, ref int skipp
       int kind, ord, pred, succ;
       longint unsigned addr, value;
       sp_lit_op(n, k, kind, ord, pred, succ, addr, value);
-      if (kind != KIND_LOAD && kind != KIND_STORE && kind != KIND_FENCE) atomic = 1;
+      if (kind inside {KIND_LR, KIND_SC, KIND_AMO}) atomic = 1;
       if (kind == KIND_FENCE) fenced = 1;
       if (kind != KIND_FENCE && !in_list(lines, addr)) lines.push_back(addr);
     end
   end
-  // The core model dispatches no LR, SC or AMO while the atomics are not built
-  if (atomic) begin
-    $display("litmus %s: skipped, it uses an AMO, LR or SC, which the core model does not dispatch", name);
+  if (atomic && !atomics) begin
+    $display("litmus %s: skipped, it has an LR, SC or AMO and this run does not send them", name);
     skipped++;
     return;
   end
@@ -781,7 +821,10 @@ task automatic litmus_case(string path, int index, int iterations, ref int skipp
         int kind, ord, pred, succ;
         longint unsigned addr, value;
         sp_lit_op(n, k, kind, ord, pred, succ, addr, value);
-        void'(node_push_ord(n, kind, ord, pred, succ, base + addr, value));
+        if (kind inside {KIND_LR, KIND_SC, KIND_AMO})
+          void'(node_push_atomic(n, mem_kind_e'(kind), ord_class_e'(ord), amo_op_e'(sp_lit_amo_op(n, k)),
+                                 base + addr, value));
+        else void'(node_push_ord(n, kind, ord, pred, succ, base + addr, value));
       end
     end
     for (int n = 0; n < nodes; n++) start[n] = rand_range(0, 24);
@@ -1030,12 +1073,12 @@ task automatic test_sc_after_snoop();
   u_l2.ack_ready_percent = 100;
 
   // Nothing in between, so the SC succeeds
-  void'(push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0));
-  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  void'(node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0));
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
   wait_result(NODE_A, sc);
   expect_sc(NODE_A, sc, 0, "an SC right after its LR");
 
-  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
   wait_result(NODE_A, lr);
   if (result_value[NODE_A][lr] != a_value)
     tb_error($sformatf("A's LR read 0x%0h, not its own SC's value", result_value[NODE_A][lr]));
@@ -1049,7 +1092,7 @@ task automatic test_sc_after_snoop();
     tb_error($sformatf("A answered a snoop after its window had closed %0d cycles after it came",
                        u_l2.events[answer].cycle - u_l2.events[present].cycle));
 
-  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
   wait_result(NODE_A, sc);
   expect_sc(NODE_A, sc, 1, "the SC after B's store took the line");
   check = push_load(NODE_A, SIZE_D, x);
@@ -1070,12 +1113,12 @@ task automatic test_sc_after_evict();
   clear_line(x);
   for (int k = 1; k <= 2 * int'(L1_WAYS); k++) clear_line(x + SET_STRIDE * longint'(k));
 
-  void'(push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0));
-  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  void'(node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0));
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
   wait_result(NODE_A, sc);
   expect_sc(NODE_A, sc, 0, "an SC right after its LR");
 
-  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
   wait_result(NODE_A, lr);
   wait_cycles_checked(HOLD_CYCLES + HOLD_MARGIN);
   mark = u_l2.events.size();
@@ -1085,7 +1128,7 @@ task automatic test_sc_after_evict();
   if (u_l2.find_event(NODE_A, "PutM", x >> 6, mark) < 0)
     tb_error("A's loads to the set did not evict the reserved line");
 
-  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
   wait_result(NODE_A, sc);
   expect_sc(NODE_A, sc, 1, "the SC after its line was evicted");
   check = push_load(NODE_A, SIZE_D, x);
@@ -1111,7 +1154,7 @@ task automatic test_hold_expiry();
   u_l2.ack_ready_percent = 100;
 
   mark = u_l2.events.size();
-  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
   wait_result(NODE_A, lr);
   lr_done = result_cycle[NODE_A][lr];
   if (u_l2.find_event(NODE_A, "Data", x >> 6, mark) < 0) tb_error("A's LR did not fetch its line");
@@ -1136,7 +1179,7 @@ task automatic test_hold_expiry();
                        answered, HOLD_CYCLES + HOLD_MARGIN));
   wait_empty(NODE_B);
 
-  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, unique_value(NODE_A));
   wait_result(NODE_A, sc);
   expect_sc(NODE_A, sc, 1, "the SC after the window ended and the snoop took the line");
   check = push_load(NODE_A, SIZE_D, x);
@@ -1165,7 +1208,7 @@ task automatic test_sc_in_window();
   u_l2.snoop_latency_max = 3;
 
   mark = u_l2.events.size();
-  lr = push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
   wait_result(NODE_A, lr);
   lr_done = result_cycle[NODE_A][lr];
   if (u_l2.find_event(NODE_A, "Data", x >> 6, mark) < 0) tb_error("A's LR did not fetch its line");
@@ -1175,7 +1218,7 @@ task automatic test_sc_in_window();
   void'(push_store(NODE_B, SIZE_D, x, b_value));
   run_node[NODE_B] = 1;
   wait_event(NODE_A, "present SnpUnique", x >> 6, HOLD_CYCLES);
-  sc = push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
   wait_result(NODE_A, sc);
   sc_done = result_cycle[NODE_A][sc];
   expect_sc(NODE_A, sc, 0, "the SC inside the window with a snoop waiting");
@@ -1260,7 +1303,7 @@ task automatic test_amo_contend(int per_node);
   contend_setup(x);
   for (int n = 0; n < NODES; n++) begin
     first[n] = pushed[n];
-    for (int i = 0; i < per_node; i++) void'(push_atomic(n, KIND_AMO, ORD_NONE, AMO_ADD, x, 1));
+    for (int i = 0; i < per_node; i++) void'(node_push_atomic(n, KIND_AMO, ORD_NONE, AMO_ADD, x, 1));
   end
   start = now;
   run_all();
@@ -1276,51 +1319,32 @@ task automatic test_amo_contend(int per_node);
   check_count(x, NODES * per_node);
 endtask
 
-// Every node increments one word with LR/SC loops, retrying a failed SC
+// Every node increments one word with the core model's LR/SC loops, which
+// run a pair again after its SC fails
 task automatic test_lr_sc_contend(int per_node);
   longint unsigned x = atomic_line(5);
   longint unsigned start;
   longint unsigned read_values[$];
-  longint unsigned done[NODES][$];
-  int lr[NODES];
-  int sc[NODES];
-  int left[NODES];
-  int attempts = 0;
-  int busy = NODES;
+  int sc[NODES][$];
+  int retries = 0;
   contend_setup(x);
   for (int n = 0; n < NODES; n++) begin
-    left[n] = per_node;
-    lr[n] = push_atomic(n, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
-    sc[n] = -1;
-    run_node[n] = 1;
+    for (int i = 0; i < per_node; i++) sc[n].push_back(node_push_loop(n, x, 1, ORD_NONE, ORD_NONE));
   end
   start = now;
-  while (busy != 0) begin
-    cycles(1);
-    if (errors != 0) finish(0);
-    if (now > start + longint'(drain_limit)) begin
-      tb_error($sformatf("LR/SC loops not done after %0d cycles", drain_limit));
-      finish(0);
+  run_all();
+  for (int n = 0; n < NODES; n++) begin
+    longint unsigned done[$];
+    retries += node_loop_retries[n];
+    foreach (sc[n][i]) begin
+      expect_sc(n, sc[n][i], 0, "a loop's last SC");
+      read_values.push_back(result_value[n][sc[n][i]-1]);
+      done.push_back(result_cycle[n][sc[n][i]]);
     end
-    for (int n = 0; n < NODES; n++) begin
-      if (left[n] == 0) continue;
-      if (sc[n] < 0 && result_value[n].size() > lr[n]) begin
-        sc[n] = push_atomic(n, KIND_SC, ORD_NONE, AMO_SWAP, x, result_value[n][lr[n]] + 1);
-      end else if (sc[n] >= 0 && result_value[n].size() > sc[n]) begin
-        attempts++;
-        if (result_value[n][sc[n]] == 0) begin
-          read_values.push_back(result_value[n][lr[n]]);
-          done[n].push_back(result_cycle[n][sc[n]]);
-          left[n]--;
-          if (left[n] == 0) busy--;
-        end
-        if (left[n] != 0) lr[n] = push_atomic(n, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
-        sc[n] = -1;
-      end
-    end
+    check_progress(n, start, done);
   end
-  $display("contention: %0d SCs for %0d increments", attempts, NODES * per_node);
-  for (int n = 0; n < NODES; n++) check_progress(n, start, done[n]);
+  $display("contention: %0d increments, %0d pairs run again after a failed SC", NODES * per_node,
+           retries);
   check_sequence(read_values, NODES * per_node, "values the successful LR/SC pairs read");
   check_count(x, NODES * per_node);
 endtask

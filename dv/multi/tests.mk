@@ -35,6 +35,9 @@ MULTI_COMMA := ,
 MULTI_EMPTY :=
 MULTI_SPACE := $(MULTI_EMPTY) $(MULTI_EMPTY)
 LITMUS_ARG := +litmus=$(subst $(MULTI_SPACE),$(MULTI_COMMA),$(abspath $(LITMUS_FILES)))
+# The cases with LR, SC or AMO, which the litmus test above skips, run in a test of their own
+LITMUS_ATOMIC_FILES := $(sort $(shell grep -l -E '^ *(lr|sc|amo)' $(LITMUS_FILES)))
+LITMUS_ATOMIC_ARG := +litmus=$(subst $(MULTI_SPACE),$(MULTI_COMMA),$(abspath $(LITMUS_ATOMIC_FILES)))
 
 # One test: name, build directory, test plusarg, seed, further plusargs
 define multi_test
@@ -56,6 +59,8 @@ $(foreach b,large min,$(foreach t,$(MULTI_ATOMIC_TESTS),\
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
 # Four nodes run each case fewer times, because every run costs twice the cycles
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences +litmus_runs=40)))
+$(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_atomic_$(b),$(b)_n2,litmus,1,$(LITMUS_ATOMIC_ARG) +fences +atomics)))
+$(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_atomic_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ATOMIC_ARG) +fences +atomics +litmus_runs=40)))
 
 # The L2 model alone, against message-level nodes
 L2_NODES_SOURCES := rtl/sp_lsu_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_l2.sv dv/multi/tb_l2_nodes.sv

@@ -504,8 +504,9 @@ with ``o_wb_lq_idx[0]`` zero. A word result is sign-extended to 64 bits.
 
 The reservation is cleared by every SC, replaced by every LR, and cleared by a
 snoop that takes away or downgrades the reserved line, by an eviction of that
-line, by a flush that cancels an LR or SC, and by reset. A plain store of this
-core leaves it alone.
+line, by a flush that removes an LR or SC while the retire pointer is on it
+(unless that op has faulted), and by reset. A flush that removes younger LR or
+SC ops leaves the reservation alone, and so does a plain store of this core.
 
 During the hold window, which lasts ``HOLD_CYCLES`` cycles from the cycle in
 which the LR performs and ends early at an SC, a cleared reservation or a

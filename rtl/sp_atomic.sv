@@ -21,6 +21,7 @@ module sp_atomic
     input  atomic_head_t i_head,
     /* verilator lint_on UNUSEDSIGNAL */
     output atomic_done_t o_done,
+    input  logic         i_resv_flush,
     input  age_t         i_retire_age,
 
     // Flush
@@ -325,7 +326,6 @@ module sp_atomic
   logic commit_sc;
   logic commit_amo;
   logic cancel_resv;
-  logic head_cancel;
   logic cancel_fetch;
 
   assign commit_lr = performed && op_r.kind == KIND_LR;
@@ -334,15 +334,13 @@ module sp_atomic
       (state_r == OP_START && !flush_hit && !op_r.fault && op_r.kind == KIND_SC && !resv_match);
 
   // A cancelled LR or SC clears the reservation, unless it faulted and never
-  // reached the cache. That includes one at the retire pointer that a flush
-  // removes from the head before we take it, for example in the cycle its
-  // data arrives, so that the outcome does not depend on how far the op got.
-  // A younger one that a trap flush takes with it leaves the reservation. The short hold of a fetched
-  // line ends with its op.
-  assign head_cancel = head_flushed && i_head.valid && !i_head.fault &&
-      i_head.age == i_retire_age && (i_head.kind == KIND_LR || i_head.kind == KIND_SC);
+  // reached the cache. The store queue also tells us of a flush that removes
+  // the LR or SC at the retire pointer before we take it, for example while
+  // the entry ahead of it is still being freed, so that the outcome does not
+  // depend on how far the op got. A younger one that a flush takes with it
+  // leaves the reservation. The short hold of a fetched line ends with its op.
   assign cancel_resv = ((cancel || rsp_killed) && !op_r.fault &&
-      (op_r.kind == KIND_LR || op_r.kind == KIND_SC)) || head_cancel;
+      (op_r.kind == KIND_LR || op_r.kind == KIND_SC)) || i_resv_flush;
   assign cancel_fetch = (cancel || rsp_killed) && hold_valid_r && !hold_window_r;
 
   always_comb begin

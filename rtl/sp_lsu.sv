@@ -259,6 +259,7 @@ module sp_lsu
   // Exclusives and atomics
   atomic_head_t                                atomic_head;
   atomic_done_t                                atomic_done;
+  logic                                        resv_flush;
   atomic_req_t                                 dc_atomic_req;
   logic                                        dc_atomic_ready;
   logic                                        dc_atomic_resv;
@@ -424,6 +425,7 @@ module sp_lsu
       .o_drain_cnt      (st_drain_cnt),
       .o_atomic_head    (atomic_head),
       .i_atomic_done    (atomic_done),
+      .o_resv_flush     (resv_flush),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_store_ready),
       .i_drain_slot     (drain_store_slot),
@@ -660,6 +662,7 @@ module sp_lsu
       .i_rst_n       (i_rst_n),
       .i_head        (atomic_head),
       .o_done        (atomic_done),
+      .i_resv_flush  (resv_flush),
       .i_retire_age  (i_retire_age),
       .i_flush_valid (i_flush_valid),
       .i_flush_age   (i_flush_age),

@@ -65,6 +65,7 @@ module sp_store_queue
     // Exclusives and atomics at the head
     output atomic_head_t o_atomic_head,
     input  atomic_done_t i_atomic_done,
+    output logic         o_resv_flush,
 
     // Drain
     output drain_store_t [       1:0] o_drain_store,
@@ -222,6 +223,18 @@ module sp_store_queue
       addr_hit[i] = i_addr.valid && i_addr.sq_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
       std_hit[i] = i_std_valid && o_std_ready && i_std_sq_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
       done_hit[i] = i_addr_done_valid && i_addr_done_idx == SQ_IDX_W'(i) && ctrl_r[i].valid;
+    end
+  end
+
+  // Flush of the LR or SC at the retire pointer, which clears the reservation.
+  // One that has faulted leaves it alone, because it never reached the cache.
+  always_comb begin
+    o_resv_flush = 1'b0;
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      if (kill[i] && info_r[i].kind inside {KIND_LR, KIND_SC} && !ctrl_r[i].fault &&
+          info_r[i].age == i_retire_age) begin
+        o_resv_flush = 1'b1;
+      end
     end
   end
 

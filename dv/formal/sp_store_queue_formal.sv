@@ -221,6 +221,7 @@ module sp_store_queue_formal
       .o_drain_cnt      (),
       .o_atomic_head    (atomic_head),
       .i_atomic_done    (atomic_done),
+      .o_resv_flush     (),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
       .i_drain_slot     (i_drain_slot),

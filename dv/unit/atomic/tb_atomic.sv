@@ -44,6 +44,12 @@ module tb_atomic;
   atomic_wb_t                wb;
   logic                      wb_ack;
   logic                      amo_busy;
+  logic                      resv_flush;
+
+  // The store queue's report of a flush that removes the LR or SC at the
+  // retire pointer, here for the op at the head
+  assign resv_flush = flush_valid && head.valid && !head.fault && head.age == retire_age &&
+      (head.kind == KIND_LR || head.kind == KIND_SC) && !age_older(head.age, flush_age);
 
   sp_atomic #(
       .HOLD_CYCLES(HOLD_CYCLES)
@@ -52,6 +58,7 @@ module tb_atomic;
       .i_rst_n       (rst_n),
       .i_head        (head),
       .o_done        (done),
+      .i_resv_flush  (resv_flush),
       .i_retire_age  (retire_age),
       .i_flush_valid (flush_valid),
       .i_flush_age   (flush_age),

@@ -92,6 +92,7 @@ module tb_store_queue;
       .o_drain_cnt      (drain_cnt),
       .o_atomic_head    (atomic_head),
       .i_atomic_done    (atomic_done),
+      .o_resv_flush     (),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
       .i_drain_slot     (drain_slot),

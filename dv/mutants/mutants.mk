@@ -1,7 +1,7 @@
 # Mutation runs over the table rows of the units whose own tests pass
 
 MUTANT_UNITS ?= dispatch address_pipes dtlb load_queue store_queue ordering predictor dcache miss_unit \
-                store_drain
+                store_drain atomics
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 1800
 

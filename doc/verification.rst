@@ -198,6 +198,51 @@ Planted faults
 to a copy of the RTL and run against the test named in its row. The table,
 the draw and the run are described in ``dv/mutants/README.rst``.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL on the large
+and min builds, from the directed and random top-level tests and the two-node
+tests other than the litmus runs. The target is 90% of lines and of branches
+in each build, after the exclusions in ``dv/coverage/exclusions.txt``, each
+with its reason, and every cover point below must be hit at least once
+(``dv/coverage/README.rst`` has the checks).
+
+Cover points
+~~~~~~~~~~~~
+
+Each point is a ``cover property`` in the RTL and stands for one of the
+corner cases that the requirements name, or for an event that a test is built
+around.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Test built for it
+   * - ``c_split_stores_and_cache``
+     - A split load writes back with bytes from stores in both halves and bytes from the cache
+     - ``top_corner_split3_<build>``
+   * - ``c_fwd_two_stores``
+     - One half of a load takes bytes from two different older stores
+     - ``top_corner_split3_<build>``, ``top_target_lat5_<build>``
+   * - ``c_store_hit_after_forward``
+     - A store address resolves and hits a younger load that forwarded every overlapping byte from an even older store
+     - ``top_corner_late_sta_<build>``
+   * - ``c_acquire_reexec``
+     - An acquire load writes back and finds a younger performed load that a snoop has marked
+     - ``top_multi_acquire_snoop_<build>``
+   * - ``c_split_second_tlb_miss``
+     - The second half of a split load misses the DTLB while the first half hits
+     - ``top_corner_split_tlb_<build>``
+   * - ``c_flush_at_sc_commit``
+     - A flush removes a succeeding SC in the cycle of its commit point
+     - ``top_sc_flush_sweep_<build>``
+   * - ``c_hold_window_ends``
+     - The hold window of an LR runs out before its SC
+     - ``top_multi_hold_expiry_<build>``
+
 Not covered yet
 ---------------
 

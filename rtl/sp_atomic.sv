@@ -605,6 +605,15 @@ module sp_atomic
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_dc_req.valid && !o_reexec.valid &&
       !o_wb.valid && !o_done.valid && !o_snp_hold.valid && !o_own_req.valid);
+
+  // Cover points of the test plan
+  c_flush_at_sc_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_take && op_r.kind == KIND_SC && i_dc_rsp.result == ATOMIC_DONE && flush_hit);
+
+  c_hold_window_ends :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r && hold_window_r && hold_cnt_r == HOLD_CNT_W'(HOLD_CYCLES - 1));
 `endif
 
 endmodule

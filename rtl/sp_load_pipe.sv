@@ -685,6 +685,17 @@ module sp_load_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_miss_req.valid |-> (i_miss_rsp.ack || i_miss_rsp.full))
   else $error("load pipe %0d: a_miss_answers", PIPE_ID);
+
+  // Cover points of the test plan
+  c_split_stores_and_cache :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !s4_kill && s4_r.split && s4_r.half && s4_outcome == OUT_DONE &&
+      h0_r.any_store && s4_half.any_store && s4_src_cache);
+
+  c_split_second_tlb_miss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !s4_kill && s4_r.split && s4_r.half && s4_status_r.tlb_miss &&
+      h0_r.outcome != OUT_FAULT);
 `endif
 
 endmodule

@@ -344,6 +344,22 @@ module sp_load_queue_viol
 
   a_reexec_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_reexec.valid));
+
+  // Cover points of the test plan
+  logic acquire_hit;
+
+  always_comb begin
+    acquire_hit = 1'b0;
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      if (i_wb[p].acquire && |perf_hit[p]) acquire_hit = 1'b1;
+    end
+  end
+
+  c_store_hit_after_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(store_hit & ~i_src_cache));
+
+  c_acquire_reexec :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) acquire_hit);
 `endif
 
 endmodule

@@ -308,6 +308,21 @@ module sp_store_queue_fwd
   a_src_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |byte_fwd |-> int'(o_rsp.src_oldest.idx) < SQ_ENTRIES);
+
+  // Cover point of the test plan: one half takes bytes from two stores
+  logic two_stores;
+
+  always_comb begin
+    two_stores = 1'b0;
+    for (int unsigned a = 0; a < WORD_BYTES; a++) begin
+      for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+        if (byte_fwd[a] && byte_fwd[b] && byte_slot[a] != byte_slot[b]) two_stores = 1'b1;
+      end
+    end
+  end
+
+  c_fwd_two_stores :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) two_stores);
 `endif
 
 endmodule

@@ -43,7 +43,7 @@ COVERAGE_RUNS_large := $(TOP_DIRECTED:%=%:1) $(TOP_RANDOM) target_throughput:1 \
                        $(patsubst %:large,%:1,$(filter %:large,$(TOP_DIRECTED_SOME)))
 COVERAGE_RUNS_min := $(TOP_DIRECTED:%=%:1) $(TOP_RANDOM) \
                      $(patsubst %:min,%:1,$(filter %:min,$(TOP_DIRECTED_SOME)))
-COVERAGE_MULTI_RUNS := $(MULTI_TESTS:%=%:1)
+COVERAGE_MULTI_RUNS := $(MULTI_TESTS:%=%:1) $(MULTI_ATOMIC_TESTS:%=%:1)
 
 # One run: build, folder of its binary, binary, test, seed. Its data is kept
 # only when the test passed.

@@ -124,6 +124,8 @@ load's trip down the pipe cannot be missed.
      - That store's address is known, or the store has left the queue
    * - RCsc acquire behind an undrained RCsc release
      - The store queue head has passed the release
+   * - An older LR, SC or AMO covers a needed byte
+     - The store queue head has passed that op
 
 Store-address pipe and store queue
 ----------------------------------
@@ -168,13 +170,13 @@ The line pipe is the only writer of tags, state and data.
    * - Stage
      - Work
    * - P0
-     - Select by priority: fill install, then drain write. Refuse an op whose line or victim line matches an op in P1 to P4, a queued bank write or a parked partial read. Leave P1 empty when its one-port array access would meet a P4 write.
+     - Select by priority: fill install, snoop, atomic, then drain write. Refuse an op whose line or victim line matches an op in P1 to P4, a queued bank write or a parked partial read. Leave P1 empty when its one-port array access would meet a P4 write.
    * - P1
      - Read the line-pipe tag copy and state. Request bank reads (a dirty victim or a partial-word merge).
    * - P2
      - Compare tags, choose the victim.
    * - P3
-     - Merge drain bytes into the bank words.
+     - Merge drain bytes into the bank words, or run the AMO ALU.
    * - P4
      - Write state, tags and data.
 
@@ -265,7 +267,11 @@ Fences. The ordering unit keeps a table of fences in age order, with
 counters at dispatch from the queues' totals (older loads not yet performed,
 older stores not yet committed, older stores not yet drained) and counts them
 down with the perform, commit and drain events that follow, so no search over
-the queues is needed. A store event always belongs to an older store, because
+the queues is needed. The counters work one cycle late, from registered
+perform events and store-queue totals, and a new fence's counters start in
+the cycle after its dispatch. We derive the commits and drains of a cycle from
+the change in the store totals instead of the queue's own event counts,
+because those come late in the cycle. A store event always belongs to an older store, because
 a younger store cannot commit before the fence retires. Load events carry
 their queue position, because younger loads perform early. The oldest entry
 completes once its predecessor set is met, after its re-execution request if
@@ -296,3 +302,42 @@ two join one set, and the whole table is forgotten every 65,536 cycles.
 Same-address stores reach the cache in program order. A committed store merges
 only into the youngest open write-combine entry of its line, or opens a new one
 that drains after every older entry of that line.
+
+Exclusives and atomics
+----------------------
+
+LR, SC and AMO travel as store queue entries. Their address comes through the
+store-address pipe, so they fault like stores (LR with load permissions and
+causes) and start the same violation search, but they never forward: a
+younger load that needs one of their bytes sleeps until the entry leaves the
+queue. The atomics unit watches the head of the store queue. When the head is
+an LR, SC or AMO whose address and data are known and whose age is the retire
+pointer, every older store has drained and every older load has retired, so
+the op can perform at once and nothing older can still move.
+
+The unit sends the op down the line pipe, where it sits between snoops and
+drains in priority. P1 reads the line, P2 checks that the line is in E or M,
+P3 runs the AMO ALU or checks the reservation for an SC, and P4 writes the new
+word. A miss or a line in S comes back without effect, and the unit asks the
+miss unit for GetM or Upgrade exactly as the drain does, then sends the op
+again once the fill is installed. From that install until the op's P4 the
+line is held, so a snoop from another node cannot take the line between our
+fill and our op. Without this two nodes doing AMOs on one line could pass it
+back and forth for ever.
+
+The reservation is one register with a line address. An LR sets it and opens
+the hold window, a counter of ``HOLD_CYCLES``. While the window is open, a
+snoop to the line waits outside the line pipe in the miss unit, and the line
+is never picked as a victim. The window closes at the SC, when the
+reservation is cleared, or when the counter runs out, and the waiting snoop
+then goes ahead. A snoop or an eviction clears the reservation through the
+same mark that the load queue sees.
+
+The P4 write is the commit point. The unit keeps a kill bit for the op in
+flight that a flush at or older than its age sets, and the line pipe drops
+the write when the bit is set in the P4 cycle. From the next cycle
+``o_amo_busy`` is high, and the core no longer flushes the op. After P4 the
+unit asks the load queue to re-execute younger marked loads, as for an
+acquire load, then hands the result to load pipe 0's writeback register, which
+stops taking new loads until the result is on the port. Finally the store
+queue frees the entry.

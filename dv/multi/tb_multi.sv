@@ -194,7 +194,8 @@ module tb_multi
         .L1_KIB      (L1_KIB),
         .L1_WAYS     (L1_WAYS),
         .WC_ENTRIES  (WC_ENTRIES),
-        .WB_ENTRIES  (WB_ENTRIES)
+        .WB_ENTRIES  (WB_ENTRIES),
+        .HOLD_CYCLES (HOLD_CYCLES)
     ) u_lsu (
         .i_clk          (clk),
         .i_rst_n        (rst_n[n]),

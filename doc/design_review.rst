@@ -30,7 +30,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A younger load to the address of an older AMO or SC reads the old value, or forwards the AMO's operand or a failed SC's data.
      - data corruption
      - SC and AMO resolve their address through the store-address pipe and never forward. An overlapping younger load waits until the op performs.
-     - Not built yet: the atomics unit. Planned directed test: AMO add then a load of the same word, and a failed SC then a load.
+     - ``top_amo_load_<build>`` (AMO add, then a load of the same word), ``top_sc_fail_load_<build>`` (failed SC, then a load), ``top_random_atomic_<build>_s1`` and ``_s2``
    * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, about 41 violations per 1,000 loads against a target under 2.
      - target missed
      - The store-set table is in flops with four read ports.
@@ -66,7 +66,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A snoop held by the reservation window sits in the line pipe, where snoops have priority, and blocks the SC that would release it.
      - hang
      - A held snoop waits outside the line pipe.
-     - The hold input of the cache is built and tested: ``dcache_<build>`` (a held snoop waits outside the line pipe while a drain of that line passes). The atomics unit that drives it is not built yet. Planned: LR, a snoop to the reserved line, then SC inside the window.
+     - ``top_multi_sc_in_window_<build>`` (LR, a snoop to the reserved line, then the SC inside the window succeeds while the snoop waits); ``top_multi_hold_expiry_<build>``; ``dcache_<build>`` (a held snoop waits outside the line pipe while an SC and a drain of that line pass)
    * - A line-crossing store has drained one half while the other waits for a miss. A younger store to the same bytes drains and stops forwarding, and a later load takes the stale bytes of the older, half-drained store.
      - data corruption
      - Each half of a store queue entry has its own drained bit and stops forwarding once its own bytes are readable. The entry is freed when both are drained.
@@ -81,8 +81,8 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
      - ``unit_dtlb`` (invalidation against a walk in flight); ``top_tlbi_walk_<build>``
    * - An SC with acquire semantics does not re-execute younger marked loads, so two cores running LR, SC.aqrl, load can both read 0.
      - ordering violation
-     - An SC with an acquire class joins the acquire rule: when it performs, younger performed marked loads re-execute.
-     - Not built yet: the atomics unit. The rule is in the interface specification; planned litmus test: LR, SC.aqrl, load on two cores.
+     - An SC with an acquire class joins the acquire rule: when it performs, younger performed marked loads re-execute. The LSU applies the rule to every LR, SC and AMO, whatever its class.
+     - Litmus file ``sb_lr_sc_aqrl`` (LR, SC.aqrl, load on two cores) and the other atomics litmus files in ``top_multi_litmus_atomic_<build>`` and ``top_multi_litmus_atomic_four_<build>``
    * - Fences have no credit, so a run of fences behind a store miss overflows the barrier table and one is lost.
      - hang
      - The barrier table has a registered free count, ``o_bar_free``, with the rules of the queue credits.

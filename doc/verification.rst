@@ -93,6 +93,20 @@ carry their seed in the name.
      - A load waiting on a predicted store that is then flushed, two stores of one set in one dispatch group, and a run past the predictor's periodic clearing
    * - ``ax_single``
      - One core with the checker hook on, judged by the axiomatic checker
+   * - ``amo_ops``
+     - Every AMO operation on words and doublewords, with signed and unsigned edge operands, against the reference model
+   * - ``amo_load``, ``sc_fail_load``
+     - An AMO add and then a load of the same word, and a failed SC and then a load, which must never see the operand or the SC's data
+   * - ``sc_no_lr``, ``lr_replace``, ``resv_keep``, ``lrsc_pair``
+     - An SC without an LR fails, a second LR replaces the reservation, a plain store keeps it, and LR/SC pairs and increment loops succeed
+   * - ``sc_flush_sweep``, ``amo_flush_sweep``
+     - A flush at the op's age swept from before its commit point to after it. Flushes up to and in the commit cycle cancel the op with nothing written and the reservation cleared. Later ones are held back by the core model because ``o_amo_busy`` is high, and the op takes effect exactly once.
+   * - ``atomic_fault``
+     - LR, SC and AMO with a page fault and misaligned, with the causes of the interface and no change to memory
+   * - ``ax_atomic``
+     - One core running LR, SC and AMO with the checker hook on, judged by the axiomatic checker
+   * - ``random_atomic``
+     - Random programs with LR, SC and AMO mixed in, a fifth of them with an ordering class
    * - ``replay_<program>``
      - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (``dv/replay/README.rst``)
 
@@ -123,6 +137,14 @@ nodes on the large and min builds.
      - A snoop invalidating a line read early under an outstanding acquire, swept over 40 start offsets
    * - ``release_drain``
      - A release store with an older store missing in L1 and a younger store to a line in M, watched from the other node
+   * - ``sc_after_snoop``, ``sc_after_evict`` (large and min)
+     - An SC fails after another node's store took the reserved line once the hold window ended, or after the node's own fills evicted it
+   * - ``hold_expiry``, ``sc_in_window`` (large and min)
+     - A snoop to a reserved line is answered no earlier than the hold window allows and no later than the window plus 32 cycles, after which the SC fails, and an SC inside the window succeeds while the snoop waits
+   * - ``amo_contend``, ``lr_sc_contend`` (large and min, two and four nodes)
+     - Every node runs AMO adds or LR/SC increment loops on one word. Each node must complete an op within a stated bound of cycles (with the L2 model serving requests in arrival order), the values read must be every count exactly once, and the final count must be exact.
+   * - ``litmus_atomic`` (large and min, two and four nodes)
+     - The litmus files with LR, SC or AMO, among them LR, SC.aqrl and a load on two cores, store buffering and message passing ordered by AMOs or LR/SC with acquire and release, and atomicity of AMO adds and LR/SC increments
    * - ``litmus``
      - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each on two nodes and 40 on four, with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
    * - ``multi_l2_nodes``
@@ -156,6 +178,12 @@ every litmus file, and against a brute-force model on random small programs.
    * - ``unit_store_drain``, ``unit_store_drain_min``
      - Store drain
      - Release order and same-address order against a model
+   * - ``unit_atomic_alu``, ``unit_atomic_<test>``, ``unit_atomic_short_random``, ``unit_atomic_long_hold``
+     - Atomics unit
+     - The AMO ALU against the RISC-V definitions, and the unit against models of the store queue head, the line pipe, the miss unit and load pipe 0: faults, ownership fetches, reservation and hold window at the shortest and longest legal windows, flushes at every step
+   * - ``unit_sta_pipe``
+     - Store-address pipe
+     - Permissions, alignment faults and causes of LR, SC and AMO against those of stores
    * - ``unit_mdp_<test>``, ``unit_mdp_short_<test>``
      - Dependence predictor
      - Training, dispatch groups, address resolve, flushes, reset and clearing against a store-set model
@@ -246,7 +274,5 @@ around.
 Not covered yet
 ---------------
 
-The atomics unit is not built, so LR, SC and AMO, the hold window, the flush
-against a store-conditional and the litmus files with AMOs (skipped by the
-runner with a printed reason) are not in the suite. Line and branch coverage
-is not measured yet.
+Toggle coverage is not measured, and coverage leaves out the small and max
+builds, the four-node runs and the litmus runs.

@@ -37,7 +37,10 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/common/*.sv) $(MACRO_MODELS) $(RTL_F) $(M
 VERILATOR ?= verilator
 VLT_WAIVERS := rtl/lint/verilator.vlt
 VERILATOR_FLAGS := -Wall --assert --x-assign unique --x-initial unique $(VLT_WAIVERS)
-VERILATOR_SIM_FLAGS := $(VERILATOR_FLAGS) --binary --timing -CFLAGS -O2
+# Simulator builds compile their C++ at -O1, because the builds take most of
+# the test time and -O2 made the runs only a few percent faster
+VERILATOR_OPT := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+VERILATOR_SIM_FLAGS := $(VERILATOR_FLAGS) --binary --timing $(VERILATOR_OPT)
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Second lint

@@ -19,7 +19,7 @@ TB_FENCE_ARG := $(if $(filter 1,$(FENCES)),+fences)
 # left out, because it uses constructs the RTL rules forbid (delays, queues).
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign unique \
                       --x-initial unique $(VLT_WAIVERS) -Wno-fatal -Wno-lint -Wno-style \
-                      -CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2" -j 2
+                      $(VERILATOR_OPT) -j 2
 
 TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr6_std_race \
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \

@@ -73,12 +73,11 @@ small build for the efficiency cores.
   loads held behind undrained RCsc release stores.
 - A store-set dependence predictor: a 1,024-entry table with four read ports,
   last-store table, training on violations and clearing every 65,536 cycles.
-
-Not built yet, with what the ports do meanwhile:
-
-| Part | Meanwhile |
-|---|---|
-| Exclusives and atomics (LR, SC, AMO, reservation, hold window) | The core must not dispatch LR, SC or AMO, `o_amo_busy` stays low, and the snoop hold input of the cache is tied off |
+- LR, SC and AMO (swap, add, xor, and, or, min, max, minu, maxu on words and
+  doublewords) performed at the retire pointer in the line pipe under unique
+  ownership, with a reservation monitor, a hold window of `HOLD_CYCLES`
+  (64 by default) that keeps snoops to the reserved line waiting, a
+  commit point that a flush can still cancel, and `o_amo_busy` after it.
 
 ## Builds
 
@@ -98,12 +97,14 @@ The test command, which CI runs after installing what it needs:
 
 ```
 make -j$(nproc) lint test elab formal
+make -j$(nproc) coverage
 make mutants
 ```
 
-`make formal` runs the SymbiYosys proofs, and `make mutants` runs the planted
-faults of every built unit against the test named in its row of
-`dv/mutants/table.tsv`.
+`make formal` runs the SymbiYosys proofs, `make coverage` measures line and
+branch coverage and the cover points (`dv/coverage/README.rst`), and
+`make mutants` runs the planted faults of every unit against the test named
+in its row of `dv/mutants/table.tsv`.
 
 The program replays need the Debian packages `gcc-riscv64-unknown-elf` and
 `qemu-user`, which the CI script installs. The requirements name Spike with

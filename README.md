@@ -25,11 +25,14 @@ small build for the efficiency cores.
  |             |   | pipe           |                 |              |            |
  |             |----------------------------------------+            |            |
  +-------------+                                                     |            |
-   | committed stores                                                |            |
-   v                                                                 |            |
- +-------------+                                                     |            |
- | store drain |---------------------------------------------------->|            |
- +-------------+                                                     +------------+
+   | committed stores     | LR, SC, AMO at the head                  |            |
+   v                      v                                          |            |
+ +-------------+   +-------------+                                   |            |
+ | store drain |   | atomics     |---------------------------------->|            |
+ +-------------+   +-------------+                                   |            |
+   |                                                                 |            |
+   +---------------------------------------------------------------->|            |
+                                                                     +------------+
                                                                            |
                                                                      +-----------+
                                        L2 request, response, snoop <-->| miss unit |
@@ -161,12 +164,7 @@ test that fails, or a weakness found by a test, a probe, a review or by
 reading the design. No test is listed as a known failure at present.
 
 Not built yet:
-- Exclusives and atomics: LR, SC and AMO, the reservation monitor, the hold
-  window that drives the cache's snoop hold, `o_amo_busy`, and with them the
-  corner case of a flush in the same cycle as a store-conditional success, the
-  SC-with-acquire litmus test and the four litmus files with AMOs, which the
-  runner skips with a printed reason. Their two mutant rows are not drawn.
-- Line and branch coverage and the four-state runs of the formal properties.
+- The four-state runs of the formal properties.
 - Layout (`make pnr`), the equivalence check of a netlist and the gate-level
   runs. The per-endpoint slacks above, taken before repair, are negative in
   most units. The worst paths start at late core inputs (the dispatch slot
@@ -178,9 +176,33 @@ Not built yet:
 Weaknesses:
 - The snoop path takes one snoop at a time, reads the whole line of every way
   even for a line it does not hold, and refuses a snoop while any install of
-  its set is in the line pipe. Once the atomics drive the hold, a held snoop
-  will keep snoop ready low for up to the hold window and block snoops to
-  other lines.
+  its set is in the line pipe. A snoop held by the atomic hold keeps snoop
+  ready low for up to the hold window and blocks snoops to other lines. An LR
+  that had to fetch ownership holds snoops to its line from the install until
+  it performs and then for the whole window, so a snoop can wait up to about
+  two windows.
+- There is one hold register, so an op that fetches ownership while an LR's
+  window is open on another line takes the hold over and ends that window
+  early (the reservation stays). When the cache cannot tell the held line's
+  way from the last atomic or install, the whole set is closed to victims for
+  the hold.
+- An atomic reads the whole line of every way, takes every bank in its P1 and
+  P4 cycles and leaves P0 idle in its P3 cycle, although it writes one word.
+  The atomic kill reaches the cache's write enables in P4 without a register.
+  Installs go ahead of atomics in the line pipe, so a stream of installs into
+  one set can delay an atomic to that set.
+- An atomic's store queue entry is freed only after the retire pointer has
+  left the op, so loads waiting on it, fences and release counters see it
+  drained a few cycles after it performs. While the atomics unit offers a
+  result, load pipe 0 takes no replay and its issue ready is low the next
+  cycle. A flushed atomic request that the line pipe has not yet taken stays
+  up and is killed in flight.
+- An atomic ownership request that meets a fill buffer which has installed but
+  not yet sent CompAck is refused and the op goes back to the line pipe, and
+  like the drain's requests this has no forward-progress bound of its own. A
+  flush between an Upgrade answer and the ownership request leaves one way
+  pinned until the next atomic.
+- The cache never answers an atomic with `ATOMIC_RETRY`.
 - The same-address search treats a line-crossing load as touching both lines
   on either side of the compare, which costs only extra flushes. No test
   covers a younger marked load reporting done in the same cycle as an older
@@ -193,11 +215,32 @@ Weaknesses:
   testbench and its model were written with the unit, so they are not
   independent of it.
 - The predictor's table has six read ports (four for dispatch, two for
-  training), about a third of its cells. Set ids come from a 7-bit counter,
+  training), about a third of its cells.
+- Fences complete one or two cycles later than before the counters were
+  retimed, so a fence with R in its successor set now has one cycle of margin
+  to the 6-cycle bound of the interface. The counters assume that dispatch
+  and the store totals move on the same edge and that nothing is dispatched
+  in a flush cycle, which assertions check in simulation only. A walk
+  installs in the DTLB one cycle after its response, and its slot frees a
+  cycle later. Set ids come from a 7-bit counter,
   so after 128 new sets unrelated sets can merge until the next clearing.
-- `sp_miss_unit.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv` and
-  `sp_load_queue.sv` are past the 600-line guide (830, 736, 709 and 626 lines
-  with comments and assertions).
+- `sp_dcache_line_pipe.sv`, `sp_miss_unit.sv`, `sp_load_pipe.sv`,
+  `sp_store_queue.sv` and `sp_atomic.sv` are past the 600-line guide (760,
+  751, 701, 647 and 619 lines with comments and assertions).
+- The single-node tests take an SC or AMO's commit point from a calibration
+  run and assume the same timing in each trial of the flush sweeps, and the
+  core model allows `o_amo_busy` from the cycle after the op is ready at the
+  retire pointer, because it cannot see the commit point. In random programs
+  the model allows any SC to fail, since it cannot see evictions; only the
+  directed tests require an SC after its LR to succeed.
+- The multi-node contention tests bound each node's progress only with the L2
+  model serving requests in arrival order, and the 32 cycles allowed after
+  the hold window for a waiting snoop's answer are the testbench's figure.
+  The litmus format has AMO swap and add only, litmus SCs store constants, and
+  AMO min, max, and, or and xor are not judged by the checker, which needs
+  unique written values.
+- The atomics unit's testbench models of the hold, the reservation and busy
+  were written with the unit. Only its ALU reference is independent.
 - The axiomatic checker models no dependencies, so it is more permissive than
   RVWMO for code with them, and judges only aligned doublewords with unique
   store values. The checker, its brute-force model and the litmus labels come
@@ -216,8 +259,6 @@ Weaknesses:
   program's, and only the linked-list program misses and evicts much.
 - Back-to-back hits behind a forwarded load each slip by one cycle at the
   writeback register until a gap in the issue stream.
-- A store queue match on an SC or AMO makes the load retry at once
-  (`WAIT_NONE`) until the atomics unit gives it a wake-up.
 - A load whose bytes all come from stores still asks for a fill buffer when it
   misses, and pipe 1 can lose a bank to a load that then misses the TLB.
 - While a store waits in the store-address pipe for a walk, no other store

@@ -339,5 +339,9 @@ the write when the bit is set in the P4 cycle. From the next cycle
 ``o_amo_busy`` is high, and the core no longer flushes the op. After P4 the
 unit asks the load queue to re-execute younger marked loads, as for an
 acquire load, then hands the result to load pipe 0's writeback register, which
-stops taking new loads until the result is on the port. Finally the store
-queue frees the entry.
+stops taking new loads until the result is on the port. The store queue frees
+the entry once the retire pointer has moved past the op, so the entry is
+never reused while the core can still see the op as unretired. A flush that
+removes the LR or SC at the retire pointer clears the reservation even when
+the op has not reached the head yet (the entry ahead of it can still be
+freeing), and the store queue reports that case to the unit.

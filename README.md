@@ -151,9 +151,9 @@ with the SRAM macros as black boxes:
 
 | Figure | Result | Target |
 |---|---|---|
-| Cells | 450,230, of which 76,629 registers (89,702 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 142 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -474 ps (ordering unit), -355 ps (store queue), -294 ps (predictor), -238 ps (dispatch), -222 ps (store drain), -219 ps (load pipe 1), -146 ps (load pipe 0), -108 ps (load queue), -104 ps (DTLB), -36 ps (store-address pipe), -19 ps (miss unit), +234 ps (data cache) | `make synth` |
+| Cells | 479,146, of which 78,716 registers (92,918 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 54 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -317 ps (store drain), -287 ps (load queue), -283 ps (store queue), -247 ps (load pipe 0), -169 ps (load pipe 1), -89 ps (data cache), -58 ps (predictor), -52 ps (DTLB), +20 ps (store-address pipe), +44 ps (miss unit), +49 ps (atomics), +58 ps (dispatch), +347 ps (ordering unit) | `make synth` |
 
 Layout (`make pnr`) has not been run.
 
@@ -167,11 +167,15 @@ Not built yet:
 - The four-state runs of the formal properties.
 - Layout (`make pnr`), the equivalence check of a netlist and the gate-level
   runs. The per-endpoint slacks above, taken before repair, are negative in
-  most units. The worst paths start at late core inputs (the dispatch slot
-  into the barrier counters and the store queue's totals, the flush age into
-  the predictor's table and the completion register, the issue operands into
-  the split-half register); they meet the clock only in the tool's layout
-  estimate, which includes repair.
+  eight units. The ordering unit and the DTLB were retimed (the barrier
+  counters one cycle late, the walker response registered), which made the
+  ordering unit's slack positive. The worst paths left start at the store
+  queue head into the drain's data, at the dispatch slot through the
+  predictor's table read into the load queue's predicted-store position and
+  into the store queue's undrained count, at the issue operands into the
+  split-half register, and in the AMO ALU of the line pipe's P3. They meet
+  the clock only in the tool's layout estimate, which includes repair, and
+  unit slacks moved by 100 to 300 ps between runs when other units changed.
 
 Weaknesses:
 - The snoop path takes one snoop at a time, reads the whole line of every way

@@ -161,7 +161,19 @@ Layout (`make pnr`) has not been run.
 
 Each line is a feature not yet built, a target not yet met or measured, a
 test that fails, or a weakness found by a test, a probe, a review or by
-reading the design. No test is listed as a known failure at present.
+reading the design.
+
+Tests that fail, listed in `dv/known_failures.txt` so that they run in every
+CI run without failing it:
+- `top_multi_amo_contend_four_min` and `top_multi_lr_sc_contend_four_large`:
+  with four nodes contending for one word, one node waited 859 (AMO add) and
+  966 (LR/SC increment) cycles between two of its ops, over the progress bound
+  of 716 cycles that the tests derive from the hold window and the L2 model's
+  latencies. The final counts were exact and no SC failed. Whether the LSU
+  (for example the atomic ownership request that is refused while a fill has
+  not sent CompAck, or installs going ahead of atomics) or the bound is at
+  fault has not been found. The same tests pass on the other four-node build
+  and on two nodes.
 
 Not built yet:
 - The four-state runs of the formal properties.

@@ -237,7 +237,7 @@ with its reason, and every cover point below must be hit at least once
 (``dv/coverage/README.rst`` has the checks).
 
 Cover points
-~~~~~~~~~~~~
+------------
 
 Each point is a ``cover property`` in the RTL and stands for one of the
 corner cases that the requirements name, or for an event that a test is built

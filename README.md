@@ -139,7 +139,7 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 280 tests; 274 passed in one run of the whole suite, and the other six passed on their own after the fixes that run led to | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 364 tests; 362 passed in one run of the whole suite, and the other two are the known failures above | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |

@@ -498,6 +498,28 @@ module tb_mdp;
     drain_all();
   endtask
 
+  // Two sets, neither of them the first: a train between them gives both ops
+  // the smaller id, so the store leaves the younger set
+  task automatic test_merge();
+    group('{'{"S", PC_STORE_B}}, seen);
+    do_train(PC_LOAD_A, next_serial - 1);
+    drain_all();
+    group('{'{"S", PC_STORE_D}}, seen);
+    do_train(PC_LOAD_C, next_serial - 1);
+    drain_all();
+    group('{'{"S", PC_STORE_E}}, seen);
+    do_train(PC_LOAD_A + 64'h20_0000, next_serial - 1);
+    drain_all();
+
+    group('{'{"S", PC_STORE_E}}, seen);
+    do_train(PC_LOAD_C, next_serial - 1);
+    drain_all();
+    group('{'{"S", PC_STORE_E}, '{"L", PC_LOAD_A + 64'h20_0000}, '{"L", PC_LOAD_C}}, seen);
+    expect_slot("E left the third set", seen, 1, 0);
+    expect_slot("E joined C's set", seen, 2, 1, pos_of(next_serial - 1));
+    drain_all();
+  endtask
+
   // Two stores of one set in one group: the later one wins for later slots
   task automatic test_group();
     group('{'{"S", PC_STORE_B}}, seen);
@@ -824,6 +846,7 @@ module tb_mdp;
     case (test_name)
       "train":   test_train();
       "group":   test_group();
+      "merge":   test_merge();
       "resolve": test_resolve();
       "flush":   test_flush();
       "clear":   test_clear();

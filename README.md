@@ -141,9 +141,11 @@ Other checks, as run by CI:
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit, top-level, multi-node, litmus and replay tests, four builds | 364 tests; 362 passed in one run of the whole suite, and the other two are the known failures above | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
+| Line and branch coverage of the RTL, large and min builds, top-level and two-node tests | large 99.3% of lines and 97.0% of branches, min 99.2% and 96.8%, after three exclusions with reasons (target 90% of each) | `make coverage` |
+| Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the ten built units | 28 rows. The four rows of the ordering unit and the predictor were caught when drawn; the 24 earlier rows were caught or waived (2, reasons in `dv/mutants/waived.txt`) in the last full run, before the snoop path, the ordering unit and the predictor landed | `make mutants` |
+| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 30 rows. In the last full run 27 were caught and the two waived rows survived (reasons in `dv/mutants/waived.txt`). The predictor row m028 survived its test there, a set-id counter counting down instead of up, and is now run against `unit_mdp_short_random`, which caught it in a run of that row alone. Row m002 was retired because its line was rewritten for the atomics, and m031 drawn in its place | `make mutants` |
 | Protocol model checks (outside CI) | five runs clean, 11 counterexamples reproduced with their rule switched off | `make model` |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
@@ -257,6 +259,12 @@ Weaknesses:
   unique written values.
 - The atomics unit's testbench models of the hold, the reservation and busy
   were written with the unit. Only its ALU reference is independent.
+- Coverage leaves out the small and max builds, the four-node runs and the
+  litmus runs, and a failing test stops its build's figures. The coverage
+  tool never counts an `if` or `case` arm inside a function that ends in
+  `return`, so such arms show as missed however often they run.
+- The AMO ALU sits in one line-pipe stage (P3), which is the data cache's
+  worst pre-repair path.
 - The axiomatic checker models no dependencies, so it is more permissive than
   RVWMO for code with them, and judges only aligned doublewords with unique
   store values. The checker, its brute-force model and the litmus labels come
@@ -302,11 +310,9 @@ Weaknesses:
 - Registered outputs are checked against the reset rules from the cycle after
   the first reset edge, not in that first cycle, and stores never modify
   page-table entries in the testbench.
-- Unit and multi-node simulator builds take several minutes each (the
-  56-entry store queue, the 72-entry load queue and every multi-node build).
-  On an eight-core machine the builds of `make test` alone took about 40
-  minutes, so a whole CI run, with the planted faults, is well past its
-  half-hour aim.
+- A whole CI run took 70 minutes on an eight-core machine (the test stage
+  about 27, coverage about 11, the planted faults about 22), well past its
+  half-hour aim, although the simulators are now built at -O1.
 - Two planted faults survive and are waived by argument (a reset value that
   only lasts while every ready is low, and a default index that the miss unit
   never uses). An equivalence check of each against its unit alone did not

@@ -310,8 +310,9 @@ Weaknesses:
 - Registered outputs are checked against the reset rules from the cycle after
   the first reset edge, not in that first cycle, and stores never modify
   page-table entries in the testbench.
-- A whole CI run took 70 minutes on an eight-core machine (the test stage
-  about 27, coverage about 11, the planted faults about 22), well past its
+- A whole CI run took 70 minutes on an eight-core machine (lint, tests,
+  elaboration and proofs about 37, coverage about 11, the planted faults
+  about 21), well past its
   half-hour aim, although the simulators are now built at -O1.
 - Two planted faults survive and are waived by argument (a reset value that
   only lasts while every ready is low, and a default index that the miss unit

@@ -905,7 +905,7 @@ module tb_l2
     if (fair) begin
       for (int k = 1; k < NODES; k++) begin
         for (int j = k; j > 0 && waits_longer(order[j], order[j-1]); j--) begin
-          int swap = order[j];
+          automatic int swap = order[j];
           order[j] = order[j-1];
           order[j-1] = swap;
         end

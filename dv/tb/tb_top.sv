@@ -111,6 +111,10 @@ module tb_top
 
   assign rst_status_node[0] = rst_status;
 
+  // A synthesized netlist has its build's parameters built in
+`ifdef TB_NETLIST
+  sp_lsu u_lsu (
+`else
   sp_lsu #(
       .LD_PIPES    (LD_PIPES),
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -121,6 +125,7 @@ module tb_top
       .WC_ENTRIES  (WC_ENTRIES),
       .WB_ENTRIES  (WB_ENTRIES)
   ) u_lsu (
+`endif
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_disp_valid   (disp_valid),
@@ -301,6 +306,93 @@ module tb_top
       .i_ack_last  (l2_ack_last)
   );
 
+  // Unknown values on the ports
+  tb_xcheck #(
+      .LD_PIPES(LD_PIPES)
+  ) u_xcheck (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_disp_valid   (disp_valid),
+      .i_disp_op      (disp_op),
+      .i_lq_free      (lq_free),
+      .i_sq_free      (sq_free),
+      .i_lq_tail      (lq_tail),
+      .i_sq_tail      (sq_tail),
+      .i_bar_free     (bar_free),
+      .i_ld_valid     (ld_valid),
+      .i_ld_ready     (ld_ready),
+      .i_ld_lq_idx    (ld_lq_idx),
+      .i_ld_base      (ld_base),
+      .i_ld_offset    (ld_offset),
+      .i_sta_valid    (sta_valid),
+      .i_sta_ready    (sta_ready),
+      .i_sta_sq_idx   (sta_sq_idx),
+      .i_sta_base     (sta_base),
+      .i_sta_offset   (sta_offset),
+      .i_std_valid    (std_valid),
+      .i_std_ready    (std_ready),
+      .i_std_sq_idx   (std_sq_idx),
+      .i_std_data     (std_data),
+      .i_wb_valid     (wb_valid),
+      .i_wb_lq_idx    (wb_lq_idx),
+      .i_wb_age       (wb_age),
+      .i_wb_rd        (wb_rd),
+      .i_wb_data      (wb_data),
+      .i_wb_fault     (wb_fault),
+      .i_wb_cause     (wb_cause),
+      .i_wb_tval      (wb_tval),
+      .i_amo_busy     (amo_busy),
+      .i_cmpl         (cmpl),
+      .i_retire_age   (retire_age),
+      .i_flush_valid  (flush_valid),
+      .i_flush_age    (flush_age),
+      .i_viol_valid   (viol_valid),
+      .i_viol_age     (viol_age),
+      .i_xlate        (xlate),
+      .i_tlbi_valid   (tlbi_valid),
+      .i_tlbi_ready   (tlbi_ready),
+      .i_tlbi_kind    (tlbi_kind),
+      .i_tlbi_asid    (tlbi_asid),
+      .i_tlbi_va      (tlbi_va),
+      .i_ptw_req_valid(ptw_req_valid),
+      .i_ptw_req_ready(ptw_req_ready),
+      .i_ptw_req_id   (ptw_req_id),
+      .i_ptw_req_vpn  (ptw_req_vpn),
+      .i_ptw_rsp_valid(ptw_rsp_valid),
+      .i_ptw_rsp_ready(ptw_rsp_ready),
+      .i_ptw_rsp_id   (ptw_rsp_id),
+      .i_ptw_rsp_ppn  (ptw_rsp_ppn),
+      .i_ptw_rsp_size (ptw_rsp_size),
+      .i_ptw_rsp_perm (ptw_rsp_perm),
+      .i_ptw_rsp_fault(ptw_rsp_fault),
+      .i_l2_req_valid (l2_req_valid[0]),
+      .i_l2_req_ready (l2_req_ready[0]),
+      .i_l2_req_op    (l2_req_op[0]),
+      .i_l2_req_line  (l2_req_line[0]),
+      .i_l2_req_id    (l2_req_id[0]),
+      .i_l2_req_data  (l2_req_data[0]),
+      .i_l2_req_last  (l2_req_last[0]),
+      .i_l2_rsp_valid (l2_rsp_valid[0]),
+      .i_l2_rsp_ready (l2_rsp_ready[0]),
+      .i_l2_rsp_op    (l2_rsp_op[0]),
+      .i_l2_rsp_id    (l2_rsp_id[0]),
+      .i_l2_rsp_state (l2_rsp_state[0]),
+      .i_l2_rsp_data  (l2_rsp_data[0]),
+      .i_l2_rsp_last  (l2_rsp_last[0]),
+      .i_l2_snp_valid (l2_snp_valid[0]),
+      .i_l2_snp_ready (l2_snp_ready[0]),
+      .i_l2_snp_op    (l2_snp_op[0]),
+      .i_l2_snp_line  (l2_snp_line[0]),
+      .i_l2_snp_id    (l2_snp_id[0]),
+      .i_l2_ack_valid (l2_ack_valid[0]),
+      .i_l2_ack_ready (l2_ack_ready[0]),
+      .i_l2_ack_op    (l2_ack_op[0]),
+      .i_l2_ack_id    (l2_ack_id[0]),
+      .i_l2_ack_data  (l2_ack_data[0]),
+      .i_l2_ack_last  (l2_ack_last[0]),
+      .i_rst_status   (rst_status)
+  );
+
   // Port rules of the specification. Outputs are unknown until the first edge
   // in reset, and a synchronous reset acts only at the edge that ends its
   // first cycle, so the rules skip the first cycle of every reset.
@@ -339,11 +431,11 @@ module tb_top
   else tb_error("o_ptw_rsp_ready low outside reset");
   assert property (@(posedge clk) reset_settled && rst_status |-> !amo_busy)
   else tb_error("o_amo_busy high while o_rst_status is high");
-  assert property (@(posedge clk) disable iff (!clocked) int'(bar_free) <= BAR_MAX)
+  assert property (@(posedge clk) clocked |-> int'(bar_free) <= BAR_MAX)
   else tb_error("o_bar_free above the largest barrier table");
   assert property (@(posedge clk) started |-> int'(lq_free) <= LQ_ENTRIES && int'(sq_free) <= SQ_ENTRIES)
   else tb_error("credits above the queue size");
-  assert property (@(posedge clk) disable iff (!clocked) lq_tail.idx < LQ_ENTRIES && sq_tail.idx < SQ_ENTRIES)
+  assert property (@(posedge clk) clocked |-> lq_tail.idx < LQ_ENTRIES && sq_tail.idx < SQ_ENTRIES)
   else tb_error("queue tail index out of range");
 
   // Requests stay until taken

@@ -1,6 +1,7 @@
 # Top-level tests of sp_lsu: one simulator build per parameter set, tests chosen by plusargs
 
-TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv dv/tb/tb_top.sv
+TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv dv/tb/tb_xcheck.sv \
+              dv/tb/tb_top.sv
 TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
            dv/tb/tests.mk $(RTL_SOURCES)
 

@@ -6,7 +6,9 @@ The LSU is checked at the top by one testbench that drives every port of
 values always come from a model written from the interface specification,
 never from the design. Everything runs in Verilator with assertions on, from a
 random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``).
-``make test`` runs the whole suite on all four builds.
+``make test`` runs the whole suite on all four builds. The top-level testbench
+also runs in a four-state simulator, on the RTL and on the synthesized netlist
+(see Four-state and gate-level runs).
 
 Top-level testbench
 -------------------
@@ -270,6 +272,117 @@ around.
    * - ``c_hold_window_ends``
      - The hold window of an LR runs out before its SC
      - ``top_multi_hold_expiry_<build>``
+
+Four-state and gate-level runs
+------------------------------
+
+In two states an unknown bit becomes a random value, so a register that is
+read before it is ever written can go unnoticed as long as the value happens
+not to matter. ``make sim4`` runs the top-level testbench in a four-state
+simulator instead, where every register and RAM word starts unknown and stays
+so until it is written. It runs every directed test of the top-level list on
+the large and min builds, with ``late_sta_head`` and ``miss_sleep`` where they
+apply, ``random`` with seed 1 on each build, and ``reset_mid`` once more on
+each build under the strict check below (``top_reset_mid_strict_<build>_4state``).
+The tests are named ``top_<test>_<build>_4state``. Two run at a time
+(``SIM4_JOBS``), and each compiles from source in a few seconds. Neither
+``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
+
+``make gls`` synthesizes the large build with the synthesis script of
+``make synth``, writes the netlist to ``build/gls/large/`` (479,146 cells), and
+runs ``target_lat4``, ``random`` with seed 1 and ``reset_mid`` under the strict
+check on it from unknown values, with the PDK's cell models at the typical
+corner and without timing, and with the SRAM macros' behavioural models. The
+testbench is the same, with ``TB_NETLIST`` defined because the netlist has its
+parameters built in. The tests are named ``top_<test>_large_gls``.
+
+Unknown-value checks
+~~~~~~~~~~~~~~~~~~~~
+
+``tb_xcheck`` sits in the testbench beside the LSU and watches every port of
+``sp_lsu`` at every clock edge, from the edge after the first one that samples
+``i_rst_n`` low (when the registered outputs have taken their reset values).
+An unknown bit is an error of the test, which then fails. In two states the
+checks compile and never fire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Known
+   * - ``i_rst_n``
+     - every cycle, from the start
+   * - ``o_rst_status``, credits and tails, ``o_amo_busy``, ``i_xlate``, every valid and ready of both directions
+     - every cycle
+   * - ``i_retire_age``
+     - every cycle outside reset
+   * - Dispatch slot, issue, store data, flush, TLB invalidate, walker and L2 payloads
+     - while their valid is high
+   * - ``o_wb_lq_idx``, ``o_wb_age``, ``o_wb_rd``, ``o_wb_fault``, ``o_cmpl[j].age``, ``o_cmpl[j].fault``, ``o_viol_age``
+     - while their valid is high
+   * - ``o_wb_data``
+     - while ``o_wb_valid`` is high for a load that did not fault
+   * - ``o_wb_cause``, ``o_wb_tval``, ``o_cmpl[j].cause``, ``o_cmpl[j].tval``
+     - while the valid is high for a result that faulted
+   * - Every payload output
+     - in the first cycle after ``o_rst_status`` falls, under ``+x_strict`` only
+
+A writeback or completion at or younger than a flush in the same cycle is
+dropped by the core, so its data and fault report are not checked. The
+interface gives reset values for valids, readies and credits only, and gives
+cause and tval only for a fault, which is why those two rows are limited.
+``+x_strict`` drops both limits: every payload output must be known when the
+LSU leaves reset, and cause, tval and data on every writeback and completion.
+
+The valids, readies and credits are the registers that the checks reach from
+the ports. Internal state is not checked by name. A register that holds an
+unknown value without reaching a port in these tests is not found.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Target
+   * - Four-state RTL, 91 tests on the large and min builds
+     - 73 passed and 18 failed, in 814 s with two tests at a time on a shared eight-core machine (1,621 s of test time in all, the longest test 188 s)
+     - ``make sim4``
+   * - Gate-level, large build
+     - ``target_lat4`` passed (29 s) and ``random`` passed (17,101 cycles, 284 s). ``reset_mid`` under the strict check failed in the first cycle out of reset.
+     - ``make gls``
+
+The failures fall into two groups.
+
+- Both strict runs, on the RTL and on the netlist, stop in the first cycle
+  after reset. Valids, readies and credits are known, but the payload
+  registers of the writeback ports (index, age, tag, data, fault, cause and
+  tval), of both completion slots, of the walker request (VPN) and of the L2
+  request (op and line) are unknown. Cause and tval are also unknown on every
+  completion without a fault. The interface allows both, so only the strict
+  check fails.
+- Sixteen tests see one to five unknown bytes in data while the valid is
+  high: in the writeback data of a load that did not fault (``cold_miss`` on
+  the large build, ``corner_split3``, ``corner_split_tlb``, ``merge_miss``,
+  and ``random`` on the large build) or in the data of a PutM on the L2
+  request channel (``backpressure``, ``random_ord``, ``reset_mid``, and
+  ``cold_miss`` and ``random`` on the min build). Two of them were traced. In
+  ``merge_miss`` an 8-byte load that crosses an 8-byte boundary inside one
+  line writes back nine cycles after the CompAck of its line's fill, with the
+  first three bytes of its second half unknown. In ``corner_split_tlb`` an
+  aligned load takes five bytes from the second half of an older
+  page-crossing store and gets those five bytes unknown. The SRAM models are
+  not the source: ``merge_miss`` fails in the same cycle with macro models
+  that keep their read data on a write, and with arrays that start at zero.
+  The netlist runs ``random``, ``merge_miss`` and ``corner_split_tlb``
+  without an unknown value, and ``random`` on the large build passes in two
+  states. The cause in the RTL has not been found.
+
+The simulator also warns of ``unique case`` statements with no matching item
+in the miss unit at time 0, before the first clock edge, while every register
+is still unknown. These are not errors.
 
 Not covered yet
 ---------------

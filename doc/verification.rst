@@ -376,9 +376,12 @@ The failures fall into two groups.
   page-crossing store and gets those five bytes unknown. The SRAM models are
   not the source: ``merge_miss`` fails in the same cycle with macro models
   that keep their read data on a write, and with arrays that start at zero.
-  The netlist runs ``random``, ``merge_miss`` and ``corner_split_tlb``
-  without an unknown value, and ``random`` on the large build passes in two
-  states. The cause in the RTL has not been found.
+  The large build's netlist runs ``random``, ``random_ord``, ``cold_miss``,
+  ``merge_miss`` and ``corner_split_tlb`` to the end without an unknown
+  value (each run once by hand), and ``random`` on the large build passes in
+  two states, so the unknown bytes may come from how the RTL reads in four
+  states rather than from a register the hardware leaves unwritten. The cause
+  has not been found.
 
 The simulator also warns of ``unique case`` statements with no matching item
 in the miss unit at time 0, before the first clock edge, while every register

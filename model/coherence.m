@@ -14,8 +14,26 @@ const
   ACK_DEPTH : 3;
   MAX_DEPTH : 3;
 
+  -- snoop-queue entries per node, and the start value of a hold counter
+  SNOOP_ENTRIES : 2;
+  HOLD_TICKS : 1;
+
   -- resets of one node allowed per run; every run also starts once with none
   RESET_BUDGET : 1;
+
+  -- true lets only one node have a write outstanding, so holds can never
+  -- wait on each other. The counters are then stopped, to check that a
+  -- lone hold never needs one.
+  LONE_WRITER : false;
+
+  -- the writes are LR/SC or AMO when true, drains otherwise
+  ATOMIC_WRITES : false;
+
+  -- true makes every write wait for an older load of the other line
+  DEPENDENT_WRITES : false;
+
+  -- false leaves evictions to installs that need a way
+  ANY_EVICTION : true;
 
   -- protocol rules; each is true here and is switched off one at a time
   -- by the rule-removal runs to show that the model needs it
@@ -26,6 +44,15 @@ const
   RULE_NO_GET_IN_WRITEBACK : true;
   RULE_PIN_UPGRADE : true;
   RULE_DROPPED_COLLECTS : true;
+  RULE_DROPPED_KEEPS_DATA : true;
+  RULE_RESET_ANSWERS : true;
+  RULE_INSTALL_HOLD : true;
+  RULE_ATOMIC_HOLD : true;
+  RULE_HOLD_COUNTER : true;
+  RULE_HELD_NOT_VICTIM : true;
+  RULE_SNOOP_PASSES : true;
+  RULE_LINE_ORDER : true;
+  RULE_HOLD_LIMIT : true;
 
 type
   Node : scalarset(NODE_COUNT);
@@ -75,6 +102,29 @@ type
     answered : boolean;
   end;
 
+  -- The one write a node has outstanding: a drain, or an SC or AMO. It may
+  -- wait for an older load of the other line before it can perform. The
+  -- window is open from the moment the write has its line in E or M (by an
+  -- install it fetched, or an atomic finding the line owned) until it
+  -- performs or its counter expires. While the hold is set, snoops to the
+  -- line park.
+  WriteKind : enum { Drain, Atomic };
+  Write : record
+    valid : boolean;
+    kind : WriteKind;
+    line : Line;
+    waiting : boolean;
+    after : Line;
+    window : boolean;
+    held : boolean;
+    count : 0..HOLD_TICKS;
+  end;
+
+  SnoopQueue : record
+    count : 0..SNOOP_ENTRIES;
+    slot : array [0..SNOOP_ENTRIES-1] of Message;
+  end;
+
   Holder : enum { HolderNone, HolderShared, HolderOwner };
   Phase : enum { Snooping, AwaitCompAck };
   Transaction : record
@@ -97,6 +147,8 @@ var
   cache : array [Node] of array [Line] of CacheLine;
   fill : array [Node] of FillBuffer;
   writeback : array [Node] of WriteBack;
+  write : array [Node] of Write;
+  snoop_queue : array [Node] of SnoopQueue;
 
   directory : array [Line] of array [Node] of Holder;
   transaction : array [Line] of Transaction;
@@ -193,6 +245,54 @@ begin
        & fill[n].line = l;
 end;
 
+function Held(n : Node; l : Line) : boolean;
+begin
+  return write[n].valid & write[n].held & write[n].line = l;
+end;
+
+function Owned(n : Node; l : Line) : boolean;
+begin
+  return cache[n][l].state = Exclusive | cache[n][l].state = Modified;
+end;
+
+function OpenHolds() : 0..NODE_COUNT;
+var count : 0..NODE_COUNT;
+begin
+  count := 0;
+  for m : Node do
+    if write[m].valid & write[m].held then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+-- A node keeps at most SNOOP_ENTRIES - 1 holds open, so a snoop to a line
+-- without a hold always finds an entry. With one write per node this
+-- allows a hold at two entries and none at one.
+function HoldAllowed(n : Node) : boolean;
+begin
+  return !RULE_HOLD_LIMIT | SNOOP_ENTRIES > 1;
+end;
+
+procedure OpenWindow(n : Node);
+begin
+  write[n].window := true;
+  write[n].count := HOLD_TICKS;
+  if write[n].kind = Atomic then
+    write[n].held := RULE_ATOMIC_HOLD & HoldAllowed(n);
+  else
+    write[n].held := RULE_INSTALL_HOLD & HoldAllowed(n);
+  end;
+end;
+
+procedure CloseWindow(n : Node);
+begin
+  write[n].window := false;
+  write[n].held := false;
+  undefine write[n].count;
+end;
+
 procedure Invalidate(n : Node; l : Line);
 begin
   cache[n][l].state := Invalid;
@@ -220,6 +320,7 @@ function CanEvict(n : Node; l : Line) : boolean;
 begin
   return cache[n][l].state != Invalid
        & !UpgradePinned(n, l)
+       & !(RULE_HELD_NOT_VICTIM & Held(n, l))
        & (cache[n][l].state != Modified | !writeback[n].busy);
 end;
 
@@ -248,9 +349,21 @@ begin
     endswitch;
     cache[n][l].data := fill[n].data;
   end;
+
+  -- A write's own ownership fill opens its window.
+  if fill[n].opcode != GetS & write[n].valid & write[n].line = l
+     & !write[n].window then
+    OpenWindow(n);
+  end;
+
   Send(ack[n], ACK_DEPTH, CompAck, l);
   undefine fill[n];
   fill[n].state := FillIdle;
+end;
+
+function OtherWriter(n : Node) : boolean;
+begin
+  return exists m : Node do m != n & write[m].valid end;
 end;
 
 ruleset n : Node; l : Line do
@@ -264,8 +377,37 @@ ruleset n : Node; l : Line do
     StartFill(n, l, GetS);
   end;
 
-  rule "store miss"
-    (cache[n][l].state = Invalid | cache[n][l].state = Shared)
+  -- A write with an older load of the other line cannot perform before
+  -- that load does.
+  ruleset kind : WriteKind; after : Line; dependent : boolean do
+    rule "write issues"
+      !write[n].valid
+      & (kind = Atomic) = ATOMIC_WRITES
+      & dependent = DEPENDENT_WRITES
+      & (dependent | after = l)
+      & !(dependent & after = l)
+      & !(LONE_WRITER & OtherWriter(n))
+    ==>
+    begin
+      write[n].valid := true;
+      write[n].kind := kind;
+      write[n].line := l;
+      write[n].waiting := dependent;
+      if dependent then
+        write[n].after := after;
+      end;
+      CloseWindow(n);
+
+      -- An LR, SC or AMO that finds its line owned opens its window here.
+      if kind = Atomic & Owned(n, l) then
+        OpenWindow(n);
+      end;
+    end;
+  end;
+
+  rule "ownership miss"
+    write[n].valid & write[n].line = l
+    & !Owned(n, l)
     & fill[n].state = FillIdle
     & (!RULE_NO_GET_IN_WRITEBACK | !WritebackHolds(n, l))
   ==>
@@ -277,19 +419,33 @@ ruleset n : Node; l : Line do
     end;
   end;
 
+  rule "older load performs"
+    write[n].valid & write[n].waiting & write[n].after = l
+    & cache[n][l].state != Invalid
+  ==>
+  begin
+    write[n].waiting := false;
+    undefine write[n].after;
+  end;
+
+  -- Writing the value the line already has could hide nothing, so the
+  -- write always changes it.
   ruleset v : Value do
-    rule "store"
-      cache[n][l].state = Exclusive | cache[n][l].state = Modified
+    rule "write performs"
+      write[n].valid & write[n].line = l & !write[n].waiting
+      & Owned(n, l) & v != latest[l]
     ==>
     begin
       cache[n][l].state := Modified;
       cache[n][l].data := v;
       latest[l] := v;
+      undefine write[n];
+      write[n].valid := false;
     end;
   end;
 
   rule "evict"
-    CanEvict(n, l)
+    ANY_EVICTION & CanEvict(n, l)
   ==>
   begin
     Evict(n, l);
@@ -327,6 +483,19 @@ ruleset n : Node; l : Line do
 end;
 
 ruleset n : Node do
+
+  -- The RTL counter counts cycles. Here it may run down at any step, which
+  -- covers every expiry time.
+  rule "hold counter"
+    write[n].valid & write[n].window & RULE_HOLD_COUNTER & !LONE_WRITER
+  ==>
+  begin
+    if write[n].count > 1 then
+      write[n].count := write[n].count - 1;
+    else
+      CloseWindow(n);
+    end;
+  end;
 
   rule "take response"
     response[n].count > 0
@@ -373,48 +542,76 @@ ruleset n : Node do
     endswitch;
   end;
 
+  -- The snoop channel feeds the snoop queue while it has a free entry.
   rule "take snoop"
     snoop[n].count > 0
+    & snoop_queue[n].count < SNOOP_ENTRIES
   ==>
-  var message : Message;
-      l : Line;
   begin
-    message := snoop[n].slot[0];
-    l := message.line;
-    Pop(snoop[n]);
-
-    if message.opcode != SnpShared & message.opcode != SnpUnique then
+    if snoop[n].slot[0].opcode != SnpShared
+       & snoop[n].slot[0].opcode != SnpUnique then
       error "unexpected opcode on the snoop channel";
     end;
-    if fill[n].state = FillReady & fill[n].line = l
-       & fill[n].answer = Data then
-      error "snoop met a fill that is waiting to install";
-    end;
+    snoop_queue[n].slot[snoop_queue[n].count] := snoop[n].slot[0];
+    snoop_queue[n].count := snoop_queue[n].count + 1;
+    Pop(snoop[n]);
+  end;
 
-    if cache[n][l].state != Invalid then
-      if cache[n][l].state = Modified then
-        SendData(ack[n], ACK_DEPTH, SnoopAckData, l, cache[n][l].data);
+  -- Any entry whose line has no hold may be answered, unless an older
+  -- entry has the same line. Answers to different lines therefore leave
+  -- out of arrival order.
+  ruleset i : 0..SNOOP_ENTRIES-1 do
+    rule "answer snoop"
+      i < snoop_queue[n].count
+      & !Held(n, snoop_queue[n].slot[i].line)
+      & (RULE_SNOOP_PASSES | i = 0)
+      & (!RULE_LINE_ORDER
+         | !exists j : 0..SNOOP_ENTRIES-1 do
+              j < i & snoop_queue[n].slot[j].line = snoop_queue[n].slot[i].line
+            end)
+    ==>
+    var message : Message;
+        l : Line;
+    begin
+      message := snoop_queue[n].slot[i];
+      l := message.line;
+      for j : 0..SNOOP_ENTRIES-2 do
+        if j >= i & j + 1 < snoop_queue[n].count then
+          snoop_queue[n].slot[j] := snoop_queue[n].slot[j + 1];
+        end;
+      end;
+      snoop_queue[n].count := snoop_queue[n].count - 1;
+      undefine snoop_queue[n].slot[snoop_queue[n].count];
+
+      if fill[n].state = FillReady & fill[n].line = l
+         & fill[n].answer = Data then
+        error "snoop met a fill that is waiting to install";
+      end;
+
+      if cache[n][l].state != Invalid then
+        if cache[n][l].state = Modified then
+          SendData(ack[n], ACK_DEPTH, SnoopAckData, l, cache[n][l].data);
+        else
+          Send(ack[n], ACK_DEPTH, SnoopAck, l);
+        end;
+        if message.opcode = SnpShared then
+          cache[n][l].state := Shared;
+        else
+          Invalidate(n, l);
+        end;
+
+      elsif WritebackHolds(n, l) & !writeback[n].answered
+            & RULE_WRITEBACK_ANSWERS then
+        SendData(ack[n], ACK_DEPTH, SnoopAckData, l, writeback[n].data);
+        writeback[n].answered := true;
+
       else
         Send(ack[n], ACK_DEPTH, SnoopAck, l);
       end;
-      if message.opcode = SnpShared then
-        cache[n][l].state := Shared;
-      else
-        Invalidate(n, l);
-      end;
-
-    elsif WritebackHolds(n, l) & !writeback[n].answered
-          & RULE_WRITEBACK_ANSWERS then
-      SendData(ack[n], ACK_DEPTH, SnoopAckData, l, writeback[n].data);
-      writeback[n].answered := true;
-
-    else
-      Send(ack[n], ACK_DEPTH, SnoopAck, l);
     end;
   end;
 
 end;
-
 
 -- home side
 
@@ -463,6 +660,23 @@ begin
   end;
 end;
 
+-- A snoop goes straight into a free queue entry when none waits ahead of
+-- it in the channel. The node accepts snoops whenever it has an entry, so
+-- this only leaves out steps that commute with every other.
+procedure SendSnoop(m : Node; opcode : Opcode; l : Line);
+var message : Message;
+begin
+  undefine message;
+  message.opcode := opcode;
+  message.line := l;
+  if snoop[m].count = 0 & snoop_queue[m].count < SNOOP_ENTRIES then
+    snoop_queue[m].slot[snoop_queue[m].count] := message;
+    snoop_queue[m].count := snoop_queue[m].count + 1;
+  else
+    Push(snoop[m], SNOOP_DEPTH, message);
+  end;
+end;
+
 function Awaiting(l : Line) : boolean;
 begin
   return exists m : Node do transaction[l].awaiting[m] end;
@@ -493,11 +707,11 @@ begin
       t.awaiting[m] := false;
       if m != r then
         if opcode = GetS & directory[l][m] = HolderOwner then
-          Send(snoop[m], SNOOP_DEPTH, SnpShared, l);
+          SendSnoop(m, SnpShared, l);
           t.awaiting[m] := true;
           snooped := true;
         elsif opcode != GetS & directory[l][m] != HolderNone then
-          Send(snoop[m], SNOOP_DEPTH, SnpUnique, l);
+          SendSnoop(m, SnpUnique, l);
           t.awaiting[m] := true;
           snooped := true;
         end;
@@ -588,7 +802,8 @@ ruleset n : Node do
           if !t.active | t.phase != Snooping | !t.awaiting[n] then
             error "snoop answer without a snoop";
           end;
-          if message.opcode = SnoopAckData then
+          if message.opcode = SnoopAckData
+             & (RULE_DROPPED_KEEPS_DATA | !t.dropped) then
             memory[l] := message.data;
           end;
           SnoopAnswered(l, n);
@@ -634,6 +849,8 @@ ruleset n : Node do
     Discard(response[n]);
     Discard(snoop[n]);
     Discard(ack[n]);
+    snoop_queue[n].count := 0;
+    undefine snoop_queue[n].slot;
     for l : Line do
       Invalidate(n, l);
     end;
@@ -641,6 +858,8 @@ ruleset n : Node do
     fill[n].state := FillIdle;
     undefine writeback[n];
     writeback[n].busy := false;
+    undefine write[n];
+    write[n].valid := false;
 
     for l : Line do
       directory[l][n] := HolderNone;
@@ -653,7 +872,7 @@ ruleset n : Node do
             else
               t.dropped := true;
             end;
-          elsif t.phase = Snooping & t.awaiting[n] then
+          elsif t.phase = Snooping & t.awaiting[n] & RULE_RESET_ANSWERS then
             t.awaiting[n] := false;
             if !Awaiting(l) then
               Respond(l);
@@ -683,6 +902,10 @@ ruleset budget : 0..RESET_BUDGET do
       fill[n].state := FillIdle;
       undefine writeback[n];
       writeback[n].busy := false;
+      undefine write[n];
+      write[n].valid := false;
+      snoop_queue[n].count := 0;
+      undefine snoop_queue[n].slot;
     end;
 
     for l : Line do
@@ -737,6 +960,14 @@ invariant "clean home copy when nobody owns the line"
     -> memory[l] = latest[l]
   end;
 
+-- A write that has its line in E or M keeps it until it performs or its
+-- counter expires. This is the safety form of the progress bound: every
+-- ownership a write fetches gives it one window.
+invariant "a write keeps its line through its window"
+  forall n : Node do
+    (write[n].valid & write[n].window) -> Owned(n, write[n].line)
+  end;
+
 -- order
 
 invariant "a line in a fill is not held by another node in M or E"
@@ -754,6 +985,10 @@ ruleset n : Node do
   liveness "request channel drains" request[n].count = 0;
   liveness "response channel drains" response[n].count = 0;
   liveness "snoop channel drains" snoop[n].count = 0;
+  liveness "snoop queue drains" snoop_queue[n].count = 0;
+  liveness "write performs or its window ends"
+    !write[n].valid | !write[n].window;
+  liveness "write performs" !write[n].valid;
   liveness "acknowledge channel drains" ack[n].count = 0;
 end;
 

@@ -6,6 +6,13 @@ const
   BANK_COUNT : 1;
   FILL_COUNT : 2;
 
+  -- cycles a hold lasts before its counter expires
+  HOLD_CYCLES : 8;
+
+  -- true offers a snoop to a line outside the model in every cycle that
+  -- the environment chooses, up to every cycle
+  SNOOP_STORM : false;
+
   -- design rules; each is true here and is switched off one at a time by
   -- the rule-removal runs
   RULE_REFUSE_QUEUED : true;
@@ -13,6 +20,8 @@ const
   RULE_TAG_BUBBLE : true;
   RULE_INSTALL_SET_BUSY : true;
   RULE_QUEUE_ROOM : true;
+  RULE_HELD_FIRST : true;
+  RULE_HELD_NOT_VICTIM : true;
 
   -- the progress properties; the largest run leaves them out to stay
   -- within its time
@@ -32,6 +41,7 @@ type
   Word : array [Byte] of boolean;
   Mask : array [Byte] of boolean;
   LineData : array [Bank] of Word;
+  BankFlags : array [Bank] of boolean;
 
   Mesi : enum { Invalid, Shared, Exclusive, Modified };
   Holder : enum { HolderNone, HolderShared, HolderOwner };
@@ -39,7 +49,8 @@ type
   Request : enum { GetS, GetM, Upgrade };
   Answer : enum { AnswerData, AnswerUpgradeAck };
 
-  OpKind : enum { OpInstall, OpVictim, OpSnoop, OpDrain };
+  -- OpOther is a snoop to a line that the model does not track
+  OpKind : enum { OpInstall, OpVictim, OpSnoop, OpDrain, OpOther };
   Op : record
     valid : boolean;
     kind : OpKind;
@@ -129,6 +140,11 @@ var
   snoop_open : boolean;
   snoop_line : Line;
   listed : array [Line] of Holder;
+
+  -- install-to-write hold of the drain whose fill installed its line
+  hold_open : boolean;
+  hold_line : Line;
+  hold_count : 0..HOLD_CYCLES;
   memory : array [Line] of LineData;
 
 
@@ -184,7 +200,7 @@ end;
 function InFlight(l : Line) : boolean;
 begin
   return exists s : 1..4 do
-           stage[s].valid
+           stage[s].valid & stage[s].kind != OpOther
            & (stage[s].line = l | (stage[s].evicts & stage[s].victim_line = l))
          end;
 end;
@@ -212,6 +228,11 @@ begin
            & ((stage[s].kind = OpInstall & fill[stage[s].fill].answer = AnswerData)
               | stage[s].kind = OpVictim)
          end;
+end;
+
+function Held(l : Line) : boolean;
+begin
+  return hold_open & hold_line = l;
 end;
 
 function LineBusy(l : Line) : boolean;
@@ -278,7 +299,7 @@ begin
         queue[b].word[y] := false;
       end;
       for s : 1..3 do
-        if stage[s].valid & stage[s].line = l then
+        if stage[s].valid & stage[s].kind != OpOther & stage[s].line = l then
           if stage[s].kind = OpDrain & stage[s].has_word then
             stage[s].word[y] := false;
           end;
@@ -293,13 +314,52 @@ begin
 end;
 
 
+-- P0 drain select. A refused drain pushes the queued write or parked read
+-- of its line.
+procedure SelectDrain(var issue : Op; var push_queue : BankFlags;
+                      var push_park : BankFlags);
+var l : Line;
+    b : Bank;
+begin
+  if !issue.valid & combine.valid & !combine.issued
+     & !FillFor(combine.line) & !InWriteback(combine.line) then
+    l := combine.line;
+    b := combine.bank;
+    if LineBusy(l) then
+      for k : Bank do
+        push_queue[k] := push_queue[k] | (queue[k].valid & queue[k].line = l);
+        push_park[k] := push_park[k] | (park[k].valid & park[k].line = l);
+      end;
+
+    -- One partial read per bank between P1 and its read slot, because a
+    -- second one that lost the bank would have nowhere to park.
+    elsif !FullMask(combine.mask)
+          & (park[b].valid
+             | (stage[1].valid & stage[1].kind = OpDrain
+                & stage[1].bank = b & !FullMask(stage[1].mask))) then
+      push_park[b] := push_park[b] | park[b].valid;
+    else
+      issue.valid := true;
+      issue.kind := OpDrain;
+      issue.line := l;
+      issue.evicts := false;
+      issue.bank := b;
+      issue.mask := combine.mask;
+      issue.has_word := false;
+      issue.parked := false;
+      combine.issued := true;
+    end;
+  end;
+end;
+
+
 -- one clock cycle
 
 procedure Clock(load_valid : boolean; load_line : Line; load_bank : Bank;
-                victim : Way);
+                victim : Way; other_snoop : boolean);
 var issue : Op;
-    push_queue : array [Bank] of boolean;
-    push_park : array [Bank] of boolean;
+    push_queue : BankFlags;
+    push_park : BankFlags;
     p4_insert : array [Bank] of boolean;
     p1_read : array [Bank] of boolean;
     taken : array [Bank] of boolean;
@@ -337,6 +397,13 @@ begin
 
   if !(RULE_TAG_BUBBLE & stage[3].valid & stage[3].kind = OpInstall) then
 
+    -- A ready held drain goes first. Its line's snoop waits outside the
+    -- pipe anyway, and snoops to other lines could otherwise take P0 in
+    -- every cycle until the hold expires.
+    if RULE_HELD_FIRST & combine.valid & Held(combine.line) then
+      SelectDrain(issue, push_queue, push_park);
+    end;
+
     -- install
     for f : Fill do
       if !issue.valid & fill[f].state = FillReady then
@@ -369,7 +436,9 @@ begin
             end;
           end;
 
-          if state[way] != Invalid & Pinned(pipe_tag[way]) then
+          if state[way] != Invalid
+             & (Pinned(pipe_tag[way])
+                | (RULE_HELD_NOT_VICTIM & Held(pipe_tag[way]))) then
             -- waits outside the pipe for another victim
           elsif state[way] != Invalid & LineBusy(pipe_tag[way]) then
             for k : Bank do
@@ -404,8 +473,8 @@ begin
       end;
     end;
 
-    -- snoop
-    if !issue.valid & snoop_in.valid & room then
+    -- snoop; one to a held line waits outside the pipe
+    if !issue.valid & snoop_in.valid & room & !Held(snoop_in.line) then
       l := snoop_in.line;
       if LineBusy(l) then
         for k : Bank do
@@ -423,36 +492,15 @@ begin
       end;
     end;
 
-    -- drain
-    if !issue.valid & combine.valid & !combine.issued
-       & !FillFor(combine.line) & !InWriteback(combine.line) then
-      l := combine.line;
-      b := combine.bank;
-      if LineBusy(l) then
-        for k : Bank do
-          push_queue[k] := push_queue[k] | (queue[k].valid & queue[k].line = l);
-          push_park[k] := push_park[k] | (park[k].valid & park[k].line = l);
-        end;
-
-      -- One partial read per bank between P1 and its read slot, because a
-      -- second one that lost the bank would have nowhere to park.
-      elsif !FullMask(combine.mask)
-            & (park[b].valid
-               | (stage[1].valid & stage[1].kind = OpDrain
-                  & stage[1].bank = b & !FullMask(stage[1].mask))) then
-        push_park[b] := push_park[b] | park[b].valid;
-      else
-        issue.valid := true;
-        issue.kind := OpDrain;
-        issue.line := l;
-        issue.evicts := false;
-        issue.bank := b;
-        issue.mask := combine.mask;
-        issue.has_word := false;
-        issue.parked := false;
-        combine.issued := true;
-      end;
+    -- snoop to a line outside the model, answered with SnoopAck
+    if !issue.valid & other_snoop & room then
+      issue.valid := true;
+      issue.kind := OpOther;
+      issue.evicts := false;
     end;
+
+    -- drain
+    SelectDrain(issue, push_queue, push_park);
 
   end;
 
@@ -492,7 +540,7 @@ begin
               p1_read[op.bank] := true;
             end;
           end;
-        case OpInstall:
+        case OpInstall, OpOther:
       endswitch;
     end;
   end;
@@ -644,6 +692,12 @@ begin
             load_tag[op.way] := op.line;
             cache_data[op.way] := fill[op.fill].data;
           end;
+          if fill[op.fill].request != GetS & combine.valid
+             & combine.line = op.line then
+            hold_open := true;
+            hold_line := op.line;
+            hold_count := HOLD_CYCLES;
+          end;
           undefine fill[op.fill];
           fill[op.fill].state := FillIdle;
 
@@ -679,10 +733,17 @@ begin
           snoop_open := false;
           undefine snoop_line;
 
+        case OpOther:
+
         case OpDrain:
           if op.hit & (op.hit_state = Exclusive | op.hit_state = Modified) then
             state[op.way] := Modified;
             Perform(op.line, op.bank, op.mask);
+            if Held(op.line) then
+              hold_open := false;
+              undefine hold_line;
+              undefine hold_count;
+            end;
             if op.has_word then
               if queue[op.bank].valid then
                 error "bank write queue overflow";
@@ -735,6 +796,15 @@ begin
     end;
   end;
 
+  -- The drain needs nothing but P0 once its line is installed, so in this
+  -- model a hold that runs out is a starved drain.
+  if hold_open then
+    if hold_count <= 1 then
+      error "hold expired before its write performed";
+    end;
+    hold_count := hold_count - 1;
+  end;
+
   -- advance
 
   stage[4] := stage[3];
@@ -746,20 +816,24 @@ end;
 
 -- clock, with or without a load reaching its bank in stage 1
 
-ruleset victim : Way do
+ruleset victim : Way; other_snoop : boolean do
   rule "clock"
+    SNOOP_STORM | !other_snoop
+  ==>
   var l : Line;
   begin
     for m : Line do
       l := m;
     end;
-    Clock(false, l, 0, victim);
+    Clock(false, l, 0, victim, other_snoop);
   end;
 
   ruleset l : Line; b : Bank do
     rule "clock with load"
+      SNOOP_STORM | !other_snoop
+    ==>
     begin
-      Clock(true, l, b, victim);
+      Clock(true, l, b, victim, other_snoop);
     end;
   end;
 end;
@@ -868,6 +942,9 @@ begin
   snoop_in.valid := false;
   snoop_open := false;
   undefine snoop_line;
+  hold_open := false;
+  undefine hold_line;
+  undefine hold_count;
   for l : Line do
     listed[l] := HolderNone;
     for k : Bank do
@@ -907,6 +984,13 @@ invariant "the L2 lists every copy"
     & ((state[w] = Modified | state[w] = Exclusive)
        -> listed[pipe_tag[w]] = HolderOwner)
   end;
+
+invariant "a held line stays owned until its write performs"
+  hold_open
+  -> exists w : Way do
+       (state[w] = Exclusive | state[w] = Modified)
+       & pipe_tag[w] = hold_line
+     end;
 
 -- data
 

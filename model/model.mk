@@ -5,17 +5,29 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -std=c11 -O2 -mcx16
 MODEL_LIBS := -lpthread
 MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 2
 MODEL_BUILD := build/model
 MODEL_CASES := $(wildcard dv/tests/cases/protocol/*.txt)
 
 # Each run is a model source and the constants that set its size.
-MODEL_RUNS := coherence coherence_two_ways line_pipe line_pipe_one_way \
-              line_pipe_three_ways
+MODEL_RUNS := coherence coherence_holds coherence_atomics coherence_lone_hold \
+              coherence_resets line_pipe line_pipe_one_way line_pipe_three_ways \
+              line_pipe_storm
 
 coherence_SOURCE := model/coherence.m
-coherence_CONSTANTS :=
-coherence_two_ways_SOURCE := model/coherence.m
-coherence_two_ways_CONSTANTS := WAY_COUNT=2
+coherence_CONSTANTS := ANY_EVICTION=false
+coherence_holds_SOURCE := model/coherence.m
+coherence_holds_CONSTANTS := DEPENDENT_WRITES=true ANY_EVICTION=false \
+                             RESET_BUDGET=0
+coherence_atomics_SOURCE := model/coherence.m
+coherence_atomics_CONSTANTS := ATOMIC_WRITES=true DEPENDENT_WRITES=true \
+                               ANY_EVICTION=false RESET_BUDGET=0
+coherence_lone_hold_SOURCE := model/coherence.m
+coherence_lone_hold_CONSTANTS := WAY_COUNT=2 LONE_WRITER=true \
+                                 DEPENDENT_WRITES=true ANY_EVICTION=false
+coherence_resets_SOURCE := model/coherence.m
+coherence_resets_CONSTANTS := WAY_COUNT=2 DEPENDENT_WRITES=true \
+                              ANY_EVICTION=false
 line_pipe_SOURCE := model/line_pipe.m
 line_pipe_CONSTANTS :=
 line_pipe_one_way_SOURCE := model/line_pipe.m
@@ -23,6 +35,8 @@ line_pipe_one_way_CONSTANTS := WAY_COUNT=1
 line_pipe_three_ways_SOURCE := model/line_pipe.m
 line_pipe_three_ways_CONSTANTS := WAY_COUNT=3 LINE_COUNT=3 FILL_COUNT=1 \
                                 CHECK_PROGRESS=false
+line_pipe_storm_SOURCE := model/line_pipe.m
+line_pipe_storm_CONSTANTS := SNOOP_STORM=true CHECK_PROGRESS=false
 
 # Shell helper: copy a model and set constants given as NAME=VALUE. A name
 # the model does not define is an error, so a renamed constant cannot turn
@@ -50,7 +64,7 @@ $(MODEL_BUILD)/$(1).pass: $$($(1)_SOURCE) model/model.mk
 	@mkdir -p $(MODEL_BUILD)
 	@rm -f $$@
 	@$$(MODEL_EDIT); model_edit $$< $(MODEL_BUILD)/$(1).m $$($(1)_CONSTANTS)
-	$(RUMUR) --quiet --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	$(RUMUR) --quiet --threads $(MODEL_THREADS) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c $(MODEL_LIBS)
 	@status=0; \
 	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$$$?; \

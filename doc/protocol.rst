@@ -285,9 +285,9 @@ Model checks
 
 Two Murphi models are run by ``make model`` with rumur, at several sizes.
 Each run must finish with no error within five minutes. The message model
-checks the rules above between two nodes and the L2. The line-pipe model
-checks one node's data cache cycle by cycle, against loads in stage 2 and
-snoops.
+checks the rules above between two nodes and the L2, with the holds, the snoop
+queue and resets. The line-pipe model checks one node's data cache cycle by
+cycle, against loads in stage 2 and snoops.
 
 To show that the checks can fail, and that each rule is needed, every rule
 the models depend on has a switch. ``make model`` also turns each switch off
@@ -303,15 +303,32 @@ Message model
 ~~~~~~~~~~~~~
 
 ``model/coherence.m`` has two nodes and the L2 home, two lines, two data
-values, one fill buffer and one write-back entry per node. Each channel is a
-FIFO per node, deep enough for everything a node can have in flight (request
-2, response 2, snoop 2, acknowledge 3), and a message that overflows it is an
-error. Any node may load, store, evict or miss on any line at any time. The
-cache holds one line, so an install may have to evict the other one first, or
-wait while its dirty victim has no free write-back entry. A second run
-(``coherence_two_ways``) lets each node hold both lines. Every run starts
-twice, once without reset and once with one reset of either node allowed at
-any point. The reset is one atomic step.
+values, one fill buffer, one write-back entry and one outstanding write per
+node. Each channel is a FIFO per node, deep enough for everything a node can
+have in flight (request 2, response 2, snoop 2, acknowledge 3), and a message
+that overflows it is an error. Any node may load or miss on any line at any
+time. The cache holds one line, so an install may have to evict the other
+one first, or wait while its dirty victim has no free write-back entry.
+Every run starts twice, once without reset and once with one reset of either
+node allowed at any point, unless its size says otherwise. The reset is one
+atomic step.
+
+A node's write stands for a drain, or for an LR/SC pair or AMO. It asks for
+ownership with GetM or Upgrade when the line is not in E or M, and it
+performs by writing a new value into the line in E or M. In the hold runs a
+write also waits for an older load of the other line, which is how a held
+write comes to wait behind a request for a line that the other node holds.
+The write's window opens when the fill it asked for installs, or, for an
+atomic, when it finds its line already in E or M. The window closes when the
+write performs or its counter expires. A hold is the window seen by snoops:
+while it is open a snoop to the line parks in its snoop-queue entry.
+
+Snoops enter a queue of two entries per node. An entry is answered when its
+line has no hold and no older entry has the same line, so snoops to other
+lines pass a parked one and answers to different lines leave in any order.
+The L2 matches each answer to its transaction by line. The hold counter
+counts cycles in the RTL. Here it may expire at any step, which covers every
+expiry time, so a counter of one step is enough.
 
 Every message a node or the L2 does not expect in its state is an explicit
 error, as is a full channel. The checks are:
@@ -324,27 +341,66 @@ error, as is a full channel. The checks are:
    * - Ownership
      - At most one node holds a line in M or E, and then no other node holds
        it at all. The directory lists every copy, and every M or E copy as
-       owner.
+       owner. A write keeps its line in E or M while its window is open, which
+       is the form of the progress bound that a model without time can check:
+       every ownership a write fetches gives it one window.
    * - Data
-     - Every readable copy in every node equals the last value stored to the
+     - Every readable copy in every node equals the last value written to the
        line. Every fill that carries data carries that value. When no
        transaction is open and no node holds the line dirty, the L2 copy
        equals it. A reset that loses dirty data rolls the expected value back
        to the L2 copy.
    * - Order
      - A fill that holds data never coexists with an M or E copy in another
-       node. Because every readable copy equals the last store, same-line
+       node. Because every readable copy equals the last write, same-line
        accesses cannot be seen out of order.
    * - Deadlock
      - rumur's deadlock check (no state without a move that changes it), and
-       for every fill buffer, write-back entry, request, response, snoop and
-       acknowledge channel and L2 transaction, a liveness property that from
-       every reachable state it can still become idle or empty.
+       for every fill buffer, write-back entry, write, window, request,
+       response, snoop and acknowledge channel, snoop queue and L2
+       transaction, a liveness property that from every reachable state it
+       can still become idle or empty. For a write this means it can still
+       perform, and its window can still close.
 
 The liveness properties hold trivially in states before the one allowed
 reset, because the reset clears everything. The runs that start without reset
 cover those states properly. Note also that "can still become idle" allows the
 nodes to stop issuing, so starvation under endless traffic is not checked.
+
+The runs differ in what they allow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Writes
+     - Cache
+     - Resets
+   * - coherence
+     - drains that wait for nothing
+     - 1 line, evictions only by installs
+     - 0 or 1
+   * - coherence_holds
+     - drains that wait for an older load of the other line
+     - 1 line, evictions only by installs
+     - none
+   * - coherence_atomics
+     - as coherence_holds, but LR/SC or AMO
+     - 1 line, evictions only by installs
+     - none
+   * - coherence_resets
+     - as coherence_holds
+     - 2 lines, no evictions
+     - 0 or 1
+   * - coherence_lone_hold
+     - as coherence_holds, but one node at a time has a write, and counters
+       never expire
+     - 2 lines, no evictions
+     - 0 or 1
+
+The lone-hold run checks that a hold that no other hold waits on never needs
+its counter to make progress. The counter is only there for holds that wait
+on each other, or on an install whose only way is held.
 
 Line-pipe model
 ~~~~~~~~~~~~~~~
@@ -360,6 +416,16 @@ sends a snoop (SnpShared to an owner, SnpUnique to any holder, one at a time,
 never for a line whose fill holds data) or answers a fill or a PutM as the
 message model does. In each cycle a load may reach any bank in stage 1.
 
+When the install of a fill that the committed store asked for reaches P4,
+the install-to-write hold opens on its line with a counter of HOLD_CYCLES (8
+in the model). The L2's snoop to that line then waits outside the line pipe
+until the drain passes P4 under E or M. The drain needs nothing but P0 at
+that point, so the model treats a counter that runs out as an error, which
+makes every run check that a ready held drain performs within the bound. The
+storm run (``line_pipe_storm``) also offers a snoop to a line outside the
+model in any cycle, every cycle included. Such a snoop takes P0 and goes down
+the pipe like any other, and is answered with SnoopAck.
+
 Data are not values. Every copy of a byte carries one bit, set while it holds
 the last store to that byte, and a store that passes P4 clears the bit of
 every other copy. This checks the same thing as values would, at a fraction of
@@ -368,13 +434,15 @@ the states.
 The model keeps only the stalls and bypasses the architecture gives, plus the
 decisions and fixes listed below.
 
-* P0 takes a fill install first, then a snoop, then a drain. It refuses an op
+* P0 takes a held drain that is ready first, then a fill install, then a
+  snoop, then a drain. A snoop to a held line is not offered. P0 refuses an op
   whose line, or whose victim line, matches an op in P1 to P4, a word in a
   bank write queue or a parked read, and a refused op pushes that queue or
   read slot ahead of loads.
 * P0 leaves P1 empty in the cycle before an install reaches P4.
 * The victim is an invalid way if there is one, otherwise any way whose line
-  has no Upgrade in flight. A dirty victim is read into the write-back buffer
+  has no Upgrade in flight and no hold. A dirty victim is read into the
+  write-back buffer
   by a victim read op first. An install that finds every way pinned waits
   outside the pipe.
 * Bank priority, highest first: a whole-line access (snoop or victim read in
@@ -419,7 +487,8 @@ we fixed both. They are the last two rows of the counterexample table below.
    * - Check
      - How
    * - Ownership
-     - A line sits in one way at most. The tag copies agree for every valid
+     - A line sits in one way at most. A held line stays in E or M until its
+       drain performs. The tag copies agree for every valid
        way. Every queued write and parked read belongs to a line the cache
        holds in M (a parked read also in E, before its drain's P4). A queued
        write lands only on such a line. An install never overwrites an M
@@ -438,18 +507,63 @@ we fixed both. They are the last two rows of the counterexample table below.
        word). A partial read never loses its bank with its read slot busy,
        and a drain's parked read is still there at its P4.
    * - Deadlock
-     - Liveness properties: the committed store drains, every snoop is
+     - A hold never runs out, so a ready held drain passes P4 within
+       HOLD_CYCLES cycles of its install. Liveness properties: the committed
+       store drains, every snoop is
        answered, every fill buffer, write-back entry, write queue and read
        slot frees.
 
 Results
+
+Decisions on the holds, the snoop queue and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The architecture leaves these points open. We settled them in the models, and
+the RTL and the L2 model of the testbench must keep them:
+
+#. The install-to-write hold opens when the install of a GetM or Upgrade
+   answer (Data in M or UpgradeAck) reaches P4 while the drain, SC or AMO that
+   sent it still waits to write. A GetS answer granted E opens no
+   install-to-write hold.
+#. The atomic hold window opens when an LR, SC or AMO has its line in E or M,
+   either at the install of its own fill or at once when it finds the line
+   already there.
+#. A hold ends when its op performs (passes P4 under E or M) or its counter
+   expires, whichever comes first. An op whose hold expired keeps waiting,
+   and asks for its line again if a snoop took it. Its next install opens a
+   new hold.
+#. A snoop to a held line parks in its snoop-queue entry and is answered,
+   from the line's state at that time, once the hold ends. A parked snoop
+   never enters the line pipe.
+#. Any snoop-queue entry whose line has no hold may go down the line pipe,
+   unless an older entry has the same line. Answers to different lines may
+   leave in any order, so the L2 matches every answer to its transaction by
+   snoop id, never by arrival order.
+#. A node keeps at most one hold less than it has snoop-queue entries. With
+   one entry it opens no hold at all.
+#. A held line is never a victim, neither for an install nor for any other
+   eviction, until its hold ends. An install whose only victims are pinned or
+   held waits outside the line pipe, and only the hold counter frees it.
+#. At P0 a held op that is ready goes ahead of installs and snoops. HOLD_CYCLES
+   must be larger than the longest P0 wait of a ready held op, which the
+   line-pipe model bounds at 8 cycles (``line_pipe_storm``).
+#. The L2 treats every snoop outstanding at a node that resets as answered
+   with SnoopAck and no data, whether it sat in the snoop channel, in a queue
+   entry or parked.
+#. A transaction whose requester resets stays open, and its line busy, until
+   every snoop it sent has been answered. SnoopAckData that arrives for it is
+   written into the L2 copy, and then the line closes without a response.
+
+Results
 ~~~~~~~
 
-Measured with ``make model`` on an eight-thread machine, where the state
-search of the runs took 64 s, 85 s, 6 s, 3 s and 100 s in the order below,
-plus the liveness proofs. The whole target, rule-removal runs included, took
-about twelve minutes. With fewer threads the three-way run may pass its five
-minutes and fail.
+The figures below come from separate runs of each model at the sizes in
+``model/model.mk`` (``make model``), two threads each, on a shared
+eight-core machine under heavy load from other jobs. The whole target was
+not timed end to end. Times include the liveness proofs. On a quieter machine
+every run is well inside its five minutes, but ``coherence`` and
+``line_pipe_three_ways`` leave little margin on a loaded one, and
+``MODEL_THREADS`` can be raised for them.
 
 .. list-table::
    :header-rows: 1
@@ -458,26 +572,52 @@ minutes and fail.
      - Size
      - Result
      - States
+     - Time
    * - coherence
-     - 2 nodes, 2 lines, cache of 1 line per node, 0 or 1 reset
+     - 2 nodes, 2 lines, cache of 1 line per node, drains, 0 or 1 reset
      - no error
-     - 719,825
-   * - coherence_two_ways
-     - as above, cache of 2 lines per node
+     - 845,983
+     - 222 s
+   * - coherence_holds
+     - as above, drains behind an older load, no reset
      - no error
-     - 1,109,277
+     - 447,098
+     - 62 s
+   * - coherence_atomics
+     - as coherence_holds, with LR/SC or AMO
+     - no error
+     - 499,340
+     - 79 s
+   * - coherence_resets
+     - cache of 2 lines, drains behind an older load, 0 or 1 reset
+     - no error
+     - 402,211
+     - 85 s
+   * - coherence_lone_hold
+     - cache of 2 lines, one writer at a time, counters stopped, 0 or 1 reset
+     - LONE_RESULT
+     - LONE_STATES
+     - LONE_TIME
    * - line_pipe
      - 2 ways, 2 lines, 1 bank, 2 fill buffers
      - no error
-     - 39,918
+     - 39,473
+     - 12 s
    * - line_pipe_one_way
      - 1 way, 2 lines, 1 bank, 2 fill buffers
      - no error
-     - 46,275
+     - 45,444
+     - 6 s
    * - line_pipe_three_ways
      - 3 ways, 3 lines, 1 bank, 1 fill buffer, without liveness
      - no error
-     - 750,585
+     - 739,763
+     - 249 s
+   * - line_pipe_storm
+     - as line_pipe, a snoop to another line in any cycle, without liveness
+     - no error
+     - 303,128
+     - 43 s
 
 .. list-table:: Counterexamples, each found with one rule switched off
    :header-rows: 1
@@ -507,6 +647,35 @@ minutes and fail.
      - A snoop answer arrives after the L2 closed the reset requester's
        transaction.
      - ``reset_requester_during_snoop.txt``
+   * - Install-to-write hold
+     - A SnpShared takes a line that a drain fetched before the drain wrote
+       it.
+     - ``install_hold.txt``
+   * - Atomic hold window
+     - A SnpShared takes the line of an LR/SC pair that found it in E.
+     - ``atomic_hold.txt``
+   * - Hold counter (one node, 1 line per cache)
+     - Deadlock. The held drain waits for its load of the other line, and
+       that load's install has only the held line as its victim.
+     - ``hold_counter_own_install.txt``
+   * - Hold counter (two nodes, 2 lines per cache)
+     - Deadlock. Each node's held drain waits for a load of the line the
+       other node holds, and each load's snoop is parked under the other
+       hold.
+     - ``hold_counter_cross_nodes.txt``
+   * - A held line is never a victim
+     - The install of the held drain's own load evicts the held line.
+     - ``held_line_victim.txt``
+   * - Snoops to other lines pass a parked snoop (lone hold)
+     - Deadlock. A snoop to the line that the held drain's load needs waits
+       behind the parked snoop, which waits for that drain.
+     - ``snoop_passes_parked.txt``
+   * - LIMIT_ROW
+   * - A snoop outstanding at a resetting node counts as answered
+     - Deadlock. The L2 waits for ever for the answer of a node that has
+       reset.
+     - ``reset_holder_during_snoop.txt``
+   * - DATA_ROW
    * - P0 refuses a line with a queued write or parked read (line pipe)
      - A snoop's whole-line read misses a drained byte still in the write
        queue, and the snoop data leaves without it.
@@ -518,24 +687,39 @@ minutes and fail.
    * - P0 bubble before an install's P4 (line pipe)
      - The line-pipe tag copy is read and written in one cycle.
      - ``line_pipe_tag_port.txt``
-   * - One install per set in P1 to P4 (line pipe, one way; a new rule)
+   * - One install per set in P1 to P4 (line pipe, one way)
      - A second install takes the way the first one fills, and a drain of
        the first line writes into the second.
      - ``line_pipe_install_same_way.txt``
-   * - No whole-line read beside a drain's P4 (line pipe, three ways; a new
-       rule)
+   * - No whole-line read beside a drain's P4 (line pipe, three ways)
      - A bank write queue overflows.
      - ``line_pipe_write_queue_full.txt``
+   * - A ready held drain goes first at P0 (line pipe, storm)
+     - Snoops to other lines take P0 after the install, and the drain
+       reaches P4 only after its hold has run out.
+     - ``line_pipe_held_first.txt``
 
-With the seventh protocol rule (no Get for a line in the write-back buffer)
-switched off, the message model finds no error. The request channel is in
-order, so a node's PutM always reaches the L2 before its later Get for the
-same line. We keep the rule because it makes the snoop answer unambiguous (a
-line is never in a fill buffer and the write-back buffer at once) and because
-an L2 that served one node's requests out of order would need it. The model
-does not cover such an L2. Likewise the upgrade pin and the one-install rule
-show no error with two ways and two lines, where no install ever needs a
-victim, so their cases run at one way.
+Some rules show no error when switched off, and we keep them for the reasons
+given:
+
+* No Get for a line in the write-back buffer (rule 7). The request channel
+  is in order, so a node's PutM always reaches the L2 before its later Get
+  for the same line. The rule makes the snoop answer unambiguous (a line is
+  never in a fill buffer and the write-back buffer at once), and an L2 that
+  served one node's requests out of order would need it.
+* Snoops to one line stay in order. The L2 runs one transaction per line and
+  waits for every answer, so a node never has two snoops to one line
+  outstanding. A reset requester's transaction keeps its line busy until its
+  snoops are answered, which keeps this true across resets. ORDER_NOTE
+* A held line is never a victim, in the line-pipe model. The held drain is
+  ready in the cycle after its install and goes first at P0, so no install
+  can choose its line before the hold ends. The message model, where the
+  held write waits for a load, needs the rule.
+
+The upgrade pin and the one-install rule show no error with two ways and two
+lines, where no install ever needs a victim, so their cases run at one way.
+Likewise the victim rule and the own-install deadlock need one line per
+cache, and the cross-node deadlock needs two.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -544,26 +728,43 @@ Message model:
 
 * Beats, ids and backpressure timing. A message is one step, and responses and
   acknowledges are taken whenever they are at the head of their channel.
-* More than one fill buffer per node, so secondary misses and two fills into
-  one set are left to the line-pipe model.
-* The atomic hold window. A node takes its snoops in order but may take them
-  at any time, which covers any bounded hold.
+* More than one fill buffer and more than one write per node. A node
+  therefore has at most one hold, and the hold limit is only checked between
+  one snoop-queue entry (no hold) and two (one hold).
+* The length of the hold counter and the progress bound in cycles. Expiry
+  may happen at any step. The line-pipe model checks the part of the bound
+  that P0 adds.
+* A write waits for at most one older load. Release order, fences and the
+  reservation of an LR/SC pair (an SC here always writes) are left out.
+* Silent drops of clean lines at any time, in every run but the lone-hold
+  run. Evictions come from installs that need a way. A run that also allowed
+  silent drops at any time, as the earlier runs did, had passed 2,000,000
+  states after about three minutes and was stopped. For the same reason no
+  run has a cache of two lines with silent drops and resets together.
+* Resets in ``coherence_holds`` and ``coherence_atomics``. Resets beside
+  holds and parked snoops are covered by ``coherence_resets`` and
+  ``coherence_lone_hold``, at a cache of two lines.
 * More than two nodes, more than two lines, L2 capacity and L2 evictions.
 * More than one reset per run, and the reset's duration.
-* Replacement policy. Any unpinned line may be evicted at any time.
+* Replacement policy. Any line that is not pinned or held may be the victim.
 
 Line-pipe model:
 
-* LR, SC and AMO read-modify-writes, the reservation and its hold window, so
-  the held snoop that waits outside the pipe is not checked here.
+* LR, SC and AMO read-modify-writes and the reservation. The held op is the
+  committed store's drain, and the atomic hold window is checked only in the
+  message model.
+* The snoop queue. The model has one open snoop from the L2, which waits
+  outside the pipe while its line is held, and in the storm run snoops to a
+  line outside the model that need no state.
+* Liveness at three ways, which went past five minutes, and in the storm
+  run, which was stopped at 280 s still proving it. The storm run still
+  checks that every hold ends by its drain.
 * The marks that snoops and evictions set on loads, the load queue, the store
   queue and forwarding. A byte whose store is queued or parked counts as
   forwarded from the store queue and is not checked at stage 2.
 * A second load pipe and bank conflicts between loads.
 * Two banks. A run with two banks, two ways and two lines went past five
   minutes and was cut, so the banks are one resource here.
-* Liveness at three ways, which went past five minutes.
 * More than one committed store at a time, write-combining and release order.
-* More than one open snoop, and pseudo-LRU order (any unpinned way may be the
-  victim).
+* Pseudo-LRU order (any way that is not pinned or held may be the victim).
 * Queues deeper than one entry.

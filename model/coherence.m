@@ -575,7 +575,7 @@ ruleset n : Node do
     begin
       message := snoop_queue[n].slot[i];
       l := message.line;
-      for j : 0..SNOOP_ENTRIES-2 do
+      for j : 0..SNOOP_ENTRIES-1 do
         if j >= i & j + 1 < snoop_queue[n].count then
           snoop_queue[n].slot[j] := snoop_queue[n].slot[j + 1];
         end;

@@ -400,7 +400,11 @@ The runs differ in what they allow:
 
 The lone-hold run checks that a hold that no other hold waits on never needs
 its counter to make progress. The counter is only there for holds that wait
-on each other, or on an install whose only way is held.
+on each other, or on an install whose only way is held. The cases for snoops
+passing a parked one and for the hold limit need silent drops at any time
+as well, and the lone-hold size with them explored about 1,800,000 states without error in
+five minutes on one thread but did not finish its liveness proof, so it is
+not one of the runs.
 
 Line-pipe model
 ~~~~~~~~~~~~~~~
@@ -544,9 +548,11 @@ the RTL and the L2 model of the testbench must keep them:
 #. A held line is never a victim, neither for an install nor for any other
    eviction, until its hold ends. An install whose only victims are pinned or
    held waits outside the line pipe, and only the hold counter frees it.
-#. At P0 a held op that is ready goes ahead of installs and snoops. HOLD_CYCLES
-   must be larger than the longest P0 wait of a ready held op, which the
-   line-pipe model bounds at 8 cycles (``line_pipe_storm``).
+#. At P0 a held op that is ready goes ahead of installs and snoops.
+   HOLD_CYCLES must be larger than the longest time a ready held op needs to
+   pass P4. ``line_pipe_storm`` passes with a counter of 8, so in the model a
+   ready held drain passes P4 at most seven cycles after its install's P4
+   cycle, whatever the snoops to other lines do.
 #. The L2 treats every snoop outstanding at a node that resets as answered
    with SnoopAck and no data, whether it sat in the snoop channel, in a queue
    entry or parked.
@@ -595,9 +601,9 @@ every run is well inside its five minutes, but ``coherence`` and
      - 85 s
    * - coherence_lone_hold
      - cache of 2 lines, one writer at a time, counters stopped, 0 or 1 reset
-     - LONE_RESULT
-     - LONE_STATES
-     - LONE_TIME
+     - no error
+     - 61,919
+     - 10 s
    * - line_pipe
      - 2 ways, 2 lines, 1 bank, 2 fill buffers
      - no error
@@ -670,12 +676,18 @@ every run is well inside its five minutes, but ``coherence`` and
      - Deadlock. A snoop to the line that the held drain's load needs waits
        behind the parked snoop, which waits for that drain.
      - ``snoop_passes_parked.txt``
-   * - LIMIT_ROW
+   * - At most one hold less than snoop-queue entries (one entry)
+     - Deadlock. The parked snoop takes the only entry, and the snoop that
+       the held drain's load needs cannot enter.
+     - ``hold_limit_full_queue.txt``
    * - A snoop outstanding at a resetting node counts as answered
      - Deadlock. The L2 waits for ever for the answer of a node that has
        reset.
      - ``reset_holder_during_snoop.txt``
-   * - DATA_ROW
+   * - A reset requester's transaction writes its snoop data into the L2
+     - The owner's SnoopAckData for a dropped GetS is thrown away, and the L2
+       copy is stale while the owner keeps a clean copy in S.
+     - ``reset_requester_keeps_snoop_data.txt``
    * - P0 refuses a line with a queued write or parked read (line pipe)
      - A snoop's whole-line read misses a drained byte still in the write
        queue, and the snoop data leaves without it.
@@ -710,16 +722,18 @@ given:
 * Snoops to one line stay in order. The L2 runs one transaction per line and
   waits for every answer, so a node never has two snoops to one line
   outstanding. A reset requester's transaction keeps its line busy until its
-  snoops are answered, which keeps this true across resets. ORDER_NOTE
+  snoops are answered, which keeps this true across resets. With the rule
+  off, ``coherence_resets`` reaches the same 402,211 states.
 * A held line is never a victim, in the line-pipe model. The held drain is
   ready in the cycle after its install and goes first at P0, so no install
   can choose its line before the hold ends. The message model, where the
   held write waits for a load, needs the rule.
 
-The upgrade pin and the one-install rule show no error with two ways and two
-lines, where no install ever needs a victim, so their cases run at one way.
-Likewise the victim rule and the own-install deadlock need one line per
-cache, and the cross-node deadlock needs two.
+In the earlier runs without holds, the upgrade pin and the one-install rule
+showed no error with two ways and two lines, where no install ever needs a
+victim, so their cases run at one way. Likewise the victim rule and the
+own-install deadlock need one line per cache, and the cross-node deadlock
+needs two.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

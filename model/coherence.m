@@ -255,18 +255,6 @@ begin
   return cache[n][l].state = Exclusive | cache[n][l].state = Modified;
 end;
 
-function OpenHolds() : 0..NODE_COUNT;
-var count : 0..NODE_COUNT;
-begin
-  count := 0;
-  for m : Node do
-    if write[m].valid & write[m].held then
-      count := count + 1;
-    end;
-  end;
-  return count;
-end;
-
 -- A node keeps at most SNOOP_ENTRIES - 1 holds open, so a snoop to a line
 -- without a hold always finds an entry. With one write per node this
 -- allows a hold at two entries and none at one.
@@ -275,14 +263,17 @@ begin
   return !RULE_HOLD_LIMIT | SNOOP_ENTRIES > 1;
 end;
 
+-- A node that may not hold gives the write no window either.
 procedure OpenWindow(n : Node);
 begin
-  write[n].window := true;
-  write[n].count := HOLD_TICKS;
-  if write[n].kind = Atomic then
-    write[n].held := RULE_ATOMIC_HOLD & HoldAllowed(n);
-  else
-    write[n].held := RULE_INSTALL_HOLD & HoldAllowed(n);
+  if HoldAllowed(n) then
+    write[n].window := true;
+    write[n].count := HOLD_TICKS;
+    if write[n].kind = Atomic then
+      write[n].held := RULE_ATOMIC_HOLD;
+    else
+      write[n].held := RULE_INSTALL_HOLD;
+    end;
   end;
 end;
 

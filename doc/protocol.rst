@@ -307,8 +307,9 @@ values, one fill buffer, one write-back entry and one outstanding write per
 node. Each channel is a FIFO per node, deep enough for everything a node can
 have in flight (request 2, response 2, snoop 2, acknowledge 3), and a message
 that overflows it is an error. Any node may load or miss on any line at any
-time. The cache holds one line, so an install may have to evict the other
-one first, or wait while its dirty victim has no free write-back entry.
+time. In most runs the cache holds one line, so an install may have to
+evict the other one first, or wait while its dirty victim has no free
+write-back entry.
 Every run starts twice, once without reset and once with one reset of either
 node allowed at any point, unless its size says otherwise. The reset is one
 atomic step.
@@ -588,7 +589,7 @@ every run is well inside its five minutes, but ``coherence`` and
      - as above, drains behind an older load, no reset
      - no error
      - 447,098
-     - 62 s
+     - 101 s
    * - coherence_atomics
      - as coherence_holds, with LR/SC or AMO
      - no error
@@ -623,7 +624,7 @@ every run is well inside its five minutes, but ``coherence`` and
      - as line_pipe, a snoop to another line in any cycle, without liveness
      - no error
      - 303,128
-     - 43 s
+     - 97 s
 
 .. list-table:: Counterexamples, each found with one rule switched off
    :header-rows: 1
@@ -716,7 +717,9 @@ given:
 
 * No Get for a line in the write-back buffer (rule 7). The request channel
   is in order, so a node's PutM always reaches the L2 before its later Get
-  for the same line. The rule makes the snoop answer unambiguous (a line is
+  for the same line. With the rule off, the ``coherence`` size explored all
+  of its 1,540,000 or so states without an invariant or deadlock error, but
+  did not finish its liveness proof within five minutes. The rule makes the snoop answer unambiguous (a line is
   never in a fill buffer and the write-back buffer at once), and an L2 that
   served one node's requests out of order would need it.
 * Snoops to one line stay in order. The L2 runs one transaction per line and

@@ -565,8 +565,9 @@ Results
 ~~~~~~~
 
 The figures below come from separate runs of each model at the sizes in
-``model/model.mk`` (``make model``), two threads each, on a shared
-eight-core machine under heavy load from other jobs. The whole target was
+``model/model.mk``, two threads each, on a shared eight-core machine under
+heavy load from other jobs. The ``coherence_holds`` and ``line_pipe_storm``
+figures come from their own targets of ``make model``. The whole target was
 not timed end to end. Times include the liveness proofs. On a quieter machine
 every run is well inside its five minutes, but ``coherence`` and
 ``line_pipe_three_ways`` leave little margin on a loaded one, and

@@ -541,6 +541,124 @@ For fences an LR, SC or AMO counts as a store that drains when it performs. An
 RCsc acquire load waits for an older LR, SC or AMO with a release class to
 perform, as for an RCsc release store.
 
+Forward progress
+----------------
+
+Several nodes can run atomics or drain stores to one line at the same time.
+The L2 serializes them, one transaction per line, and every node that gets
+the line in E or M keeps it until its own op has written. Each transaction
+therefore moves the line on by exactly one op, and a node that asks for the
+line waits only for the transactions ahead of it. This section gives that
+wait as a bound in cycles.
+
+The guarantee rests on three holds, each with a counter of its own:
+
+- A fill that a drain, an LR or an AMO fetched for ownership (GetM or
+  Upgrade) holds its line from its install in E or M until the op that
+  needed it has performed, and never longer than ``HOLD_CYCLES``. For a drain
+  the op is the first drain write of that line, for an atomic the op itself.
+- An LR opens the hold window of ``HOLD_CYCLES`` when it performs (see
+  Exclusives and atomics), which ends early at the SC.
+- While a line is held, a snoop to it waits at the node and is answered when
+  the hold ends.
+
+While a hold is open and the op it waits for is ready, that op goes ahead of
+snoops in the line pipe, so a hold normally ends a few cycles after the
+install. The counters bound it when the op is late, for example behind a
+flush or older drains. Holds in two nodes can never wait on each other for
+longer than their counters.
+
+The bound assumes an L2 that keeps the protocol rules and also:
+
+- serves the ownership requests for one line in the order it accepted them,
+  so that a request accepted later never opens its transaction first,
+- opens the next transaction on a line, and sends its snoops, within ``L_S``
+  cycles of the CompAck that closed the previous one,
+- sends the last beat of a response within ``L_R`` cycles of the last snoop
+  answer of its transaction (or of the request, when it snoops nobody),
+- takes every acknowledge beat within ``L_A`` cycles of its valid, and every
+  request within ``L_Q`` cycles.
+
+Take ``N`` nodes that each have at most one ownership request for line X
+outstanding. A drain or atomic of one of them that needs ownership of X
+performs within
+
+.. code-block:: text
+
+   B_own = N * T
+   T     = L_S + W + D_snoop + L_R + D_fill
+   W     = HOLD_CYCLES          when no node runs LR on X
+         = 2 * HOLD_CYCLES      otherwise
+   D_snoop = 5 * F + 2 * (Q - 1) + 15 + (2 * Q + 1) * (1 + L_A)
+   D_fill  = 5 * F + 2 * (Q - 1) + 9  + (F + 2 * Q) * (1 + L_A)
+
+cycles of the L2 accepting its request, where the terms are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``N``
+     - Nodes with an ownership request for X (the requester included)
+   * - ``T``
+     - Most cycles one transaction on X takes, from the CompAck that closed
+       the previous one to its own CompAck
+   * - ``W``
+     - Most cycles a snoop to X waits for a hold at the node that owns X.
+       An LR that fetched X holds it until the LR performs and then for its
+       window, two counters in a row.
+   * - ``D_snoop``
+     - The owner's own cycles for the snoop, from its acceptance or the end
+       of the hold to the acceptance of its answer's last beat
+   * - ``D_fill``
+     - The requester's own cycles, from the acceptance of the response's last
+       beat to the acceptance of its CompAck
+   * - ``F``
+     - ``FILL_BUFFERS``
+   * - ``Q``
+     - Snoops a node can hold at once (1)
+   * - ``L_S``, ``L_R``, ``L_A``, ``L_Q``
+     - The L2's snoop latency, response latency, and longest waits on the
+       acknowledge and request channels, as above
+
+``D_snoop`` and ``D_fill`` come from the line pipe. A snoop or an install
+enters P0 behind at most ``F`` installs, each of which keeps an op of its set
+out of P0 for up to five cycles, behind the held ops of other lines, a
+bubble and at most four queued bank writes of its line (two cycles each).
+It takes six cycles from P0 to its answer. The acknowledge channel sends the
+snoop answers ahead of CompAcks, two beats for each snoop and one for each
+CompAck, and CompAcks take turns among the fill buffers.
+
+The time between two ops of one node that both need X is at most
+``E + B_own``, where ``E`` is the node's time from the first op performing to
+the L2 accepting the second op's request. ``E`` depends on the core, because
+the second op must reach the retire pointer (for an atomic) or retire and
+commit (for a store) first. From the cycle an atomic is at the retire pointer
+with its operands known, the LSU adds ``12 + 5 * F + L_Q`` cycles at most:
+two cycles in the atomics unit, the line-pipe pass that finds X missing, the
+fill buffer and the request register.
+
+An atomic ownership request that finds a fill buffer of its line installed
+but still waiting to send CompAck is refused, and the op goes down the line
+pipe again. The CompAck leaves within the ``D_fill`` acknowledge term above,
+so this costs at most ``(F + 2 * Q) * (1 + L_A) + 6`` cycles and adds no
+transaction.
+
+A bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e`` with fixed
+``c`` and ``e`` is right only in part. It counts one hold per transaction,
+which is short by a whole ``HOLD_CYCLES`` wherever LR/SC loops run, because
+an LR that fetched its line holds it twice. Its constant ``c`` must cover the
+fill-buffer and acknowledge terms of ``D_snoop`` and ``D_fill``, which grow
+with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only for an L2 that serves
+one line's requests in acceptance order; an L2 that lets a later request go
+first gives no bound at all.
+
+For example, the min build (``F`` = 4) with ``N`` = 4, ``HOLD_CYCLES`` = 64,
+AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that never holds ready low
+(``L_A`` = 0) gives ``D_snoop`` = 38, ``D_fill`` = 35, ``T`` = 187 and
+``B_own`` = 748 cycles. With LR/SC loops ``T`` is 251 and ``B_own`` is 1,004.
+
 Violations
 ----------
 

@@ -274,7 +274,6 @@ module sp_atomic
                 fb_nxt    = i_own_fb_id;
                 state_nxt = i_own_ack ? OP_FILL : OP_REQ;
               end
-              default: state_nxt = OP_REQ;
             endcase
           end
         end

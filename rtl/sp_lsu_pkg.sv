@@ -416,10 +416,9 @@ package sp_lsu_pkg;
   } drain_req_t;
 
   typedef enum logic [1:0] {
-    DRAIN_WRITTEN  = 2'd0,
-    DRAIN_NEED_GETM = 2'd1,
-    DRAIN_NEED_UPGRADE = 2'd2,
-    DRAIN_RETRY    = 2'd3
+    DRAIN_WRITTEN      = 2'd0,
+    DRAIN_NEED_GETM    = 2'd1,
+    DRAIN_NEED_UPGRADE = 2'd2
   } drain_result_e;
 
   typedef struct packed {
@@ -627,12 +626,11 @@ package sp_lsu_pkg;
     xdata_t     data;
   } atomic_req_t;
 
-  typedef enum logic [2:0] {
-    ATOMIC_DONE         = 3'd0,
-    ATOMIC_NEED_GETM    = 3'd1,
-    ATOMIC_NEED_UPGRADE = 3'd2,
-    ATOMIC_SC_FAIL      = 3'd3,
-    ATOMIC_RETRY        = 3'd4
+  typedef enum logic [1:0] {
+    ATOMIC_DONE         = 2'd0,
+    ATOMIC_NEED_GETM    = 2'd1,
+    ATOMIC_NEED_UPGRADE = 2'd2,
+    ATOMIC_SC_FAIL      = 2'd3
   } atomic_result_e;
 
   // Line-pipe answer in P4. old_data is the whole 8-byte word before the op.

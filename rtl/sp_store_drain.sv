@@ -376,14 +376,12 @@ module sp_store_drain
 
       // Line pipe answers
       if (i_dc_rsp.valid && i_dc_rsp.wc_id == WC_ID_W'(e)) begin
-        case (i_dc_rsp.result)
-          DRAIN_WRITTEN: state_nxt[e] = WC_DONE;
-          DRAIN_NEED_GETM, DRAIN_NEED_UPGRADE: begin
-            state_nxt[e] = i_own_ack ? WC_FILL : WC_CLOSED;
-            fb_nxt[e]    = i_own_fb_id;
-          end
-          DRAIN_RETRY:   state_nxt[e] = WC_CLOSED;
-        endcase
+        if (i_dc_rsp.result == DRAIN_WRITTEN) begin
+          state_nxt[e] = WC_DONE;
+        end else begin
+          state_nxt[e] = i_own_ack ? WC_FILL : WC_CLOSED;
+          fb_nxt[e]    = i_own_fb_id;
+        end
       end
 
       // Ownership

@@ -105,7 +105,6 @@ module tb_atomic;
   int    p_own_ack;
   int    p_reexec_ready;
   int    p_wb_ack;
-  int    p_retry;
   int    p_pair;
   int    p_stale_head;
   int    init_owned;
@@ -468,9 +467,7 @@ module tb_atomic;
       dc_rsp_model.valid    = 1'b1;
       dc_rsp_model.way      = way_t'($urandom_range(0, 3));
       dc_rsp_model.old_data = mem[pipe[4].line][cur.word];
-      if (chance(p_retry)) begin
-        dc_rsp_model.result = ATOMIC_RETRY;
-      end else if (cur.kind == KIND_SC) begin
+      if (cur.kind == KIND_SC) begin
         dc_rsp_model.result = (pipe[4].resv && (s == MESI_E || s == MESI_M)) ? ATOMIC_DONE :
             ATOMIC_SC_FAIL;
       end else if (s == MESI_E || s == MESI_M) begin
@@ -1009,7 +1006,6 @@ module tb_atomic;
     p_own_ack = 90;
     p_reexec_ready = 80;
     p_wb_ack = 70;
-    p_retry = 0;
     p_pair = 50;
     p_stale_head = 20;
     init_owned = 1;
@@ -1049,7 +1045,6 @@ module tb_atomic;
         p_snoop = 3;
         p_evict = 2;
         p_gets = 3;
-        p_retry = 5;
         p_ready = 50;
         p_own_ack = 70;
         init_owned = 0;

@@ -55,7 +55,7 @@ Units
      - Store sets: 1,024-entry SSIT, LFST, training, periodic clearing
    * - Exclusives and atomics
      - ``sp_atomic``
-     - Reservation monitor, SC, AMOs in L1 (not built yet)
+     - Reservation monitor, SC, AMOs in L1
 
 Shared code sits in ``sp_lsu_pkg`` (types sized for the largest legal
 parameters, so no type depends on a top-level parameter), ``sp_ram_1rw`` (the
@@ -170,7 +170,7 @@ The line pipe is the only writer of tags, state and data.
    * - Stage
      - Work
    * - P0
-     - Select by priority: fill install, snoop, atomic, then drain write. Refuse an op whose line or victim line matches an op in P1 to P4, a queued bank write or a parked partial read. Leave P1 empty when its one-port array access would meet a P4 write.
+     - Select by priority: a held op, fill install, snoop, atomic, then drain write. Refuse an op whose line or victim line matches an op in P1 to P4, a queued bank write or a parked partial read. Leave P1 empty when its one-port array access would meet a P4 write.
    * - P1
      - Read the line-pipe tag copy and state. Request bank reads (a dirty victim or a partial-word merge).
    * - P2
@@ -207,8 +207,28 @@ cycle: a hit there is answered with that entry's data and marks its PutM
 stale, and a miss is answered with SnoopAck. A snoop for a line that only a
 fill buffer without data holds therefore gets SnoopAck too. Snoop answers go
 ahead of CompAck on the acknowledge channel, and the two beats of a
-SnoopAckData are never split. While the atomic hold names the snoop's line,
+SnoopAckData are never split. While a hold names the snoop's line,
 the snoop waits outside the line pipe, so other ops keep flowing.
+
+Holds
+-----
+
+A fill that the drain or the atomics unit fetched with GetM or Upgrade holds
+its line from its install until the op that needed it has written, so that a
+snoop cannot take the line back before the op it was fetched for. The fill
+buffer remembers that the drain asked for it and passes a hold bit with the
+install. At P4 an install with that bit, in E or M, opens one of the two
+entries of the line pipe's drain holds. The entry closes when a drain write of the line
+passes P4, when a snoop or an eviction changes the line, or after
+``HOLD_CYCLES`` cycles. With every entry taken the install opens no hold. The
+atomics unit keeps its own fetch hold and the LR window in one register (see
+Exclusives and atomics).
+
+While a hold is open and its op waits at P0, the op goes first, ahead of
+snoops and of installs to other sets, because the snoop to its line waits in
+any case. A held line is never chosen as a victim. The counters make every
+hold end, so two nodes that each hold a line the other wants still make
+progress.
 
 Miss handling
 -------------

@@ -517,8 +517,9 @@ reservation, so a waiting node is never held for longer than the window. A
 shorter hold covers an op that had to fetch ownership: from the install of its
 line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
 line wait the same way, so that a node that obtains a contended line always
-performs its op before losing it. The reserved line is never chosen as a victim
-while the window is open.
+performs its op before losing it. A drain that fetched ownership holds its
+line the same way until its first write of the line. A held line, and the
+reserved line while the window is open, is never chosen as a victim.
 
 The commit point of an op is the cycle in which it performs: the write into
 the L1 for a successful SC or an AMO, and the read for an LR or a failed SC. A
@@ -562,9 +563,11 @@ The guarantee rests on three holds, each with a counter of its own:
 - While a line is held, a snoop to it waits at the node and is answered when
   the hold ends.
 
-While a hold is open and the op it waits for is ready, that op goes ahead of
-snoops in the line pipe, so a hold normally ends a few cycles after the
-install. The counters bound it when the op is late, for example behind a
+At most two drain holds are open at a time. A drain's fill that installs
+while both are open gets no hold, and the bound below does not cover that
+drain. While a hold is open and the op it waits for is ready, that op goes
+ahead of snoops in the line pipe, so a hold normally ends a few cycles after
+the install. The counters bound it when the op is late, for example behind a
 flush or older drains. Holds in two nodes can never wait on each other for
 longer than their counters.
 
@@ -882,8 +885,8 @@ Where requests meet
      - The snoop waits until an SC performs, the reservation is cleared or the window ends, and is then answered as usual. An SC inside the window is never blocked by it and succeeds.
    * - A younger load overlaps an older LR, SC or AMO
      - The load waits until the op performs, then reads the cache, and never takes the SC's data or the AMO's operand. A load that already executed when the op's address resolves is reported on the violation port.
-   * - Several nodes run LR/SC loops or AMOs on one line
-     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress. An SC fails when the window ended or the line was taken between its LR and the SC.
+   * - Several nodes run LR/SC loops or AMOs, or drain stores, on one line
+     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line

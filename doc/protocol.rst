@@ -41,8 +41,8 @@ are zero.
      - L2 to LSU
      - valid, ready, opcode (SnpShared, SnpUnique), 34-bit line address, 4-bit
        snoop id
-     - The LSU may hold ready low, for example while a snoop waits for the
-       atomic hold window.
+     - The LSU may hold ready low, for example while a snoop waits for a
+       hold on its line.
    * - Acknowledge
      - LSU to L2
      - valid, ready, opcode (CompAck, SnoopAck, SnoopAckData), id, 256-bit data
@@ -247,8 +247,9 @@ Races and their answers
      - P0 refuses the snoop and pushes that queue ahead of loads, so the
        SnoopAckData carries the stored bytes.
    * - A snoop and a drain of the same line both wait at P0
-     - The snoop goes first. Under the atomic hold window the drain goes
-       first and the snoop waits outside the line pipe.
+     - The snoop goes first, unless the line is held for that drain (its
+       fill fetched ownership for it) or for an atomic. Then the held op goes
+       first and the snoop waits outside the line pipe until the hold ends.
    * - A SnpUnique for X in S while the node's Upgrade for X is in flight
      - SnoopAck, and the line goes to I. Its way stays pinned, and the Data in
        M that answers the Upgrade is installed in that way (rule 5).
@@ -266,8 +267,10 @@ While ``o_rst_status`` is high the L2 treats the node as gone. It discards
 every message to or from that node that it has not yet taken, including
 snoops it has queued for the node and acknowledges already on the way. It sets
 the node's directory entries to none. A snoop answer it was waiting for from
-that node counts as a SnoopAck without data. A transaction the node had
-requested ends without a response: if the L2 was waiting for its CompAck the
+that node counts as a SnoopAck without data. This includes a snoop the node
+had accepted and not yet answered, for example one waiting for a hold on its
+line, because the reset forgets it and nothing is sent for it. A transaction
+the node had requested ends without a response: if the L2 was waiting for its CompAck the
 line is simply closed, and if it was still snooping other nodes it waits for
 those answers, writes their data into its copy, and then closes the line
 without responding. It must not close the line before those answers arrive,

@@ -10,7 +10,8 @@ module sp_dcache
 #(
     parameter int unsigned L1_KIB   = 64,
     parameter int unsigned L1_WAYS  = 4,
-    parameter int unsigned LD_PIPES = 2
+    parameter int unsigned LD_PIPES = 2,
+    parameter int unsigned HOLD_CYCLES = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -377,8 +378,9 @@ module sp_dcache
   );
 
   sp_dcache_line_pipe #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .HOLD_CYCLES(HOLD_CYCLES)
   ) u_line_pipe (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),

@@ -12,6 +12,8 @@ module sp_dcache_line_pipe
 #(
     parameter int unsigned SETS = 256,
     parameter int unsigned WAYS = 4,
+    parameter int unsigned HOLD_CYCLES = 64,
+    parameter int unsigned DRAIN_HOLDS = 2,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned WAY_BITS = $clog2(WAYS),
     localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS
@@ -128,6 +130,7 @@ module sp_dcache_line_pipe
     logic [TAG_BITS-1:0] tag;
     logic [WAY_BITS-1:0] way;
     logic                upgrade;
+    logic                hold;
     logic                victim_valid;
     logic                victim_dirty;
     logic                line_write;
@@ -205,6 +208,17 @@ module sp_dcache_line_pipe
   logic                                    take_atomic;
   logic       [    WAYS-1:0]               atomic_pinned;
 
+  // P0 held ops and drain holds
+  logic                                    atomic_base;
+  logic                                    atomic_first;
+  logic                                    drain_base;
+  logic                                    drain_first;
+  logic                                    held_first;
+  logic       [SET_BITS-1:0]               held_set;
+  logic                                    snoop_drain_held;
+  logic                                    drain_held;
+  logic       [    WAYS-1:0]               hold_pinned;
+
   logic                                    bubble;
   logic       [         3:0]               stage_valid;
   logic       [         3:0]               stage_install;
@@ -262,7 +276,7 @@ module sp_dcache_line_pipe
       .i_upin_valid(upin_valid),
       .i_upin_set  (upin_set),
       .i_upin_way  (upin_way),
-      .i_atomic_pin(atomic_pinned),
+      .i_atomic_pin(atomic_pinned | hold_pinned),
       .o_way       (victim_way),
       .o_found     (victim_found),
       .o_pinned    (pinned)
@@ -312,34 +326,17 @@ module sp_dcache_line_pipe
     end
   end
 
-  assign install_can = i_rst_n && !bubble && slot_free && !install_set_busy
-      && (i_install.upgrade || victim_found);
-  assign take_install = i_install.valid && install_can;
-  assign o_install_ready = install_can;
-
-  // P0 snoop. A snoop to the line under the atomic hold is not taken and
-  // blocks nothing, so the SC or AMO that holds the line can still pass.
-  assign snoop_set = i_snoop.line[SET_BITS-1:0];
-  assign snoop_tag = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
-  assign snoop_held = i_snp_hold.valid && i_snp_hold.line == i_snoop.line;
-
-  assign snoop_can = i_rst_n && !bubble && !snoop_line_busy && !snoop_held && !take_install;
-  assign take_snoop = i_snoop.valid && snoop_can;
-  assign o_snoop_ready = snoop_can;
-
-  // P0 atomic. One atomic is in the pipe at a time, because its request is
-  // kept in one register until P4.
+  // Held ops first. While a hold waits on an op that is ready at P0, the op
+  // goes ahead of snoops and of installs to other sets, because the snoop to
+  // its line waits for it anyway.
   assign atomic_line = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
   assign atomic_set = atomic_line[SET_BITS-1:0];
   assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
   assign atomic_in_pipe = (p1_r.valid && p1_r.atomic) || p2_atomic || p3_atomic || p4_atomic;
+  assign atomic_base = i_rst_n && !bubble && !atomic_line_busy && !atomic_in_pipe;
+  assign atomic_first = i_atomic.valid && atomic_base && i_snp_hold.valid
+      && i_snp_hold.line == atomic_line;
 
-  assign atomic_can = i_rst_n && !bubble && !atomic_line_busy && !atomic_in_pipe && !take_install
-      && !take_snoop;
-  assign take_atomic = i_atomic.valid && atomic_can;
-  assign o_atomic_ready = take_atomic;
-
-  // P0 drain
   assign drain_set = i_drain.line[SET_BITS-1:0];
   assign drain_tag = i_drain.line[LINE_ADDR_W-1:SET_BITS];
 
@@ -354,13 +351,40 @@ module sp_dcache_line_pipe
   // waits on pins does not hold drains back, because a drain retry can be
   // what releases the pin.
   assign drain_behind_install = i_install.valid && install_set == drain_set && install_set_busy;
+  assign drain_base = i_rst_n && !bubble && !drain_line_busy && drain_room && !drain_behind_install;
+  assign drain_first = i_drain.valid && drain_base && drain_held && !atomic_first;
+
+  assign held_first = atomic_first || drain_first;
+  assign held_set = atomic_first ? atomic_set : drain_set;
+
+  assign install_can = i_rst_n && !bubble && slot_free && !install_set_busy
+      && (i_install.upgrade || victim_found) && !(held_first && held_set != install_set);
+  assign take_install = i_install.valid && install_can;
+  assign o_install_ready = install_can;
+
+  // P0 snoop. A snoop to a held line is not taken and blocks nothing, so the
+  // op that holds the line can still pass.
+  assign snoop_set = i_snoop.line[SET_BITS-1:0];
+  assign snoop_tag = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
+  assign snoop_held = (i_snp_hold.valid && i_snp_hold.line == i_snoop.line) || snoop_drain_held;
+
+  assign snoop_can = i_rst_n && !bubble && !snoop_line_busy && !snoop_held && !take_install
+      && !held_first;
+  assign take_snoop = i_snoop.valid && snoop_can;
+  assign o_snoop_ready = snoop_can;
+
+  // P0 atomic. One atomic is in the pipe at a time, because its request is
+  // kept in one register until P4.
+  assign atomic_can = atomic_base && !take_install && !take_snoop && !drain_first;
+  assign take_atomic = i_atomic.valid && atomic_can;
+  assign o_atomic_ready = take_atomic;
 
   // Likewise a drain keeps out of the line of a snoop that waits on it,
-  // unless the hold keeps the snoop out
+  // unless a hold keeps the snoop out
   assign drain_behind_snoop = i_snoop.valid && !snoop_held && i_snoop.line == i_drain.line;
 
-  assign drain_can = i_rst_n && !bubble && !drain_line_busy && drain_room && !drain_behind_install
-      && !drain_behind_snoop && !take_install && !take_snoop && !take_atomic;
+  assign drain_can = drain_base && !drain_behind_snoop && !take_install && !take_snoop
+      && !take_atomic;
   assign take_drain = i_drain.valid && drain_can;
   assign o_drain_ready = drain_can;
 
@@ -394,6 +418,7 @@ module sp_dcache_line_pipe
       p1_nxt.tag          = install_tag;
       p1_nxt.way          = victim_way;
       p1_nxt.upgrade      = i_install.upgrade;
+      p1_nxt.hold         = i_install.hold;
       p1_nxt.victim_valid = !i_install.upgrade && i_p0_state[victim_way] != MESI_I;
       p1_nxt.victim_dirty = !i_install.upgrade && i_p0_state[victim_way] == MESI_M;
       p1_nxt.line_write   = !i_install.upgrade || i_install.has_data;
@@ -600,6 +625,31 @@ module sp_dcache_line_pipe
       .o_pinned      (atomic_pinned)
   );
 
+  // Drain holds
+  sp_dcache_lp_hold #(
+      .SETS       (SETS),
+      .WAYS       (WAYS),
+      .ENTRIES    (DRAIN_HOLDS),
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_hold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_install_valid(p4_r.valid && p4_r.install),
+      .i_install_hold (p4_r.hold),
+      .i_install_state(p4_r.new_state),
+      .i_install_line ({p4_r.tag, p4_r.set}),
+      .i_install_way  (p4_r.way),
+      .i_written_valid(p4_written),
+      .i_written_line ({p4_r.tag, p4_r.set}),
+      .i_mark         (o_mark),
+      .i_snoop_line   (i_snoop.line),
+      .o_snoop_held   (snoop_drain_held),
+      .i_drain_line   (i_drain.line),
+      .o_drain_held   (drain_held),
+      .i_victim_set   (install_set),
+      .o_pinned       (hold_pinned)
+  );
+
   // Install data slots
   always_comb begin
     slot_busy_nxt = slot_busy_r;
@@ -751,6 +801,22 @@ module sp_dcache_line_pipe
   a_atomic_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       atomic_write |-> !o_line_rd_valid && !o_tag_rd_en);
+
+  // Held ops go first, and a snoop never passes one
+  a_held_atomic_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      atomic_first && !take_install |-> take_atomic);
+
+  a_held_drain_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_first && !take_install |-> take_drain);
+
+  a_snoop_not_past_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !held_first);
+
+  a_install_past_held_same_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_install && held_first |-> held_set == install_set);
 
   // A line is in one way at most
   a_hit_unique :

@@ -12,6 +12,7 @@ sp_dcache_bank_queue.sv
 sp_dcache_lp_victim.sv
 sp_dcache_lp_drain_done.sv
 sp_dcache_lp_atomic.sv
+sp_dcache_lp_hold.sv
 sp_dcache_line_pipe.sv
 sp_dcache_state.sv
 sp_dispatch.sv

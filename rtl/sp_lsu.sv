@@ -547,9 +547,10 @@ module sp_lsu
   );
 
   sp_dcache #(
-      .L1_KIB  (L1_KIB),
-      .L1_WAYS (L1_WAYS),
-      .LD_PIPES(LD_PIPES)
+      .L1_KIB     (L1_KIB),
+      .L1_WAYS    (L1_WAYS),
+      .LD_PIPES   (LD_PIPES),
+      .HOLD_CYCLES(HOLD_CYCLES)
   ) u_dcache (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),

@@ -403,6 +403,7 @@ package sp_lsu_pkg;
     mesi_e      state;
     logic       upgrade;
     logic       has_data;
+    logic       hold;
     way_t       way;
     line_data_t data;
   } install_req_t;

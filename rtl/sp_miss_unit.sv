@@ -125,6 +125,7 @@ module sp_miss_unit
   way_t       [FILL_BUFFERS-1:0] way_r;
   mesi_e      [FILL_BUFFERS-1:0] grant_r;
   logic       [FILL_BUFFERS-1:0] has_data_r;
+  logic       [FILL_BUFFERS-1:0] drain_own_r;
   line_data_t [FILL_BUFFERS-1:0] data_r;
 
   // Write-back buffer
@@ -336,6 +337,7 @@ module sp_miss_unit
   assign o_install.state    = grant_r[inst_fb_r];
   assign o_install.upgrade  = op_r[inst_fb_r] == L2_UPGRADE;
   assign o_install.has_data = has_data_r[inst_fb_r];
+  assign o_install.hold     = drain_own_r[inst_fb_r];
   assign o_install.way      = way_r[inst_fb_r];
   assign o_install.data     = data_r[inst_fb_r];
 
@@ -532,6 +534,23 @@ module sp_miss_unit
       end
     end else begin
       state_r <= state_nxt;
+    end
+  end
+
+  // A buffer that the drain asked for, by allocation or merge, holds its
+  // line after the install until the drain has written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_own_r <= '0;
+    end else begin
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (alloc[r]) begin
+          drain_own_r[alloc_id[r]] <= 1'b0;
+        end
+      end
+      if (o_own_ack) begin
+        drain_own_r[FB_W'(o_own_fb_id)] <= 1'b1;
+      end
     end
   end
 

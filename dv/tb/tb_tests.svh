@@ -2188,6 +2188,7 @@ endtask
 //--------------------------------------------------------------------
 
 `include "tb_replay.svh"
+`include "tb_tests_coh.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2246,6 +2247,10 @@ task automatic run_test(string name);
     "random_atomic": test_random_atomic();
     "ax_atomic": test_ax_atomic();
     "replay": test_replay();
+    "coh_hold_amo": test_coh_hold_amo();
+    "coh_hold_store": test_coh_hold_store();
+    "coh_hold_lrsc": test_coh_hold_lrsc();
+    "coh_upgrade_flush": test_coh_upgrade_flush();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

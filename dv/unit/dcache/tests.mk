@@ -3,7 +3,7 @@ DCACHE_BUILDS := large small min max
 DCACHE_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_ram_1rw.sv \
                   $(MACRO_MODELS) rtl/sp_dcache_state.sv rtl/sp_dcache_bank_queue.sv \
                   rtl/sp_dcache_lp_victim.sv rtl/sp_dcache_lp_drain_done.sv rtl/sp_atomic_alu.sv \
-                  rtl/sp_dcache_lp_atomic.sv \
+                  rtl/sp_dcache_lp_atomic.sv rtl/sp_dcache_lp_hold.sv \
                   rtl/sp_dcache_line_pipe.sv rtl/sp_dcache.sv dv/unit/dcache/tb_dcache.sv
 
 DCACHE_PARAMS_large := -GLD_PIPES=2 -GL1_KIB=64 -GL1_WAYS=4

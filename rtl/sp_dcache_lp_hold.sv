@@ -1,0 +1,155 @@
+// Install-to-write holds of lines that the drain fetched for ownership
+//
+// When a fill that the drain asked for installs in E or M, we open an entry
+// for its line. Until the first drain write of that line passes P4, or the
+// entry's counter runs out, a snoop to the line waits outside the line pipe,
+// the held drain goes ahead of snoops at P0 and the line's way is never a
+// victim. With every entry in use an install opens no hold.
+module sp_dcache_lp_hold
+  import sp_lsu_pkg::*;
+#(
+    parameter int unsigned SETS        = 256,
+    parameter int unsigned WAYS        = 4,
+    parameter int unsigned ENTRIES     = 2,
+    parameter int unsigned HOLD_CYCLES = 64,
+    localparam int unsigned SET_BITS = $clog2(SETS),
+    localparam int unsigned WAY_BITS = $clog2(WAYS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Install at P4
+    input logic                      i_install_valid,
+    input logic                      i_install_hold,
+    input mesi_e                     i_install_state,
+    input line_addr_t                i_install_line,
+    input logic       [WAY_BITS-1:0] i_install_way,
+
+    // Drain write at P4, and a snoop or eviction that changes a line
+    input logic       i_written_valid,
+    input line_addr_t i_written_line,
+    input line_mark_t i_mark,
+
+    // P0 lookups
+    input  line_addr_t                i_snoop_line,
+    output logic                      o_snoop_held,
+    input  line_addr_t                i_drain_line,
+    output logic                      o_drain_held,
+    input  logic       [SET_BITS-1:0] i_victim_set,
+    output logic       [    WAYS-1:0] o_pinned
+);
+
+  localparam int unsigned CNT_W = $clog2(HOLD_CYCLES);
+
+  typedef struct packed {
+    logic                valid;
+    line_addr_t          line;
+    logic [WAY_BITS-1:0] way;
+    logic [CNT_W-1:0]    count;
+  } entry_t;
+
+  entry_t [ENTRIES-1:0] entry_r;
+  entry_t [ENTRIES-1:0] entry_nxt;
+  logic   [ENTRIES-1:0] free;
+  logic   [ENTRIES-1:0] pick;
+  logic                 pick_valid;
+  logic                 open;
+
+  always_comb begin
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      free[e] = !entry_r[e].valid;
+    end
+  end
+
+  sp_prio_pick #(
+      .N(ENTRIES)
+  ) u_pick (
+      .i_req  (free),
+      .o_grant(pick),
+      .o_valid(pick_valid)
+  );
+
+  assign open = i_install_valid && i_install_hold && pick_valid &&
+      (i_install_state == MESI_E || i_install_state == MESI_M);
+
+  always_comb begin
+    entry_nxt = entry_r;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (entry_r[e].valid) begin
+        entry_nxt[e].count = entry_r[e].count + 1'b1;
+        if (entry_r[e].count == CNT_W'(HOLD_CYCLES - 1)
+            || (i_written_valid && i_written_line == entry_r[e].line)
+            || (i_mark.valid && i_mark.line == entry_r[e].line)) begin
+          entry_nxt[e].valid = 1'b0;
+        end
+      end
+      if (open && pick[e]) begin
+        entry_nxt[e].valid = 1'b1;
+        entry_nxt[e].line  = i_install_line;
+        entry_nxt[e].way   = i_install_way;
+        entry_nxt[e].count = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_r <= '0;
+    end else begin
+      entry_r <= entry_nxt;
+    end
+  end
+
+  // Lookups
+  always_comb begin
+    o_snoop_held = 1'b0;
+    o_drain_held = 1'b0;
+    o_pinned     = '0;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (entry_r[e].valid) begin
+        if (entry_r[e].line == i_snoop_line) begin
+          o_snoop_held = 1'b1;
+        end
+        if (entry_r[e].line == i_drain_line) begin
+          o_drain_held = 1'b1;
+        end
+        if (entry_r[e].line[SET_BITS-1:0] == i_victim_set) begin
+          o_pinned[entry_r[e].way] = 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (HOLD_CYCLES < 16 || HOLD_CYCLES > 256) begin : g_bad_hold_cycles
+    $error("sp_dcache_lp_hold: HOLD_CYCLES %0d is outside 16 to 256", HOLD_CYCLES);
+  end
+
+  // One entry per line, and every hold ends within its counter
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    a_hold_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        entry_r[e].valid |-> 32'(entry_r[e].count) < HOLD_CYCLES);
+
+    for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+      a_one_entry_per_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          entry_r[e].valid && entry_r[f].valid |-> entry_r[e].line != entry_r[f].line);
+    end
+  end
+
+  // An install brings in a line the cache did not hold, so no entry names it
+  logic install_held;
+
+  always_comb begin
+    install_held = 1'b0;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      install_held = install_held || (entry_r[e].valid && entry_r[e].line == i_install_line);
+    end
+  end
+
+  a_open_new_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open |-> !install_held);
+`endif
+
+endmodule

@@ -517,8 +517,9 @@ reservation, so a waiting node is never held for longer than the window. A
 shorter hold covers an op that had to fetch ownership: from the install of its
 line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
 line wait the same way, so that a node that obtains a contended line always
-performs its op before losing it. The reserved line is never chosen as a victim
-while the window is open.
+performs its op before losing it. A drain that fetched ownership holds its
+line the same way until its first write of the line. A held line, and the
+reserved line while the window is open, is never chosen as a victim.
 
 The commit point of an op is the cycle in which it performs: the write into
 the L1 for a successful SC or an AMO, and the read for an LR or a failed SC. A
@@ -540,6 +541,126 @@ writeback comes no earlier than the cycle in which such a load is reported.
 For fences an LR, SC or AMO counts as a store that drains when it performs. An
 RCsc acquire load waits for an older LR, SC or AMO with a release class to
 perform, as for an RCsc release store.
+
+Forward progress
+----------------
+
+Several nodes can run atomics or drain stores to one line at the same time.
+The L2 serializes them, one transaction per line, and every node that gets
+the line in E or M keeps it until its own op has written. Each transaction
+therefore moves the line on by exactly one op, and a node that asks for the
+line waits only for the transactions ahead of it. This section gives that
+wait as a bound in cycles.
+
+The guarantee rests on three holds, each with a counter of its own:
+
+- A fill that a drain, an LR or an AMO fetched for ownership (GetM or
+  Upgrade) holds its line from its install in E or M until the op that
+  needed it has performed, and never longer than ``HOLD_CYCLES``. For a drain
+  the op is the first drain write of that line, for an atomic the op itself.
+- An LR opens the hold window of ``HOLD_CYCLES`` when it performs (see
+  Exclusives and atomics), which ends early at the SC.
+- While a line is held, a snoop to it waits at the node and is answered when
+  the hold ends.
+
+At most two drain holds are open at a time. A drain's fill that installs
+while both are open gets no hold, and the bound below does not cover that
+drain. While a hold is open and the op it waits for is ready, that op goes
+ahead of snoops in the line pipe, so a hold normally ends a few cycles after
+the install. The counters bound it when the op is late, for example behind a
+flush or older drains. Holds in two nodes can never wait on each other for
+longer than their counters.
+
+The bound assumes an L2 that keeps the protocol rules and also:
+
+- serves the ownership requests for one line in the order it accepted them,
+  so that a request accepted later never opens its transaction first,
+- opens the next transaction on a line, and sends its snoops, within ``L_S``
+  cycles of the CompAck that closed the previous one,
+- sends the last beat of a response within ``L_R`` cycles of the last snoop
+  answer of its transaction (or of the request, when it snoops nobody),
+- takes every acknowledge beat within ``L_A`` cycles of its valid, and every
+  request within ``L_Q`` cycles.
+
+Take ``N`` nodes that each have at most one ownership request for line X
+outstanding. A drain or atomic of one of them that needs ownership of X
+performs within
+
+.. code-block:: text
+
+   B_own = N * T
+   T     = L_S + W + D_snoop + L_R + D_fill
+   W     = HOLD_CYCLES          when no node runs LR on X
+         = 2 * HOLD_CYCLES      otherwise
+   D_snoop = 5 * F + 2 * (Q - 1) + 15 + (2 * Q + 1) * (1 + L_A)
+   D_fill  = 5 * F + 2 * (Q - 1) + 9  + (F + 2 * Q) * (1 + L_A)
+
+cycles of the L2 accepting its request, where the terms are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``N``
+     - Nodes with an ownership request for X (the requester included)
+   * - ``T``
+     - Most cycles one transaction on X takes, from the CompAck that closed
+       the previous one to its own CompAck
+   * - ``W``
+     - Most cycles a snoop to X waits for a hold at the node that owns X.
+       An LR that fetched X holds it until the LR performs and then for its
+       window, two counters in a row.
+   * - ``D_snoop``
+     - The owner's own cycles for the snoop, from its acceptance or the end
+       of the hold to the acceptance of its answer's last beat
+   * - ``D_fill``
+     - The requester's own cycles, from the acceptance of the response's last
+       beat to the acceptance of its CompAck
+   * - ``F``
+     - ``FILL_BUFFERS``
+   * - ``Q``
+     - Snoops a node can hold at once (1)
+   * - ``L_S``, ``L_R``, ``L_A``, ``L_Q``
+     - The L2's snoop latency, response latency, and longest waits on the
+       acknowledge and request channels, as above
+
+``D_snoop`` and ``D_fill`` come from the line pipe. A snoop or an install
+enters P0 behind at most ``F`` installs, each of which keeps an op of its set
+out of P0 for up to five cycles, behind the held ops of other lines, a
+bubble and at most four queued bank writes of its line (two cycles each).
+It takes six cycles from P0 to its answer. The acknowledge channel sends the
+snoop answers ahead of CompAcks, two beats for each snoop and one for each
+CompAck, and CompAcks take turns among the fill buffers.
+
+The time between two ops of one node that both need X is at most
+``E + B_own``, where ``E`` is the node's time from the first op performing to
+the L2 accepting the second op's request. ``E`` depends on the core, because
+the second op must reach the retire pointer (for an atomic) or retire and
+commit (for a store) first. From the cycle an atomic is at the retire pointer
+with its operands known, the LSU adds ``12 + 5 * F + L_Q`` cycles at most:
+two cycles in the atomics unit, the line-pipe pass that finds X missing, the
+fill buffer and the request register.
+
+An atomic ownership request that finds a fill buffer of its line installed
+but still waiting to send CompAck is refused, and the op goes down the line
+pipe again. The CompAck leaves within the ``D_fill`` acknowledge term above,
+so this costs at most ``(F + 2 * Q) * (1 + L_A) + 6`` cycles and adds no
+transaction.
+
+A bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e`` with fixed
+``c`` and ``e`` is right only in part. It counts one hold per transaction,
+which is short by a whole ``HOLD_CYCLES`` wherever LR/SC loops run, because
+an LR that fetched its line holds it twice. Its constant ``c`` must cover the
+fill-buffer and acknowledge terms of ``D_snoop`` and ``D_fill``, which grow
+with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only for an L2 that serves
+one line's requests in acceptance order; an L2 that lets a later request go
+first gives no bound at all.
+
+For example, the min build (``F`` = 4) with ``N`` = 4, ``HOLD_CYCLES`` = 64,
+AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that never holds ready low
+(``L_A`` = 0) gives ``D_snoop`` = 38, ``D_fill`` = 35, ``T`` = 187 and
+``B_own`` = 748 cycles. With LR/SC loops ``T`` is 251 and ``B_own`` is 1,004.
 
 Violations
 ----------
@@ -764,8 +885,8 @@ Where requests meet
      - The snoop waits until an SC performs, the reservation is cleared or the window ends, and is then answered as usual. An SC inside the window is never blocked by it and succeeds.
    * - A younger load overlaps an older LR, SC or AMO
      - The load waits until the op performs, then reads the cache, and never takes the SC's data or the AMO's operand. A load that already executed when the op's address resolves is reported on the violation port.
-   * - Several nodes run LR/SC loops or AMOs on one line
-     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress. An SC fails when the window ended or the line was taken between its LR and the SC.
+   * - Several nodes run LR/SC loops or AMOs, or drain stores, on one line
+     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line

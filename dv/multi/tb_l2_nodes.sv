@@ -102,6 +102,18 @@ module tb_l2_nodes
   beat_msg_t ack_out[NODES][$];
   int reset_left[NODES];
 
+  // Snoops taken but not yet answered. A node holds up to SNOOP_QUEUE of
+  // them and answers them in any order across lines, in order within a line.
+  localparam int SNOOP_QUEUE = 4;
+  typedef struct {
+    int              line;
+    int              id;
+    bit              with_data;
+    longint unsigned value;
+    longint unsigned due;
+  } parked_t;
+  parked_t parked[NODES][$];
+
   // The last value stored to each line, unknown after a reset lost it
   longint unsigned expected[LINES];
   bit known[LINES];
@@ -112,6 +124,10 @@ module tb_l2_nodes
   int count_evicts = 0;
   int count_resets = 0;
   int count_snoops = 0;
+  int count_out_of_order = 0;
+  int count_reset_parked = 0;
+  int count_dropped_open = 0;
+  bit dropped_seen[longint unsigned];
 
   // Handshakes of the cycle that ends
   bit s_rsp_fire[NODES];
@@ -230,6 +246,7 @@ module tb_l2_nodes
     int l = index_of(s_snp_line[n]);
     int id = int'(s_snp_id[n]);
     bit unique_snoop = s_snp_op[n] == L2_SNP_UNIQUE;
+    parked_t p;
     count_snoops++;
     if (l < 0 || l >= LINES) begin
       tb_error($sformatf("node %0d: snoop for line 0x%0h", n, s_snp_line[n]));
@@ -237,18 +254,43 @@ module tb_l2_nodes
     end
     if (fill_busy[n][l] && fill_beats[n][l] != 0)
       tb_error($sformatf("node %0d line %0d: snoop meets a fill holding data", n, l));
+    if (parked[n].size() >= SNOOP_QUEUE)
+      tb_error($sformatf("node %0d: snoop taken with %0d already parked", n, parked[n].size()));
+    p.line = l;
+    p.id = id;
+    p.with_data = 0;
+    p.value = 0;
+    p.due = now + longint'(chance(40) ? rand_range(0, 16) : 0);
     if (state[n][l] == MESI_M) begin
-      send_ack(n, L2_SNOOP_ACK_DATA, id, data[n][l], 1);
+      p.with_data = 1;
+      p.value = data[n][l];
       state[n][l] = unique_snoop ? MESI_I : MESI_S;
     end else if (state[n][l] != MESI_I) begin
-      send_ack(n, L2_SNOOP_ACK, id, 0, 0);
       if (unique_snoop || state[n][l] == MESI_E) state[n][l] = unique_snoop ? MESI_I : MESI_S;
     end else if (wb_busy[n][l] && !wb_snooped[n][l]) begin
-      send_ack(n, L2_SNOOP_ACK_DATA, id, wb_data[n][l], 1);
+      p.with_data = 1;
+      p.value = wb_data[n][l];
       wb_snooped[n][l] = 1;
-    end else begin
-      send_ack(n, L2_SNOOP_ACK, id, 0, 0);
     end
+    parked[n].push_back(p);
+  endfunction
+
+  // One parked answer a cycle, picked at random among those that are due and
+  // have no older parked snoop of their line
+  function automatic void answer_parked(int n);
+    int ready[$];
+    int pick;
+    foreach (parked[n][i]) begin
+      bit behind = 0;
+      for (int j = 0; j < i; j++) behind |= parked[n][j].line == parked[n][i].line;
+      if (!behind && parked[n][i].due <= now) ready.push_back(i);
+    end
+    if (ready.size() == 0) return;
+    pick = ready[$urandom % ready.size()];
+    if (pick != 0) count_out_of_order++;
+    send_ack(n, parked[n][pick].with_data ? L2_SNOOP_ACK_DATA : L2_SNOOP_ACK, parked[n][pick].id,
+             parked[n][pick].value, parked[n][pick].with_data);
+    parked[n].delete(pick);
   endfunction
 
   // One random action per node and cycle
@@ -312,8 +354,11 @@ module tb_l2_nodes
       wb_busy[n][l] = 0;
     end
     foreach (ack_out[n][i]) if (ack_out[n][i].op == int'(L2_SNOOP_ACK_DATA)) known = '{default: 0};
+    foreach (parked[n][i]) if (parked[n][i].with_data) known[parked[n][i].line] = 0;
+    if (parked[n].size() != 0) count_reset_parked++;
     req_out[n].delete();
     ack_out[n].delete();
+    parked[n].delete();
   endfunction
 
   function automatic void check_ownership();
@@ -357,6 +402,7 @@ module tb_l2_nodes
       if (s_ack_fire[n]) void'(ack_out[n].pop_front());
       if (s_rsp_fire[n]) take_response(n);
       if (s_snp_fire[n]) take_snoop(n);
+      answer_parked(n);
       if (!quiesce) act(n);
       req_valid[n] = req_out[n].size() != 0;
       if (req_valid[n]) begin
@@ -374,10 +420,30 @@ module tb_l2_nodes
         ack_last[n] = ack_out[n][0].last;
       end
       rsp_ready[n] = 1;
-      snp_ready[n] = chance(70);
+      snp_ready[n] = parked[n].size() < SNOOP_QUEUE && chance(70);
     end
     check_ownership();
+    count_dropped();
   end
+
+  // A reset requester's transaction that still waits for snoop answers
+  function automatic void count_dropped();
+    longint unsigned key;
+    longint unsigned closed[$];
+    if (dropped_seen.first(key)) begin
+      do if (!u_l2.txn.exists(key) || !u_l2.txn[key].dropped) closed.push_back(key);
+      while (dropped_seen.next(key));
+    end
+    foreach (closed[i]) dropped_seen.delete(closed[i]);
+    if (u_l2.txn.first(key)) begin
+      do begin
+        if (u_l2.txn[key].dropped && !dropped_seen.exists(key)) begin
+          dropped_seen[key] = 1;
+          count_dropped_open++;
+        end
+      end while (u_l2.txn.next(key));
+    end
+  endfunction
 
   initial begin
     int cycles_run = 20000;
@@ -411,15 +477,18 @@ module tb_l2_nodes
       for (int l = 0; l < LINES; l++) begin
         if (fill_busy[n][l] || wb_busy[n][l]) tb_error($sformatf("node %0d line %0d never finished", n, l));
       end
+      if (parked[n].size() != 0) tb_error($sformatf("node %0d: %0d snoops never answered", n, parked[n].size()));
     end
     if (!u_l2.idle()) tb_error("the L2 model did not become idle");
     $display(
-        "summary: %0d loads, %0d stores, %0d evictions, %0d resets, %0d snoops taken; L2 GetS %0d, GetM %0d, Upgrade %0d (with data %0d), PutM %0d (stale %0d), snoop answers with data %0d, dropped transactions %0d",
-        count_loads, count_stores, count_evicts, count_resets, count_snoops, u_l2.count_gets,
+        "summary: %0d loads, %0d stores, %0d evictions, %0d resets (%0d beside parked snoops), %0d snoops taken (%0d answered out of order), %0d reset requesters' transactions left waiting for answers; L2 GetS %0d, GetM %0d, Upgrade %0d (with data %0d), PutM %0d (stale %0d), snoop answers with data %0d, dropped transactions %0d",
+        count_loads, count_stores, count_evicts, count_resets, count_reset_parked, count_snoops,
+        count_out_of_order, count_dropped_open, u_l2.count_gets,
         u_l2.count_getm, u_l2.count_upgrade, u_l2.count_upgrade_data, u_l2.count_putm,
         u_l2.count_putm_stale, u_l2.count_snoop_data, u_l2.count_dropped_txn);
     if (errors != 0 || u_l2.count_putm_stale == 0 || u_l2.count_upgrade_data == 0 ||
-        u_l2.count_snoop_data == 0 || u_l2.count_dropped_txn == 0) begin
+        u_l2.count_snoop_data == 0 || u_l2.count_dropped_txn == 0 || count_out_of_order == 0 ||
+        count_reset_parked == 0 || count_dropped_open == 0) begin
       $display("FAIL l2_nodes: %0d errors (every race kind must also occur at least once)", errors);
       sp_tb_exit(1);
     end

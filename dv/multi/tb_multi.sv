@@ -12,7 +12,9 @@ module tb_multi
     parameter int unsigned L1_WAYS = 4,
     parameter int unsigned WC_ENTRIES = 8,
     parameter int unsigned WB_ENTRIES = 4,
-    parameter int unsigned HOLD_CYCLES = 64
+    parameter int unsigned HOLD_CYCLES = 64,
+    // Snoops a node holds at once (Q of the interface's progress bound)
+    parameter int unsigned SNOOP_QUEUE = 1
 );
 
   // Axiomatic checker
@@ -112,11 +114,31 @@ module tb_multi
   int node_flushes[NODES];
   int node_violations[NODES];
   int node_loop_retries[NODES];
+  int node_atomics[NODES];
+  int node_sc_successes[NODES];
+  int node_fences[NODES];
+  int node_fences_skipped[NODES];
   longint unsigned node_first_dispatch[NODES];
   bit snoop_ready_seen[NODES];
   // Retired results per program index
   longint unsigned result_value[NODES][$];
   longint unsigned result_cycle[NODES][$];
+  longint unsigned result_retired[NODES][$];
+
+  // Snoops each node took, in order, with the cycle of the last beat of the
+  // answer (zero while open)
+  typedef struct {
+    longint unsigned line;
+    int              id;
+    bit              unique_snoop;
+    longint unsigned taken;
+    longint unsigned first_beat;
+    longint unsigned answered;
+    bit              with_data;
+    bit              dropped;
+  } snoop_record_t;
+  snoop_record_t snoop_log[NODES][$];
+  int snoops_out_of_order[NODES];
 
   initial begin
     for (int n = 0; n < NODES; n++) begin
@@ -130,6 +152,7 @@ module tb_multi
       node_last_retire[n] = 0;
       node_first_dispatch[n] = 0;
       snoop_ready_seen[n] = 0;
+      snoops_out_of_order[n] = 0;
     end
   end
 
@@ -381,6 +404,7 @@ module tb_multi
                                               u_core.prog[copied].skipped)) begin
         result_value[n].push_back(u_core.prog[copied].value);
         result_cycle[n].push_back(u_core.prog[copied].done_cycle);
+        result_retired[n].push_back(now);
         // A loop's LR runs again after a failed SC, so its result is taken
         // again from the attempt whose SC succeeded
         if (u_core.prog[copied].loop_lr >= 0) begin
@@ -399,6 +423,10 @@ module tb_multi
       node_flushes[n] = u_core.flushes_viol + u_core.flushes_random;
       node_violations[n] = u_core.violations;
       node_loop_retries[n] = u_core.loop_retries;
+      node_atomics[n] = u_core.retired_atomics;
+      node_sc_successes[n] = u_core.sc_successes;
+      node_fences[n] = u_core.retired_fences;
+      node_fences_skipped[n] = u_core.fences_skipped;
       node_first_dispatch[n] = u_core.first_dispatch;
       if (l2_snp_ready[n]) snoop_ready_seen[n] = 1;
     end
@@ -468,6 +496,82 @@ module tb_multi
         tb_error($sformatf("node %0d: o_l2_rsp_ready low outside reset", n));
       clocked <= 1;
       rst_n_prev <= node_rst_n;
+    end
+
+    // Snoop answers match an open snoop by id. Answers to one line leave in
+    // the order the snoops were taken, answers to different lines in any order.
+    logic snp_valid;
+    logic snp_ready;
+    l2_snp_op_e snp_op;
+    line_addr_t snp_line;
+    logic [SNP_ID_W-1:0] snp_id;
+    assign snp_valid = l2_snp_valid[n];
+    assign snp_ready = l2_snp_ready[n];
+    assign snp_op = l2_snp_op[n];
+    assign snp_line = l2_snp_line[n];
+    assign snp_id = l2_snp_id[n];
+    bit answer_second_beat = 0;
+    int answer_index = 0;
+    int open_from = 0;
+    always @(posedge clk) begin
+      while (open_from < snoop_log[n].size() &&
+             (snoop_log[n][open_from].answered != 0 || snoop_log[n][open_from].dropped))
+        open_from++;
+      if (node_rst_status) begin
+        for (int i = open_from; i < snoop_log[n].size(); i++) begin
+          if (snoop_log[n][i].answered == 0) snoop_log[n][i].dropped = 1;
+        end
+        answer_second_beat <= 0;
+      end else begin
+        if (ack_valid && ack_ready && ack_op inside {L2_SNOOP_ACK, L2_SNOOP_ACK_DATA}) begin
+          if (answer_second_beat) begin
+            snoop_log[n][answer_index].answered = now;
+            answer_second_beat <= 0;
+          end else begin
+            automatic int open_index = -1;
+            automatic bit older_open = 0;
+            for (int i = open_from; i < snoop_log[n].size(); i++) begin
+              if (open_index < 0 && snoop_log[n][i].answered == 0 && !snoop_log[n][i].dropped &&
+                  snoop_log[n][i].id == int'(ack_id))
+                open_index = i;
+            end
+            if (open_index < 0) begin
+              tb_error($sformatf("node %0d: snoop answer with id %0d and no open snoop of that id", n, ack_id));
+            end else begin
+              for (int i = open_from; i < open_index; i++) begin
+                if (snoop_log[n][i].answered == 0 && !snoop_log[n][i].dropped) begin
+                  older_open = 1;
+                  if (snoop_log[n][i].line == snoop_log[n][open_index].line)
+                    tb_error($sformatf(
+                             "node %0d: snoop id %0d for line 0x%0h answered before the older snoop id %0d of the same line",
+                             n, ack_id, snoop_log[n][open_index].line, snoop_log[n][i].id));
+                end
+              end
+              if (older_open) snoops_out_of_order[n]++;
+              snoop_log[n][open_index].with_data = ack_op == L2_SNOOP_ACK_DATA;
+              snoop_log[n][open_index].first_beat = now;
+              if (ack_op == L2_SNOOP_ACK_DATA && !ack_last) begin
+                answer_second_beat <= 1;
+                answer_index <= open_index;
+              end else begin
+                snoop_log[n][open_index].answered = now;
+              end
+            end
+          end
+        end
+        if (snp_valid && snp_ready) begin
+          automatic snoop_record_t r;
+          r.line = longint'(snp_line);
+          r.id = int'(snp_id);
+          r.unique_snoop = snp_op == L2_SNP_UNIQUE;
+          r.taken = now;
+          r.first_beat = 0;
+          r.answered = 0;
+          r.with_data = 0;
+          r.dropped = 0;
+          snoop_log[n].push_back(r);
+        end
+      end
     end
 
     // A request or acknowledge stays, unchanged, until it is taken

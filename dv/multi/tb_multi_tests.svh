@@ -396,28 +396,124 @@ function automatic longint unsigned private_address(int n, mem_size_e size);
   return base + offset;
 endfunction
 
+// Counters that only AMO adds of one write, so that every value they take is
+// unique and the checker can judge them
+localparam longint unsigned COUNTER_BASE = SHARED_BASE + 64'h3000;
+localparam int COUNTERS = 4;
+
+function automatic ord_class_e load_class();
+  int pick = $urandom % 100;
+  return pick < 80 ? ORD_NONE : pick < 90 ? ORD_ACQ_PC : ORD_ACQ_SC;
+endfunction
+
+function automatic ord_class_e store_class();
+  int pick = $urandom % 100;
+  return pick < 80 ? ORD_NONE : pick < 90 ? ORD_REL_PC : ORD_REL_SC;
+endfunction
+
+function automatic ord_class_e atomic_class();
+  return ord_class_e'(chance(60) ? 0 : $urandom % 6);
+endfunction
+
+// A fence with non-empty predecessor and successor sets. +fence_pred_w keeps
+// W in every predecessor set, to run a program past fences that wait for
+// older atomics as loads only.
+function automatic void push_random_fence(int n);
+  int pred = 1 + $urandom % 3;
+  if ($test$plusargs("fence_pred_w")) pred |= 1;
+  void'(node_push_ord(n, KIND_FENCE, ORD_NONE, pred, 1 + $urandom % 3, 0, 0));
+endfunction
+
+// One shared access of a random run: a load or store with its class, a
+// fence, an LR and SC pair on one word, an AMO swap, or an AMO add of a counter
+function automatic void push_shared_op(int n);
+  longint unsigned pa = shared_word();
+  int pick = $urandom % 100;
+  if (pick < 30) begin
+    void'(node_push_ord(n, KIND_LOAD, load_class(), 0, 0, pa, 0));
+  end else if (pick < 60) begin
+    longint unsigned value = unique_value(n);
+    void'(node_push_ord(n, KIND_STORE, store_class(), 0, 0, pa, value));
+    stored_value[pa][value] = 1;
+  end else if (pick < 72) begin
+    push_random_fence(n);
+  end else if (pick < 82) begin
+    void'(node_push_atomic(n, KIND_LR, atomic_class(), AMO_SWAP, pa, 0));
+    if (chance(30)) void'(node_push_ord(n, KIND_LOAD, ORD_NONE, 0, 0, shared_word(), 0));
+    void'(node_push_atomic(n, KIND_SC, atomic_class(), AMO_SWAP, pa, unique_value(n)));
+  end else if (pick < 92) begin
+    void'(node_push_atomic(n, KIND_AMO, atomic_class(), AMO_SWAP, pa, unique_value(n)));
+  end else if (pick < 96) begin
+    void'(node_push_atomic(n, KIND_AMO, atomic_class(), AMO_ADD,
+                           COUNTER_BASE + 8 * longint'($urandom % COUNTERS), 1));
+  end else begin
+    void'(node_push_ord(n, KIND_LOAD, load_class(), 0, 0,
+                        COUNTER_BASE + 8 * longint'($urandom % COUNTERS), 0));
+  end
+endfunction
+
+// One private access: any size and alignment, a fence now and then, and
+// aligned doubleword atomics that the reference model checks
+function automatic void push_private_op(int n);
+  mem_size_e size = random_size();
+  longint unsigned va = private_address(n, size);
+  int pick = $urandom % 100;
+  if (pick < 4) begin
+    push_random_fence(n);
+  end else if (pick < 8) begin
+    longint unsigned word = private_address(n, SIZE_D) & ~64'h7;
+    void'(node_push_atomic(n, KIND_AMO, atomic_class(), amo_op_e'($urandom % 9), word, random_data()));
+  end else if (pick < 10) begin
+    longint unsigned word = private_address(n, SIZE_D) & ~64'h7;
+    void'(node_push_atomic(n, KIND_LR, atomic_class(), AMO_SWAP, word, 0));
+    void'(node_push_atomic(n, KIND_SC, atomic_class(), AMO_SWAP, word, random_data()));
+  end else if (pick < 45) begin
+    void'(push_store(n, size, va, random_data()));
+  end else begin
+    void'(node_push(n, 0, size, chance(50), va, 0));
+  end
+endfunction
+
+// Random runs send fences, ordering classes and atomics unless +plain is given
 task automatic test_random(int ops, int shared_percent);
+  bit plain = $test$plusargs("plain");
+  if (!plain) fences = 1;
   if (shared_percent != 0) begin
     setup_shared(SHARED_BASE, SHARED_BASE + 64'h1000 + SET_STRIDE * 8, 1);
     init_shared_words(SHARED_BASE, 8);
+    init_shared_words(COUNTER_BASE, 1);
     for (int k = 0; k < 8; k++) init_shared_words(SHARED_BASE + 64'h1000 + SET_STRIDE * longint'(k), 1);
   end
   for (int n = 0; n < NODES; n++) begin
     busy_node(n);
     for (int i = 0; i < ops; i++) begin
       if (chance(shared_percent)) begin
-        longint unsigned pa = shared_word();
-        if (chance(40)) void'(push_store(n, SIZE_D, pa, unique_value(n)));
-        else void'(push_load(n, SIZE_D, pa));
+        if (plain) begin
+          longint unsigned pa = shared_word();
+          if (chance(40)) void'(push_store(n, SIZE_D, pa, unique_value(n)));
+          else void'(push_load(n, SIZE_D, pa));
+        end else begin
+          push_shared_op(n);
+        end
       end else begin
-        mem_size_e size = random_size();
-        longint unsigned va = private_address(n, size);
-        if (chance(40)) void'(push_store(n, size, va, random_data()));
-        else void'(node_push(n, 0, size, chance(50), va, 0));
+        if (plain) begin
+          mem_size_e size = random_size();
+          longint unsigned va = private_address(n, size);
+          if (chance(40)) void'(push_store(n, size, va, random_data()));
+          else void'(node_push(n, 0, size, chance(50), va, 0));
+        end else begin
+          push_private_op(n);
+        end
       end
     end
   end
   run_all();
+  for (int n = 0; n < NODES; n++) begin
+    $display("random: node %0d retired %0d LR, SC and AMO ops (%0d SCs succeeded) and %0d fences, %0d fences dropped",
+             n, node_atomics[n], node_sc_successes[n], node_fences[n], node_fences_skipped[n]);
+    if (!plain && (node_atomics[n] == 0 || node_fences[n] == 0 || node_fences_skipped[n] != 0))
+      tb_error($sformatf("node %0d did not run the atomics and fences of its program", n));
+  end
 endtask
 
 // One hot word that every node loads and stores, with random operand delays
@@ -1241,17 +1337,62 @@ task automatic test_sc_in_window();
                        result_value[NODE_A][check], b_value));
 endtask
 
-// Bound on the cycles between two performed ops of one node that contends
-// for one line with every other node. The L2 serves requests in arrival
-// order, so a request waits for at most the other nodes' transactions and
-// then its own. Each takes the snoop's latency, a hold of at most
-// HOLD_CYCLES, the response's latency, and 40 cycles of beats, answers,
-// installs and CompAck. 100 cycles cover the core between two ops.
-function automatic longint unsigned progress_bound();
-  return longint'(NODES) * longint'(HOLD_CYCLES + u_l2.snoop_latency_max + u_l2.latency_max + 40) + 100;
+// Bounds of the interface specification, section "Forward progress". The
+// L2 model's terms: a snoop is queued in the cycle after the CompAck is taken
+// and presented once its latency has passed (L_S), and a response's last beat
+// is taken at most four cycles after its latency (L_R). Tests that use these
+// bounds keep the L2 model's acknowledge and request readies high and leave
+// no gap between response beats, so L_A and L_Q are zero.
+localparam longint CORE_ALLOWANCE = 40;
+
+function automatic longint unsigned l2_snoop_latency();
+  return longint'(u_l2.snoop_latency_max) + 2;
 endfunction
 
-function automatic void check_progress(int n, longint unsigned start, longint unsigned done[$]);
+function automatic longint unsigned l2_response_latency();
+  return longint'(u_l2.latency_max) + 4;
+endfunction
+
+// D_snoop: the owner's cycles for a snoop, from its acceptance or the end of
+// a hold to the acceptance of its answer
+function automatic longint unsigned snoop_cycles();
+  longint f = longint'(FILL_BUFFERS);
+  longint q = longint'(SNOOP_QUEUE);
+  return 5 * f + 2 * (q - 1) + 15 + (2 * q + 1);
+endfunction
+
+// D_fill: the requester's cycles from the response's last beat to its CompAck
+function automatic longint unsigned fill_cycles();
+  longint f = longint'(FILL_BUFFERS);
+  longint q = longint'(SNOOP_QUEUE);
+  return 5 * f + 2 * (q - 1) + 9 + (f + 2 * q);
+endfunction
+
+// B_own for N nodes with an ownership request for the line, from the L2
+// accepting the request until the op performs
+function automatic longint unsigned ownership_bound(int nodes, bit lr);
+  longint unsigned hold = lr ? 2 * HOLD_CYCLES : HOLD_CYCLES;
+  return longint'(nodes) * (l2_snoop_latency() + hold + snoop_cycles() + l2_response_latency() +
+                            fill_cycles());
+endfunction
+
+// E + B_own between two ops of one node. E is the LSU's 12 + 5 * F cycles
+// from an op at the retire pointer to its request, plus CORE_ALLOWANCE, the
+// testbench's figure for the core model to bring the next op there. Stores
+// are given the same LSU term for the path from commit to the request.
+function automatic longint unsigned progress_bound(int nodes = NODES, bit lr = 0);
+  return 12 + 5 * longint'(FILL_BUFFERS) + CORE_ALLOWANCE + ownership_bound(nodes, lr);
+endfunction
+
+// The L2 model's readies high and response beats back to back, as the bounds assume
+task automatic bounded_l2();
+  u_l2.ack_ready_percent = 100;
+  u_l2.req_ready_percent = 100;
+  u_l2.beat_gap_percent = 0;
+endtask
+
+function automatic void check_progress(int n, longint unsigned start, longint unsigned done[$],
+                                       longint unsigned bound);
   longint unsigned last = start;
   longint unsigned widest = 0;
   foreach (done[i]) begin
@@ -1259,10 +1400,10 @@ function automatic void check_progress(int n, longint unsigned start, longint un
     last = done[i];
   end
   $display("progress: node %0d performed %0d ops, longest wait %0d cycles (bound %0d)", n,
-           done.size(), widest, progress_bound());
-  if (widest > progress_bound())
+           done.size(), widest, bound);
+  if (widest > bound)
     tb_error($sformatf("node %0d waited %0d cycles between two ops, over the bound of %0d", n,
-                       widest, progress_bound()));
+                       widest, bound));
 endfunction
 
 // Every value from 0 to count - 1 is read exactly once
@@ -1280,6 +1421,7 @@ endfunction
 task automatic contend_setup(longint unsigned x);
   atomic_setup();
   clear_line(x);
+  bounded_l2();
   u_l2.fair = 1;
   for (int n = 0; n < NODES; n++) knobs[n] = '{0, 0, 4, 90, 90, 5};
 endtask
@@ -1313,7 +1455,7 @@ task automatic test_amo_contend(int per_node);
       old_values.push_back(result_value[n][first[n]+i]);
       done.push_back(result_cycle[n][first[n]+i]);
     end
-    check_progress(n, start, done);
+    check_progress(n, start, done, progress_bound());
   end
   check_sequence(old_values, NODES * per_node, "values the AMO adds read");
   check_count(x, NODES * per_node);
@@ -1341,12 +1483,573 @@ task automatic test_lr_sc_contend(int per_node);
       read_values.push_back(result_value[n][sc[n][i]-1]);
       done.push_back(result_cycle[n][sc[n][i]]);
     end
-    check_progress(n, start, done);
+    check_progress(n, start, done, progress_bound(NODES, 1));
   end
   $display("contention: %0d increments, %0d pairs run again after a failed SC", NODES * per_node,
            retries);
   check_sequence(read_values, NODES * per_node, "values the successful LR/SC pairs read");
   check_count(x, NODES * per_node);
+endtask
+
+//--------------------------------------------------------------------
+// Snoop queue, forward progress and resets beside parked snoops
+//--------------------------------------------------------------------
+
+localparam rw_set_t SET_W = 2'b01;
+localparam rw_set_t SET_RW = 2'b11;
+
+function automatic int push_fence(int n, rw_set_t pred, rw_set_t succ);
+  return node_push_ord(n, KIND_FENCE, ORD_NONE, int'(pred), int'(succ), 0, 0);
+endfunction
+
+// Cycle of the first event at or after from, or zero
+function automatic longint unsigned event_cycle(int n, string what, longint unsigned line, int from = 0);
+  int index = u_l2.find_event(n, what, line, from);
+  return index < 0 ? 0 : u_l2.events[index].cycle;
+endfunction
+
+// Index in node n's snoop log of the first snoop for the line at or after from, or -1
+function automatic int snoop_record(int n, longint unsigned line, int from = 0);
+  for (int i = from; i < snoop_log[n].size(); i++) if (snoop_log[n][i].line == line) return i;
+  return -1;
+endfunction
+
+task automatic wait_snoops_answered(int n, int from, int count, int limit);
+  longint unsigned start = now;
+  forever begin
+    int answered = 0;
+    for (int i = from; i < snoop_log[n].size(); i++) answered += int'(snoop_log[n][i].answered != 0);
+    if (answered >= count) break;
+    cycles(1);
+    if (errors != 0) finish(0);
+    if (now > start + longint'(limit)) begin
+      tb_error($sformatf("node %0d: %0d of %0d snoops answered within %0d cycles", n, answered, count, limit));
+      finish(0);
+    end
+  end
+endtask
+
+// The L2 takes back every line that some node owns, with one SnpUnique per
+// line, all due in the same cycle
+task automatic collect_once();
+  u_l2.snoop_latency_min = 1;
+  u_l2.snoop_latency_max = 1;
+  u_l2.collecting = 1;
+  cycles(1);
+  u_l2.collecting = 0;
+endtask
+
+// Every node stores every word of one line in a random order, with random
+// operand delays and random private loads in between, and puts a fence (pred
+// W, succ RW) behind every store. The store has drained by the time that
+// fence completes, so the fence's completion, counted from the store's
+// retirement, bounds the drain. The bound is the progress bound plus the 6
+// cycles in which a fence completes once its predecessor set is met.
+task automatic test_store_line(int rounds);
+  longint unsigned x = atomic_line(6);
+  longint unsigned bound;
+  int stores[NODES][$];
+  int fence_of[NODES][$];
+  atomic_setup();
+  bounded_l2();
+  clear_line(x);
+  fences = 1;
+  bound = progress_bound() + 6;
+  for (int n = 0; n < NODES; n++) begin
+    knobs[n] = '{0, 0, 20, 70, 60, 10};
+    for (int r = 0; r < rounds; r++) begin
+      int order[8];
+      for (int w = 0; w < 8; w++) order[w] = w;
+      order.shuffle();
+      for (int w = 0; w < 8; w++) begin
+        repeat ($urandom % 3) void'(push_load(n, SIZE_D, private_address(n, SIZE_D) & ~64'h7));
+        stores[n].push_back(push_store(n, SIZE_D, x + 8 * longint'(order[w]), unique_value(n)));
+        fence_of[n].push_back(push_fence(n, SET_W, SET_RW));
+      end
+    end
+  end
+  for (int n = 0; n < NODES; n++) begin
+    run_node[n] = 1;
+    cycles(rand_range(0, 16));
+  end
+  run_all();
+  for (int n = 0; n < NODES; n++) begin
+    longint unsigned widest = 0;
+    foreach (stores[n][i]) begin
+      longint unsigned wait_cycles = result_cycle[n][fence_of[n][i]] - result_retired[n][stores[n][i]];
+      if (wait_cycles > widest) widest = wait_cycles;
+      if (wait_cycles > bound)
+        tb_error($sformatf("node %0d: store %0d drained %0d cycles after it retired, over the bound of %0d",
+                           n, stores[n][i], wait_cycles, bound));
+    end
+    $display("store line: node %0d drained %0d stores, longest from retirement to the fence behind it %0d cycles (bound %0d)",
+             n, stores[n].size(), widest, bound);
+  end
+endtask
+
+// Node A holds eight lines of different sets, every other one dirty, and the
+// L2 takes them all back at once. The snoops reach A back to back, and the
+// answers must leave at one per line-pipe slot: the first within D_snoop of
+// the interface's progress bound, and each later one no more than its own
+// beats plus one cycle after the answer before.
+task automatic test_snoop_burst(int rounds);
+  localparam int LINES = 8;
+  int slow = 0;
+  atomic_setup();
+  bounded_l2();
+  u_l2.share_percent = 0;
+  for (int r = 0; r < rounds; r++) begin
+    longint unsigned base = atomic_line(16 + r);
+    longint unsigned answered[$];
+    longint unsigned beats[$];
+    longint unsigned first_taken;
+    int from;
+    for (int k = 0; k < LINES; k++) begin
+      clear_line(base + 64'h40 * longint'(k));
+      if (k % 2 == 0) void'(push_store(NODE_A, SIZE_D, base + 64'h40 * longint'(k), unique_value(NODE_A)));
+      else void'(push_load(NODE_A, SIZE_D, base + 64'h40 * longint'(k)));
+    end
+    drain_all();
+    from = snoop_log[NODE_A].size();
+    collect_once();
+    wait_snoops_answered(NODE_A, from, LINES, 2000);
+    first_taken = snoop_log[NODE_A][from].taken;
+    for (int i = from; i < snoop_log[NODE_A].size(); i++) begin
+      answered.push_back(snoop_log[NODE_A][i].answered);
+      beats.push_back(snoop_log[NODE_A][i].with_data ? 2 : 1);
+    end
+    // Answers in the order they left
+    for (int i = 1; i < answered.size(); i++) begin
+      for (int j = i; j > 0 && answered[j] < answered[j-1]; j--) begin
+        longint unsigned swap = answered[j];
+        answered[j] = answered[j-1];
+        answered[j-1] = swap;
+        swap = beats[j];
+        beats[j] = beats[j-1];
+        beats[j-1] = swap;
+      end
+    end
+    $display("snoop burst %0d: %0d snoops, first taken in cycle %0d, answers end in cycles %p",
+             r, answered.size(), first_taken, answered);
+    if (answered[0] > first_taken + snoop_cycles())
+      tb_error($sformatf("round %0d: first answer %0d cycles after its snoop was taken", r,
+                         answered[0] - first_taken));
+    for (int i = 1; i < answered.size(); i++) begin
+      if (answered[i] - answered[i-1] > beats[i] + 1) slow++;
+    end
+  end
+  if (slow != 0)
+    tb_error($sformatf("%0d snoop answers left later than one per line-pipe slot after the answer before", slow));
+endtask
+
+// Node A's LR opens its hold window on X, and B's store to X sends A a snoop
+// that waits for the window. The L2 then takes back two other lines that A
+// holds dirty. Their snoops pass the held one and are answered within the
+// normal latency of a snoop (D_snoop of the progress bound, counted from when
+// the L2 presents them), while the snoop of X is still waiting.
+task automatic test_held_snoop_pass();
+  longint unsigned x = atomic_line(7);
+  longint unsigned y[2];
+  longint unsigned lr_done, x_answered;
+  int lr, mark, from, x_record;
+  atomic_setup();
+  bounded_l2();
+  u_l2.share_percent = 0;
+  u_l2.snoop_latency_min = 1;
+  u_l2.snoop_latency_max = 3;
+  clear_line(x);
+  for (int k = 0; k < 2; k++) begin
+    y[k] = x + 64'h40 * longint'(k + 1);
+    clear_line(y[k]);
+    void'(push_store(NODE_A, SIZE_D, y[k], unique_value(NODE_A)));
+  end
+  wait_empty(NODE_A);
+
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  lr_done = result_cycle[NODE_A][lr];
+  mark = u_l2.events.size();
+  from = snoop_log[NODE_A].size();
+  void'(push_store(NODE_B, SIZE_D, x, unique_value(NODE_B)));
+  run_node[NODE_B] = 1;
+  wait_event(NODE_A, "SnpUnique", x >> 6, HOLD_CYCLES);
+  collect_once();
+  for (int k = 0; k < 2; k++) wait_event(NODE_A, "SnoopAckData", y[k] >> 6, 3 * HOLD_CYCLES);
+  x_record = snoop_record(NODE_A, x >> 6, from);
+  for (int k = 0; k < 2; k++) begin
+    longint unsigned presented = event_cycle(NODE_A, "present SnpUnique", y[k] >> 6, mark);
+    longint unsigned answered = event_cycle(NODE_A, "SnoopAckData", y[k] >> 6, mark);
+    $display("held snoop: line 0x%0h presented in cycle %0d, answered %0d", y[k] >> 6, presented, answered);
+    if (answered > presented + snoop_cycles())
+      tb_error($sformatf("the snoop of line 0x%0h was answered %0d cycles after the L2 presented it, behind the held snoop",
+                         y[k] >> 6, answered - presented));
+  end
+  wait_empty(NODE_B);
+  x_answered = snoop_log[NODE_A][x_record].answered;
+  $display("held snoop: LR writeback in cycle %0d, held snoop taken %0d, answered %0d", lr_done,
+           snoop_log[NODE_A][x_record].taken, x_answered);
+  if (x_answered < event_cycle(NODE_A, "present SnpUnique", y[1] >> 6, mark))
+    tb_error("the held snoop was answered before the other snoops came, so the case was not reached");
+  if (x_answered > lr_done + HOLD_CYCLES + snoop_cycles())
+    tb_error($sformatf("the held snoop was answered %0d cycles after the LR's writeback", x_answered - lr_done));
+endtask
+
+// While node A has an install (a load miss), a drain (a store to a line it
+// holds) and an AMO (which fetches its line) in flight, all to one set, the
+// L2 takes back five other lines A holds, which fills A's snoop queue. The
+// point at which the snoops come is swept. Every op must finish within the
+// progress bound, and every snoop within a hold and D_snoop for itself and
+// for each snoop ahead of it in the queue. The values are judged by the
+// checker.
+task automatic test_snoop_queue_full(int points);
+  int queue_waits = 0;
+  int most_open = 0;
+  longint unsigned snoop_bound = longint'(SNOOP_QUEUE + 1) * (HOLD_CYCLES + snoop_cycles());
+  atomic_setup();
+  bounded_l2();
+  u_l2.share_percent = 0;
+  for (int k = 0; k < points; k++) begin
+    longint unsigned base = ATOMIC_BASE + 64'h10_0000 * longint'(k + 1);
+    longint unsigned load_line = base + SET_STRIDE;
+    longint unsigned store_line = base;
+    longint unsigned amo_line = base + 2 * SET_STRIDE;
+    longint unsigned start;
+    int ops[$];
+    int from;
+    int mark;
+    clear_line(load_line);
+    clear_line(store_line);
+    clear_line(amo_line);
+    for (int j = 1; j <= 5; j++) begin
+      clear_line(base + 64'h40 * longint'(j));
+      void'(push_store(NODE_A, SIZE_D, base + 64'h40 * longint'(j), unique_value(NODE_A)));
+    end
+    void'(push_load(NODE_A, SIZE_D, store_line));
+    drain_all();
+
+    mark = u_l2.events.size();
+    from = snoop_log[NODE_A].size();
+    run_node[NODE_A] = 0;
+    ops.push_back(push_load(NODE_A, SIZE_D, load_line + 8));
+    ops.push_back(push_store(NODE_A, SIZE_D, store_line + 8, unique_value(NODE_A)));
+    ops.push_back(node_push_atomic(NODE_A, KIND_AMO, ORD_NONE, AMO_SWAP, amo_line, unique_value(NODE_A)));
+    ops.push_back(push_fence(NODE_A, SET_W, SET_RW));
+    cycles(1);
+    start = now;
+    run_node[NODE_A] = 1;
+    cycles(k);
+    collect_once();
+    for (int t = 0; t < 400; t++) begin
+      int open = 0;
+      for (int i = from; i < snoop_log[NODE_A].size(); i++) open += int'(snoop_log[NODE_A][i].answered == 0);
+      if (open > most_open) most_open = open;
+      if (l2_snp_valid[NODE_A] && !l2_snp_ready[NODE_A] && open != 0) queue_waits++;
+      cycles(1);
+    end
+    wait_idle(NODE_A);
+    drain_all();
+    foreach (ops[i]) begin
+      if (result_cycle[NODE_A][ops[i]] > start + progress_bound())
+        tb_error($sformatf("point %0d: op %0d finished %0d cycles after it started, over the bound of %0d",
+                           k, ops[i], result_cycle[NODE_A][ops[i]] - start, progress_bound()));
+    end
+    for (int i = from; i < snoop_log[NODE_A].size(); i++) begin
+      longint unsigned presented = event_cycle(NODE_A, snoop_log[NODE_A][i].unique_snoop ?
+                                               "present SnpUnique" : "present SnpShared",
+                                               snoop_log[NODE_A][i].line, mark);
+      if (snoop_log[NODE_A][i].answered > presented + snoop_bound)
+        tb_error($sformatf("point %0d: snoop of line 0x%0h answered %0d cycles after it was presented",
+                           k, snoop_log[NODE_A][i].line, snoop_log[NODE_A][i].answered - presented));
+    end
+  end
+  $display("snoop queue full: %0d points, at most %0d snoops open at once, %0d cycles with a snoop waiting at the port",
+           points, most_open, queue_waits);
+  if (queue_waits == 0) tb_error("no snoop ever waited at a full queue, so the case was not reached");
+endtask
+
+// Node A adds to X with AMOs and loads eight other lines in between, while
+// nodes B and C stream stores and loads to those lines, so that A's AMOs,
+// each held from its install until it performs, meet a storm of snoops to
+// other lines. With four nodes the fourth also adds to X. Every AMO node must
+// perform each AMO within the progress bound.
+task automatic test_amo_storm(int amos);
+  longint unsigned x = atomic_line(9);
+  longint unsigned y = atomic_line(10);
+  longint unsigned start;
+  longint unsigned old_values[$];
+  int amo_nodes[$];
+  int amo_index[NODES][$];
+  int total = 0;
+  if (NODES < 3) begin
+    tb_error("amo_storm needs three nodes or more");
+    finish(0);
+  end
+  contend_setup(x);
+  for (int k = 0; k < 8; k++) clear_line(y + 64'h40 * longint'(k));
+  amo_nodes.push_back(NODE_A);
+  if (NODES > 3) amo_nodes.push_back(3);
+  foreach (amo_nodes[j]) begin
+    int n = amo_nodes[j];
+    for (int i = 0; i < amos; i++) begin
+      amo_index[n].push_back(node_push_atomic(n, KIND_AMO, ORD_NONE, AMO_ADD, x, 1));
+      if (n == NODE_A) begin
+        void'(push_load(n, SIZE_D, y + 64'h40 * longint'($urandom % 8) + 8 * longint'($urandom % 8)));
+        void'(push_load(n, SIZE_D, y + 64'h40 * longint'($urandom % 8) + 8 * longint'($urandom % 8)));
+      end
+    end
+    total += amos;
+  end
+  for (int n = 1; n <= 2; n++) begin
+    knobs[n] = '{0, 0, 2, 100, 100, 0};
+    for (int i = 0; i < 12 * amos; i++) begin
+      longint unsigned pa = y + 64'h40 * longint'($urandom % 8) + 8 * longint'($urandom % 8);
+      if (chance(70)) void'(push_store(n, SIZE_D, pa, unique_value(n)));
+      else void'(push_load(n, SIZE_D, pa));
+    end
+  end
+  start = now;
+  run_all();
+  foreach (amo_nodes[j]) begin
+    int n = amo_nodes[j];
+    longint unsigned done[$];
+    foreach (amo_index[n][i]) begin
+      old_values.push_back(result_value[n][amo_index[n][i]]);
+      done.push_back(result_cycle[n][amo_index[n][i]]);
+    end
+    check_progress(n, start, done, progress_bound(amo_nodes.size()));
+  end
+  $display("amo storm: A took %0d snoops", snoop_log[NODE_A].size());
+  if (snoop_log[NODE_A].size() < amos) tb_error("A took fewer snoops than it ran AMOs, so there was no storm");
+  check_sequence(old_values, total, "values the AMO adds read");
+  check_count(x, total);
+endtask
+
+// Node A holds X dirty (an AMO swap) and opens its hold window with an LR.
+// B's load of X sends A a SnpShared, which waits in A for the window, and B
+// is reset meanwhile. B's transaction must stay open at the L2 until A
+// answers, and A's data must reach the L2, so that C's load of X afterwards
+// reads A's value.
+task automatic test_reset_requester_parked();
+  localparam int NODE_C = 2;
+  longint unsigned x = atomic_line(11);
+  longint unsigned value = unique_value(NODE_A);
+  longint unsigned dropped_cycle, answered_cycle, request_cycle;
+  int lr, load, mark, answer;
+  if (NODES < 3) begin
+    tb_error("reset_requester_parked needs three nodes or more");
+    finish(0);
+  end
+  atomic_setup();
+  clear_line(x);
+  u_l2.share_percent = 0;
+  u_l2.ack_ready_percent = 100;
+  u_l2.snoop_latency_max = 4;
+  void'(node_push_atomic(NODE_A, KIND_AMO, ORD_NONE, AMO_SWAP, x, value));
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  if (result_value[NODE_A][lr] != value) tb_error("A's LR did not read its own AMO's value");
+
+  mark = u_l2.events.size();
+  void'(push_load(NODE_B, SIZE_D, x));
+  run_node[NODE_B] = 1;
+  wait_event(NODE_A, "SnpShared", x >> 6, HOLD_CYCLES);
+  if (snoop_answer(NODE_A, x >> 6, mark) >= 0) tb_error("A answered B's snoop at once, so nothing was parked");
+  reset_node(NODE_B, 3);
+  dropped_cycle = event_cycle(NODE_B, "transaction dropped while snooping", x >> 6, mark);
+  if (dropped_cycle == 0) tb_error("B's reset did not leave its transaction open for A's answer");
+  if (!u_l2.txn.exists(x >> 6)) tb_error("the L2 closed X before A's snoop answer");
+
+  load = push_load(NODE_C, SIZE_D, x);
+  wait_result(NODE_C, load);
+  answer = expect_event(NODE_A, "SnoopAckData", x >> 6, mark);
+  answered_cycle = u_l2.events[answer].cycle;
+  request_cycle = event_cycle(NODE_C, "GetS", x >> 6, mark);
+  $display("reset requester: B's transaction dropped in cycle %0d, A answered %0d, C's GetS taken %0d",
+           dropped_cycle, answered_cycle, request_cycle);
+  if (request_cycle != 0 && request_cycle < answered_cycle)
+    tb_error("the L2 took C's GetS for X before A answered the snoop of B's dropped transaction");
+  if (result_value[NODE_C][load] != value)
+    tb_error($sformatf("C read 0x%0h, not A's 0x%0h that A's snoop answer carried",
+                       result_value[NODE_C][load], value));
+  drain_all();
+endtask
+
+// Node A's LR opens its hold window on X, B's store to X sends A a snoop that
+// waits for the window, and A is reset meanwhile. The L2 counts the snoop as
+// answered without data, and B's store must then drain within the progress
+// bound of the end of A's reset.
+task automatic test_reset_holder_parked();
+  longint unsigned x = atomic_line(12);
+  longint unsigned value = unique_value(NODE_B);
+  longint unsigned released;
+  int lr, fence, mark, check;
+  atomic_setup();
+  bounded_l2();
+  clear_line(x);
+  u_l2.share_percent = 0;
+  u_l2.snoop_latency_max = 4;
+  fences = 1;
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+
+  mark = u_l2.events.size();
+  void'(push_store(NODE_B, SIZE_D, x, value));
+  fence = push_fence(NODE_B, SET_W, SET_RW);
+  run_node[NODE_B] = 1;
+  wait_event(NODE_A, "SnpUnique", x >> 6, HOLD_CYCLES);
+  if (snoop_answer(NODE_A, x >> 6, mark) >= 0) tb_error("A answered B's snoop at once, so nothing was parked");
+  reset_node(NODE_A, 3);
+  wait (!rst_status[NODE_A]);
+  released = now;
+  void'(expect_event(NODE_A, "snoop dropped", x >> 6, mark));
+  wait_result(NODE_B, fence, int'(progress_bound()) + 100);
+  $display("reset holder: A left reset in cycle %0d, B's fence behind its store completed %0d",
+           released, result_cycle[NODE_B][fence]);
+  if (result_cycle[NODE_B][fence] > released + progress_bound())
+    tb_error($sformatf("B's store drained %0d cycles after A's reset, over the bound of %0d",
+                       result_cycle[NODE_B][fence] - released, progress_bound()));
+  check = push_load(NODE_A, SIZE_D, x);
+  wait_result(NODE_A, check);
+  if (result_value[NODE_A][check] != value)
+    tb_error($sformatf("A read 0x%0h after its reset, not B's 0x%0h", result_value[NODE_A][check], value));
+endtask
+
+// Writebacks of node A, for the test below
+bit watch_writebacks = 0;
+typedef struct {
+  longint unsigned cycle;
+  int              pipe;
+  longint unsigned data;
+} writeback_t;
+writeback_t writebacks[$];
+always @(posedge clk) begin
+  if (watch_writebacks) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (g_node[NODE_A].wb_valid[p]) begin
+        automatic writeback_t w;
+        w.cycle = now;
+        w.pipe = p;
+        w.data = g_node[NODE_A].wb_data[p];
+        writebacks.push_back(w);
+      end
+    end
+  end
+end
+
+// Node A has an uncommitted store S to the low half of X, then an acquire
+// load F of a flag line and a younger load Y of all of X. Y merges S's bytes
+// with the cache's, which takes one cycle more than a plain hit, so Y issued
+// on pipe 1 one cycle before F on pipe 0 writes back in F's cycle. B's store
+// to X sends A a SnpUnique that takes X around them, at an offset that is
+// swept. Where Y read X's old bytes and A's answer to the snoop started at
+// least two cycles before the shared writeback, the snoop took X after Y read
+// it and before F read its flag, so the interface asks that Y re-executes
+// and is reported on the violation port. That is the check here: the values
+// cannot show the fault, because no store made after the snoop can reach A
+// within those cycles. X is outside the checker's words, because S writes
+// half of it.
+task automatic test_mark_same_cycle(int from_offset, int to_offset);
+  longint unsigned region = CORNER_BASE + 64'h40_0000;
+  int reached = 0;
+  int judged = 0;
+  if (LD_PIPES < 2) begin
+    tb_error("mark_same_cycle needs two load pipes");
+    finish(0);
+  end
+  setup_shared(region, region + 64'h10_0000, 0);
+  u_l2.keep_events = 1;
+  for (int n = 0; n < NODES; n++) calm_node(n);
+  for (int d = from_offset; d <= to_offset; d++) begin
+    longint unsigned x = region + 64'h1000 * longint'(d - from_offset);
+    longint unsigned flag = x + 64'h40;
+    longint unsigned old_x = unique_value(NODE_B);
+    longint unsigned new_x = unique_value(NODE_B) ^ 64'hffff_ffff_0000_0000;
+    longint unsigned low = unique_value(NODE_A) & 64'hffff_ffff;
+    longint unsigned f_cycle, y_cycle, first_beat;
+    int st, f, y, from, violations, record;
+    bit f_seen = 0;
+    bit y_seen = 0;
+    longint unsigned y_data;
+    u_l2.share_percent = 100;
+    void'(push_store(NODE_B, SIZE_D, x, old_x));
+    drain_all();
+    void'(push_load(NODE_A, SIZE_D, x));
+    void'(push_load(NODE_A, SIZE_D, flag));
+    drain_all();
+
+    from = snoop_log[NODE_A].size();
+    u_l2.hold_snoops[NODE_A] = 1;
+    u_l2.snoop_latency_min = 1;
+    u_l2.snoop_latency_max = 1;
+    void'(push_store(NODE_B, SIZE_D, x, new_x));
+    run_node[NODE_B] = 1;
+    wait_event(NODE_A, "queue SnpUnique", x >> 6, 2000);
+    run_node[NODE_A] = 0;
+    st = push_store(NODE_A, SIZE_W, x, low);
+    f = node_push_ord(NODE_A, KIND_LOAD, ORD_ACQ_PC + (d & 1), 0, 0, flag, 0);
+    y = push_load(NODE_A, SIZE_D, x);
+    cycles(1);
+    g_node[NODE_A].u_core.prog[st].hold_retire = 1;
+    g_node[NODE_A].u_core.prog[f].hold_ld = 1;
+    g_node[NODE_A].u_core.prog[f].pipe = 0;
+    g_node[NODE_A].u_core.prog[y].hold_ld = 1;
+    g_node[NODE_A].u_core.prog[y].pipe = 1;
+    run_node[NODE_A] = 1;
+    cycles(12);
+    violations = node_violations[NODE_A];
+    writebacks.delete();
+    watch_writebacks = 1;
+    // The snoop is let go d cycles before the loads, or -d cycles after them
+    if (d >= 0) begin
+      u_l2.hold_snoops[NODE_A] = 0;
+      cycles(d);
+    end
+    g_node[NODE_A].u_core.prog[y].hold_ld = 0;
+    cycles(1);
+    g_node[NODE_A].u_core.prog[f].hold_ld = 0;
+    if (d < 0) begin
+      cycles(-d - 1);
+      u_l2.hold_snoops[NODE_A] = 0;
+    end
+    cycles(60);
+    watch_writebacks = 0;
+    g_node[NODE_A].u_core.prog[st].hold_retire = 0;
+    wait_result(NODE_A, y);
+    drain_all();
+
+    foreach (writebacks[i]) begin
+      if (writebacks[i].pipe == 0 && !f_seen) begin
+        f_seen = 1;
+        f_cycle = writebacks[i].cycle;
+      end
+      if (writebacks[i].pipe == 1 && !y_seen) begin
+        y_seen = 1;
+        y_cycle = writebacks[i].cycle;
+        y_data = writebacks[i].data;
+      end
+    end
+    record = snoop_record(NODE_A, x >> 6, from);
+    first_beat = record >= 0 ? snoop_log[NODE_A][record].first_beat : 0;
+    if (f_seen && y_seen && f_cycle == y_cycle && y_data == {old_x[63:32], low[31:0]} &&
+        record >= 0 && snoop_log[NODE_A][record].taken <= y_cycle) begin
+      reached++;
+      if (first_beat + 2 <= y_cycle) begin
+        judged++;
+        if (node_violations[NODE_A] == violations)
+          tb_error($sformatf("offset %0d: Y read X's old bytes, was marked by the snoop answered from cycle %0d, and wrote back with F in cycle %0d, but was not re-executed",
+                             d, first_beat, f_cycle));
+      end
+    end
+    $display("mark same cycle: offset %0d, F wrote back in cycle %0d, Y in %0d with %s bytes of X, snoop taken %0d and answered from %0d, %0d violations",
+             d, f_seen ? f_cycle : 0, y_seen ? y_cycle : 0,
+             y_seen && y_data == {old_x[63:32], low[31:0]} ? "the old" : "other",
+             record >= 0 ? snoop_log[NODE_A][record].taken : 0, first_beat,
+             node_violations[NODE_A] - violations);
+  end
+  $display("mark same cycle: %0d offsets with both writebacks in one cycle while the snoop was in flight, %0d of them with the snoop taken before F read",
+           reached, judged);
+  if (reached == 0) tb_error("F and Y never wrote back in one cycle with Y holding X's old bytes and the snoop in flight");
+  if (judged == 0) tb_error("the snoop never took X between Y's read and F's, so the rule was never checked");
 endtask
 
 //--------------------------------------------------------------------
@@ -1372,6 +2075,14 @@ task automatic run_test(string name);
     "sc_in_window": test_sc_in_window();
     "amo_contend": test_amo_contend(40);
     "lr_sc_contend": test_lr_sc_contend(25);
+    "store_line": test_store_line(4);
+    "snoop_burst": test_snoop_burst(3);
+    "held_snoop_pass": test_held_snoop_pass();
+    "snoop_queue_full": test_snoop_queue_full(12);
+    "amo_storm": test_amo_storm(24);
+    "reset_requester_parked": test_reset_requester_parked();
+    "reset_holder_parked": test_reset_holder_parked();
+    "mark_same_cycle": test_mark_same_cycle(-8, 8);
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

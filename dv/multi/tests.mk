@@ -13,11 +13,15 @@ MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
 
 MULTI_TESTS := random hot_word snoop_before_compack snoop_hits_writeback stale_putm \
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
-               reset_mid random_private acquire_snoop release_drain
-MULTI_TESTS_FOUR := random hot_word
+               reset_mid random_private acquire_snoop release_drain store_line snoop_burst \
+               snoop_queue_full
+MULTI_TESTS_FOUR := random hot_word store_line snoop_burst snoop_queue_full
 MULTI_ATOMIC_TESTS := sc_after_snoop sc_after_evict hold_expiry sc_in_window amo_contend \
-                      lr_sc_contend
-MULTI_ATOMIC_TESTS_FOUR := amo_contend lr_sc_contend
+                      lr_sc_contend held_snoop_pass reset_holder_parked
+MULTI_ATOMIC_TESTS_FOUR := amo_contend lr_sc_contend held_snoop_pass reset_holder_parked amo_storm \
+                           reset_requester_parked
+# Two load pipes, so that two loads can write back in one cycle
+MULTI_TWO_PIPE_TESTS := mark_same_cycle
 
 build/multi_%/Vtb_multi: $(MULTI_DEPS)
 	@mkdir -p $(@D)
@@ -55,6 +59,8 @@ $(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
 $(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR) $(MULTI_ATOMIC_TESTS_FOUR),\
   $(eval $(call multi_test,top_multi_$(t)_four_$(b),$(b)_n4,$(t),1))))
 $(foreach b,large min,$(foreach t,$(MULTI_ATOMIC_TESTS),\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+$(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
 # Four nodes run each case fewer times, because every run costs twice the cycles

@@ -1690,6 +1690,10 @@ task automatic test_held_snoop_pass();
            snoop_log[NODE_A][x_record].taken, x_answered);
   if (x_answered < event_cycle(NODE_A, "present SnpUnique", y[1] >> 6, mark))
     tb_error("the held snoop was answered before the other snoops came, so the case was not reached");
+  for (int k = 0; k < 2; k++) begin
+    if (event_cycle(NODE_A, "SnoopAckData", y[k] >> 6, mark) > x_answered)
+      tb_error($sformatf("the snoop of line 0x%0h did not pass the held snoop", y[k] >> 6));
+  end
   if (x_answered > lr_done + HOLD_CYCLES + snoop_cycles())
     tb_error($sformatf("the held snoop was answered %0d cycles after the LR's writeback", x_answered - lr_done));
 endtask

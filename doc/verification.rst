@@ -122,13 +122,32 @@ addresses by the reference model. Tests are named ``top_multi_<test>_<build>``
 for two nodes on every build and ``top_multi_<test>_four_<build>`` for four
 nodes on the large and min builds.
 
+The L2 model accepts snoop answers by snoop id, so a node may answer snoops to
+different lines in any order. The testbench logs every snoop a node takes and
+fails a run in which a node answers a snoop before an older open snoop of the
+same line, or answers an id it has no open snoop for. A snoop that is open when
+its node resets counts as answered without data, and a transaction of the
+reset node stays open until every snoop it sent is answered.
+
+Tests that bound a node's progress take their bound from the section "Forward
+progress" of the interface specification. The L2 model's largest latencies are
+put in for the L2's terms (``L_S`` is its snoop latency plus two cycles,
+``L_R`` its response latency plus four), and these tests keep the model's
+acknowledge and request readies high and its response beats back to back, so
+``L_A`` and ``L_Q`` are zero. ``Q`` is the testbench parameter ``SNOOP_QUEUE``
+(1, as the section gives it). The core model's time to bring the next op to
+the retire pointer is not in the specification, and the testbench allows 40
+cycles for it. For example, the min build with four nodes running AMOs on one
+word gets a bound of 844 cycles between two ops of one node, and the large
+build 1,432.
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Stimulus
    * - ``random``, ``hot_word``, ``random_private``
-     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only
+     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. The random runs mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words (``+plain`` turns this off)
    * - ``snoop_before_compack``, ``snoop_hits_writeback``, ``stale_putm``, ``upgrade_after_losing_copy``, ``evict_during_upgrade``, ``reset_requester_during_snoop``
      - The protocol model's counterexamples, each forced with hold knobs of the L2 model and checked on the L2's message order
    * - ``reset_mid``
@@ -142,13 +161,29 @@ nodes on the large and min builds.
    * - ``hold_expiry``, ``sc_in_window`` (large and min)
      - A snoop to a reserved line is answered no earlier than the hold window allows and no later than the window plus 32 cycles, after which the SC fails, and an SC inside the window succeeds while the snoop waits
    * - ``amo_contend``, ``lr_sc_contend`` (large and min, two and four nodes)
-     - Every node runs AMO adds or LR/SC increment loops on one word. Each node must complete an op within a stated bound of cycles (with the L2 model serving requests in arrival order), the values read must be every count exactly once, and the final count must be exact.
+     - Every node runs AMO adds or LR/SC increment loops on one word. Each node must complete an op within the progress bound (with the L2 model serving requests in arrival order, and with the LR's two holds for the loops), the values read must be every count exactly once, and the final count must be exact.
    * - ``litmus_atomic`` (large and min, two and four nodes)
      - The litmus files with LR, SC or AMO, among them LR, SC.aqrl and a load on two cores, store buffering and message passing ordered by AMOs or LR/SC with acquire and release, and atomicity of AMO adds and LR/SC increments
    * - ``litmus``
      - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each on two nodes and 40 on four, with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
+   * - ``store_line``
+     - Every node stores every word of one line in a random order, with a fence behind every one to three stores. Each store must have drained (its fence completed) within the progress bound of its retirement.
+   * - ``snoop_burst``
+     - The L2 takes back eight lines of one node at once, half of them dirty. The answers must leave at one per line-pipe slot, the first within ``D_snoop`` of its snoop and each later one ending at most its own beats plus one cycle after the one before.
+   * - ``held_snoop_pass`` (large and min, two and four nodes)
+     - A snoop waits for an LR's hold window while two snoops to other lines come behind it. Those must be answered within ``D_snoop`` of the progress bound from the L2 presenting them, before the held one.
+   * - ``snoop_queue_full``
+     - Five snoops to other lines arrive while an install, a drain and an AMO to one set are in flight, at 12 swept offsets. Every op must finish within the progress bound and every snoop within a hold and ``D_snoop`` for itself and each snoop the node can hold, and a snoop must have waited at the port at least once.
+   * - ``amo_storm`` (large and min, four nodes)
+     - One node's AMO adds (and a fourth node's) under a stream of snoops to other lines caused by two streaming nodes. Each AMO node performs each op within the progress bound, and the count is exact.
+   * - ``reset_requester_parked`` (large and min, four nodes)
+     - A requester is reset while its SnpShared waits in the holder's hold window. Its transaction stays open until the holder answers, and a third node then reads the holder's value.
+   * - ``reset_holder_parked`` (large and min, two and four nodes)
+     - A holder is reset while another node's SnpUnique waits in its hold window. The other node's store then drains within the progress bound of the end of the reset.
+   * - ``mark_same_cycle`` (large and max)
+     - An acquire load and a younger load write back in one cycle on the two pipes while a SnpUnique takes the younger load's line, swept over 17 offsets. Where the younger load wrote back the old value after the snoop had been answered, it must be re-executed.
    * - ``multi_l2_nodes``
-     - The L2 model alone against scripted nodes at three and four nodes
+     - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once.
 
 ``axiom_selftest`` runs the checker against hand-written executions labelled
 allowed or forbidden (``dv/tests/cases/axiom``), against every outcome of

@@ -1688,7 +1688,7 @@ task automatic test_held_snoop_pass();
   x_answered = snoop_log[NODE_A][x_record].answered;
   $display("held snoop: LR writeback in cycle %0d, held snoop taken %0d, answered %0d", lr_done,
            snoop_log[NODE_A][x_record].taken, x_answered);
-  if (x_answered < event_cycle(NODE_A, "present SnpUnique", y[1] >> 6, mark))
+  if (x_answered < event_cycle(NODE_A, "present SnpUnique", y[0] >> 6, mark))
     tb_error("the held snoop was answered before the other snoops came, so the case was not reached");
   for (int k = 0; k < 2; k++) begin
     if (event_cycle(NODE_A, "SnoopAckData", y[k] >> 6, mark) > x_answered)
@@ -1945,9 +1945,10 @@ end
 // with the cache's, which takes one cycle more than a plain hit, so Y issued
 // on pipe 1 one cycle before F on pipe 0 writes back in F's cycle. B's store
 // to X sends A a SnpUnique that takes X around them, at an offset that is
-// swept. Where Y read X's old bytes and A's answer to the snoop started at
-// least two cycles before the shared writeback, the snoop took X after Y read
-// it and before F read its flag, so the interface asks that Y re-executes
+// swept. The line pipe writes a snoop's state in P4, two cycles before its
+// answer can start. So where Y read X's old bytes and A's answer started at
+// least one cycle before the shared writeback, the snoop took X after Y read
+// it and before F read its flag, and the interface asks that Y re-executes
 // and is reported on the violation port. That is the check here: the values
 // cannot show the fault, because no store made after the snoop can reach A
 // within those cycles. X is outside the checker's words, because S writes
@@ -1962,6 +1963,7 @@ task automatic test_mark_same_cycle(int from_offset, int to_offset);
   end
   setup_shared(region, region + 64'h10_0000, 0);
   u_l2.keep_events = 1;
+  u_l2.ack_ready_percent = 100;
   for (int n = 0; n < NODES; n++) calm_node(n);
   for (int d = from_offset; d <= to_offset; d++) begin
     longint unsigned x = region + 64'h1000 * longint'(d - from_offset);
@@ -2037,7 +2039,7 @@ task automatic test_mark_same_cycle(int from_offset, int to_offset);
     if (f_seen && y_seen && f_cycle == y_cycle && y_data == {old_x[63:32], low[31:0]} &&
         record >= 0 && snoop_log[NODE_A][record].taken <= y_cycle) begin
       reached++;
-      if (first_beat + 2 <= y_cycle) begin
+      if (first_beat + 1 <= y_cycle) begin
         judged++;
         if (node_violations[NODE_A] == violations)
           tb_error($sformatf("offset %0d: Y read X's old bytes, was marked by the snoop answered from cycle %0d, and wrote back with F in cycle %0d, but was not re-executed",

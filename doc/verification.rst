@@ -139,7 +139,8 @@ acknowledge and request readies high and its response beats back to back, so
 the retire pointer is not in the specification, and the testbench allows 40
 cycles for it. For example, the min build with four nodes running AMOs on one
 word gets a bound of 844 cycles between two ops of one node, and the large
-build 1,432.
+build 1,432, as ``top_multi_amo_contend_four_min`` and
+``top_multi_amo_contend_four_large`` print them.
 
 .. list-table::
    :header-rows: 1

@@ -11,11 +11,11 @@ MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model
 # Builds as build:nodes
 MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
 
-MULTI_TESTS := random hot_word snoop_before_compack snoop_hits_writeback stale_putm \
+MULTI_TESTS := hot_word snoop_before_compack snoop_hits_writeback stale_putm \
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
-               reset_mid random_private acquire_snoop release_drain store_line snoop_burst \
+               reset_mid acquire_snoop release_drain store_line snoop_burst \
                snoop_queue_full
-MULTI_TESTS_FOUR := random hot_word store_line snoop_burst snoop_queue_full
+MULTI_TESTS_FOUR := hot_word store_line snoop_burst snoop_queue_full
 MULTI_ATOMIC_TESTS := sc_after_snoop sc_after_evict hold_expiry sc_in_window amo_contend \
                       lr_sc_contend held_snoop_pass reset_holder_parked
 MULTI_ATOMIC_TESTS_FOUR := amo_contend lr_sc_contend held_snoop_pass reset_holder_parked amo_storm \
@@ -54,6 +54,14 @@ run-$(1): build/multi_$(2)/Vtb_multi
 endef
 
 $(foreach b,$(MULTI_BUILDS),$(eval TEST_PREREQS += build/multi_$(subst :,_n,$(b))/Vtb_multi))
+# Random runs: plain loads and stores under the names that have always run them,
+# and the mix of fences, ordering classes and atomics under names of its own
+$(foreach b,$(BUILDS),$(foreach t,random random_private,\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1,+plain))))
+$(foreach b,large min,$(eval $(call multi_test,top_multi_random_four_$(b),$(b)_n4,random,1,+plain)))
+$(foreach b,$(BUILDS),$(foreach t,random random_private,\
+  $(eval $(call multi_test,top_multi_$(t)_mixed_$(b),$(b)_n2,$(t),1))))
+$(foreach b,large min,$(eval $(call multi_test,top_multi_random_mixed_four_$(b),$(b)_n4,random,1)))
 $(foreach b,$(BUILDS),$(foreach t,$(MULTI_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,large min,$(foreach t,$(MULTI_TESTS_FOUR) $(MULTI_ATOMIC_TESTS_FOUR),\

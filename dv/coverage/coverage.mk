@@ -1,68 +1,52 @@
-# Line and branch coverage of the RTL under the top-level and two-node testbenches
+# Line, branch and functional coverage under the top-level and two-node testbenches
 
 .PHONY: coverage
 
-COVERAGE_BUILDS := large min
+COVERAGE_BUILDS := large small min max
 COVERAGE_DIR := build/coverage
 COVERAGE_RESULTS := $(COVERAGE_DIR)/results
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 REQUIRED_TOOLS += $(VERILATOR_COVERAGE) $(PYTHON)
 
-# Line points count every if, else and case arm. The testbench files are kept
-# out by coverage.vlt, and the report reads only the files of the RTL list.
-COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+# The test builds carry coverage (TB_COVERAGE in dv/tb/tests.mk), and so do
+# the two-node builds, whose rule lives with the multi-node tests
+$(foreach b,$(BUILDS),$(eval build/multi_$(b)_n2/Vtb_multi: TB_VERILATOR_FLAGS += $$(TB_COVERAGE_FLAGS)))
+$(foreach b,$(BUILDS),$(eval build/multi_$(b)_n2/Vtb_multi: dv/tb/tb_cover.sv dv/coverage/coverage.vlt))
+run-top_multi_%: VERILATOR_RUN_FLAGS += +verilator+coverage+file+coverage.dat
 
-# The C++ is compiled without optimization, because the compile takes most of
-# the time and the runs are short
-COVERAGE_FLAGS += -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Runs as test:seed or test: every directed test of the build, the random
+# seeds, and the two-node tests but the litmus runs, which take long and add
+# nothing
+COVERAGE_TOP_large := top_target_throughput_large
+COVERAGE_TOP = $(TOP_DIRECTED:%=top_%_$(1)) \
+               $(foreach r,$(TOP_RANDOM),top_$(word 1,$(subst :, ,$(r)))_$(1)_s$(word 2,$(subst :, ,$(r)))) \
+               $(patsubst %:$(1),top_%_$(1),$(filter %:$(1),$(TOP_DIRECTED_SOME))) $(COVERAGE_TOP_$(1))
+COVERAGE_MULTI = $(MULTI_TESTS:%=top_multi_%_$(1)) \
+                 $(if $(filter large min,$(1)),$(MULTI_ATOMIC_TESTS:%=top_multi_%_$(1)))
 
-$(COVERAGE_DIR)/%/Vtb_top: $(TB_DEPS) dv/coverage/coverage.vlt dv/coverage/coverage.mk
-	@mkdir -p $(@D)
-	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
-	$(if $(TB_AXIOM_DEFINE),gcc -O2 -Wall -Idv/model -c $(AXIOM_C) -o $(@D)/sp_axiom.o)
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D) -o Vtb_top \
-	  --top-module tb_top -Idv/tb $(TB_AXIOM_DEFINE) $(PARAMS_$*) -F $(RTL_F) -F $(MACROS_F) \
-	  $(TB_SOURCES) $(abspath $(@D))/sp_ref_model.o \
-	  $(if $(TB_AXIOM_DEFINE),$(abspath $(@D))/sp_axiom.o) \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-
-# Two nodes over the L2 model, for the snoop paths that one node never sees
-$(COVERAGE_DIR)/%_multi/Vtb_multi: $(MULTI_DEPS) dv/coverage/coverage.vlt dv/coverage/coverage.mk
-	@mkdir -p $(@D)
-	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
-	gcc -O2 -Wall -Idv/model -c $(AXIOM_C) -o $(@D)/sp_axiom.o
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D) -o Vtb_multi \
-	  --top-module tb_multi -Idv/tb -Idv/multi +define+SP_AXIOM $(PARAMS_$*) -GNODES=2 \
-	  -F $(RTL_F) -F $(MACROS_F) $(MULTI_SOURCES) $(abspath $(@D))/sp_ref_model.o \
-	  $(abspath $(@D))/sp_axiom.o > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-
-# Runs as test:seed: every directed test of the build, the random seeds, and
-# the multi-node tests but the litmus runs, which take long and add nothing
-COVERAGE_RUNS_large := $(TOP_DIRECTED:%=%:1) $(TOP_RANDOM) target_throughput:1 \
-                       $(patsubst %:large,%:1,$(filter %:large,$(TOP_DIRECTED_SOME)))
-COVERAGE_RUNS_min := $(TOP_DIRECTED:%=%:1) $(TOP_RANDOM) \
-                     $(patsubst %:min,%:1,$(filter %:min,$(TOP_DIRECTED_SOME)))
-COVERAGE_MULTI_RUNS := $(MULTI_TESTS:%=%:1) $(MULTI_ATOMIC_TESTS:%=%:1)
-
-# One run: build, folder of its binary, binary, test, seed. Its data is kept
-# only when the test passed.
+# One run's data: build, folder of its binary, binary, test. A run that make
+# test left behind is taken when it passed with the current binary, and the
+# test is run again otherwise. Data is kept only from a passing run.
 define coverage_run
-COVERAGE_DATA_$(1) += $(2)/$(4)_s$(5)/coverage.dat
-$(2)/$(4)_s$(5)/coverage.dat: $(2)/$(3)
-	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@echo "coverage $(1): $(3) $(4) seed $(5)"
-	@cd $$(@D) && timeout --kill-after=30 $(TEST_TIMEOUT) ../$(3) +test=$(4) +seed=$(5) \
-	  $(TB_FENCE_ARG) $(VERILATOR_RUN_FLAGS) +verilator+coverage+file+run.dat > run.log 2>&1 \
-	  && grep -q '^PASS $(4):' run.log \
-	  || { echo "coverage $(1): $(3) $(4) seed $(5) failed, see $$(@D)/run.log"; exit 1; }
-	@mv $$(@D)/run.dat $$@
+COVERAGE_DATA_$(1) += $(COVERAGE_DIR)/$(1)/data/$(4).dat
+$(COVERAGE_DIR)/$(1)/data/$(4).dat: $(2)/$(3)
+	@mkdir -p $$(@D)
+	@if ! { grep -q '^PASS [a-z0-9_]*:' $(2)/$(4)/run.log && [[ $(2)/$(4)/coverage.dat -nt $(2)/$(3) ]]; } \
+	  2> /dev/null; then \
+	  echo "coverage $(1): running $(4)"; \
+	  timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory -o $(2)/$(3) run-$(4) \
+	    > /dev/null 2>&1 || true; \
+	fi
+	@grep -q '^PASS [a-z0-9_]*:' $(2)/$(4)/run.log && [[ -f $(2)/$(4)/coverage.dat ]] \
+	  || { echo "coverage $(1): $(4) failed, see $(2)/$(4)/run.log"; exit 1; }
+	@cp $(2)/$(4)/coverage.dat $$@
 endef
 
-$(foreach b,$(COVERAGE_BUILDS),$(foreach r,$(COVERAGE_RUNS_$(b)),$(eval $(call coverage_run,$(b),\
-  $(COVERAGE_DIR)/$(b),Vtb_top,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
-$(foreach b,$(COVERAGE_BUILDS),$(foreach r,$(COVERAGE_MULTI_RUNS),$(eval $(call coverage_run,$(b),\
-  $(COVERAGE_DIR)/$(b)_multi,Vtb_multi,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
+$(foreach b,$(COVERAGE_BUILDS),$(foreach t,$(call COVERAGE_TOP,$(b)),\
+  $(eval $(call coverage_run,$(b),build/tb_$(b),Vtb_top,$(t)))))
+$(foreach b,$(COVERAGE_BUILDS),$(foreach t,$(call COVERAGE_MULTI,$(b)),\
+  $(eval $(call coverage_run,$(b),build/multi_$(b)_n2,Vtb_multi,$(t)))))
 
 # Merge and report of one build. The report is written whether or not the
 # build meets the target, and anything that stops it fails the runs check.
@@ -80,7 +64,7 @@ $(foreach b,$(COVERAGE_BUILDS),$(eval $(call coverage_report,$(b))))
 
 # Checks in the form of make test: an exit code and a log each
 COVERAGE_CHECKS := $(foreach b,$(COVERAGE_BUILDS),coverage_$(b)_runs coverage_$(b)) \
-                   coverage_points coverage_exclusions
+                   coverage_points coverage_bins coverage_exclusions
 COVERAGE_MERGED := $(COVERAGE_BUILDS:%=$(COVERAGE_DIR)/%/merged.dat)
 
 coverage:
@@ -88,8 +72,8 @@ coverage:
 	@mkdir -p $(COVERAGE_RESULTS)
 	@rm -f $(COVERAGE_MERGED) $(COVERAGE_BUILDS:%=$(COVERAGE_DIR)/%/report.txt)
 	@$(MAKE) --no-print-directory $(JOBS) -k $(COVERAGE_CHECKS:%=$(COVERAGE_RESULTS)/%.rc) || true
-	@for check in $(COVERAGE_BUILDS:%=coverage_%) coverage_points coverage_exclusions; do \
-	  cat $(COVERAGE_RESULTS)/$$check.log 2> /dev/null; echo; done
+	@for check in $(COVERAGE_BUILDS:%=coverage_%) coverage_points coverage_bins \
+	  coverage_exclusions; do cat $(COVERAGE_RESULTS)/$$check.log 2> /dev/null; echo; done
 	@dv/run_tests.sh $(COVERAGE_RESULTS) dv/known_failures.txt $(COVERAGE_CHECKS)
 
 $(COVERAGE_RESULTS)/coverage_%_runs.rc:
@@ -106,6 +90,12 @@ $(COVERAGE_RESULTS)/coverage_%.rc: $(COVERAGE_RESULTS)/coverage_%_runs.rc
 $(COVERAGE_RESULTS)/coverage_points.rc: $(COVERAGE_BUILDS:%=$(COVERAGE_RESULTS)/coverage_%_runs.rc)
 	@rc=0; $(PYTHON) dv/coverage/report.py points --files $(RTL_F) --plan doc/verification.rst \
 	  $(COVERAGE_MERGED) > $(@:.rc=.log) 2>&1 || rc=$$?; echo $$rc > $@
+
+# Covergroup bins of the testbench, per build, judged on all builds together
+$(COVERAGE_RESULTS)/coverage_bins.rc: $(COVERAGE_BUILDS:%=$(COVERAGE_RESULTS)/coverage_%_runs.rc)
+	@rc=0; $(PYTHON) dv/coverage/report.py bins --unhit dv/coverage/README.rst \
+	  $(join $(COVERAGE_BUILDS:%=%=),$(COVERAGE_MERGED)) > $(@:.rc=.log) 2>&1 || rc=$$?; \
+	  echo $$rc > $@
 
 $(COVERAGE_RESULTS)/coverage_exclusions.rc: $(COVERAGE_BUILDS:%=$(COVERAGE_RESULTS)/coverage_%_runs.rc)
 	@rc=0; $(PYTHON) dv/coverage/report.py exclusions --files $(RTL_F) \

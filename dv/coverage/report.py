@@ -317,6 +317,72 @@ def cover_points(args):
     return 1 if failed else 0
 
 
+def unhit_list(path):
+    """Bins named in the first column of the "Bins never hit" section, with the reason."""
+    listed = {}
+    inside = False
+    with open(path, encoding="utf-8") as document:
+        text = document.read().splitlines()
+    for index, line in enumerate(text):
+        underline = index + 1 < len(text) and re.fullmatch(r"-{3,}", text[index + 1])
+        if underline:
+            inside = line.strip().lower() == "bins never hit"
+            continue
+        if inside:
+            match = re.match(r"\s+\* - ``([\w.]+)``", line)
+            if match:
+                listed[match.group(1)] = index + 1
+    return listed
+
+
+def bins(args):
+    """Every covergroup bin with its hits per build, judged on all builds together."""
+    builds = []
+    counts = {}
+    for pair in args.data:
+        build, _, path = pair.partition("=")
+        if not path:
+            raise Failure(f"expected BUILD=DATA, got {pair}")
+        builds.append(build)
+        for point in read_points(path):
+            if point["t"] != "covergroup":
+                continue
+            name = point.get("h")
+            if not name:
+                raise Failure(f"{path}: covergroup point without a name at line {point['l']}")
+            counts.setdefault(name, {}).setdefault(build, 0)
+            counts[name][build] += point["count"]
+    if not counts:
+        print("FAIL coverage_bins: no covergroup bin in the data")
+        return 1
+    listed = unhit_list(args.unhit)
+    failed = 0
+    waived = 0
+    print(f"coverage bins: {len(counts)} bins, hits per build ({', '.join(builds)})")
+    for name in sorted(counts):
+        per_build = " ".join(f"{b} {counts[name].get(b, 0)}" for b in builds)
+        total = sum(counts[name].values())
+        if name in listed:
+            if total:
+                print(f"FAIL {name}: {per_build}: listed as never hit in {args.unhit}:{listed[name]}")
+                failed += 1
+            else:
+                print(f"UNHIT {name}: {per_build}: reason in {args.unhit}:{listed[name]}")
+                waived += 1
+        elif total:
+            print(f"PASS {name}: {per_build}")
+        else:
+            print(f"FAIL {name}: {per_build}: never hit")
+            failed += 1
+    for name in sorted(set(listed) - set(counts)):
+        print(f"FAIL {name}: listed in {args.unhit}:{listed[name]} but not in the data")
+        failed += 1
+    hit = len(counts) - waived - sum(1 for n in counts if sum(counts[n].values()) == 0 and n not in listed)
+    print(f"{'FAIL' if failed else 'PASS'} coverage_bins: {hit} of {len(counts)} bins hit, "
+          f"{waived} listed with a reason, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="mode", required=True)
@@ -335,8 +401,12 @@ def main():
     stale.add_argument("--files", required=True)
     stale.add_argument("--exclude", required=True)
     stale.add_argument("data", nargs="+", help="BUILD=merged data")
+    groups = sub.add_parser("bins")
+    groups.add_argument("--unhit", required=True)
+    groups.add_argument("data", nargs="+", help="BUILD=merged data")
     args = parser.parse_args()
-    modes = {"lines": measure, "points": cover_points, "exclusions": check_exclusions}
+    modes = {"lines": measure, "points": cover_points, "exclusions": check_exclusions,
+             "bins": bins}
     try:
         return modes[args.mode](args)
     except (Failure, OSError, ValueError) as error:

@@ -94,6 +94,7 @@ module tb_core
     int loop_lr;
     int attempts;
     longint unsigned ready_cycle;
+    longint unsigned retire_cycle;
   } prog_op_t;
 
   typedef struct {
@@ -156,10 +157,10 @@ module tb_core
   bit restart_valid = 0;
   int restart_prog = NONE;
 
-  // Fences go out only against o_bar_free. With fences off they are dropped
-  // at dispatch and counted, because the barrier credit reads zero in a build
-  // without the ordering unit.
-  bit fences = 0;
+  // Fences go out only against o_bar_free. With fences off (+nofences) they
+  // are dropped at dispatch and counted.
+  bit fences = 1;
+  initial if ($test$plusargs("nofences")) fences = 0;
   int bar_entries = BAR_MAX;
   int bar_stall_limit = 16;
 
@@ -222,6 +223,8 @@ module tb_core
 
   bit trace = 0;
   initial trace = $test$plusargs("coretrace");
+
+  tb_cover u_cover (.i_clk(i_clk));
 
   // Snapshot of the cycle that ends
   bit [LD_PIPES-1:0] s_ld_fire;
@@ -301,6 +304,7 @@ module tb_core
     op.loop_lr = NONE;
     op.attempts = 0;
     op.ready_cycle = 0;
+    op.retire_cycle = 0;
     prog.push_back(op);
     return prog.size() - 1;
   endfunction
@@ -545,6 +549,7 @@ module tb_core
     mem_kind_e kind = prog[inst[b].prog].atomic_kind;
     bit at_head = b == ret_age && inst[b].ready_cycle != 0;
     if (inst[b].done && inst[b].fault) return;
+    u_cover.sample_atomic_flush(kind, at_head, 0);
     if (at_head && kind != KIND_LR) atomic_cancels++;
     if (kind == KIND_SC && at_head) sp_model_resv_cancel(core_id);
     else if (kind != KIND_AMO) sp_model_resv_unsure(core_id);
@@ -880,6 +885,67 @@ module tb_core
     end
   endfunction
 
+  // Coverage of a retiring load. A byte counts as forwarded when the model's
+  // youngest older writer of it retired only after the load wrote back, so it
+  // was still in the store queue. Stores committed but not yet drained are
+  // not seen at the ports and count as cache bytes.
+  function automatic void cover_load(age_t a, int p, int xl, longint unsigned pa);
+    int bytes = 1 << prog[p].size;
+    int writers[$];
+    bit split = (prog[p].va & 7) + longint'(bytes) > 8;
+    for (int i = 0; i < bytes; i++) begin
+      longint unsigned va = prog[p].va + longint'(i);
+      longint w = sp_model_writer(xl, va & ~64'h7, int'(va & 7));
+      int found[$];
+      int q = int'(w);
+      if (w < 0 || w >= longint'(p) || !prog[q].store) continue;
+      if (va < prog[q].va || va >= prog[q].va + longint'(1 << prog[q].size)) continue;
+      if (prog[q].retire_cycle < inst[a].done_cycle) continue;
+      found = writers.find_first_index(x) with (x == int'(w));
+      if (found.size() == 0) writers.push_back(int'(w));
+    end
+    u_cover.sample_load(prog[p].ord, pa, writers.size(), inst[a].ld_cycle, inst[a].done_cycle);
+    if (split)
+      u_cover.sample_split(prog[p].va, prog[p].size, xlate_on(), writers.size(), inst[a].ld_cycle);
+  endfunction
+
+  function automatic bit xlate_on();
+    return i_xlate.en && i_xlate.priv != PRIV_M;
+  endfunction
+
+  function automatic longint unsigned pa_of(int p);
+    int cause;
+    longint unsigned tval, pa;
+    if (sp_model_expect(pack_xlate(i_xlate), prog[p].va, int'(prog[p].size), int'(prog[p].store),
+                        cause, tval, pa) != 0)
+      return '1;
+    return pa;
+  endfunction
+
+  // Stores with their address in and loads issued but not written back, on a line
+  function automatic void line_pending(longint unsigned line, output bit write_queued,
+                                       output bit read_parked);
+    write_queued = 0;
+    read_parked  = 0;
+    for (age_t a = ret_age; a != next_age; a++) begin
+      int p = inst[a].prog;
+      if (!inst[a].valid || inst[a].fence) continue;
+      if ((inst[a].store || (inst[a].atomic && prog[p].atomic_kind != KIND_LR)) &&
+          inst[a].sta_issued && pa_of(p) >> 6 == line)
+        write_queued = 1;
+      if (!inst[a].store && !inst[a].atomic && inst[a].ld_issued && !inst[a].done &&
+          pa_of(p) >> 6 == line)
+        read_parked = 1;
+    end
+  endfunction
+
+  function automatic void cover_snoop();
+    bit write_queued, read_parked;
+    if (!u_cover.snoop_seen) return;
+    line_pending(u_cover.snoop_line, write_queued, read_parked);
+    u_cover.sample_snoop(write_queued, read_parked);
+  endfunction
+
   // In-order retirement, checked against the model
   function automatic void retire();
     int xl = pack_xlate(i_xlate);
@@ -895,6 +961,7 @@ module tb_core
 
       if (inst[a].fence) begin
         sp_model_fence(core_id, longint'(p), now, int'(prog[p].pred), int'(prog[p].succ));
+        u_cover.sample_fence(prog[p].pred, prog[p].succ);
         log_axiom(p, 0, 0);
         retired_fences++;
         retire_op(a, p);
@@ -958,6 +1025,7 @@ module tb_core
         sp_model_store(core_id, longint'(p), now, xl, prog[p].va, int'(prog[p].size), prog[p].data,
                        int'(prog[p].ord));
         log_axiom(p, exp_pa, prog[p].data);
+        u_cover.note_store(exp_pa);
         retired_stores++;
       end else begin
         longint unsigned expected = sp_model_load(
@@ -972,6 +1040,7 @@ module tb_core
             int'(prog[p].ord)
         );
         log_axiom(p, exp_pa, inst[a].data);
+        cover_load(a, p, xl, exp_pa);
         if (in_shared(exp_pa, prog[p].size)) begin
           unchecked_loads++;
         end else if (expected != inst[a].data) begin
@@ -1093,6 +1162,8 @@ module tb_core
       end
     endcase
     prog[p].value = seen;
+    u_cover.sample_atomic(kind, prog[p].amo_op, prog[p].size, kind == KIND_SC && seen == 0, pa,
+                          inst[a].done_cycle);
     retired_atomics++;
     if (kind != KIND_LR) atomic_left_cycle = now;
     retire_op(a, p);
@@ -1128,6 +1199,7 @@ module tb_core
     prog[p].disp_cycle = inst[a].disp_cycle;
     prog[p].done_cycle = inst[a].done_cycle;
     prog[p].ready_cycle = inst[a].ready_cycle;
+    prog[p].retire_cycle = now;
     remove(a);
     advance_retire();
     last_retire = now;
@@ -1185,6 +1257,7 @@ module tb_core
       while (!inst[a].valid) a++;
       if (flush_blocked(a)) begin
         flushes_refused++;
+        u_cover.sample_atomic_flush(kind_of(inst[a].prog), 1, 1);
       end else if (!pend_valid || age_older(a, pend_age)) begin
         flushes_random++;
         apply_flush(a, 0);
@@ -1209,6 +1282,7 @@ module tb_core
     if (flush_blocked(a)) begin
       force_flush_refused = 1;
       flushes_refused++;
+      u_cover.sample_atomic_flush(kind_of(inst[a].prog), 1, 1);
       if (trace) tb_note($sformatf("core: flush at age %0d refused, o_amo_busy is high", a));
     end else begin
       flushes_random++;
@@ -1223,6 +1297,10 @@ module tb_core
     for (int s = 0; s < DISP_SLOTS; s++) o_disp_op[s] = '0;
     if (flush_now || !run) return;
     skip_fences();
+    if (disp_idx < prog.size())
+      u_cover.sample_waiting(!prog[disp_idx].store && !prog[disp_idx].atomic && !prog[disp_idx].fence,
+                             prog[disp_idx].store || prog[disp_idx].atomic, prog[disp_idx].fence,
+                             int'(i_lq_free), int'(i_sq_free), int'(i_bar_free));
     if (disp_idx >= prog.size() || !chance(dispatch_percent)) return;
     slots = dispatch_full ? dispatch_width : rand_range(1, dispatch_width);
     loads = 0;
@@ -1470,6 +1548,7 @@ module tb_core
       take_writebacks();
       take_completions();
       take_violation();
+      cover_snoop();
       check_credits();
       check_amo_busy();
       retire();
@@ -1482,3 +1561,6 @@ module tb_core
   end
 
 endmodule
+
+`include "tb_cover.sv"
+

@@ -1,8 +1,8 @@
 # Top-level tests of sp_lsu: one simulator build per parameter set, tests chosen by plusargs
 
 TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv dv/tb/tb_top.sv
-TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
-           dv/tb/tests.mk $(RTL_SOURCES)
+TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/tb/tb_cover.sv dv/model/sp_ref_model.c \
+           dv/model/sp_ref_model.h dv/tb/tests.mk $(RTL_SOURCES)
 
 # The axiomatic checker joins the build, and tb_core may call it, only where
 # its source is in the tree
@@ -10,16 +10,29 @@ AXIOM_C := $(wildcard dv/model/sp_axiom.c)
 TB_AXIOM_DEFINE := $(if $(AXIOM_C),+define+SP_AXIOM)
 TB_DEPS += $(AXIOM_C) $(wildcard dv/model/sp_axiom.h)
 
-# Fences in the random programs need barrier credits from the ordering unit:
-# set FENCES=1 to send them, else they are dropped at dispatch and counted
-FENCES ?= 0
-TB_FENCE_ARG := $(if $(filter 1,$(FENCES)),+fences)
+# The single-node core model sends fences unless FENCES=0, which drops them
+# at dispatch and counts them. The multi-node testbench sends them only with
+# FENCES=1.
+FENCES ?=
+TB_FENCE_ARG := $(if $(filter 1,$(FENCES)),+fences)$(if $(filter 0,$(FENCES)),+nofences)
+
+# Every test build carries line and user coverage, so that make coverage
+# merges the data of the test runs instead of building and running again.
+# TB_COVERAGE=0 leaves it out, for builds that only need a verdict.
+TB_COVERAGE ?= 1
+TB_COVERAGE_FLAGS := $(if $(filter 1,$(TB_COVERAGE)),--coverage-line --coverage-user \
+                     dv/coverage/coverage.vlt)
+TB_DEPS += dv/coverage/coverage.vlt
 
 # The design is linted by make lint; here only the testbench's own warnings are
 # left out, because it uses constructs the RTL rules forbid (delays, queues).
+# The run-time code is compiled at -O1 and the start-up code at -O0, because
+# the start-up code holds one call per coverage point, and -O1 on it made the
+# build with coverage much slower.
+TB_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign unique \
                       --x-initial unique $(VLT_WAIVERS) -Wno-fatal -Wno-lint -Wno-style \
-                      $(VERILATOR_OPT) -j 2
+                      $(TB_OPT) -j 2
 
 TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr6_std_race \
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
@@ -37,7 +50,8 @@ build/tb_%/Vtb_top: $(TB_DEPS)
 	@mkdir -p $(@D)
 	gcc -O2 -Wall -c dv/model/sp_ref_model.c -o $(@D)/sp_ref_model.o
 	$(if $(AXIOM_C),gcc -O2 -Wall -Idv/model -c $(AXIOM_C) -o $(@D)/sp_axiom.o)
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_top --top-module tb_top -Idv/tb \
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(TB_COVERAGE_FLAGS) --Mdir $(@D) -o Vtb_top \
+	  --top-module tb_top -Idv/tb \
 	  $(TB_AXIOM_DEFINE) $(PARAMS_$*) -F $(RTL_F) -F $(MACROS_F) $(TB_SOURCES) \
 	  $(abspath $(@D))/sp_ref_model.o $(if $(AXIOM_C),$(abspath $(@D))/sp_axiom.o) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
@@ -47,7 +61,8 @@ define top_test
 TESTS += $(1)
 run-$(1): build/tb_$(2)/Vtb_top
 	@mkdir -p build/tb_$(2)/$(1)
-	cd build/tb_$(2)/$(1) && ../Vtb_top +test=$(3) +seed=$(4) $(TB_FENCE_ARG) $(VERILATOR_RUN_FLAGS) | tee run.log
+	cd build/tb_$(2)/$(1) && rm -f coverage.dat && ../Vtb_top +test=$(3) +seed=$(4) $(TB_FENCE_ARG) \
+	  $(VERILATOR_RUN_FLAGS) +verilator+coverage+file+coverage.dat | tee run.log
 	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
 endef
 

@@ -54,7 +54,7 @@ carry their seed in the name.
    * - Test
      - Stimulus
    * - ``random``, ``random_xlate``, ``random_hot``
-     - Random mixes of sizes, alignments, line and page crossings, aliasing, flushes, misses and evictions, without and with translation, and on a few hot lines
+     - Random programs of every micro-op kind, without and with translation, and on a few hot lines (see Random programs below)
    * - ``corner_split3``
      - A line-crossing load assembled from three stores and the cache
    * - ``corner_late_sta``
@@ -82,7 +82,7 @@ carry their seed in the name.
    * - ``miss_sleep`` (min and large builds)
      - Hits on one pipe while a load waits 400 cycles for its fill. The pipe's issue ready may be low in at most 4 of 300 cycles, because a missing load sleeps until its fill instead of replaying.
    * - ``target_lat4``, ``target_lat5``, ``target_throughput``, ``target_mdp``
-     - The measured targets (below)
+     - The measured targets (below, and Predictor stream)
    * - ``random_ord``
      - Random programs with ordering classes on a fifth of the accesses
    * - ``fence_latency``, ``fence_table``, ``fence_drain``, ``fence_flush``
@@ -216,8 +216,43 @@ target is missed. The figures in the README come from those lines.
      - At least 90% of two loads and one store a cycle
      - ``top_target_throughput_large``
    * - Ordering-violation flushes, 10% of loads aliasing a late store
-     - Fewer than 2 per 1,000 loads after warm-up (20,000 loads after 2,000 of warm-up)
+     - Fewer than 2 per 1,000 loads after warm-up
      - ``top_target_mdp_<build>``, judged on the large build
+
+Random programs
+---------------
+
+The programs of ``random``, ``random_xlate`` and ``random_hot`` mix sizes,
+alignments, line and page crossings, aliasing, flushes, misses and evictions
+with the ordering operations. About one op in 60 is a fence with random
+predecessor and successor sets, a tenth of the loads and stores carry an
+acquire or a release class, and one op in 25 is an LR, an SC, an AMO of any
+operation or an LR/SC increment loop, a fifth of them with a class. Fences go
+out against ``o_bar_free`` on every build. ``FENCES=0`` drops them at
+dispatch instead, and counts them in the summary. Every load, LR, SC and AMO
+is checked by the reference model as in the other tests. Because the model
+cannot see evictions, it lets any SC of these programs fail, and only the
+directed tests require an SC after its LR to succeed.
+
+Predictor stream
+----------------
+
+``target_mdp`` runs the stream of the predictor target. Four loops, each of
+three stores and twenty loads with their own PCs (92 static PCs), run in
+blocks of 25 iterations in turn. Every store address issues 20 cycles late,
+and two loads of every iteration (10% of the loads) read the word that an
+older store of the same iteration writes. Which load pairs with which store
+changes every 150 iterations of a loop, and one load PC of each loop takes
+the place of the second pair in a fifth of its iterations, so that it aliases
+only sometimes. The program grows while it runs.
+
+After 4,000 loads of warm-up the test prints the violation flushes and
+reports seen so far, and fails if there was none, since the stream would then
+not alias. The measured window then runs for 135,168 cycles (two clearing
+periods of 65,536 cycles and 4,096 more), so it holds at least two clearings
+of the predictor's table, and the ``TARGET``
+line gives the violation flushes per 1,000 loads retired in it, with the
+cycles, the loads and the aliasing loads of the window.
 
 Planted faults
 --------------
@@ -229,12 +264,24 @@ the draw and the run are described in ``dv/mutants/README.rst``.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL on the large
-and min builds, from the directed and random top-level tests and the two-node
-tests other than the litmus runs. The target is 90% of lines and of branches
-in each build, after the exclusions in ``dv/coverage/exclusions.txt``, each
-with its reason, and every cover point below must be hit at least once
-(``dv/coverage/README.rst`` has the checks).
+``make coverage`` measures line and branch coverage of the RTL on the four
+builds, from the directed and random top-level tests and the two-node tests
+other than the litmus runs. The test builds carry the coverage, so the data
+comes from the runs of ``make test`` and only missing or failed runs are
+repeated. The target is 90% of lines and of branches in each build, after the
+exclusions in ``dv/coverage/exclusions.txt``, each with its reason. Every
+cover point below must be hit at least once, and so must every bin of the
+testbench's covergroups (``dv/tb/tb_cover.sv``) unless the coverage README
+lists it with its reason (``dv/coverage/README.rst`` has the covergroups and
+the checks).
+
+The covergroups follow the rules of the interface and the memory model: the
+ordering class of a load against hit, miss and forwarding, the number of
+stores merged into one load, fence predecessor against successor sets, snoop
+kind against the line's state and against what is pending on the line, every
+queue and table full with a request arriving as far as the ports show it,
+split halves against a TLB miss on each half and forwarding, and LR, SC and
+AMO against size, SC success and flush timing around the commit point.
 
 Cover points
 ------------
@@ -274,5 +321,6 @@ around.
 Not covered yet
 ---------------
 
-Toggle coverage is not measured, and coverage leaves out the small and max
-builds, the four-node runs and the litmus runs.
+Toggle coverage is not measured, and coverage leaves out the four-node runs
+and the litmus runs. The write-combine entries have no covergroup bin for
+being full, because nothing at the ports shows how many are open.

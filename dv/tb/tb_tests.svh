@@ -69,6 +69,50 @@ function automatic void gen_random(int count, int store_percent, int misalign_pe
   end
 endfunction
 
+// Random programs with every kind of micro-op: a fence every 60 ops on
+// average, an ordering class on a tenth of the loads and stores, and LR, SC,
+// AMO and increment loops on one op in 25. The model may let any SC fail,
+// because evictions it cannot see clear the reservation.
+function automatic void gen_program(int count, int store_percent, int misalign_percent);
+  int pending_lr = -1;
+  for (int i = 0; i < count; i++) begin
+    mem_size_e size = random_size();
+    longint unsigned va = pick_address(size, misalign_percent);
+    int p;
+    if (chance_per_mille(16)) begin
+      void'(u_core.push_fence(rw_set_t'(rand_below(4)), rw_set_t'(rand_below(4))));
+    end else if (chance(4)) begin
+      ord_class_e ord = chance(20) ? ord_class_e'(rand_range(1, 5)) : ORD_NONE;
+      size = chance(50) ? SIZE_W : SIZE_D;
+      va = pick_address(size, 0) & ~longint'((1 << size) - 1);
+      if (chance_per_mille(10)) va += 2;
+      p = -1;
+      case (rand_below(10))
+        0, 1, 2: p = u_core.push_amo(amo_op_e'(rand_below(9)), size, va, random_data());
+        3, 4: begin
+          pending_lr = u_core.push_lr(size, va);
+          p = pending_lr;
+        end
+        5: p = u_core.push_sc(size, va, random_data());
+        6, 7: begin
+          if (pending_lr >= 0)
+            p = u_core.push_sc_after(pending_lr, u_core.prog[pending_lr].size,
+                                     u_core.prog[pending_lr].va, random_data());
+          pending_lr = -1;
+        end
+        default: void'(u_core.push_inc_loop(size, va, 64'h1, ord, ORD_NONE));
+      endcase
+      if (p >= 0) u_core.prog[p].ord = ord;
+    end else if (chance(store_percent)) begin
+      p = u_core.push_store(size, va, random_data());
+      if (chance(10)) u_core.prog[p].ord = chance(50) ? ORD_REL_SC : ORD_REL_PC;
+    end else begin
+      p = u_core.push_load(size, chance(50), va);
+      if (chance(10)) u_core.prog[p].ord = chance(50) ? ORD_ACQ_SC : ORD_ACQ_PC;
+    end
+  end
+endfunction
+
 // Physical space without translation
 function automatic void space_flat();
   clear_regions();
@@ -180,25 +224,30 @@ endtask
 
 task automatic test_random(int profile);
   busy_core();
+  sp_model_resv_strict(0, 0);
   case (profile)
     0: begin
       space_flat();
-      gen_random(5000, 40, 20);
+      gen_program(5000, 40, 20);
     end
     1: begin
       space_paged(2);
       set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
-      gen_random(5000, 40, 20);
+      gen_program(5000, 40, 20);
     end
     default: begin
       clear_regions();
       add_region(64'h0_9000_0000, 128, 10);
       add_region(64'h0_9000_0ff0, 32, 2);
       u_core.flush_per_mille = 8;
-      gen_random(5000, 50, 30);
+      gen_program(5000, 50, 30);
     end
   endcase
   run_program();
+  $display("random: %0d fences and %0d LR, SC and AMO retired, %0d fences dropped",
+           u_core.retired_fences, u_core.retired_atomics, u_core.fences_skipped);
+  if (u_core.fences && u_core.retired_fences == 0) tb_error("fences on but no fence retired");
+  if (u_core.retired_atomics == 0) tb_error("no LR, SC or AMO retired");
 endtask
 
 //--------------------------------------------------------------------
@@ -1424,46 +1473,141 @@ task automatic warm_alias_regions();
   drain();
 endtask
 
-// Violation flushes per 1,000 loads after 2,000 loads of warm-up, over the
-// next 20,000 loads
+// Predictor target stream: four loops of three stores and twenty loads each,
+// every store address late, two loads of every iteration (10%) reading the
+// word an older store of the same iteration writes. Which load pairs with
+// which store changes every MDP_PHASE iterations of a loop, and one load PC
+// per loop aliases only in a fifth of its iterations, standing in for one of
+// the two pairs.
+localparam longint unsigned MDP_PC = 64'h0_0050_0000;
+localparam longint unsigned MDP_STORE_BASE = 64'h4_d100_0000;
+localparam longint unsigned MDP_READ_BASE = 64'h4_d100_4000;
+localparam int MDP_LOOPS = 4;
+localparam int MDP_STORES = 3;
+localparam int MDP_LOADS = 20;
+localparam int MDP_PHASE = 150;
+localparam int MDP_BLOCK = 25;
+
+// Position of the k-th load after store s, and the loads each store can pair with
+function automatic int mdp_load_pos(int s, int k);
+  return s == 0 ? k : s == 1 ? 6 + k : 13 + k;
+endfunction
+
+function automatic longint unsigned mdp_store_va(int loop, int s, int iteration);
+  return MDP_STORE_BASE + 8 * longint'((loop * MDP_STORES + s) * 64 + iteration % 64);
+endfunction
+
+// One iteration of one loop; returns the number of aliasing loads
+function automatic int push_mdp_iteration(int loop, int iteration);
+  int phase = iteration / MDP_PHASE;
+  int alias_store[MDP_LOADS];
+  int stores[MDP_STORES];
+  int pos = 0;
+  int aliases = 0;
+  for (int k = 0; k < MDP_LOADS; k++) alias_store[k] = -1;
+
+  // Two steady pairs of this phase; the second gives way to the occasional PC
+  for (int j = 0; j < 2; j++) begin
+    int s = (phase + loop + j) % MDP_STORES;
+    int k = mdp_load_pos(s, 2 + (phase + j) % 4);
+    if (j == 1 && chance(20)) k = MDP_LOADS - 1;
+    if (alias_store[k] < 0) alias_store[k] = s;
+    else alias_store[mdp_load_pos(s, 2 + (phase + j + 1) % 4)] = s;
+  end
+
+  for (int op = 0; op < MDP_STORES + MDP_LOADS; op++) begin
+    int p;
+    if (op == 0 || op == 7 || op == 15) begin
+      int s = op == 0 ? 0 : op == 7 ? 1 : 2;
+      p = u_core.push_store(SIZE_D, mdp_store_va(loop, s, iteration), random_data());
+      u_core.prog[p].delay_sta = LATE_STA;
+      u_core.prog[p].delay_std = 0;
+      stores[s] = p;
+    end else begin
+      longint unsigned va = MDP_READ_BASE + 8 * longint'((iteration * 7 + pos * 3 + loop * 64) % 512);
+      if (alias_store[pos] >= 0) begin
+        va = mdp_store_va(loop, alias_store[pos], iteration);
+        aliases++;
+      end
+      p = u_core.push_load(SIZE_D, pos % 2, va);
+      u_core.prog[p].delay_ld = 0;
+      pos++;
+    end
+    u_core.prog[p].pc = longint'(MDP_PC + 64'h1000 * longint'(loop) + 4 * longint'(op));
+  end
+  return aliases;
+endfunction
+
+// Violation flushes per 1,000 loads after 4,000 loads of warm-up, over a
+// window of more than two clearing periods of the predictor's table
 task automatic test_target_mdp();
-  localparam int WARM_LOADS = 2000;
-  localparam int MEASURED_LOADS = 20000;
-  int loads0, flushes0, loads1, flushes1, viol0;
+  localparam int WARM_LOADS = 4000;
+  localparam longint unsigned CLEAR_PERIOD = 65536;
+  localparam longint unsigned WINDOW = 2 * CLEAR_PERIOD + 4096;
+  int iteration[MDP_LOOPS];
+  int block = 0;
+  int loads0, loads1, flushes0, flushes1, reports0, reports1, aliases, aliases1;
+  longint unsigned start;
   real figure;
   string text;
   calm_core();
-  warm_alias_regions();
+  for (int l = 0; l < MDP_LOOPS; l++) iteration[l] = 0;
+  warm(MDP_STORE_BASE, MDP_LOOPS * MDP_STORES * 8);
+  warm(MDP_READ_BASE, 64);
+  drain();
   loads0 = u_core.retired_loads;
-  for (int it = 0; it < (WARM_LOADS + MEASURED_LOADS) / 10; it++) void'(push_alias_iteration(it));
+  flushes0 = u_core.flushes_viol;
+  reports0 = u_core.violations;
+  aliases = 0;
   run_program_start();
+
+  // The program grows while it runs, one block of one loop at a time
   while (u_core.retired_loads < loads0 + WARM_LOADS) begin
+    if (u_core.prog.size() - u_core.disp_idx < 200) begin
+      int l = block % MDP_LOOPS;
+      for (int i = 0; i < MDP_BLOCK; i++) aliases += push_mdp_iteration(l, iteration[l]++);
+      block++;
+    end
     cycles(1);
     if (errors != 0) finish(0);
   end
   loads1 = u_core.retired_loads;
-  flushes0 = u_core.flushes_viol;
-  viol0 = u_core.violations;
-  run_program();
   flushes1 = u_core.flushes_viol;
-  figure = 1000.0 * real'(flushes1 - flushes0) / real'(u_core.retired_loads - loads1);
+  reports1 = u_core.violations;
+  aliases1 = aliases;
+  start = now;
+  $display("target_mdp: warm-up of %0d loads ended in cycle %0d with %0d violation flushes and %0d reports",
+           loads1 - loads0, now, flushes1 - flushes0, reports1 - reports0);
+  if (flushes1 == flushes0)
+    tb_error("no violation flush during the warm-up, so the stream does not alias");
+
+  while (now < start + WINDOW) begin
+    if (u_core.prog.size() - u_core.disp_idx < 200) begin
+      int l = block % MDP_LOOPS;
+      for (int i = 0; i < MDP_BLOCK; i++) aliases += push_mdp_iteration(l, iteration[l]++);
+      block++;
+    end
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+  run_program();
+  figure = 1000.0 * real'(u_core.flushes_viol - flushes1) / real'(u_core.retired_loads - loads1);
   text = $sformatf(
-      "%0.2f flushes=%0d loads=%0d violation_reports=%0d warmup_loads=%0d required=<2",
+      "%0.2f flushes=%0d loads=%0d violation_reports=%0d cycles=%0d aliasing_loads_pushed=%0d loops=%0d iterations=%0d required=<2",
       figure,
-      flushes1 - flushes0,
+      u_core.flushes_viol - flushes1,
       u_core.retired_loads - loads1,
-      u_core.violations - viol0,
-      loads1 - loads0
+      u_core.violations - reports1,
+      now - start,
+      aliases - aliases1,
+      MDP_LOOPS,
+      block * MDP_BLOCK
   );
   if (LD_PIPES == 2 && LQ_ENTRIES == 72) begin
     report_target("violations_per_1000_loads", text, figure < 2.0);
   end else begin
     $display("TARGET violations_per_1000_loads %s reported", text);
   end
-  // Retirement comes in groups, so the warm-up can end a few loads late and
-  // the measured window is short by as many. Every load must still retire.
-  if (u_core.retired_loads - loads0 < WARM_LOADS + MEASURED_LOADS)
-    tb_error("fewer loads retired than the program holds");
 endtask
 
 // Training rounds of a store and a load of the same word, the store's address
@@ -1980,6 +2124,7 @@ task automatic flush_sweep(bit amo);
     outcome = trial.flushed ? "flushed" : trial.refused ? "refused" : "op retired first";
     if (trial.flushed) flushed_at[offset] = 1;
     if (trial.refused) refused_at[offset] = 1;
+    if (trial.flushed || trial.refused) u_core.u_cover.sample_commit_sweep(amo, offset - commit);
     if (amo) begin
       want_result = trial.old;
       want_word = trial.old + SWEEP_OPERAND;

@@ -323,4 +323,10 @@ Not covered yet
 
 Toggle coverage is not measured, and coverage leaves out the four-node runs
 and the litmus runs. The write-combine entries have no covergroup bin for
-being full, because nothing at the ports shows how many are open.
+being full, because nothing at the ports shows how many are open. No test yet
+issues a load while every fill buffer has an L2 request open or delivers a
+fill while every write-back entry has a PutM open, and none builds a split
+load whose two pages both walk. The covergroup counts a load's bytes as
+forwarded only when their store was still uncommitted at the load's
+writeback, so merges from committed stores that have not drained count as
+cache bytes.

@@ -27,20 +27,22 @@ COVERAGE_MULTI = $(MULTI_TESTS:%=top_multi_%_$(1)) \
 
 # One run's data: build, folder of its binary, binary, test. A run that make
 # test left behind is taken when it passed with the current binary, and the
-# test is run again otherwise. Data is kept only from a passing run.
+# test is run again otherwise. Data is kept only from a passing run. A failed
+# run leaves a note in failed/, and the build is reported without it.
 define coverage_run
 COVERAGE_DATA_$(1) += $(COVERAGE_DIR)/$(1)/data/$(4).dat
 $(COVERAGE_DIR)/$(1)/data/$(4).dat: $(2)/$(3)
-	@mkdir -p $$(@D)
+	@mkdir -p $$(@D) $(COVERAGE_DIR)/$(1)/failed
+	@rm -f $$@ $(COVERAGE_DIR)/$(1)/failed/$(4)
 	@if ! { grep -q '^PASS [a-z0-9_]*:' $(2)/$(4)/run.log && [[ $(2)/$(4)/coverage.dat -nt $(2)/$(3) ]]; } \
 	  2> /dev/null; then \
 	  echo "coverage $(1): running $(4)"; \
 	  timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory -o $(2)/$(3) run-$(4) \
 	    > /dev/null 2>&1 || true; \
 	fi
-	@grep -q '^PASS [a-z0-9_]*:' $(2)/$(4)/run.log && [[ -f $(2)/$(4)/coverage.dat ]] \
-	  || { echo "coverage $(1): $(4) failed, see $(2)/$(4)/run.log"; exit 1; }
-	@cp $(2)/$(4)/coverage.dat $$@
+	@if grep -q '^PASS [a-z0-9_]*:' $(2)/$(4)/run.log && [[ -f $(2)/$(4)/coverage.dat ]]; then \
+	  cp $(2)/$(4)/coverage.dat $$@; \
+	else echo "coverage $(1): $(4) failed, see $(2)/$(4)/run.log" | tee $(COVERAGE_DIR)/$(1)/failed/$(4); fi
 endef
 
 $(foreach b,$(COVERAGE_BUILDS),$(foreach t,$(call COVERAGE_TOP,$(b)),\
@@ -48,12 +50,15 @@ $(foreach b,$(COVERAGE_BUILDS),$(foreach t,$(call COVERAGE_TOP,$(b)),\
 $(foreach b,$(COVERAGE_BUILDS),$(foreach t,$(call COVERAGE_MULTI,$(b)),\
   $(eval $(call coverage_run,$(b),build/multi_$(b)_n2,Vtb_multi,$(t)))))
 
-# Merge and report of one build. The report is written whether or not the
-# build meets the target, and anything that stops it fails the runs check.
+# Merge and report of one build, from the runs that passed. The report is
+# written whether or not the build meets the target, and a failed run or
+# anything that stops the report fails the runs check.
 define coverage_report
 $(COVERAGE_DIR)/$(1)/report.txt: $(COVERAGE_DATA_$(1)) dv/coverage/report.py \
                                  dv/coverage/exclusions.txt
-	$(VERILATOR_COVERAGE) --write $$(@D)/merged.dat $(COVERAGE_DATA_$(1))
+	@data=(); for file in $(COVERAGE_DATA_$(1)); do if [[ -f $$$$file ]]; then data+=($$$$file); fi; done; \
+	  echo "coverage $(1): $$$${#data[@]} of $(words $(COVERAGE_DATA_$(1))) runs passed"; \
+	  [[ $$$${#data[@]} -gt 0 ]]; $(VERILATOR_COVERAGE) --write $$(@D)/merged.dat "$$$${data[@]}"
 	@rc=0; $(PYTHON) dv/coverage/report.py lines --build $(1) --files $(RTL_F) \
 	  --exclude dv/coverage/exclusions.txt --missed $$(@D)/missed.txt --target 90 \
 	  $$(@D)/merged.dat > $$@.new || rc=$$$$?; cat $$@.new; [[ $$$$rc -le 1 ]]
@@ -78,7 +83,10 @@ coverage:
 
 $(COVERAGE_RESULTS)/coverage_%_runs.rc:
 	@rc=0; $(MAKE) --no-print-directory -k $(COVERAGE_DIR)/$*/report.txt \
-	  > $(COVERAGE_RESULTS)/coverage_$*_runs.log 2>&1 || rc=$$?; echo $$rc > $@
+	  > $(COVERAGE_RESULTS)/coverage_$*_runs.log 2>&1 || rc=$$?; \
+	  if compgen -G "$(COVERAGE_DIR)/$*/failed/*" > /dev/null; then rc=1; \
+	  echo "coverage $*: runs that failed:" $$(ls $(COVERAGE_DIR)/$*/failed) \
+	    >> $(COVERAGE_RESULTS)/coverage_$*_runs.log; fi; echo $$rc > $@
 
 # Below target is a failure of its own, which may be listed as known
 $(COVERAGE_RESULTS)/coverage_%.rc: $(COVERAGE_RESULTS)/coverage_%_runs.rc

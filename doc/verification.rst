@@ -326,7 +326,7 @@ and the litmus runs. The write-combine entries have no covergroup bin for
 being full, because nothing at the ports shows how many are open. No test yet
 issues a load while every fill buffer has an L2 request open or delivers a
 fill while every write-back entry has a PutM open, and none builds a split
-load whose two pages both walk. The covergroup counts a load's bytes as
+load that forwards after a walk of either page. The covergroup counts a load's bytes as
 forwarded only when their store was still uncommitted at the load's
 writeback, so merges from committed stores that have not drained count as
 cache bytes.

@@ -10,10 +10,10 @@ PYTHON ?= python3
 REQUIRED_TOOLS += $(VERILATOR_COVERAGE) $(PYTHON)
 
 # The test builds carry coverage (TB_COVERAGE in dv/tb/tests.mk), and so do
-# the two-node builds, whose rule lives with the multi-node tests
+# the two-node builds, whose rule lives with the multi-node tests. Their runs
+# write coverage.dat into the run folder, the simulator's default.
 $(foreach b,$(BUILDS),$(eval build/multi_$(b)_n2/Vtb_multi: TB_VERILATOR_FLAGS += $$(TB_COVERAGE_FLAGS)))
 $(foreach b,$(BUILDS),$(eval build/multi_$(b)_n2/Vtb_multi: dv/tb/tb_cover.sv dv/coverage/coverage.vlt))
-run-top_multi_%: VERILATOR_RUN_FLAGS += +verilator+coverage+file+coverage.dat
 
 # Runs as test:seed or test: every directed test of the build, the random
 # seeds, and the two-node tests but the litmus runs, which take long and add

@@ -74,6 +74,14 @@ holds.
 In these rules an LR counts as a load, a successful SC as a store and an AMO
 as both, also for the fence sets.
 
+The LSU keeps the fence edges of an LR or AMO although its barrier counters
+count these ops only as stores. An LR, SC or AMO performs at the retire
+pointer and then re-executes every younger performed load that a snoop or an
+eviction has marked, so a younger load that performed before it keeps only a
+value that was still current when the op performed. A fence with R alone in
+its predecessor set can therefore complete before an older LR or AMO
+performs, and the core model checks fence completion by the interface's rule.
+
 The RCsc rule is the only difference between the two flavours. An RCpc
 release store followed by an RCpc acquire load of another address may be
 reordered, as in store buffering, while the RCsc pair may not. Class 5 counts

@@ -18,8 +18,9 @@ root=$(cd "$here/../.." && pwd)
 cd "$root"
 export LC_ALL=C
 
-# Make of a copy, with no flags or job server of a calling make
-copy_make=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C)
+# Make of a copy, with no flags or job server of a calling make. A planted
+# fault needs only a verdict, so its builds carry no coverage.
+copy_make=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TB_COVERAGE=0 make --no-print-directory -C)
 
 # Build targets under build/ that the test rule depends on
 build_targets() {

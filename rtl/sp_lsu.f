@@ -5,6 +5,7 @@ common/sp_onehot_enc.sv
 common/sp_rr_arb.sv
 common/sp_fifo.sv
 common/sp_ram_1rw.sv
+sp_agen.sv
 sp_atomic_alu.sv
 sp_atomic.sv
 sp_dcache.sv

@@ -2,11 +2,11 @@
 //
 // Stage 0 adds and splits, stage 1 translates, stage 2 writes the physical
 // word address and byte mask into the store queue, and stage 3 sends the half
-// to the load queue's violation search. A store that misses the TLB parks in
-// one of two retry slots until its walk is done, and the core waits meanwhile.
-// Two slots are enough because only the store behind the missing one can
-// already be in the pipe. LR, SC and AMO take the same path without a split,
-// and LR looks up load permissions and reports load faults.
+// to the load queue's violation search. A half that misses the TLB parks in
+// one of four slots, one per walk that can be in flight, and the core goes on
+// issuing behind it. A parked half comes back through stage 0 once its walk
+// slot frees, ahead of the next core issue. LR, SC and AMO take the same path
+// without a split, and LR looks up load permissions and reports load faults.
 module sp_sta_pipe
   import sp_lsu_pkg::*;
 (
@@ -47,19 +47,27 @@ module sp_sta_pipe
     output logic         [SQ_IDX_W-1:0] o_done_idx
 );
 
-  localparam int unsigned RETRY_SLOTS = 2;
+  localparam int unsigned PARK_SLOTS = PTW_SLOTS;
+  localparam int unsigned PARK_W = $clog2(PARK_SLOTS);
 
-  // One half of a store as it moves down the pipe
+  typedef logic [PARK_W-1:0] park_id_t;
+
+  // One half of a store as it moves down the pipe. A half 0 keeps the second
+  // word and its mask, so that it can split again when it comes back from a
+  // parking slot.
   typedef struct packed {
-    sq_pos_t    pos;
-    age_t       age;
-    mem_kind_e  kind;
-    mem_size_e  size;
-    xdata_t     addr;
-    logic [2:0] offset;
-    logic       split;
-    logic       half;
-    byte_mask_t mask;
+    sq_pos_t         pos;
+    age_t            age;
+    mem_kind_e       kind;
+    mem_size_e       size;
+    xdata_t          addr;
+    logic [XLEN-4:0] next_word;
+    logic            split;
+    logic            half;
+    byte_mask_t      mask;
+    byte_mask_t      mask1;
+    logic            parked;
+    park_id_t        slot;
   } op_t;
 
   // Result of stage 1
@@ -108,13 +116,13 @@ module sp_sta_pipe
   logic                      half1_valid_r;
   logic                      half1_valid_nxt;
   op_t                       half1_r;
-  logic    [RETRY_SLOTS-1:0] retry_valid_r;
-  logic    [RETRY_SLOTS-1:0] retry_valid_nxt;
-  op_t     [RETRY_SLOTS-1:0] retry_op_r;
-  logic    [RETRY_SLOTS-1:0] retry_full_r;
-  ptw_id_t [RETRY_SLOTS-1:0] retry_miss_id_r;
-  logic    [RETRY_SLOTS-1:0] retry_awake;
-  logic                      retry_pick;
+  op_t                       half1_nxt;
+
+  logic   [PARK_SLOTS-1:0]   park_valid_r;
+  logic   [PARK_SLOTS-1:0]   park_valid_nxt;
+  logic   [PARK_SLOTS-1:0]   park_awake;
+  logic   [PARK_SLOTS-1:0]   park_awake_nxt;
+  park_id_t                  park_pick;
 
   logic                      s0_half1;
   logic                      s0_retry;
@@ -122,78 +130,99 @@ module sp_sta_pipe
   logic                      s0_valid;
   logic                      s0_kill;
   logic                      s0_drop;
+  logic                      s0_unparked;
   op_t                       s0_op;
-  xdata_t                    core_addr;
-  logic                      core_wrap;
-  logic    [           15:0] s0_mask;
+  op_t                       core_op;
 
-  // A slot wakes when its walk is done, or when any walk slot is free
+  xdata_t                    core_addr;
+  logic   [XLEN-4:0]         core_next_word;
+  logic                      core_split;
+  byte_mask_t                core_mask0;
+  byte_mask_t                core_mask1;
+  logic                      core_wrap;
+
+  sp_agen u_agen (
+      .i_base     (i_issue_base),
+      .i_offset   (i_issue_offset),
+      .i_size     (i_sq_rd_size),
+      .o_addr     (core_addr),
+      .o_next_word(core_next_word),
+      .o_split    (core_split),
+      .o_mask0    (core_mask0),
+      .o_mask1    (core_mask1)
+  );
+
+  // The wrap bit of the queue position comes from the head, because every
+  // store that can be issued lies between the head and the tail.
+  assign core_wrap = (i_issue_sq_idx >= i_sq_head.idx) ? i_sq_head.wrap : !i_sq_head.wrap;
+
+  // Core op. A misaligned atomic faults whole in stage 1.
   always_comb begin
-    for (int i = 0; i < RETRY_SLOTS; i++) begin
-      if (retry_full_r[i]) begin
-        retry_awake[i] = retry_valid_r[i] && !(&i_tlb_miss_busy);
-      end else begin
-        retry_awake[i] = retry_valid_r[i] && !i_tlb_miss_busy[retry_miss_id_r[i]];
-      end
-    end
+    core_op.pos       = '{wrap: core_wrap, idx: i_issue_sq_idx};
+    core_op.age       = i_sq_rd_age;
+    core_op.kind      = i_sq_rd_kind;
+    core_op.size      = i_sq_rd_size;
+    core_op.addr      = core_addr;
+    core_op.next_word = core_next_word;
+    core_op.split     = core_split && i_sq_rd_kind == KIND_STORE;
+    core_op.half      = 1'b0;
+    core_op.mask      = core_mask0;
+    core_op.mask1     = core_mask1;
+    core_op.parked    = 1'b0;
+    core_op.slot      = '0;
   end
 
-  assign retry_pick = !retry_awake[0];
-
-  // Source select: second half, then a retry, then the core
+  // Source select: second half, then the core when it issues, then a parked
+  // half. The core may only issue when ready was raised the cycle before.
   assign s0_half1 = half1_valid_r;
-  assign s0_retry = !half1_valid_r && |retry_awake;
   assign s0_core = i_issue_valid && ready_r;
+  assign s0_retry = !half1_valid_r && !s0_core && |park_awake;
   assign s0_valid = s0_half1 || s0_retry || s0_core;
 
   assign o_issue_ready = ready_r;
   assign o_sq_rd_idx = i_issue_sq_idx;
 
-  // The wrap bit of the queue position comes from the head, because every
-  // store that can be issued lies between the head and the tail.
-  assign core_addr = i_issue_base + {{(XLEN - 12) {i_issue_offset[11]}}, i_issue_offset};
-  assign core_wrap = (i_issue_sq_idx >= i_sq_head.idx) ? i_sq_head.wrap : !i_sq_head.wrap;
+  op_t park_op_r[PARK_SLOTS];
 
   always_comb begin
-    s0_op = half1_r;
     if (s0_half1) begin
-      s0_op.addr = {half1_r.addr[XLEN-1:3] + 1'b1, 3'b000};
-      s0_op.half = 1'b1;
+      s0_op = half1_r;
     end else if (s0_retry) begin
-      s0_op = retry_op_r[retry_pick];
+      s0_op        = park_op_r[park_pick];
+      s0_op.parked = 1'b1;
+      s0_op.slot   = park_pick;
     end else begin
-      s0_op.pos    = '{wrap: core_wrap, idx: i_issue_sq_idx};
-      s0_op.age    = i_sq_rd_age;
-      s0_op.kind   = i_sq_rd_kind;
-      s0_op.size   = i_sq_rd_size;
-      s0_op.addr   = core_addr;
-      s0_op.offset = core_addr[2:0];
-      s0_op.half   = 1'b0;
+      s0_op = core_op;
     end
-
-    // Split at the 8-byte boundary. A misaligned atomic faults whole in stage 1.
-    s0_mask     = access_mask(s0_op.offset, s0_op.size);
-    s0_op.split = |s0_mask[15:8] && s0_op.kind == KIND_STORE;
-    s0_op.mask  = s0_op.half ? s0_mask[15:8] : s0_mask[7:0];
   end
 
   assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.age);
+  assign s0_unparked = s0_valid && !s0_op.parked;
   assign half1_valid_nxt = s0_valid && !s0_kill && s0_op.split && !s0_op.half;
+
+  // The second half needs no adder of its own
+  always_comb begin
+    half1_nxt      = s0_op;
+    half1_nxt.addr = {s0_op.next_word, 3'b000};
+    half1_nxt.half = 1'b1;
+    half1_nxt.mask = s0_op.mask1;
+  end
 
   //--------------------------------------------------------------------
   // Stage 1
   //--------------------------------------------------------------------
 
-  logic   s1_valid_r;
-  op_t    s1_r;
-  logic   s1_kill;
-  logic   s1_range_ok;
+  logic         s1_valid_r;
+  op_t          s1_r;
+  logic         s1_kill;
+  logic         s1_range_ok;
   logic   [2:0] s1_align_mask;
-  logic   s1_misaligned;
-  logic   s1_load_perm;
-  logic   s1_wait;
-  logic   s1_park;
-  xlate_t s1_xlate;
+  logic         s1_misaligned;
+  logic         s1_load_perm;
+  logic         s1_wait;
+  logic         s1_park;
+  logic         s1_release;
+  xlate_t       s1_xlate;
 
   assign s1_kill = flushed(i_flush_valid, i_flush_age, s1_r.age);
 
@@ -203,7 +232,7 @@ module sp_sta_pipe
 
   // LR, SC and AMO must be naturally aligned
   assign s1_align_mask = 3'(size_bytes(s1_r.size) - 4'd1);
-  assign s1_misaligned = s1_r.kind != KIND_STORE && |(s1_r.offset & s1_align_mask);
+  assign s1_misaligned = s1_r.kind != KIND_STORE && |(s1_r.addr[2:0] & s1_align_mask);
   assign s1_load_perm = s1_r.kind == KIND_LR;
 
   assign o_tlb_req.valid = s1_valid_r && !s1_kill && s1_range_ok && !s1_misaligned;
@@ -228,59 +257,129 @@ module sp_sta_pipe
                                   : s1_r.addr[PA_W-1:3];
   end
 
-  // Anything short of a hit or a fault parks the half in a retry slot
+  // Anything short of a hit or a fault parks the half. A parked half that
+  // gets through frees its slot with its last half.
   assign s1_wait = !s1_xlate.fault && !(i_tlb_rsp.hit && !i_tlb_rsp.miss && !i_tlb_rsp.miss_full);
   assign s1_park = s1_valid_r && !s1_kill && s1_wait;
+  assign s1_release = s1_valid_r && !s1_kill && !s1_wait && s1_r.parked && s1_xlate.last;
 
   // A faulting or parked half 0 takes its half 1 out of stage 0. A parked
   // store later comes back whole.
   assign s0_drop = s0_half1 && s1_valid_r && !s1_r.half && (s1_wait || s1_xlate.fault);
 
   //--------------------------------------------------------------------
-  // Retry slots
+  // Parking slots
   //--------------------------------------------------------------------
 
-  logic park_slot;
-  logic park_found;
+  logic     [PARK_SLOTS-1:0] park_flight_r;
+  logic     [PARK_SLOTS-1:0] park_flight_nxt;
+  logic     [PARK_SLOTS-1:0] park_woken_r;
+  logic     [PARK_SLOTS-1:0] park_woken_nxt;
+  logic     [PARK_SLOTS-1:0] park_any_r;
+  ptw_id_t  [PARK_SLOTS-1:0] park_walk_r;
+  logic     [PARK_SLOTS-1:0] park_walk_done;
+  logic     [PARK_SLOTS-1:0] park_flushed;
+  logic     [PARK_SLOTS-1:0] park_free;
+  logic                      park_new;
+  park_id_t                  park_new_slot;
+  park_id_t                  park_slot;
+  logic                      room_one;
+  logic                      room_two;
+
+  // A half without a walk slot waits for any walk to end, else for its own
+  always_comb begin
+    for (int i = 0; i < PARK_SLOTS; i++) begin
+      park_walk_done[i] = park_any_r[i] ? !(&i_tlb_miss_busy) : !i_tlb_miss_busy[park_walk_r[i]];
+      park_flushed[i] = flushed(i_flush_valid, i_flush_age, park_op_r[i].age);
+      park_awake[i] = park_valid_r[i] && !park_flight_r[i] &&
+          (park_woken_r[i] || park_walk_done[i]);
+    end
+  end
+
+  // Lowest awake slot goes first
+  always_comb begin
+    park_pick = '0;
+    for (int i = PARK_SLOTS - 1; i >= 0; i--) begin
+      if (park_awake[i]) park_pick = park_id_t'(i);
+    end
+  end
+
+  // A new half takes the lowest free slot, a returning one its own
+  always_comb begin
+    park_new_slot = '0;
+    for (int i = PARK_SLOTS - 1; i >= 0; i--) begin
+      if (!park_valid_r[i]) park_new_slot = park_id_t'(i);
+    end
+  end
+
+  assign park_new  = s1_park && !s1_r.parked;
+  assign park_slot = s1_r.parked ? s1_r.slot : park_new_slot;
 
   always_comb begin
-    for (int i = 0; i < RETRY_SLOTS; i++) begin
-      retry_valid_nxt[i] = retry_valid_r[i] && !(s0_retry && retry_pick == 1'(i)) &&
-          !flushed(i_flush_valid, i_flush_age, retry_op_r[i].age);
+    for (int i = 0; i < PARK_SLOTS; i++) begin
+      park_valid_nxt[i] = park_valid_r[i] && !park_flushed[i] &&
+          !(s1_release && s1_r.slot == park_id_t'(i));
+      park_flight_nxt[i] = park_flight_r[i] || (s0_retry && park_pick == park_id_t'(i));
+      park_woken_nxt[i] = park_woken_r[i] || (park_valid_r[i] && park_walk_done[i]);
+      if (!park_valid_nxt[i]) begin
+        park_flight_nxt[i] = 1'b0;
+        park_woken_nxt[i]  = 1'b0;
+      end
     end
-    park_found = !(&retry_valid_nxt);
-    park_slot  = retry_valid_nxt[0];
     if (s1_park) begin
-      retry_valid_nxt[park_slot] = 1'b1;
+      park_valid_nxt[park_slot]  = 1'b1;
+      park_flight_nxt[park_slot] = 1'b0;
+      park_woken_nxt[park_slot]  = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_park) begin
-      retry_op_r[park_slot]      <= s1_r;
-      retry_full_r[park_slot]    <= !i_tlb_rsp.miss || i_tlb_rsp.miss_full;
-      retry_miss_id_r[park_slot] <= i_tlb_rsp.miss_id;
+      park_op_r[park_slot]   <= s1_r;
+      park_any_r[park_slot]  <= !i_tlb_rsp.miss || i_tlb_rsp.miss_full;
+      park_walk_r[park_slot] <= i_tlb_rsp.miss_id;
     end
   end
 
-  // The core may issue only into an empty pipe front with no parked store
-  assign ready_nxt = !half1_valid_nxt && !(|retry_valid_nxt);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r  <= '0;
+      park_flight_r <= '0;
+      park_woken_r  <= '0;
+    end else begin
+      park_valid_r  <= park_valid_nxt;
+      park_flight_r <= park_flight_nxt;
+      park_woken_r  <= park_woken_nxt;
+    end
+  end
+
+  // Free slots after this cycle, as none, at least one, or at least two
+  always_comb begin
+    park_free = ~park_valid_nxt;
+    room_one  = |park_free;
+    room_two  = |(park_free & (park_free - 1'b1));
+  end
+
+  // Issue ready. A core op may park in the cycle after next, and so may the
+  // op now in stage 0 if it holds no slot, so both need room. A parked half
+  // that will be awake takes the next free cycle of stage 0.
+  assign park_awake_nxt = park_valid_nxt & ~park_flight_nxt & park_woken_nxt;
+  assign ready_nxt = !half1_valid_nxt && !(|park_awake_nxt) &&
+      (s0_unparked ? room_two : room_one);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r       <= 1'b0;
       half1_valid_r <= 1'b0;
-      retry_valid_r <= '0;
     end else begin
       ready_r       <= ready_nxt;
       half1_valid_r <= half1_valid_nxt;
-      retry_valid_r <= retry_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (half1_valid_nxt) begin
-      half1_r <= s0_op;
+      half1_r <= half1_nxt;
     end
   end
 
@@ -367,14 +466,54 @@ module sp_sta_pipe
   //--------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // A parked store always finds a free slot
-  a_retry_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> park_found);
+  // A new parked half always finds a free slot
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_new |-> !park_valid_r[park_new_slot]);
 
-  // The core never issues while the front of the pipe is taken
+  // The core never issues into a taken stage 0 or without room to park
   a_issue_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_r |-> (!half1_valid_r && retry_valid_r == '0));
+      ready_r |-> !half1_valid_r && park_valid_r != '1);
+
+  // A slot is freed once: by its last half or by a flush, never both
+  a_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_release |-> park_valid_r[s1_r.slot] && !park_flushed[s1_r.slot]);
+
+  // A half in flight from a slot owns that slot
+  a_flight_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && !s1_kill && s1_r.parked |->
+      park_valid_r[s1_r.slot] && park_flight_r[s1_r.slot]);
+
+  a_flight_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (park_flight_r & ~park_valid_r) == '0);
+
+  // No two slots hold one store
+  for (genvar i = 0; i < PARK_SLOTS; i++) begin : g_slot_check
+    for (genvar j = i + 1; j < PARK_SLOTS; j++) begin : g_pair
+      a_one_slot_per_store :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          park_valid_r[i] && park_valid_r[j] |-> park_op_r[i].pos != park_op_r[j].pos);
+    end
+
+    // A parked half comes back only after its walk slot was seen free
+    a_no_early_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s0_retry && park_pick == park_id_t'(i) |->
+        park_woken_r[i] || park_walk_done[i]);
+
+    // A store that parks anew holds no other slot
+    a_no_second_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        park_new && park_valid_r[i] && !park_flushed[i] |-> park_op_r[i].pos != s1_r.pos);
+
+    a_parked_after_miss :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s1_park && park_slot == park_id_t'(i) |=> park_valid_r[i] && !park_flight_r[i]);
+  end
 
   // Half 1 follows its own half 0
   a_half1_follows :

@@ -42,8 +42,9 @@ run-unit_store_drain: build/unit_store_drain/Vtb_store_drain
 run-unit_store_drain_min: build/unit_store_drain_min/Vtb_store_drain
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 
-# Store-address pipe: permissions, alignment faults and causes of LR, SC and AMO
-STA_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_sta_pipe.sv dv/unit/store_queue/tb_sta_pipe.sv
+# Store-address pipe: permissions, alignment faults and causes of LR, SC and AMO,
+# and stores parked on TLB misses
+STA_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_agen.sv rtl/sp_sta_pipe.sv dv/unit/store_queue/tb_sta_pipe.sv
 
 TESTS += unit_sta_pipe
 

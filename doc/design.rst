@@ -137,6 +137,34 @@ later, the store searches the load queue for younger loads that have already
 executed and overlap it. A load sets its executed flag in the same cycle it
 matches the store queue, so every load either sees the store or is seen by it.
 
+Stage 0 of both pipes uses one address generator. It adds base and offset,
+and next to that full add it forms the address of the second 8-byte word and
+the byte masks of both words from the low three bits alone. The second half of
+a split access then starts from a register, not from another adder, because
+the path from the issue operands into that register limited the clock.
+
+A store whose lookup misses the DTLB parks instead of blocking the port. There
+are four parking slots, as many as walks can be in flight. A slot keeps the
+half as it left stage 1, the walk slot it waits on, and whether it found no
+walk slot at all. When that walk slot frees (or any walk slot, for a store
+that found none), the slot wakes. Issue ready then drops for one cycle and the
+parked half goes through stage 0 again. It keeps its parking slot while in
+flight. It frees the slot when its last half gets past translation, or parks
+again in the same slot when it misses again. A half 0 that hits passes the
+slot on to its half 1. Take a store A that misses on page P, followed by B and
+C on pages in the TLB. A parks in cycle 1. B and C are written into the store
+queue in cycles 3 and 4 and forward to younger loads from then on. When the
+walk for P ends, A takes the next free cycle of stage 0 and is written two
+cycles later.
+
+Issue ready is registered, so it has to cover the two stores that can still
+reach stage 1 without a slot: the one in stage 0 and the one the core may
+issue next. Ready stays high while two slots are free, or one when the op in
+stage 0 already holds a slot. A flush frees slots by age, like the stages.
+An invalidation needs nothing of its own, because a discarded walk frees its
+walk slot like any other, and the parked store misses again and opens a new
+walk.
+
 Each store queue entry holds up to two word addresses with a byte mask each
 (two only for a store that crosses an 8-byte boundary) and the data aligned to
 those words. The forwarding select works per byte of the load's half. Stage 2

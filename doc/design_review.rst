@@ -103,3 +103,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
      - ordering violation
      - The interface allows acquire classes only on loads, release classes only on stores and the combined class only on LR, SC and AMO, as the instructions carry them. Dispatch checks it with an assertion.
      - Assertion ``a_class_accepted`` of ``sp_dispatch``, on in every test
+   * - A store that misses the TLB holds the store-address port for its whole walk, tens to hundreds of cycles, while the core has a store address ready every cycle. Every younger store, and every load that needs its bytes, waits behind the walk.
+     - throughput
+     - Missing stores park in four slots, one per walk in flight, and the port keeps taking store addresses. A parked store returns through the pipe when its walk slot frees.
+     - ``unit_sta_pipe`` (stores passing a parked store, every slot parked and one more miss, no walk slot free, flushes of parked stores, a discarded walk, split stores with either or both halves missing, a random stream); ``top_sta_park_pass_<build>``, ``top_sta_park_full_<build>``, ``top_sta_park_flush_<build>``, ``top_sta_park_tlbi_<build>``, ``top_sta_park_split_<build>``

@@ -414,6 +414,31 @@ Each store gets exactly one address issue and one data transfer, in either
 order. The address checks and faults are those of loads, with store access
 fault (7) and store page fault (15).
 
+The core can issue one store address a cycle. A store that misses the DTLB does
+not hold the port: it waits for its walk in one of four parking slots, and the
+stores issued after it translate, complete and forward to younger loads in the
+meantime. ``o_sta_ready`` falls for the following reasons only.
+
+.. list-table:: Store-address issue
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Hit in the DTLB, or translation off
+     - The store queue takes the address in the second cycle after the issue, and the violation search follows one cycle later.
+   * - Store that crosses an 8-byte boundary
+     - The two halves take the pipe in consecutive cycles, and ready is low in the cycle of the second half.
+   * - Miss in the DTLB
+     - The half parks until the walk it waits on ends, then translates again. Ready stays high while at least two parking slots are free, or one when the store just accepted holds none.
+   * - Miss with all four walk slots busy
+     - The half parks until any walk slot is free, then translates again and opens its walk.
+   * - A parked half can return
+     - Ready is low for one cycle, and the parked half takes the pipe.
+   * - Every parking slot taken
+     - Ready stays low until a parked store gets past translation.
+   * - Flush
+     - Parked halves at or younger than the flush age are removed with the rest of the pipe.
+
 Completion, commit and flush
 ----------------------------
 
@@ -751,7 +776,9 @@ Where requests meet
    * - A line-crossing store has drained one half and not the other
      - Each half stops forwarding once its own bytes are readable from the cache. A younger store to the same bytes that has drained is seen through the cache, not hidden by the older half.
    * - A TLB invalidation is accepted while a walk is in flight
-     - The walk's response is discarded, and the accesses that waited for it walk again.
+     - The walk's response is discarded, and the accesses that waited for it walk again. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
+   * - Younger stores resolve while an older store waits for its walk
+     - Each store is written, searched and completed as its own address resolves. The parked store searches the load queue when its address is written, like any other.
    * - Dispatch and flush in one cycle
      - Not allowed. The core does not dispatch in a flush cycle.
    * - A flush in the cycle of an SC or AMO commit point
@@ -792,7 +819,7 @@ Errors
    * - Split access whose second half faults
      - The op faults with the second half's address (the next 8-byte boundary), and neither half writes back data
    * - Split access whose second half misses the DTLB
-     - The whole access waits for the walk and replays both halves
+     - A load waits for the walk and replays both halves. A store writes its first half's address and parks the second half alone.
    * - Misaligned LR, SC or AMO
      - Writeback with the fault, load address misaligned (4) for LR and store address misaligned (6) for SC and AMO, and the virtual address. No access.
    * - Page or access fault on LR, SC or AMO

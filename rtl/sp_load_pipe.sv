@@ -134,21 +134,6 @@ module sp_load_pipe
     ld_miss_rsp_t miss;
   } late_t;
 
-  // Outcome of one half, and of the whole load
-  typedef struct packed {
-    ld_outcome_e         outcome;
-    wait_e               reason;
-    logic [SQ_IDX_W-1:0] wait_id;
-    logic                tlb_wait;
-    cause_e              cause;
-    va_t                 tval;
-    xdata_t              data;
-    logic                src_cache;
-    logic                any_store;
-    sq_pos_t             src_oldest;
-    logic                marked;
-  } result_t;
-
   function automatic logic flushed(logic flush_valid, age_t flush_age, age_t age);
     return flush_valid && !age_older(age, flush_age);
   endfunction
@@ -173,10 +158,20 @@ module sp_load_pipe
   logic              s0_valid;
   logic              s0_kill;
   op_t               s0_op;
+  op_t               half1_nxt;
+  logic   [XLEN-4:0] s0_next_word;
+  byte_mask_t        s0_mask1;
+  xdata_t            replay_base;
   xdata_t            core_addr;
+  logic   [XLEN-4:0] core_next_word;
+  logic              core_split;
+  byte_mask_t        core_mask0;
+  byte_mask_t        core_mask1;
   xdata_t            replay_addr;
-  xdata_t            half1_addr;
-  logic       [15:0] s0_mask;
+  logic   [XLEN-4:0] replay_next_word;
+  logic              replay_split;
+  byte_mask_t        replay_mask0;
+  byte_mask_t        replay_mask1;
 
   // An atomic writeback waits for a free writeback register. While it is
   // offered, no replay starts and issue ready goes low, so the stages in
@@ -200,40 +195,71 @@ module sp_load_pipe
   assign o_issue_valid_s0 = s0_core;
   assign o_issue_idx_s0 = i_issue_lq_idx;
 
-  // Addresses
-  assign core_addr = i_issue_base + {{(XLEN - 12) {i_issue_offset[11]}}, i_issue_offset};
-  assign half1_addr = {half1_r.addr[XLEN-1:3] + 1'b1, 3'b000};
-
   // Without translation a replay takes the address as the load queue kept
   // it. If the queue keeps only 39 bits, bit 39 reads as zero.
-  assign replay_addr = xlate_on ? {{(XLEN - VA_W) {i_replay.va[VA_W-1]}}, i_replay.va[VA_W-1:0]}
+  assign replay_base = xlate_on ? {{(XLEN - VA_W) {i_replay.va[VA_W-1]}}, i_replay.va[VA_W-1:0]}
                                 : XLEN'(i_replay.va);
+
+  // Addresses and split, for the core and for a replay
+  sp_agen u_core_agen (
+      .i_base     (i_issue_base),
+      .i_offset   (i_issue_offset),
+      .i_size     (i_lq_rd_info.size),
+      .o_addr     (core_addr),
+      .o_next_word(core_next_word),
+      .o_split    (core_split),
+      .o_mask0    (core_mask0),
+      .o_mask1    (core_mask1)
+  );
+
+  sp_agen u_replay_agen (
+      .i_base     (replay_base),
+      .i_offset   (12'd0),
+      .i_size     (i_replay.info.size),
+      .o_addr     (replay_addr),
+      .o_next_word(replay_next_word),
+      .o_split    (replay_split),
+      .o_mask0    (replay_mask0),
+      .o_mask1    (replay_mask1)
+  );
 
   always_comb begin
     s0_op = half1_r;
+    s0_next_word = '0;
+    s0_mask1 = '0;
     if (s0_half1) begin
-      s0_op.addr = half1_addr;
-      s0_op.half = 1'b1;
+      s0_op = half1_r;
     end else if (s0_replay) begin
-      s0_op.lq_idx  = i_replay.lq_idx;
-      s0_op.info    = i_replay.info;
-      s0_op.addr    = replay_addr;
+      s0_op.lq_idx    = i_replay.lq_idx;
+      s0_op.info      = i_replay.info;
+      s0_op.addr      = replay_addr;
       s0_op.load_addr = PA_W'(replay_addr);
-      s0_op.half    = 1'b0;
-      s0_op.hold    = WAIT_NONE;
+      s0_op.split     = replay_split;
+      s0_op.half      = 1'b0;
+      s0_op.mask      = replay_mask0;
+      s0_op.hold      = WAIT_NONE;
+      s0_next_word    = replay_next_word;
+      s0_mask1        = replay_mask1;
     end else begin
-      s0_op.lq_idx  = i_issue_lq_idx;
-      s0_op.info    = i_lq_rd_info;
-      s0_op.addr    = core_addr;
+      s0_op.lq_idx    = i_issue_lq_idx;
+      s0_op.info      = i_lq_rd_info;
+      s0_op.addr      = core_addr;
       s0_op.load_addr = core_addr[PA_W-1:0];
-      s0_op.half    = 1'b0;
-      s0_op.hold    = i_lq_rd_hold;
+      s0_op.split     = core_split;
+      s0_op.half      = 1'b0;
+      s0_op.mask      = core_mask0;
+      s0_op.hold      = i_lq_rd_hold;
+      s0_next_word    = core_next_word;
+      s0_mask1        = core_mask1;
     end
+  end
 
-    // Split at the 8-byte boundary
-    s0_mask     = access_mask(s0_op.load_addr[2:0], s0_op.info.size);
-    s0_op.split = |s0_mask[15:8];
-    s0_op.mask  = s0_op.half ? s0_mask[15:8] : s0_mask[7:0];
+  // The second half starts from a register and needs no adder of its own
+  always_comb begin
+    half1_nxt      = s0_op;
+    half1_nxt.addr = {s0_next_word, 3'b000};
+    half1_nxt.half = 1'b1;
+    half1_nxt.mask = s0_mask1;
   end
 
   assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age);
@@ -252,7 +278,7 @@ module sp_load_pipe
 
   always_ff @(posedge i_clk) begin
     if (half1_valid_nxt) begin
-      half1_r <= s0_op;
+      half1_r <= half1_nxt;
     end
   end
 
@@ -387,16 +413,16 @@ module sp_load_pipe
   line_addr_t                 s4_line_r;
   logic                       s4_marked_r;
   logic                       s4_mark;
-  logic                       h0_mark;
-  line_addr_t                 h0_line_r;
   status_t                    s4_status_r;
   cache_t                     s4_cache_r;
   late_t                      s4_late_r;
   logic                       s4_kill;
   logic                       s4_last;
-  byte_mask_t                 s4_fwd_mask;
-  logic                       s4_needs_cache;
-  result_t                    s4_half;
+  ld_outcome_e                s4_half_outcome;
+  xdata_t                     s4_half_data;
+  cause_e                     s4_half_cause;
+  va_t                        s4_half_tval;
+  xdata_t                     s4_word0;
   ld_outcome_e                s4_outcome;
   wait_e                      s4_reason;
   logic        [SQ_IDX_W-1:0] s4_wait_id;
@@ -404,115 +430,57 @@ module sp_load_pipe
   va_t                        s4_tval;
   logic                       s4_src_cache;
   sq_pos_t                    s4_src_oldest;
+  logic                       s4_report_marked;
   xdata_t                     s4_data;
-  logic                       h0_valid_r;
-  logic                       h0_valid_nxt;
-  logic        [LQ_IDX_W-1:0] h0_lq_idx_r;
-  result_t                    h0_r;
 
   assign s4_kill = flushed(i_flush_valid, i_flush_age, s4_r.info.age);
   assign s4_mark = s4_marked_r || (i_mark.valid && i_mark.line == s4_line_r);
-
-  // Half 0 of a split load read the cache two cycles before half 1 reports,
-  // so it keeps collecting marks while it waits.
-  assign h0_mark = h0_r.marked || (i_mark.valid && i_mark.line == h0_line_r);
   assign s4_last = !s4_r.split || s4_r.half;
 
-  assign s4_fwd_mask = s4_late_r.fwd_hit ? i_fwd_rsp.fwd_mask : '0;
-  assign s4_needs_cache = |(s4_r.mask & ~s4_fwd_mask);
-
-  // Outcome of this half
-  always_comb begin
-    for (int b = 0; b < WORD_BYTES; b++) begin
-      s4_half.data[8*b+:8] = s4_fwd_mask[b] ? i_fwd_rsp.fwd_data[8*b+:8] : s4_cache_r.data[8*b+:8];
-    end
-    s4_half.outcome    = OUT_DONE;
-    s4_half.reason     = WAIT_NONE;
-    s4_half.wait_id    = '0;
-    s4_half.tlb_wait   = 1'b0;
-    s4_half.cause      = s4_status_r.cause;
-    s4_half.tval       = s4_r.addr[VA_W-1:0];
-    s4_half.src_cache  = s4_needs_cache;
-    s4_half.any_store  = s4_late_r.fwd_hit && i_fwd_rsp.any_store;
-    s4_half.src_oldest = i_fwd_rsp.src_oldest;
-    s4_half.marked     = s4_mark;
-
-    if (s4_status_r.fault) begin
-      s4_half.outcome = OUT_FAULT;
-    end else if (s4_status_r.tlb_miss) begin
-      s4_half.outcome  = OUT_SLEEP;
-      s4_half.reason   = WAIT_TLB_MISS;
-      s4_half.wait_id  = SQ_IDX_W'(s4_status_r.miss_id);
-      s4_half.tlb_wait = 1'b1;
-    end else if (!s4_status_r.ok) begin
-      // A full walk table, or a lookup that found nothing to say
-      s4_half.outcome  = OUT_SLEEP;
-      s4_half.reason   = WAIT_TLB_FULL;
-      s4_half.tlb_wait = 1'b1;
-    end else if (s4_r.hold != WAIT_NONE) begin
-      s4_half.outcome = OUT_SLEEP;
-      s4_half.reason  = s4_r.hold;
-    end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_atomic) begin
-      s4_half.outcome = OUT_SLEEP;
-      s4_half.reason  = WAIT_ATOMIC;
-      s4_half.wait_id = i_fwd_rsp.wait_idx;
-    end else if (s4_late_r.fwd_hit && i_fwd_rsp.wait_data) begin
-      s4_half.outcome = OUT_SLEEP;
-      s4_half.reason  = WAIT_ST_DATA;
-      s4_half.wait_id = i_fwd_rsp.wait_idx;
-    end else if (s4_needs_cache && !s4_status_r.granted) begin
-      s4_half.outcome = OUT_SLEEP;
-      s4_half.reason  = WAIT_NONE;
-    end else if (s4_needs_cache && !s4_cache_r.hit) begin
-      s4_half.outcome = OUT_SLEEP;
-      if (s4_late_r.miss.ack && !s4_late_r.miss.installed) begin
-        s4_half.reason  = WAIT_FILL;
-        s4_half.wait_id = SQ_IDX_W'(s4_late_r.miss.fb_id);
-      end else if (!s4_late_r.miss.ack && s4_late_r.miss.full) begin
-        s4_half.reason = WAIT_FB_FULL;
-      end else begin
-        s4_half.reason = WAIT_NONE;
-      end
-    end
-  end
-
-  // Join the halves of a split load. A fault of half 0 wins, and so does a
-  // translation wait of half 0, because half 0 might still fault.
-  always_comb begin
-    s4_outcome    = s4_half.outcome;
-    s4_reason     = s4_half.reason;
-    s4_wait_id    = s4_half.wait_id;
-    s4_cause      = s4_half.cause;
-    s4_tval       = s4_half.tval;
-    s4_src_cache  = s4_half.src_cache;
-    s4_src_oldest = s4_half.src_oldest;
-
-    if (s4_r.split) begin
-      s4_src_cache = s4_half.src_cache || h0_r.src_cache;
-      if (h0_r.any_store && (!s4_half.any_store || sq_older(
-              h0_r.src_oldest, s4_half.src_oldest
-          ))) begin
-        s4_src_oldest = h0_r.src_oldest;
-      end
-
-      if (h0_r.outcome == OUT_FAULT || h0_r.tlb_wait) begin
-        s4_outcome = h0_r.outcome;
-        s4_reason  = h0_r.reason;
-        s4_wait_id = h0_r.wait_id;
-        s4_cause   = h0_r.cause;
-        s4_tval    = h0_r.tval;
-      end else if (s4_half.outcome != OUT_FAULT && h0_r.outcome == OUT_SLEEP &&
-                   (h0_r.reason != WAIT_NONE || s4_half.outcome != OUT_SLEEP)) begin
-        s4_outcome = OUT_SLEEP;
-        s4_reason  = h0_r.reason;
-        s4_wait_id = h0_r.wait_id;
-      end
-    end
-  end
+  sp_load_pipe_result #(
+      .PIPE_ID(PIPE_ID)
+  ) u_result (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (s4_valid_r && !s4_kill),
+      .i_split       (s4_r.split),
+      .i_half        (s4_r.half),
+      .i_lq_idx      (s4_r.lq_idx),
+      .i_mask        (s4_r.mask),
+      .i_hold        (s4_r.hold),
+      .i_va          (s4_r.addr[VA_W-1:0]),
+      .i_line        (s4_line_r),
+      .i_marked      (s4_mark),
+      .i_mark        (i_mark),
+      .i_ok          (s4_status_r.ok),
+      .i_fault       (s4_status_r.fault),
+      .i_cause       (s4_status_r.cause),
+      .i_tlb_miss    (s4_status_r.tlb_miss),
+      .i_miss_id     (s4_status_r.miss_id),
+      .i_granted     (s4_status_r.granted),
+      .i_cache_hit   (s4_cache_r.hit),
+      .i_cache_data  (s4_cache_r.data),
+      .i_fwd_hit     (s4_late_r.fwd_hit),
+      .i_fwd_rsp     (i_fwd_rsp),
+      .i_miss        (s4_late_r.miss),
+      .o_half_outcome(s4_half_outcome),
+      .o_half_data   (s4_half_data),
+      .o_half_cause  (s4_half_cause),
+      .o_half_tval   (s4_half_tval),
+      .o_word0       (s4_word0),
+      .o_outcome     (s4_outcome),
+      .o_reason      (s4_reason),
+      .o_wait_id     (s4_wait_id),
+      .o_cause       (s4_cause),
+      .o_tval        (s4_tval),
+      .o_src_cache   (s4_src_cache),
+      .o_src_oldest  (s4_src_oldest),
+      .o_marked      (s4_report_marked)
+  );
 
   sp_load_pipe_align u_s4_align (
-      .i_word0 (s4_r.split ? h0_r.data : s4_half.data),
-      .i_word1 (s4_half.data),
+      .i_word0 (s4_word0),
+      .i_word1 (s4_half_data),
       .i_offset(s4_r.load_addr[2:0]),
       .i_size  (s4_r.info.size),
       .i_sign  (s4_r.info.sign),
@@ -529,18 +497,7 @@ module sp_load_pipe
   assign o_report.wait_id = s4_wait_id;
   assign o_report.src_cache = s4_src_cache;
   assign o_report.src_oldest = s4_src_oldest;
-  assign o_report.marked = s4_mark || (s4_r.split && h0_mark);
-
-  // Half 0 waits here for half 1, which is always one stage behind
-  assign h0_valid_nxt = s4_valid_r && !s4_kill && s4_r.split && !s4_r.half;
-
-  always_ff @(posedge i_clk) begin
-    if (h0_valid_nxt) begin
-      h0_r        <= s4_half;
-      h0_lq_idx_r <= s4_r.lq_idx;
-      h0_line_r   <= s4_line_r;
-    end
-  end
+  assign o_report.marked = s4_report_marked;
 
   //--------------------------------------------------------------------
   // Stage registers
@@ -552,13 +509,11 @@ module sp_load_pipe
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
-      h0_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= s0_valid && !s0_kill;
       s2_valid_r <= s1_valid_r && !s1_kill;
       s3_valid_r <= s2_valid_r && !s2_kill;
       s4_valid_r <= s3_valid_r && !s3_kill;
-      h0_valid_r <= h0_valid_nxt;
     end
   end
 
@@ -602,10 +557,10 @@ module sp_load_pipe
       .i_s3_tval      (s3_r.addr[VA_W-1:0]),
       .i_s3_line      (s3_line),
       .o_s3_wb        (s3_wb),
-      .i_h0_outcome   (s4_half.outcome),
-      .i_h0_data      (s4_half.data),
-      .i_h0_cause     (s4_half.cause),
-      .i_h0_tval      (s4_half.tval),
+      .i_h0_outcome   (s4_half_outcome),
+      .i_h0_data      (s4_half_data),
+      .i_h0_cause     (s4_half_cause),
+      .i_h0_tval      (s4_half_tval),
       .i_s4_wb        (s4_wb),
       .i_s4_lq_idx    (s4_r.lq_idx),
       .i_s4_info      (s4_r.info),
@@ -654,12 +609,6 @@ module sp_load_pipe
       s0_replay |-> (32'(i_replay.lq_idx) < LQ_ENTRIES))
   else $error("load pipe %0d: a_replay_idx_range", PIPE_ID);
 
-  // Half 1 finds half 0 of the same load waiting
-  a_half0_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s4_valid_r && s4_r.split && s4_r.half) |-> (h0_valid_r && h0_lq_idx_r == s4_r.lq_idx))
-  else $error("load pipe %0d: a_half0_waits", PIPE_ID);
-
   // Half 1 in stage 3 sees its own half 0 in stage 4
   a_half0_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -686,16 +635,11 @@ module sp_load_pipe
       o_miss_req.valid |-> (i_miss_rsp.ack || i_miss_rsp.full))
   else $error("load pipe %0d: a_miss_answers", PIPE_ID);
 
-  // Cover points of the test plan
-  c_split_stores_and_cache :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && !s4_kill && s4_r.split && s4_r.half && s4_outcome == OUT_DONE &&
-      h0_r.any_store && s4_half.any_store && s4_src_cache);
-
-  c_split_second_tlb_miss :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && !s4_kill && s4_r.split && s4_r.half && s4_status_r.tlb_miss &&
-      h0_r.outcome != OUT_FAULT);
+  // The second half never comes from an adder
+  a_half1_next_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      half1_valid_r |-> half1_r.addr[2:0] == 3'b000 && half1_r.half && half1_r.split)
+  else $error("load pipe %0d: a_half1_next_word", PIPE_ID);
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ sp_dispatch.sv
 sp_dtlb.sv
 sp_load_pipe.sv
 sp_load_pipe_align.sv
+sp_load_pipe_result.sv
 sp_load_pipe_wb.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
@@ -37,6 +38,7 @@ sp_store_drain.sv
 sp_store_queue.sv
 sp_store_queue_cmpl.sv
 sp_store_queue_count.sv
+sp_store_queue_data.sv
 sp_store_queue_fwd.sv
 sp_store_queue_head.sv
 sp_lsu.sv

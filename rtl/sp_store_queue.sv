@@ -122,24 +122,6 @@ module sp_store_queue
     wc_id_t     wc1;
   } entry_info_t;
 
-  function automatic logic [2:0] low_bit(byte_mask_t mask);
-    logic [2:0] index;
-    index = '0;
-    for (int i = WORD_BYTES - 1; i >= 0; i--) begin
-      if (mask[i]) index = 3'(i);
-    end
-    return index;
-  endfunction
-
-  // Move store bytes up to their lanes: lane L holds byte (L - offset) mod 8
-  function automatic xdata_t rotate_lanes(xdata_t data, logic [2:0] offset);
-    xdata_t rotated;
-    for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
-      rotated[8*lane+:8] = data[8*(3'(lane)-offset)+:8];
-    end
-    return rotated;
-  endfunction
-
   // Queue indices are sized for the largest queue, their upper bits are zero
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [IDX_W-1:0] entry_index(logic [SQ_IDX_W-1:0] index);
@@ -243,33 +225,40 @@ module sp_store_queue
   //--------------------------------------------------------------------
 
   logic [2:0] addr_offset;
-  logic [2:0] std_offset;
   logic std_offset_known;
   xdata_t std_rotated;
   xdata_t stored_rotated;
   logic [IDX_W-1:0] addr_entry;
   logic [IDX_W-1:0] std_entry;
-  logic addr_first_half;
+  entry_vec_t offset_known_now;
+  logic [SQ_ENTRIES-1:0][2:0] offset_now;
 
   assign addr_entry = entry_index(i_addr.sq_idx);
   assign std_entry = entry_index(i_std_sq_idx);
-  assign addr_offset = low_bit(i_addr.mask);
-  assign addr_first_half = i_addr.valid && !i_addr.half && !i_addr.fault;
 
-  // The offset comes from the first half of the address, which may arrive in
-  // the same cycle as the data
   always_comb begin
-    if (addr_first_half && addr_entry == std_entry) begin
-      std_offset = addr_offset;
-      std_offset_known = 1'b1;
-    end else begin
-      std_offset = info_r[std_entry].offset;
-      std_offset_known = ctrl_r[std_entry].offset_known;
+    for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
+      offset_known_now[i] = ctrl_r[i].offset_known;
+      offset_now[i] = info_r[i].offset;
     end
   end
 
-  assign std_rotated = rotate_lanes(i_std_data, std_offset);
-  assign stored_rotated = rotate_lanes(data_r[addr_entry], addr_offset);
+  sp_store_queue_data #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_data (
+      .i_addr_first      (i_addr.valid && !i_addr.half && !i_addr.fault),
+      .i_addr_entry      (addr_entry),
+      .i_addr_mask       (i_addr.mask),
+      .o_addr_offset     (addr_offset),
+      .o_stored_rotated  (stored_rotated),
+      .i_std_entry       (std_entry),
+      .i_std_data        (i_std_data),
+      .o_std_offset_known(std_offset_known),
+      .o_std_rotated     (std_rotated),
+      .i_offset_known    (offset_known_now),
+      .i_offset          (offset_now),
+      .i_data            (data_r)
+  );
 
   //--------------------------------------------------------------------
   // Drain hand-over and head

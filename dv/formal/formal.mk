@@ -35,7 +35,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: dv/formal/%.sby
 
 # The harnesses' concurrent assertions under random stimulus in the simulator
 FORMAL_SIM_SOURCES_store_queue_fwd := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv \
-    rtl/common/sp_onehot_enc.sv rtl/sp_store_queue_fwd.sv rtl/sp_store_queue_count.sv \
+    rtl/common/sp_onehot_enc.sv rtl/sp_store_queue_fwd.sv rtl/sp_store_queue_count.sv rtl/sp_store_queue_data.sv \
     rtl/sp_store_queue_cmpl.sv rtl/sp_store_queue_head.sv rtl/sp_store_queue.sv \
     dv/formal/sp_store_queue_formal.sv dv/formal/sp_store_queue_formal_tb.sv
 FORMAL_SIM_SOURCES_store_drain_order := rtl/sp_lsu_pkg.sv rtl/sp_store_drain.sv \

@@ -1,7 +1,7 @@
 # Store queue unit tests: the large build's queue with two pipes, and the
 # smallest legal queue with one pipe
 SQ_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_onehot_enc.sv \
-                   rtl/sp_store_queue_fwd.sv rtl/sp_store_queue_count.sv rtl/sp_store_queue_cmpl.sv \
+                   rtl/sp_store_queue_fwd.sv rtl/sp_store_queue_count.sv rtl/sp_store_queue_data.sv rtl/sp_store_queue_cmpl.sv \
                    rtl/sp_store_queue_head.sv rtl/sp_store_queue.sv \
                    dv/unit/store_queue/tb_store_queue.sv
 

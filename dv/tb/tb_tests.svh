@@ -2187,6 +2187,7 @@ endtask
 // Program replays
 //--------------------------------------------------------------------
 
+`include "tb_tests_sta.svh"
 `include "tb_replay.svh"
 
 task automatic run_program_start();
@@ -2245,6 +2246,11 @@ task automatic run_test(string name);
     "atomic_fault": test_atomic_fault();
     "random_atomic": test_random_atomic();
     "ax_atomic": test_ax_atomic();
+    "sta_park_pass": test_sta_park_pass();
+    "sta_park_full": test_sta_park_full();
+    "sta_park_flush": test_sta_park_flush();
+    "sta_park_tlbi": test_sta_park_tlbi();
+    "sta_park_split": test_sta_park_split();
     "replay": test_replay();
     default: begin
       tb_error({"unknown test ", name});

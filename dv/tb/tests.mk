@@ -1,7 +1,7 @@
 # Top-level tests of sp_lsu: one simulator build per parameter set, tests chosen by plusargs
 
 TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_walker.sv dv/tb/tb_l2.sv dv/tb/tb_core.sv dv/tb/tb_top.sv
-TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
+TB_DEPS := $(TB_SOURCES) dv/tb/tb_tests.svh dv/tb/tb_tests_sta.svh dv/model/sp_ref_model.c dv/model/sp_ref_model.h \
            dv/tb/tests.mk $(RTL_SOURCES)
 
 # The axiomatic checker joins the build, and tb_core may call it, only where
@@ -27,7 +27,8 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 target_lat4 target_lat5 target_mdp random_ord fence_latency fence_table \
                 fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single \
                 amo_ops amo_load sc_fail_load sc_no_lr lr_replace resv_keep lrsc_pair \
-                sc_flush_sweep amo_flush_sweep atomic_fault ax_atomic
+                sc_flush_sweep amo_flush_sweep atomic_fault ax_atomic \
+                sta_park_pass sta_park_full sta_park_flush sta_park_tlbi sta_park_split
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \

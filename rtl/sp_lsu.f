@@ -5,6 +5,7 @@ common/sp_onehot_enc.sv
 common/sp_rr_arb.sv
 common/sp_fifo.sv
 common/sp_ram_1rw.sv
+sp_agen.sv
 sp_atomic_alu.sv
 sp_atomic.sv
 sp_dcache.sv
@@ -19,6 +20,7 @@ sp_dispatch.sv
 sp_dtlb.sv
 sp_load_pipe.sv
 sp_load_pipe_align.sv
+sp_load_pipe_result.sv
 sp_load_pipe_wb.sv
 sp_load_queue.sv
 sp_load_queue_pick.sv
@@ -37,6 +39,7 @@ sp_store_drain.sv
 sp_store_queue.sv
 sp_store_queue_cmpl.sv
 sp_store_queue_count.sv
+sp_store_queue_data.sv
 sp_store_queue_fwd.sv
 sp_store_queue_head.sv
 sp_lsu.sv

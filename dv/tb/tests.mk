@@ -42,7 +42,8 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single \
                 amo_ops amo_load sc_fail_load sc_no_lr lr_replace resv_keep lrsc_pair \
                 sc_flush_sweep amo_flush_sweep atomic_fault ax_atomic \
-                coh_hold_amo coh_hold_store coh_hold_lrsc
+                coh_hold_amo coh_hold_store coh_hold_lrsc \
+                sta_park_pass sta_park_full sta_park_flush sta_park_tlbi sta_park_split
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large \
                      coh_upgrade_flush:min

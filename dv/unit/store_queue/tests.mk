@@ -1,7 +1,7 @@
 # Store queue unit tests: the large build's queue with two pipes, and the
 # smallest legal queue with one pipe
 SQ_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_onehot_enc.sv \
-                   rtl/sp_store_queue_fwd.sv rtl/sp_store_queue_count.sv rtl/sp_store_queue_cmpl.sv \
+                   rtl/sp_store_queue_fwd.sv rtl/sp_store_queue_count.sv rtl/sp_store_queue_data.sv rtl/sp_store_queue_cmpl.sv \
                    rtl/sp_store_queue_head.sv rtl/sp_store_queue.sv \
                    dv/unit/store_queue/tb_store_queue.sv
 
@@ -42,8 +42,9 @@ run-unit_store_drain: build/unit_store_drain/Vtb_store_drain
 run-unit_store_drain_min: build/unit_store_drain_min/Vtb_store_drain
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 
-# Store-address pipe: permissions, alignment faults and causes of LR, SC and AMO
-STA_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_sta_pipe.sv dv/unit/store_queue/tb_sta_pipe.sv
+# Store-address pipe: permissions, alignment faults and causes of LR, SC and AMO,
+# and stores parked on TLB misses
+STA_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_agen.sv rtl/sp_sta_pipe.sv dv/unit/store_queue/tb_sta_pipe.sv
 
 TESTS += unit_sta_pipe
 

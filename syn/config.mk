@@ -20,3 +20,14 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan. The core is sized from the cell and macro area.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# The reset gets its input delays once placement has buffered it (see
+# constraints.sdc), and the final report adds setup at WC and hold at BC
+export PRE_CTS_TCL = $(SYN_DIR)reset_delay.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl

@@ -4,8 +4,9 @@ set clock_period 2600
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
-# Boundary budget. The reset is left out because it is unbuffered before
-# placement; its tree is timed after clock-tree synthesis.
+# Boundary budget. The reset is left out here because it is unbuffered before
+# placement. The layout adds the same delays to it before clock-tree synthesis
+# (reset_delay.tcl), once placement has buffered it.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 
 set_input_delay -clock i_clk -max 780 $data_inputs

@@ -1,0 +1,13 @@
+# Setup at the slow corner and hold at the fast one, one line per endpoint,
+# and the worst paths in full
+
+set report_dir $::env(REPORTS_DIR)
+
+foreach {scene delay name} {WC max setup BC min hold} {
+  report_checks -path_delay $delay -scenes $scene -format end -sort_by_slack \
+    -group_path_count 1000000 -endpoint_path_count 1 -digits 1 \
+    > $report_dir/6_${name}_${scene}_endpoints.rpt
+  report_checks -path_delay $delay -scenes $scene -sort_by_slack \
+    -group_path_count 10 -endpoint_path_count 1 -digits 1 -fields {fanout} \
+    > $report_dir/6_${name}_${scene}_paths.rpt
+}

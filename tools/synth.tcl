@@ -34,7 +34,15 @@ set_thread_count $::env(SYNTH_THREADS)
 link_design sp_lsu
 read_sdc $::env(SYNTH_SDC)
 
-synthesize
+# The layout run also writes the netlist, the stages that eqcheck follows, and
+# ASAP7's tie cells in place of constants
+if {[info exists ::env(SYNTH_NETLIST)]} {
+  set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L} -per_port
+  synthesize -stages $::env(SYNTH_STAGES)
+  write_verilog $::env(SYNTH_NETLIST)
+} else {
+  synthesize
+}
 report_results
 report_cell_usage
 report_worst_slack -max

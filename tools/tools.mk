@@ -56,3 +56,4 @@ build/synth/%.summary: $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk sy
 	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PARAMS_$*)) \
 	  > $(@D)/$*.log 2>&1 || { tail -20 $(@D)/$*.log; exit 1; }
 	awk -f tools/synth_summary.awk $(@D)/$*.log > $@
+include tools/pnr.mk

@@ -1,0 +1,102 @@
+# Layout of one build: synthesis to a netlist, then the stock OpenROAD flow
+# with the router as its OpenROAD
+
+LAYPNR ?= laypnr
+PNR_THREADS ?= 4
+PNR_DIR := build/pnr
+PYTHON ?= python3
+PNR_NETLIST := $(PNR_DIR)/synth/$(BUILD).v
+
+# Netlist and eqcheck stages from the same script and libraries as make synth
+$(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/constraints.sdc
+	@mkdir -p $(@D)
+	@test -d $(ASAP7_LIB_DIR) || { echo "pnr: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	rm -rf $(@D)/$(BUILD)_stages
+	SYNTH_LIBS="$(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CELL_LIBS)) \
+	  $(SYNTH_MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)" \
+	SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" \
+	SYNTH_MACROS="$(SYNTH_MACRO_NAMES)" SYNTH_SDC=syn/constraints.sdc \
+	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PATHS="$(SYNTH_PATHS)" TMPDIR=/tmp \
+	SYNTH_NETLIST=$@.tmp SYNTH_STAGES=$(@D)/$(BUILD)_stages \
+	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PARAMS_$(BUILD))) \
+	  > $(@D)/$(BUILD).log 2>&1 || { tail -20 $(@D)/$(BUILD).log; exit 1; }
+	awk -f tools/synth_summary.awk $(@D)/$(BUILD).log > $(@D)/$(BUILD).summary
+	mv $@.tmp $@
+
+.PHONY: pnr-netlist
+pnr-netlist: $(PNR_NETLIST)
+
+# The stock flow, stopped at its final report (the GDS merge is not run). Its
+# run folder is build/pnr/flow; the copied netlist and SDC are passed with -o
+# so that a second call resumes at the first stage that is out of date.
+PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow)
+PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
+PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
+PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/sp_lsu/base
+PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(PNR_FLOW_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-flow
+pnr: pnr-flow
+	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR)
+
+pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/reset_delay.tcl syn/corner_report.tcl
+	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }
+	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
+	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v \
+	    || ! cmp -s syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	  echo "pnr: new netlist or constraints, starting the flow afresh"; \
+	  rm -rf $(PNR_FLOW_DIR); mkdir -p $(PNR_RESULTS) $(PNR_LOGS); \
+	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
+	  cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
+	fi
+	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) $(PNR_LOGS)/6_report.log
+
+# Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in
+# its working folder, so they go one folder below it. Out-of-range reads of
+# the 56-entry store queue are x in the reference, hence golden_x: dont_care.
+EQCHECK ?= eqcheck
+PNR_EQ_DIR := $(PNR_DIR)/eq
+PNR_EQ_WALL ?= 3600
+PNR_EQ_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CELL_LIBS)) \
+               $(SYNTH_MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)
+comma := ,
+empty :=
+space := $(empty) $(empty)
+PNR_EQ_LIB_LIST := $(subst $(space),$(comma) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
+
+.PHONY: pnr-eqcheck
+pnr-eqcheck: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
+	@command -v $(EQCHECK) > /dev/null || { echo "pnr-eqcheck: $(EQCHECK) not found"; exit 1; }
+	rm -rf $(PNR_EQ_DIR)
+	mkdir -p $(PNR_EQ_DIR)/in
+	$(GATESYN) ref --top $(TOP) $(PARAMS_$(BUILD)) $(addprefix --lib ,$(PNR_EQ_LIBS)) \
+	  $(addprefix --blackbox ,$(SYNTH_MACRO_NAMES)) --threads $(PNR_THREADS) \
+	  -o $(PNR_EQ_DIR)/in/ref.v --findings $(PNR_EQ_DIR)/ref.findings \
+	  -F $(RTL_F) -F $(MACROS_F) > $(PNR_EQ_DIR)/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
+	cp -r $(PNR_NETLIST:.v=_stages) $(PNR_EQ_DIR)/in/stages
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(TOP)'" \
+	  "verilog_design2_top: '$(TOP)'" \
+	  "liberty_files: [$(PNR_EQ_LIB_LIST)]" \
+	  "mode: replace" \
+	  "golden_x: dont_care" \
+	  "coarse_cells: true" \
+	  "clock: ['i_clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: $(PNR_EQ_WALL)" \
+	  "threads: $(PNR_THREADS)" \
+	  "report_json: report.json" \
+	  "log_file: eqcheck.log" > $(PNR_EQ_DIR)/job.yaml
+	rc=0; cd $(PNR_EQ_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1 || rc=$$?; \
+	  tail -5 run.log; \
+	  case $$rc in 0) echo "pnr-eqcheck: equivalent";; 1) echo "pnr-eqcheck: NOT equivalent";; \
+	    2) echo "pnr-eqcheck: undecided";; *) echo "pnr-eqcheck: could not run (exit $$rc)";; esac; \
+	  exit $$rc

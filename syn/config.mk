@@ -27,7 +27,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# The reset gets its input delays once placement has buffered it (see
-# constraints.sdc), and the final report adds setup at WC and hold at BC
-export PRE_CTS_TCL = $(SYN_DIR)reset_delay.tcl
+# Before clock-tree synthesis the port delays move to a clock that stands for
+# the tree beyond the ports (boundary.tcl). The final report adds setup at WC
+# and hold at BC.
+export PRE_CTS_TCL = $(SYN_DIR)boundary.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl

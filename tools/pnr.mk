@@ -42,7 +42,7 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
 pnr: pnr-flow
 	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR)
 
-pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/reset_delay.tcl syn/corner_report.tcl
+pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)

@@ -5,8 +5,9 @@ set clock_period 2600
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
 # Boundary budget. The reset is left out here because it is unbuffered before
-# placement. The layout adds the same delays to it before clock-tree synthesis
-# (reset_delay.tcl), once placement has buffered it.
+# placement. Before clock-tree synthesis the layout moves these delays, and
+# the same ones for the reset, to a clock that stands for the tree beyond the
+# ports (boundary.tcl).
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 
 set_input_delay -clock i_clk -max 780 $data_inputs

@@ -157,7 +157,27 @@ with the SRAM macros as black boxes:
 | Clock by the synthesis tool's layout estimate | met with 54 ps to spare | `make synth` |
 | Worst setup slack per endpoint, before any repair | -317 ps (store drain), -287 ps (load queue), -283 ps (store queue), -247 ps (load pipe 0), -169 ps (load pipe 1), -89 ps (data cache), -58 ps (predictor), -52 ps (DTLB), +20 ps (store-address pipe), +44 ps (miss unit), +49 ps (atomics), +58 ps (dispatch), +347 ps (ordering unit) | `make synth` |
 
-Layout (`make pnr`) has not been run.
+Layout of the large build (outside CI), at 2.6 ns on ASAP7 in the stock
+OpenROAD flow, with the 76 SRAM macros (64 data tiles of 128x64, 12 tag
+arrays of 256x32) placed by the flow's macro placer with a 2 um halo. Setup
+is timed at the slow corner (WC) and hold at the fast one (BC). The run
+reached the end of clock-tree synthesis in this session; routing had not
+finished, so the figures below are with wires estimated from placement.
+
+| Figure | Result | Target |
+|---|---|---|
+| Core | 208,999 um2 (457 um square, from 45% utilization asked); cells and macros 100,226 um2 (48%) after clock-tree synthesis | `make pnr` |
+| Instances after clock-tree synthesis | 561,653, with 4,163 clock buffers and 2,129 hold buffers | `make pnr` |
+| Clock tree | insertion delay 467 to 500 ps at WC, skew 33 ps | `make pnr` |
+| Worst setup slack after placement, before repair | -307 ps (`i_disp_op` into the load queue's dependence wait register) | `make pnr` |
+| Worst setup slack after clock-tree synthesis and repair | +163 ps, no failing endpoint | `make pnr` |
+| Worst hold slack after clock-tree synthesis and repair | +1 ps, no failing endpoint | `make pnr` |
+| Setup at WC and hold at BC after route, DRC, power | not measured yet | `make pnr` |
+
+In layout the port delays are taken from a virtual clock with 300 ps of
+source latency, which stands for the clock tree of the registers beyond the
+ports (`syn/boundary.tcl`). Synthesis times the ports against the bare
+clock edge.
 
 ## Known issues
 
@@ -179,19 +199,38 @@ CI run without failing it:
 
 Not built yet:
 - The four-state runs of the formal properties.
-- Layout (`make pnr`), the equivalence check of a netlist and the gate-level
-  runs. The per-endpoint slacks above, taken before repair, are negative in
+- Routing of the large build, its after-route figures and the equivalence
+  check of the routed netlist (`make pnr`, `make pnr-eqcheck`), and the
+  gate-level runs. The layout run reached the end of clock-tree synthesis in
+  this session.
+- The per-endpoint slacks of synthesis, taken before repair, are negative in
   eight units. The ordering unit and the DTLB were retimed (the barrier
   counters one cycle late, the walker response registered), which made the
   ordering unit's slack positive. The worst paths left start at the store
   queue head into the drain's data, at the dispatch slot through the
   predictor's table read into the load queue's predicted-store position and
   into the store queue's undrained count, at the issue operands into the
-  split-half register, and in the AMO ALU of the line pipe's P3. They meet
-  the clock only in the tool's layout estimate, which includes repair, and
-  unit slacks moved by 100 to 300 ps between runs when other units changed.
+  split-half register, and in the AMO ALU of the line pipe's P3. In layout,
+  repair after clock-tree synthesis closed them with 163 ps to spare (wires
+  estimated from placement), from -307 ps after placement and -885 ps with the
+  propagated clock before repair (worst endpoint the AMO ALU's kind register
+  in the line pipe). Whether they stay closed after routing is not known.
 
 Weaknesses:
+- Layout: the 300 ps source latency of the ports' virtual clock is an
+  assumption about the registers beyond the ports, a little below our own
+  tree's insertion delay, not a figure of the requirements. A first run that
+  timed the ports against the bare clock edge met setup after repair but left
+  hold at -546 ps on 27,851 endpoints (inputs and the synchronous reset,
+  captured 400 to 650 ps late by a tree with 253 ps of skew), and was stopped
+  during hold repair.
+- Layout: the macro placer warned that about 44 more wires must pass between
+  macros than fit, and that 5 pieces of rows between macros may be out of
+  reach of the power straps. Global routing started with 241,126 tracks of
+  overflow on 101,513 gcell edges.
+- Layout: at BC the fast library's non-unate arcs of four XOR and XNOR cells
+  are not timed, because the slow library that the cells are linked to has
+  no such arcs (their positive and negative unate arcs are timed).
 - The snoop path takes one snoop at a time, reads the whole line of every way
   even for a line it does not hold, and refuses a snoop while any install of
   its set is in the line pipe. A snoop held by the atomic hold keeps snoop

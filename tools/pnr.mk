@@ -68,9 +68,9 @@ empty :=
 space := $(empty) $(empty)
 PNR_EQ_LIB_LIST := $(subst $(space),$(comma) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
 
-.PHONY: pnr-eqcheck
-pnr-eqcheck: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
-	@command -v $(EQCHECK) > /dev/null || { echo "pnr-eqcheck: $(EQCHECK) not found"; exit 1; }
+.PHONY: pnr-equiv
+pnr-equiv: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
+	@command -v $(EQCHECK) > /dev/null || { echo "pnr-equiv: $(EQCHECK) not found"; exit 1; }
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/in
 	$(GATESYN) ref --top $(TOP) $(PARAMS_$(BUILD)) $(addprefix --lib ,$(PNR_EQ_LIBS)) \
@@ -97,6 +97,6 @@ pnr-eqcheck: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
 	  "log_file: eqcheck.log" > $(PNR_EQ_DIR)/job.yaml
 	rc=0; cd $(PNR_EQ_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1 || rc=$$?; \
 	  tail -5 run.log; \
-	  case $$rc in 0) echo "pnr-eqcheck: equivalent";; 1) echo "pnr-eqcheck: NOT equivalent";; \
-	    2) echo "pnr-eqcheck: undecided";; *) echo "pnr-eqcheck: could not run (exit $$rc)";; esac; \
+	  case $$rc in 0) echo "pnr-equiv: equivalent";; 1) echo "pnr-equiv: NOT equivalent";; \
+	    2) echo "pnr-equiv: undecided";; *) echo "pnr-equiv: could not run (exit $$rc)";; esac; \
 	  exit $$rc

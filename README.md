@@ -200,7 +200,7 @@ CI run without failing it:
 Not built yet:
 - The four-state runs of the formal properties.
 - Routing of the large build, its after-route figures and the equivalence
-  check of the routed netlist (`make pnr`, `make pnr-eqcheck`), and the
+  check of the routed netlist (`make pnr`, `make pnr-equiv`), and the
   gate-level runs. The layout run reached the end of clock-tree synthesis in
   this session.
 - The per-endpoint slacks of synthesis, taken before repair, are negative in

@@ -28,7 +28,8 @@ pnr-netlist: $(PNR_NETLIST)
 
 # The stock flow, stopped at its final report (the GDS merge is not run). Its
 # run folder is build/pnr/flow; the copied netlist and SDC are passed with -o
-# so that a second call resumes at the first stage that is out of date.
+# so that a second call resumes at the first stage that is out of date. A
+# change to the SDC's comments alone keeps the run.
 PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow)
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
@@ -47,7 +48,8 @@ pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
 	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v \
-	    || ! cmp -s syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	    || ! cmp -s <(grep -v '^ *#' syn/constraints.sdc) \
+	                <(grep -v '^ *#' $(PNR_RESULTS)/1_2_yosys.sdc 2> /dev/null); then \
 	  echo "pnr: new netlist or constraints, starting the flow afresh"; \
 	  rm -rf $(PNR_FLOW_DIR); mkdir -p $(PNR_RESULTS) $(PNR_LOGS); \
 	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \

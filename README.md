@@ -159,20 +159,24 @@ with the SRAM macros as black boxes:
 
 Layout of the large build (outside CI), at 2.6 ns on ASAP7 in the stock
 OpenROAD flow, with the 76 SRAM macros (64 data tiles of 128x64, 12 tag
-arrays of 256x32) placed by the flow's macro placer with a 2 um halo. Setup
-is timed at the slow corner (WC) and hold at the fast one (BC). The run
-reached the end of clock-tree synthesis in this session; routing had not
-finished, so the figures below are with wires estimated from placement.
+arrays of 256x32) placed by the flow's macro placer with a 2 um halo. The run
+reached detailed routing in this session, so the slacks below are with wires
+estimated from placement or from global routing, and each is the worst over
+the slow (WC) and fast (BC) corners. The per-corner table after routing (setup
+at WC, hold at BC, DRC count, power) is what `make pnr` prints once the
+router has finished.
 
 | Figure | Result | Target |
 |---|---|---|
-| Core | 208,999 um2 (457 um square, from 45% utilization asked); cells and macros 100,226 um2 (48%) after clock-tree synthesis | `make pnr` |
-| Instances after clock-tree synthesis | 561,653, with 4,163 clock buffers and 2,129 hold buffers | `make pnr` |
+| Core | 208,999 um2 (457 um square, from 45% utilization asked) | `make pnr` |
+| Instances after global routing | 568,647, cells and macros at 48.2% of the core | `make pnr` |
 | Clock tree | insertion delay 467 to 500 ps at WC, skew 33 ps | `make pnr` |
 | Worst setup slack after placement, before repair | -307 ps (`i_disp_op` into the load queue's dependence wait register) | `make pnr` |
-| Worst setup slack after clock-tree synthesis and repair | +163 ps, no failing endpoint | `make pnr` |
-| Worst hold slack after clock-tree synthesis and repair | +1 ps, no failing endpoint | `make pnr` |
-| Setup at WC and hold at BC after route, DRC, power | not measured yet | `make pnr` |
+| Worst setup and hold slack after clock-tree synthesis and repair | +163 ps and +1 ps, no failing endpoint (2,129 hold buffers) | `make pnr` |
+| Worst setup and hold slack after global routing and repair | +174 ps and +10 ps, no failing endpoint (6,936 more hold buffers) | `make pnr` |
+| Global routing | 6.99 m of wire, 833 tracks over the adjusted capacity on 832 gcell edges, 2.0% of the die above 100% | `make pnr` |
+| Power after global routing, the flow's default activity | 148 mW at WC, 184 mW at BC, of which the macros 88.5 mW | `make pnr` |
+| Setup at WC and hold at BC after detailed routing, DRC count | not measured yet | `make pnr` |
 
 In layout the port delays are taken from a virtual clock with 300 ps of
 source latency, which stands for the clock tree of the registers beyond the
@@ -199,10 +203,10 @@ CI run without failing it:
 
 Not built yet:
 - The four-state runs of the formal properties.
-- Routing of the large build, its after-route figures and the equivalence
-  check of the routed netlist (`make pnr`, `make pnr-equiv`), and the
-  gate-level runs. The layout run reached the end of clock-tree synthesis in
-  this session.
+- Detailed routing of the large build, its after-route figures and the
+  equivalence check of the routed netlist (`make pnr`, `make pnr-equiv`), and
+  the gate-level runs. The layout run reached detailed routing in this
+  session.
 - The per-endpoint slacks of synthesis, taken before repair, are negative in
   eight units. The ordering unit and the DTLB were retimed (the barrier
   counters one cycle late, the walker response registered), which made the
@@ -211,10 +215,11 @@ Not built yet:
   predictor's table read into the load queue's predicted-store position and
   into the store queue's undrained count, at the issue operands into the
   split-half register, and in the AMO ALU of the line pipe's P3. In layout,
-  repair after clock-tree synthesis closed them with 163 ps to spare (wires
-  estimated from placement), from -307 ps after placement and -885 ps with the
-  propagated clock before repair (worst endpoint the AMO ALU's kind register
-  in the line pipe). Whether they stay closed after routing is not known.
+  repair after clock-tree synthesis closed them with 163 ps to spare, and
+  174 ps after global routing, from -307 ps after placement and -885 ps with
+  the propagated clock before repair (worst endpoint the AMO ALU's kind
+  register in the line pipe). Whether they stay closed after detailed routing
+  is not known.
 
 Weaknesses:
 - Layout: the 300 ps source latency of the ports' virtual clock is an
@@ -227,7 +232,7 @@ Weaknesses:
 - Layout: the macro placer warned that about 44 more wires must pass between
   macros than fit, and that 5 pieces of rows between macros may be out of
   reach of the power straps. Global routing started with 241,126 tracks of
-  overflow on 101,513 gcell edges.
+  overflow on 101,513 gcell edges and ended with 833 on 832.
 - Layout: at BC the fast library's non-unate arcs of four XOR and XNOR cells
   are not timed, because the slow library that the cells are linked to has
   no such arcs (their positive and negative unate arcs are timed).

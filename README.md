@@ -159,29 +159,29 @@ with the SRAM macros as black boxes:
 
 Layout of the large build (outside CI), at 2.6 ns on ASAP7 in the stock
 OpenROAD flow, with the 76 SRAM macros (64 data tiles of 128x64, 12 tag
-arrays of 256x32) placed by the flow's macro placer with a 2 um halo. The run
-reached detailed routing in this session, so the slacks below are with wires
-estimated from placement or from global routing, and each is the worst over
-the slow (WC) and fast (BC) corners. The per-corner table after routing (setup
-at WC, hold at BC, DRC count, power) is what `make pnr` prints once the
-router has finished.
+arrays of 256x32) placed by the flow's macro placer with a 2 um halo. Setup
+is timed at the slow corner (WC) and hold at the fast one (BC), after routing
+and extraction. Setup is met; hold is missed at output ports (see the known
+issues).
 
 | Figure | Result | Target |
 |---|---|---|
+| Setup at WC, after route | worst slack +141.0 ps, no failing endpoint | `make pnr` |
+| Hold at BC, after route | worst slack -28.3 ps, total -2,831 ps over 402 endpoints, all output ports | `make pnr` |
 | Core | 208,999 um2 (457 um square, from 45% utilization asked) | `make pnr` |
-| Instances after global routing | 568,647, cells and macros at 48.2% of the core | `make pnr` |
+| Cells and macros | 100,752 um2, 48% of the core | `make pnr` |
+| Standard cells, macros | 568,571 cells, 76 macros (27,327 um2) | `make pnr` |
+| Router DRC violations | 0 | `make pnr` |
+| Power, the flow's default activity | 147.0 mW at WC, 183.0 mW at BC | `make pnr` |
 | Clock tree | insertion delay 467 to 500 ps at WC, skew 33 ps | `make pnr` |
 | Worst setup slack after placement, before repair | -307 ps (`i_disp_op` into the load queue's dependence wait register) | `make pnr` |
-| Worst setup and hold slack after clock-tree synthesis and repair | +163 ps and +1 ps, no failing endpoint (2,129 hold buffers) | `make pnr` |
-| Worst setup and hold slack after global routing and repair | +174 ps and +10 ps, no failing endpoint (6,936 more hold buffers) | `make pnr` |
-| Global routing | 6.99 m of wire, 833 tracks over the adjusted capacity on 832 gcell edges, 2.0% of the die above 100% | `make pnr` |
-| Power after global routing, the flow's default activity | 148 mW at WC, 184 mW at BC, of which the macros 88.5 mW | `make pnr` |
-| Setup at WC and hold at BC after detailed routing, DRC count | not measured yet | `make pnr` |
 
 In layout the port delays are taken from a virtual clock with 300 ps of
 source latency, which stands for the clock tree of the registers beyond the
 ports (`syn/boundary.tcl`). Synthesis times the ports against the bare
-clock edge.
+clock edge. The worst setup paths after route run from `i_disp_op` into the
+load queue's dependence positions (`u_load_queue.u_wait.dep_pos_r`) and from
+`i_ld_lq_idx` into load pipe 1's split-half register.
 
 ## Known issues
 
@@ -203,10 +203,8 @@ CI run without failing it:
 
 Not built yet:
 - The four-state runs of the formal properties.
-- Detailed routing of the large build, its after-route figures and the
-  equivalence check of the routed netlist (`make pnr`, `make pnr-equiv`), and
-  the gate-level runs. The layout run reached detailed routing in this
-  session.
+- The equivalence check of the routed netlist (`make pnr-equiv`) had not
+  finished, and the gate-level runs have not been built.
 - The per-endpoint slacks of synthesis, taken before repair, are negative in
   eight units. The ordering unit and the DTLB were retimed (the barrier
   counters one cycle late, the walker response registered), which made the
@@ -215,16 +213,25 @@ Not built yet:
   predictor's table read into the load queue's predicted-store position and
   into the store queue's undrained count, at the issue operands into the
   split-half register, and in the AMO ALU of the line pipe's P3. In layout,
-  repair after clock-tree synthesis closed them with 163 ps to spare, and
-  174 ps after global routing, from -307 ps after placement and -885 ps with
-  the propagated clock before repair (worst endpoint the AMO ALU's kind
-  register in the line pipe). Whether they stay closed after detailed routing
-  is not known.
+  repair closed them (+141 ps at WC after route), from -307 ps after
+  placement and -885 ps with the propagated clock before repair (worst
+  endpoint the AMO ALU's kind register in the line pipe).
+
+Targets not met:
+- Hold at BC after route (`make pnr`): -28.3 ps worst, 402 endpoints, every
+  one an output port captured by the ports' virtual clock, so no
+  register-to-register path fails. Most are `o_l2_ack_data` (147),
+  `o_l2_req_data` (115) and `o_wb_data` (67), with the rest of the
+  writeback outputs (worst `o_wb_tval[59]` from load pipe 1's writeback
+  register). The virtual clock's 300 ps applies at both corners, while our own
+  tree is faster at BC, so these outputs change before the assumed capture
+  plus the 50 ps hold of the budget. The hold repair after global routing had
+  closed them (+10 ps); the extracted wires after route moved them back.
 
 Weaknesses:
 - Layout: the 300 ps source latency of the ports' virtual clock is an
   assumption about the registers beyond the ports, a little below our own
-  tree's insertion delay, not a figure of the requirements. A first run that
+  tree's insertion delay at WC, not a figure of the requirements. A first run that
   timed the ports against the bare clock edge met setup after repair but left
   hold at -546 ps on 27,851 endpoints (inputs and the synchronous reset,
   captured 400 to 650 ps late by a tree with 253 ps of skew), and was stopped

@@ -20,3 +20,15 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan. The core is sized from the cell and macro area.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Before clock-tree synthesis the port delays move to a clock that stands for
+# the tree beyond the ports (boundary.tcl). The final report adds setup at WC
+# and hold at BC.
+export PRE_CTS_TCL = $(SYN_DIR)boundary.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl

@@ -58,3 +58,4 @@ build/synth/%.summary: $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk sy
 	awk -f tools/synth_summary.awk $(@D)/$*.log > $@
 
 include tools/sim4.mk
+include tools/pnr.mk

@@ -44,7 +44,7 @@ top_default=top_random_min_s1
 # Files of each unit
 case $unit in
   dispatch) patterns="rtl/sp_dispatch*.sv" ;;
-  address_pipes) patterns="rtl/sp_load_pipe*.sv rtl/sp_sta_pipe*.sv" ;;
+  address_pipes) patterns="rtl/sp_load_pipe*.sv rtl/sp_sta_pipe*.sv rtl/sp_agen*.sv" ;;
   dtlb) patterns="rtl/sp_dtlb*.sv" ;;
   load_queue) patterns="rtl/sp_load_queue*.sv" ;;
   store_queue) patterns="rtl/sp_store_queue*.sv" ;;

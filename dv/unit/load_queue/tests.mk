@@ -26,8 +26,8 @@ run-unit_load_queue_min: build/unit_load_queue_min/Vtb_load_queue
 LQ_MARK_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_onehot_enc.sv \
                    rtl/sp_load_queue_pick.sv rtl/sp_load_queue_wait.sv rtl/sp_load_queue_viol.sv \
                    rtl/sp_load_queue_perf.sv rtl/sp_load_queue_replay.sv rtl/sp_load_queue.sv \
-                   rtl/sp_load_pipe_align.sv rtl/sp_load_pipe_wb.sv rtl/sp_load_pipe.sv \
-                   dv/unit/load_queue/tb_load_mark.sv
+                   rtl/sp_agen.sv rtl/sp_load_pipe_align.sv rtl/sp_load_pipe_result.sv \
+                   rtl/sp_load_pipe_wb.sv rtl/sp_load_pipe.sv dv/unit/load_queue/tb_load_mark.sv
 
 TESTS += unit_load_mark
 TEST_PREREQS += build/unit_load_mark/Vtb_load_mark

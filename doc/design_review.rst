@@ -107,3 +107,31 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
      - throughput
      - Missing stores park in four slots, one per walk in flight, and the port keeps taking store addresses. A parked store returns through the pipe when its walk slot frees.
      - ``unit_sta_pipe`` (stores passing a parked store, every slot parked and one more miss, no walk slot free, flushes of parked stores, a discarded walk, split stores with either or both halves missing, a random stream); ``top_sta_park_pass_<build>``, ``top_sta_park_full_<build>``, ``top_sta_park_flush_<build>``, ``top_sta_park_tlbi_<build>``, ``top_sta_park_split_<build>``
+   * - A drain that had to fetch ownership loses the line to a snoop from another node before it writes, asks again, and loses it again, so under steady snoops a store never drains.
+     - livelock
+     - A fill fetched for a drain holds snoops to its line from its install in E or M until the drain's first write of the line performs, for at most ``HOLD_CYCLES``. The counter ends the hold, so holds in two nodes never wait on each other. The held drain goes ahead of snoops at P0, and the held line is never a victim.
+     - ``top_coh_hold_store_<build>`` (a snoop in each cycle between the install and the write); ``top_multi_store_line_<build>`` and ``top_multi_store_line_four_<build>`` (every node storing to every word of one line, each store checked against the bound of the interface's Forward progress section); the protocol model's ``install_hold``, ``hold_counter_own_install`` and ``hold_counter_cross_nodes`` cases
+   * - Four nodes contend for one word with AMOs or LR/SC pairs, and one node waits longer than the progress bound between two of its ops.
+     - hang
+     - The cause was in the testbench's L2 model: its in-order sort of requesters kept its swap variable in static storage, so it dropped nodes and served their requests late. The variable is now automatic, and the interface gives the bound with every term defined.
+     - ``top_multi_amo_contend_four_<build>``, ``top_multi_lr_sc_contend_four_<build>``, ``top_multi_amo_contend_<build>``, ``top_multi_lr_sc_contend_<build>``
+   * - Node Y resets while its snoop waits at node X under a hold. The L2 drops Y's transaction, and X's late answer carries the only copy of the line, or a later snoop finds a stale line.
+     - lost store, hang
+     - A snoop outstanding at a node that resets counts as answered with SnoopAck and no data. A transaction of a node that resets stays open at the L2 until its snoops are answered, and data they return is written into the L2. The protocol document states both rules and the L2 model keeps them.
+     - ``top_multi_reset_requester_parked_four_<build>`` (judged by the axiomatic checker), ``top_multi_reset_holder_parked_<build>`` and its four-node runs; the protocol model's ``reset_holder_during_snoop`` and ``reset_requester_keeps_snoop_data`` cases
+   * - A steady stream of snoops to other lines keeps a held op out of P0, because snoops go first, until its hold expires and the waiting snoop takes the line.
+     - livelock
+     - A held op that is ready goes ahead of snoops, and of installs to other sets, at P0.
+     - ``top_multi_amo_storm_four_<build>`` (a held AMO under snoops from two streaming nodes, checked against the bound); the line-pipe model's ``line_pipe_held_first`` case and its ``line_pipe_storm`` run
+   * - A younger marked load reports done in the same cycle as an older load's writeback, and the re-execution that the older load's performing should start is lost. A planted fault at that point survived the load-queue tests.
+     - ordering violation
+     - None needed in the design. A top-level test reaches the case.
+     - ``top_multi_mark_same_cycle_large``, ``top_multi_mark_same_cycle_max``
+   * - A flush between an Upgrade answer and the atomic's ownership request leaves one way pinned until the next atomic, which halves a set on a two-way build.
+     - performance
+     - No leak was found by reading the design, and the test found none, so the design was not changed.
+     - ``top_coh_upgrade_flush_min`` (25 trials, each checked for a pinned way)
+   * - The cache has answer codes for an atomic or a drain to retry that it never sends, so the units carry logic for a case that cannot occur.
+     - dead logic
+     - The two codes and the logic that took them were removed.
+     - ``make lint`` (no code left for the removed answers)

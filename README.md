@@ -46,7 +46,11 @@ small build for the efficiency cores.
   by age.
 - One or two five-stage load pipes and a store-address pipe, with splitting
   of accesses that cross an 8-byte boundary into two halves, each translated
-  and banked on its own.
+  and banked on its own. Both kinds of pipe share one address generator.
+- Store addresses that miss the DTLB park in four slots, one per walk in
+  flight, while the store-address pipe keeps taking addresses. A parked store
+  goes through the pipe again when its walk ends, and a flush or an
+  invalidation that discards its walk is followed.
 - A 48-entry fully associative DTLB with 4 KiB, 2 MiB and 1 GiB pages, ASIDs,
   global pages, four walks in flight, fault entries, and invalidation by
   address, ASID, both or all that also discards walks in flight.
@@ -64,7 +68,11 @@ small build for the efficiency cores.
   GetM, Upgrade and PutM towards the L2, and CompAck after each install.
 - A store drain that coalesces committed stores into write-combine entries,
   two stores a cycle, keeping same-address order. A release store drains
-  after every older store, and younger stores wait behind it.
+  after every older store, and younger stores wait behind it. A line fetched
+  for a drain holds snoops from its install until the drain has written it,
+  for at most `HOLD_CYCLES`, and the held drain goes ahead of snoops, so a
+  contended store drains within the bound that the interface document gives
+  under Forward progress.
 - Snoops (SnpShared, SnpUnique) answered from the cache through the line pipe
   or from the write-back buffer, with stale-PutM handling and Upgrades that
   accept Data after losing their copy.
@@ -116,10 +124,13 @@ packaged for Debian here, so the nearest served ISA simulator, the user-mode
 emulator `qemu-riscv64`, stands in for it with a per-instruction register log
 (`dv/replay/README.rst`).
 
-`make synth` synthesizes the large build and prints its timing by unit, and
-`make model` runs the protocol model checks (both outside CI; the model checks
-need the rumur package). Which tool runs each step, and the tool versions,
-are in [tools/README.rst](tools/README.rst).
+Outside CI: `make synth` synthesizes the large build and prints its timing by
+unit, `make pnr` lays it out and prints the layout figures, `make pnr-equiv`
+compares the routed netlist with the RTL, `make sim4` runs the top-level
+testbench in the four-state simulator, `make gls` runs it on the synthesized
+netlist, and `make model` runs the protocol model checks (they need the rumur
+package). Which tool runs each step, and the tool versions, are in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -130,8 +141,15 @@ them all.
 |---|---|---|---|
 | Load-to-use, aligned L1 and TLB hit | 4 cycles | 4 cycles on every build | `top_target_lat4_<build>` |
 | Load-to-use, bytes from older stores (merges of one to four stores) | 5 cycles | 5 cycles on every build | `top_target_lat5_<build>` |
-| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.886 loads and 0.943 stores a cycle (94.3% of each) | `top_target_throughput_large` |
-| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late, 20,000 loads after 2,000 of warm-up | under 2 per 1,000 loads | 0.00 per 1,000 (no violation flush in 19,991 measured loads); the small, min and max builds print 0.00 too | `top_target_mdp_large` |
+| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.881 loads and 0.942 stores a cycle (94.1% and 94.2%) | `top_target_throughput_large` |
+| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late | under 2 per 1,000 loads | 0.45 per 1,000 (87 flushes in 194,000 loads over 135,483 cycles, after a warm-up of 4,000 loads that saw 11); the small, min and max builds print 0.74, 0.70 and 0.39 | `top_target_mdp_<build>` |
+
+The violation stream runs four loops of three stores and twenty loads each
+(92 static PCs). Every store address issues 20 cycles late, two loads of each
+iteration alias an older store, the aliasing pairs change every 150
+iterations, one load PC of each loop aliases in only a fifth of its
+iterations, and the measured window spans two clearing periods of the
+predictor's table.
 
 Other checks, as run by CI:
 
@@ -191,31 +209,35 @@ reading the design.
 
 Tests that fail, listed in `dv/known_failures.txt` so that they run in every
 CI run without failing it:
-- `top_multi_amo_contend_four_min` and `top_multi_lr_sc_contend_four_large`:
-  with four nodes contending for one word, one node waited 859 (AMO add) and
-  966 (LR/SC increment) cycles between two of its ops, over the progress bound
-  of 716 cycles that the tests derive from the hold window and the L2 model's
-  latencies. The final counts were exact and no SC failed. Whether the LSU
-  (for example the atomic ownership request that is refused while a fill has
-  not sent CompAck, or installs going ahead of atomics) or the bound is at
-  fault has not been found. The same tests pass on the other four-node build
-  and on two nodes.
+- `top_multi_snoop_burst_<build>` (all builds, two and four nodes): answers
+  to a burst of snoops to different lines leave about 8.5 cycles apart,
+  because the node takes one snoop at a time. The snoop queue that would send
+  them down the line pipe back to back is not built.
+- `top_multi_held_snoop_pass_<build>` (large and min, two and four nodes): a
+  snoop held by an LR's window blocks the snoops to other lines behind it,
+  which are answered after the held one (large) or 55 cycles after they are
+  offered against the 38 the bound allows (min). This also needs the snoop
+  queue.
+- `coverage_bins`: covergroup bins without a test, listed in
+  `dv/coverage/README.rst`.
 
 Not built yet:
+- The snoop queue. A node takes one snoop at a time, and a snoop that waits
+  for a hold keeps snoop ready low, so it blocks snoops to other lines for up
+  to `HOLD_CYCLES` (twice that after an LR that fetched its line). The
+  progress bound of the interface document is stated for this one-snoop node.
+- A bound of its own on an atomic's ownership request that is refused while
+  a fill of its line has installed but not sent CompAck. The interface bounds
+  that wait only through the CompAck's turn on the acknowledge channel.
+- The AMO ALU in a line-pipe stage of its own and a register on the atomic
+  kill before the cache's write enables. Both remain among the worst paths
+  before repair.
+- The restructuring of the long paths for the clock by design. In synthesis,
+  the per-endpoint slacks before repair are negative in eight units, and only
+  repair in layout closes them.
 - The four-state runs of the formal properties.
-- The equivalence check of the routed netlist (`make pnr-equiv`) had not
-  finished, and the gate-level runs have not been built.
-- The per-endpoint slacks of synthesis, taken before repair, are negative in
-  eight units. The ordering unit and the DTLB were retimed (the barrier
-  counters one cycle late, the walker response registered), which made the
-  ordering unit's slack positive. The worst paths left start at the store
-  queue head into the drain's data, at the dispatch slot through the
-  predictor's table read into the load queue's predicted-store position and
-  into the store queue's undrained count, at the issue operands into the
-  split-half register, and in the AMO ALU of the line pipe's P3. In layout,
-  repair closed them (+141 ps at WC after route), from -307 ps after
-  placement and -885 ps with the propagated clock before repair (worst
-  endpoint the AMO ALU's kind register in the line pipe).
+- A verdict of the equivalence check of the routed netlist (`make pnr-equiv`),
+  which was started and stopped after two minutes without one.
 
 Targets not met:
 - Hold at BC after route (`make pnr`): -28.3 ps worst, 402 endpoints, every
@@ -227,6 +249,19 @@ Targets not met:
   tree is faster at BC, so these outputs change before the assumed capture
   plus the 50 ps hold of the budget. The hold repair after global routing had
   closed them (+10 ps); the extracted wires after route moved them back.
+- Four-state runs (`make sim4`): 18 of 91 tests fail. Sixteen see one to five
+  unknown bytes in load writeback data or in PutM data (`backpressure`,
+  `cold_miss`, `corner_split3`, `corner_split_tlb`, `merge_miss`, `random`,
+  `random_ord` and `reset_mid`, on the large and min builds). The large
+  build's netlist runs five of them to the end without an unknown value, so
+  the unknowns may come from how the RTL is evaluated in four states, but the
+  cause has not been found.
+- The LSU leaves reset with unknown payload outputs (writeback, completion,
+  walker VPN, L2 request opcode and line) while their valids are low, and
+  cause and tval are unknown on completions without a fault. The interface
+  allows this, but `top_reset_mid_strict_<build>` of `make sim4` and
+  `make gls`, which asks for every output known, fails on it in the RTL and
+  the netlist.
 
 Weaknesses:
 - Layout: the 300 ps source latency of the ports' virtual clock is an
@@ -243,21 +278,16 @@ Weaknesses:
 - Layout: at BC the fast library's non-unate arcs of four XOR and XNOR cells
   are not timed, because the slow library that the cells are linked to has
   no such arcs (their positive and negative unate arcs are timed).
-- The snoop path takes one snoop at a time, reads the whole line of every way
-  even for a line it does not hold, and refuses a snoop while any install of
-  its set is in the line pipe. A snoop held by the atomic hold keeps snoop
-  ready low for up to the hold window and blocks snoops to other lines. An LR
-  that had to fetch ownership holds snoops to its line from the install until
-  it performs and then for the whole window, so a snoop can wait up to about
-  two windows.
-- There is one hold register, so an op that fetches ownership while an LR's
-  window is open on another line takes the hold over and ends that window
-  early (the reservation stays). When the cache cannot tell the held line's
-  way from the last atomic or install, the whole set is closed to victims for
-  the hold.
+- The snoop path reads the whole line of every way even for a line it does
+  not hold, and refuses a snoop while any install of its set is in the line
+  pipe.
+- There is one atomic hold register, so an op that fetches ownership while an
+  LR's window is open on another line takes the hold over and ends that
+  window early (the reservation stays). When the cache cannot tell the held
+  line's way from the last atomic or install, the whole set is closed to
+  victims for the hold.
 - An atomic reads the whole line of every way, takes every bank in its P1 and
   P4 cycles and leaves P0 idle in its P3 cycle, although it writes one word.
-  The atomic kill reaches the cache's write enables in P4 without a register.
   Installs go ahead of atomics in the line pipe, so a stream of installs into
   one set can delay an atomic to that set.
 - An atomic's store queue entry is freed only after the retire pointer has
@@ -266,16 +296,14 @@ Weaknesses:
   result, load pipe 0 takes no replay and its issue ready is low the next
   cycle. A flushed atomic request that the line pipe has not yet taken stays
   up and is killed in flight.
-- An atomic ownership request that meets a fill buffer which has installed but
-  not yet sent CompAck is refused and the op goes back to the line pipe, and
-  like the drain's requests this has no forward-progress bound of its own. A
-  flush between an Upgrade answer and the ownership request leaves one way
-  pinned until the next atomic.
-- The cache never answers an atomic with `ATOMIC_RETRY`.
+- The barrier counters count an LR, SC or AMO only as a store, so a fence with
+  R alone in its predecessor set can complete before an older LR or AMO
+  performs. The memory model document gives the argument that this keeps the
+  fence's order (the op re-executes every younger marked load when it
+  performs); it has not been proved, and the core model checks fences by the
+  interface's rule.
 - The same-address search treats a line-crossing load as touching both lines
-  on either side of the compare, which costs only extra flushes. No test
-  covers a younger marked load reporting done in the same cycle as an older
-  load's writeback (a planted fault there survived the load-queue tests).
+  on either side of the compare, which costs only extra flushes.
 - Fences complete only from the head of the barrier table, and a release
   closes every open write-combine entry, so less coalescing happens around
   releases. The barrier counters rely on every commit and drain event
@@ -294,8 +322,10 @@ Weaknesses:
   cycle later. Set ids come from a 7-bit counter,
   so after 128 new sets unrelated sets can merge until the next clearing.
 - `sp_dcache_line_pipe.sv`, `sp_miss_unit.sv`, `sp_load_pipe.sv`,
-  `sp_store_queue.sv` and `sp_atomic.sv` are past the 600-line guide (760,
-  751, 701, 647 and 619 lines with comments and assertions).
+  `sp_store_queue.sv` and `sp_atomic.sv` are past the 600-line guide (826,
+  770, 645, 636 and 618 lines with comments and assertions). The load pipe
+  and the store queue were split once and hold about 490 lines of logic
+  each; the line pipe, the miss unit and the atomics unit have not been split.
 - The single-node tests take an SC or AMO's commit point from a calibration
   run and assume the same timing in each trial of the flush sweeps, and the
   core model allows `o_amo_busy` from the cycle after the op is ready at the
@@ -303,17 +333,20 @@ Weaknesses:
   the model allows any SC to fail, since it cannot see evictions; only the
   directed tests require an SC after its LR to succeed.
 - The multi-node contention tests bound each node's progress only with the L2
-  model serving requests in arrival order, and the 32 cycles allowed after
-  the hold window for a waiting snoop's answer are the testbench's figure.
+  model serving requests in arrival order and its readies always high, with
+  one snoop held at a time and 40 cycles for the core model to bring the next
+  op to the retire pointer, which is the testbench's own figure.
+  `top_multi_store_line_four_min` came within 53 cycles of its bound.
   The litmus format has AMO swap and add only, litmus SCs store constants, and
   AMO min, max, and, or and xor are not judged by the checker, which needs
   unique written values.
 - The atomics unit's testbench models of the hold, the reservation and busy
   were written with the unit. Only its ALU reference is independent.
-- Coverage leaves out the small and max builds, the four-node runs and the
-  litmus runs, and a failing test stops its build's figures. The coverage
+- Coverage leaves out the four-node runs and the litmus runs. The coverage
   tool never counts an `if` or `case` arm inside a function that ends in
-  `return`, so such arms show as missed however often they run.
+  `return`, so such arms show as missed however often they run. The count of
+  stores merged into one load counts committed but undrained stores as cache
+  bytes.
 - The AMO ALU sits in one line-pipe stage (P3), which is the data cache's
   worst pre-repair path.
 - The axiomatic checker models no dependencies, so it is more permissive than
@@ -336,8 +369,11 @@ Weaknesses:
   writeback register until a gap in the issue stream.
 - A load whose bytes all come from stores still asks for a fill buffer when it
   misses, and pipe 1 can lose a bank to a load that then misses the TLB.
-- While a store waits in the store-address pipe for a walk, no other store
-  address is accepted.
+- Each parked store that goes back through the store-address pipe costs the
+  core one issue cycle, and with three slots taken and an unparked store in
+  stage 0 the port closes one store early. A store that found no free walk
+  slot wakes when any slot frees, and loads can take that slot first; nothing
+  shows that it cannot park again and again.
 - The store-address violation search is conservative: a load between its
   stage 2 and its report is treated as having read the cache.
 - Credits run one cycle behind the queue heads, and replay candidates are
@@ -347,24 +383,26 @@ Weaknesses:
   a walk that finished before it slept can wait for a later walk on the same
   slot (latency only). Address-and-ASID invalidations also remove global
   entries.
-- The drain retries an ownership request without a forward-progress bound, so
-  under snoops from other nodes it could livelock. Installs count every
-  install in flight against the free write-back entries, which serializes
-  installs when entries are few.
-- The cache never answers a drain with `DRAIN_RETRY`, refuses installs on a
-  whole busy set, serializes drains to one line, and updates pseudo-LRU on a
-  hit one cycle late.
-- The protocol model checks leave out atomics, load marks, two banks, the
-  second load pipe and queues deeper than one entry. The no-Get-while-in-write-back
-  rule cannot fail in the message model because its channels are in order, and
-  liveness is checked only as "every part can become idle".
+- A drain's fetched line is held for its write, at most two lines at a time.
+  A third drain fetch installed while both holds are open gets no hold and
+  falls outside the progress bound. Installs count every install in flight
+  against the free write-back entries, which serializes installs when entries
+  are few.
+- The cache refuses installs on a whole busy set, serializes drains to one
+  line, and updates pseudo-LRU on a hit one cycle late.
+- The protocol model checks leave out load marks, two banks, the second load
+  pipe and silent evictions at any time (runs with them passed two million
+  states without finishing). The cases of the snoop queue passing a parked
+  snoop and of the hold limit rest on their counterexample traces, because
+  the size at which they appear did not finish its liveness proof with the
+  rule on. The no-Get-while-in-write-back rule showed no error when switched
+  off. Liveness is checked as "every part can become idle", and the progress
+  bound only in its safety form. The models describe the snoop queue of the
+  plan, which the RTL does not have yet.
 - Registered outputs are checked against the reset rules from the cycle after
   the first reset edge, not in that first cycle, and stores never modify
   page-table entries in the testbench.
-- A whole CI run took 70 minutes on an eight-core machine (lint, tests,
-  elaboration and proofs about 37, coverage about 11, the planted faults
-  about 21), well past its
-  half-hour aim, although the simulators are now built at -O1.
+- CITIME
 - Two planted faults survive and are waived by argument (a reset value that
   only lasts while every ready is low, and a default index that the miss unit
   never uses). An equivalence check of each against its unit alone did not
@@ -376,6 +414,11 @@ Weaknesses:
   follows one watched byte per line with 2 write-combine entries.
 - `miss_sleep` allows at most 4 of 300 cycles of lost issue slots while a
   load waits for its fill; that bound is the testbench's, not a requirement.
+- The four-state checker looks at the top's ports only, not at internal
+  control registers, and the gate-level runs use the cell models without
+  timing, on the large build only.
+- The planted-fault table has no rows yet in the drain hold or the held-op
+  selection, and one row (m032) in the parking logic.
 
 ## Documents
 

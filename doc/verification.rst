@@ -150,7 +150,7 @@ build 1,432, as ``top_multi_amo_contend_four_min`` and
    * - Test
      - Stimulus
    * - ``random``, ``hot_word``, ``random_private``
-     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. The random runs mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words (``+plain`` turns this off)
+     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. These run plain loads and stores (``+plain``). The same random runs named ``random_mixed`` and ``random_private_mixed`` mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words
    * - ``snoop_before_compack``, ``snoop_hits_writeback``, ``stale_putm``, ``upgrade_after_losing_copy``, ``evict_during_upgrade``, ``reset_requester_during_snoop``
      - The protocol model's counterexamples, each forced with hold knobs of the L2 model and checked on the L2's message order
    * - ``reset_mid``

@@ -157,17 +157,26 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 364 tests; 362 passed in one run of the whole suite, and the other two are the known failures above | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 440 tests; in the last whole run 429 passed, the 10 known failures above failed, and `unit_load_mark` failed to build because its source list lacked two files of the split load pipe (fixed, then built and passed alone) | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, large and min builds, top-level and two-node tests | large 99.3% of lines and 97.0% of branches, min 99.2% and 96.8%, after three exclusions with reasons (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.4% of lines and 97.3% of branches, small 99.3% and 96.9%, min 99.3% and 97.1%, max 99.4% and 97.0%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
+| Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 167 of 179 hit, one listed as unreachable with its reason, 11 without a test (known issues) | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 30 rows. In the last full run 27 were caught and the two waived rows survived (reasons in `dv/mutants/waived.txt`). The predictor row m028 survived its test there, a set-id counter counting down instead of up, and is now run against `unit_mdp_short_random`, which caught it in a run of that row alone. Row m002 was retired because its line was rewritten for the atomics, and m031 drawn in its place | `make mutants` |
-| Protocol model checks (outside CI) | five runs clean, 11 counterexamples reproduced with their rule switched off | `make model` |
+| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 30 rows. In the last whole run 28 were caught and the two waived rows survived (reasons in `dv/mutants/waived.txt`). Rows m004 and m006 were retired because their text moved into the shared address generator and the load pipe's result stage, and m032 (parking) and m033 drawn in their place; rows whose lines moved were re-pointed to the same text | `make mutants` |
+
+Outside CI:
+
+| Check | Result | Target |
+|---|---|---|
+| Protocol model checks | nine runs with no error, 21 counterexamples with their rule switched off (10 of them new, for the holds, the snoop queue and resets). Each run and case was run on its own with the constants of `make model`; two runs and four cases also through make, and `make model` as a whole was not run | `make model` |
+| Four-state runs of the top-level testbench, large and min builds, on the RTL before the store-address parking and the drain hold | 73 of 91 passed; the failures are under Known issues | `make sim4` |
+| Gate-level runs of the large build's synthesized netlist, from unknown values | `top_target_lat4` and `top_random_s1` passed; the strict reset test failed (Known issues) | `make gls` |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
-with the SRAM macros as black boxes:
+with the SRAM macros as black boxes, run on the RTL before the store-address
+parking and the drain hold were added:
 
 | Figure | Result | Target |
 |---|---|---|
@@ -175,8 +184,8 @@ with the SRAM macros as black boxes:
 | Clock by the synthesis tool's layout estimate | met with 54 ps to spare | `make synth` |
 | Worst setup slack per endpoint, before any repair | -317 ps (store drain), -287 ps (load queue), -283 ps (store queue), -247 ps (load pipe 0), -169 ps (load pipe 1), -89 ps (data cache), -58 ps (predictor), -52 ps (DTLB), +20 ps (store-address pipe), +44 ps (miss unit), +49 ps (atomics), +58 ps (dispatch), +347 ps (ordering unit) | `make synth` |
 
-Layout of the large build (outside CI), at 2.6 ns on ASAP7 in the stock
-OpenROAD flow, with the 76 SRAM macros (64 data tiles of 128x64, 12 tag
+Layout of the large build (outside CI), on the same RTL as the synthesis
+above, at 2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data tiles of 128x64, 12 tag
 arrays of 256x32) placed by the flow's macro placer with a 2 um halo. Setup
 is timed at the slow corner (WC) and hold at the fast one (BC), after routing
 and extraction. Setup is met; hold is missed at output ports (see the known
@@ -218,8 +227,13 @@ CI run without failing it:
   which are answered after the held one (large) or 55 cycles after they are
   offered against the 38 the bound allows (min). This also needs the snoop
   queue.
-- `coverage_bins`: covergroup bins without a test, listed in
-  `dv/coverage/README.rst`.
+- `coverage_bins`: 11 of the 179 covergroup bins have no test yet (every fill
+  buffer or every write-back entry busy when a request arrives, a SnpShared to
+  a line in I or S, a SnpShared meeting a fill, a hold window or a write-back
+  entry, a SnpUnique meeting a write-back entry, and a split load that
+  forwards after a TLB miss on its second or both halves).
+- `coverage_<build>_runs`: each build's coverage leaves out the data of its
+  known failing runs above.
 
 Not built yet:
 - The snoop queue. A node takes one snoop at a time, and a snoop that waits
@@ -402,7 +416,11 @@ Weaknesses:
 - Registered outputs are checked against the reset rules from the cycle after
   the first reset edge, not in that first cycle, and stores never modify
   page-table entries in the testbench.
-- CITIME
+- The whole CI run is over its 45-minute aim on eight cores. In the last run
+  here, lint, tests, elaboration and proofs took about 41 minutes (the test
+  builds now carry coverage, and the 440 tests take most of it), the
+  coverage stage under a minute, because it merges the data the test runs
+  left, and the planted faults about 33 minutes.
 - Two planted faults survive and are waived by argument (a reset value that
   only lasts while every ready is low, and a default index that the miss unit
   never uses). An equivalence check of each against its unit alone did not

@@ -61,8 +61,17 @@ pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/
 # its working folder, so they go one folder below it. Out-of-range reads of
 # the 56-entry store queue are x in the reference, hence golden_x: dont_care.
 EQCHECK ?= eqcheck
-PNR_EQ_DIR := $(PNR_DIR)/eq
+# PNR_EQ_NETLIST=synth takes the synthesized netlist instead, in a folder of
+# its own, as a smaller first step beside the routed one
+PNR_EQ_NETLIST ?= routed
+PNR_EQ_INPUT_routed := $(PNR_RESULTS)/6_final.v
+PNR_EQ_INPUT_synth := $(PNR_NETLIST)
+PNR_EQ_INPUT := $(PNR_EQ_INPUT_$(PNR_EQ_NETLIST))
+PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)
 PNR_EQ_WALL ?= 3600
+# Memory budget in GB, unset by default. On a shared machine it keeps eqcheck
+# from growing until the system stops it (or the layout beside it).
+PNR_EQ_RSS ?=
 PNR_EQ_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CELL_LIBS)) \
                $(SYNTH_MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)
 comma := ,
@@ -71,7 +80,8 @@ space := $(empty) $(empty)
 PNR_EQ_LIB_LIST := $(subst $(space),$(comma) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
 
 .PHONY: pnr-equiv
-pnr-equiv: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
+pnr-equiv: $(PNR_EQ_INPUT) $(PNR_NETLIST)
+	@test -n "$(PNR_EQ_INPUT)" || { echo "pnr-equiv: PNR_EQ_NETLIST is routed or synth"; exit 1; }
 	@command -v $(EQCHECK) > /dev/null || { echo "pnr-equiv: $(EQCHECK) not found"; exit 1; }
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/in
@@ -79,12 +89,12 @@ pnr-equiv: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
 	  $(addprefix --blackbox ,$(SYNTH_MACRO_NAMES)) --threads $(PNR_THREADS) \
 	  -o $(PNR_EQ_DIR)/in/ref.v --findings $(PNR_EQ_DIR)/ref.findings \
 	  -F $(RTL_F) -F $(MACROS_F) > $(PNR_EQ_DIR)/ref.log 2>&1
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
+	cp $(PNR_EQ_INPUT) $(PNR_EQ_DIR)/in/$(PNR_EQ_NETLIST).v
 	cp -r $(PNR_NETLIST:.v=_stages) $(PNR_EQ_DIR)/in/stages
 	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+	  "  - ['in/$(PNR_EQ_NETLIST).v', 'in/ref.v.boxes']" \
 	  "verilog_design1_top: '$(TOP)'" \
 	  "verilog_design2_top: '$(TOP)'" \
 	  "liberty_files: [$(PNR_EQ_LIB_LIST)]" \
@@ -94,6 +104,7 @@ pnr-equiv: $(PNR_RESULTS)/6_final.v $(PNR_NETLIST)
 	  "clock: ['i_clk']" \
 	  "hints: ['in/stages']" \
 	  "budget_wall_s: $(PNR_EQ_WALL)" \
+	  $(if $(PNR_EQ_RSS),"budget_rss_gb: $(PNR_EQ_RSS)") \
 	  "threads: $(PNR_THREADS)" \
 	  "report_json: report.json" \
 	  "log_file: eqcheck.log" > $(PNR_EQ_DIR)/job.yaml

@@ -30,6 +30,12 @@ foreach macro $::env(SYNTH_MACROS) {
 }
 read_rtl {*}$read_args {*}$sources
 set_design_rules -same_polarity
+
+# Modules named in SYNTH_UNITS, such as sp_mdp, keep their borders, so that the
+# cell usage also counts their own cells. The netlist runs leave it unset.
+if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) ne ""} {
+  set_keep_hierarchy {*}$::env(SYNTH_UNITS)
+}
 set_thread_count $::env(SYNTH_THREADS)
 link_design sp_lsu
 read_sdc $::env(SYNTH_SDC)

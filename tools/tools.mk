@@ -23,6 +23,8 @@ elab-%: $(RTL_SOURCES)
 # RAM test in four states: memories start unknown, and the macro models'
 # unknown read data after a write stays unknown instead of turning random
 TESTS += $(RAM_SHAPES:%=ram_%_4state)
+# They build on their own, so they wait for no shared build
+$(foreach shape,$(RAM_SHAPES),$(eval TEST_NEEDS_ram_$(shape)_4state :=))
 
 run-ram_%_4state: rtl/common/sp_ram_1rw.sv $(MACRO_MODELS) dv/unit/ram/tb_ram.sv \
                   dv/unit/ram/tb_ram_shapes.sv

@@ -27,6 +27,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Hold repair aims 50 ps past zero (the SDC's unit). Hold met on estimated
+# wires and then missed by 28 ps at BC on the output ports after extraction.
+export HOLD_SLACK_MARGIN = 50
+
 # Before clock-tree synthesis the port delays move to a clock that stands for
 # the tree beyond the ports (boundary.tcl). The final report adds setup at WC
 # and hold at BC.

@@ -4,16 +4,19 @@
 // share the fill buffers, one buffer per line, so a second request on a line
 // merges into the buffer that is already there. A buffer sends its Get or
 // Upgrade, collects the two response beats in flops, hands the line to the
-// line pipe and sends CompAck once the install is done. Dirty victims go to the write-back buffer, and a Get for a
-// line that sits there waits in its fill buffer until the PutAck. Snoops are
-// taken one at a time through the line pipe; a line the cache no longer
-// holds is answered from the write-back buffer or with SnoopAck.
+// line pipe and sends CompAck once the install is done. Dirty victims go to
+// the write-back buffer, and a Get for a line that sits there waits in its
+// fill buffer until the PutAck. Snoops wait in the snoop queue and go down
+// the line pipe back to back. A line the cache no longer holds is answered
+// from the write-back buffer or with SnoopAck.
 module sp_miss_unit
   import sp_lsu_pkg::*;
 #(
-    parameter int unsigned FILL_BUFFERS = 16,
-    parameter int unsigned WB_ENTRIES   = 4,
-    parameter int unsigned LD_PIPES     = 2
+    parameter int unsigned FILL_BUFFERS  = 16,
+    parameter int unsigned WB_ENTRIES    = 4,
+    parameter int unsigned LD_PIPES      = 2,
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned HOLDS         = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -37,10 +40,11 @@ module sp_miss_unit
     input  fb_id_t       i_install_done_id,
     input  evict_t       i_evict,
 
-    // Snoops through the line pipe
-    output snoop_req_t o_snoop,
-    input  logic       i_snoop_ready,
-    input  snoop_rsp_t i_snoop_rsp,
+    // Snoops through the line pipe, and the lines under a hold
+    output snoop_req_t             o_snoop,
+    input  logic                   i_snoop_ready,
+    input  snoop_rsp_t             i_snoop_rsp,
+    input  snp_hold_t  [HOLDS-1:0] i_holds,
 
     // Levels for the load queue and the line pipe
     output logic [FB_MAX-1:0] o_fb_busy,
@@ -202,21 +206,11 @@ module sp_miss_unit
   );
 
   // Request channel: one Get or one two-beat PutM at a time
-  logic    req_valid_r;
-  logic    req_put_r;
-  logic    req_high_r;
-  fb_idx_t req_fb_r;
-  logic [WB_W-1:0] req_wb_r;
-  logic    req_done;
-  logic    req_load;
-  logic    req_pick_valid;
+  logic                  req_load;
   logic [FILL_BUFFERS:0] req_cand;
   logic [FILL_BUFFERS:0] req_grant;
-  // The top bit of the index only names the write-back buffer, which
-  // req_grant already gives.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(FILL_BUFFERS+1)-1:0] req_grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      WB_W-1:0] req_wb;
+  logic                  req_high;
 
   always_comb begin
     for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
@@ -225,49 +219,32 @@ module sp_miss_unit
     req_cand[FILL_BUFFERS] = wb_put_valid;
   end
 
-  assign req_done = req_valid_r && i_l2_req_ready && (!req_put_r || req_high_r);
-  assign req_load = (!req_valid_r || req_done) && req_pick_valid;
-
-  sp_rr_arb #(
-      .N(FILL_BUFFERS + 1)
-  ) u_req_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (req_cand),
-      .i_accept     (req_load),
-      .o_grant      (req_grant),
-      .o_grant_index(req_grant_index),
-      .o_valid      (req_pick_valid)
+  sp_miss_unit_req #(
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WB_ENTRIES  (WB_ENTRIES)
+  ) u_req (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cand        (req_cand),
+      .o_load        (req_load),
+      .o_grant       (req_grant),
+      .i_fb_op       (op_r),
+      .i_fb_line     (line_r),
+      .i_put_id      (wb_put_id),
+      .i_wb_line     (wb_line),
+      .o_rd_id       (req_wb),
+      .o_rd_high     (req_high),
+      .i_rd_data     (wb_rd_data),
+      .o_l2_req_valid(o_l2_req_valid),
+      .i_l2_req_ready(i_l2_req_ready),
+      .o_l2_req_op   (o_l2_req_op),
+      .o_l2_req_line (o_l2_req_line),
+      .o_l2_req_id   (o_l2_req_id),
+      .o_l2_req_data (o_l2_req_data),
+      .o_l2_req_last (o_l2_req_last)
   );
 
   assign wb_put_take = req_load && req_grant[FILL_BUFFERS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      req_put_r   <= 1'b0;
-      req_high_r  <= 1'b0;
-      req_fb_r    <= '0;
-      req_wb_r    <= '0;
-    end else if (req_load) begin
-      req_valid_r <= 1'b1;
-      req_put_r   <= req_grant[FILL_BUFFERS];
-      req_high_r  <= 1'b0;
-      req_fb_r    <= req_grant_index[FB_W-1:0];
-      req_wb_r    <= wb_put_id;
-    end else if (req_done) begin
-      req_valid_r <= 1'b0;
-    end else if (req_valid_r && i_l2_req_ready) begin
-      req_high_r <= 1'b1;
-    end
-  end
-
-  assign o_l2_req_valid = req_valid_r;
-  assign o_l2_req_op    = req_put_r ? L2_PUTM : op_r[req_fb_r];
-  assign o_l2_req_line  = req_put_r ? wb_line[req_wb_r] : line_r[req_fb_r];
-  assign o_l2_req_id    = req_put_r ? WB_ID_BASE + L2_ID_W'(req_wb_r) : L2_ID_W'(req_fb_r);
-  assign o_l2_req_data  = req_put_r ? wb_rd_data : '0;
-  assign o_l2_req_last  = !req_put_r || req_high_r;
 
   // Response channel
   logic    rsp_take;
@@ -280,19 +257,13 @@ module sp_miss_unit
   assign rsp_fb         = FB_W'(i_l2_rsp_id);
   assign wb_put_ack     = rsp_take && i_l2_rsp_op == L2_PUT_ACK;
 
-  // Install: a complete buffer goes to the line pipe only while every install
-  // in flight can still find a free write-back entry for its victim.
+  // Install channel
   logic    inst_valid_r;
   fb_idx_t inst_fb_r;
   logic    inst_load;
-  logic    inst_pick_valid;
   fb_vec_t inst_cand;
   fb_vec_t inst_grant;
-  fb_idx_t inst_grant_index;
-  logic    inst_room;
   logic    inst_switch;
-
-  assign inst_room = int'(installs_out) < int'(wb_free_count);
 
   always_comb begin
     for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
@@ -300,49 +271,33 @@ module sp_miss_unit
     end
   end
 
-  // An install the cache does not take (for example, every way of its set is
-  // pinned by an Upgrade) is swapped for another ready buffer, because the
-  // install that would release the pins may be waiting behind it.
-  assign inst_switch = inst_valid_r && !i_install_ready && inst_pick_valid;
-  assign inst_load = (((!inst_valid_r || i_install_ready) && inst_room) || inst_switch) &&
-      inst_pick_valid;
-
-  sp_rr_arb #(
-      .N(FILL_BUFFERS)
-  ) u_inst_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (inst_cand),
-      .i_accept     (inst_load),
-      .o_grant      (inst_grant),
-      .o_grant_index(inst_grant_index),
-      .o_valid      (inst_pick_valid)
+  sp_miss_unit_install #(
+      .FILL_BUFFERS(FILL_BUFFERS)
+  ) u_install (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ready        (inst_cand),
+      .i_installs_out (installs_out),
+      .i_wb_free_count(wb_free_count),
+      .i_line         (line_r),
+      .i_grant        (grant_r),
+      .i_op           (op_r),
+      .i_has_data     (has_data_r),
+      .i_drain_own    (drain_own_r),
+      .i_way          (way_r),
+      .i_data         (data_r),
+      .o_load         (inst_load),
+      .o_grant        (inst_grant),
+      .o_switch       (inst_switch),
+      .o_valid        (inst_valid_r),
+      .o_fb           (inst_fb_r),
+      .o_install      (o_install),
+      .i_install_ready(i_install_ready)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inst_valid_r <= 1'b0;
-      inst_fb_r    <= '0;
-    end else if (inst_load) begin
-      inst_valid_r <= 1'b1;
-      inst_fb_r    <= inst_grant_index;
-    end else if (i_install_ready) begin
-      inst_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_install.valid    = inst_valid_r;
-  assign o_install.fb_id    = FB_ID_W'(inst_fb_r);
-  assign o_install.line     = line_r[inst_fb_r];
-  assign o_install.state    = grant_r[inst_fb_r];
-  assign o_install.upgrade  = op_r[inst_fb_r] == L2_UPGRADE;
-  assign o_install.has_data = has_data_r[inst_fb_r];
-  assign o_install.hold     = drain_own_r[inst_fb_r];
-  assign o_install.way      = way_r[inst_fb_r];
-  assign o_install.data     = data_r[inst_fb_r];
 
   // Snoops
   logic                      snp_answer_valid;
+  logic                      snp_answer_next;
   logic                      snp_answer_data;
   logic       [SNP_ID_W-1:0] snp_answer_id;
   line_data_t                snp_answer_line;
@@ -352,7 +307,10 @@ module sp_miss_unit
   logic                      wb_snoop_hit;
   line_data_t                wb_snoop_data;
 
-  sp_miss_unit_snoop u_snoop (
+  sp_miss_unit_snoop #(
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .HOLDS        (HOLDS)
+  ) u_snoop (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_rst_done       (rst_seen_r),
@@ -364,113 +322,50 @@ module sp_miss_unit
       .o_snoop          (o_snoop),
       .i_snoop_ready    (i_snoop_ready),
       .i_snoop_rsp      (i_snoop_rsp),
+      .i_holds          (i_holds),
       .o_wb_lookup_valid(wb_lookup_valid),
       .o_wb_lookup_line (wb_lookup_line),
       .i_wb_hit         (wb_snoop_hit),
       .i_wb_data        (wb_snoop_data),
       .o_answer_valid   (snp_answer_valid),
+      .o_answer_next    (snp_answer_next),
       .o_answer_data    (snp_answer_data),
       .o_answer_id      (snp_answer_id),
       .o_answer_line    (snp_answer_line),
       .i_answer_done    (snp_done)
   );
 
-  // Acknowledge channel: CompAck once the install is done. The CompAck leaves
-  // from a register, so a buffer stays matchable for two cycles after its
-  // install and a load that read the tags just before the install merges
-  // instead of sending a second Get.
-  logic    ack_valid_r;
-  logic    ack_snoop_r;
-  logic    ack_high_r;
-  fb_idx_t ack_fb_r;
-  logic    ack_done;
-  logic    ack_comp_load;
-  logic    ack_snoop_load;
-  logic    ack_load;
-  logic    ack_pick_valid;
+  // Acknowledge channel: CompAck once the install is done, taking turns
+  // with the snoop answers
   fb_vec_t ack_cand;
-  fb_vec_t ack_grant;
-  fb_vec_t ack_onehot_r;
   fb_vec_t ack_sent;
-  fb_idx_t ack_grant_index;
 
   always_comb begin
     for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-      ack_cand[f] = state_r[f] == FB_ACK && !ack_onehot_r[f];
+      ack_cand[f] = state_r[f] == FB_ACK;
     end
   end
 
-  // A snoop answer goes ahead of CompAck, and SnoopAckData takes two beats
-  assign ack_done = ack_valid_r && i_l2_ack_ready && (!ack_snoop_r || !snp_answer_data || ack_high_r);
-  assign snp_done = ack_done && ack_snoop_r;
-
-  // The grant is kept with the register, so that its sent vector needs no decode
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_onehot_r <= '0;
-    end else if (ack_comp_load) begin
-      ack_onehot_r <= ack_grant;
-    end else if (ack_done) begin
-      ack_onehot_r <= '0;
-    end
-  end
-
-  assign ack_sent       = ack_done ? ack_onehot_r : '0;
-  assign ack_snoop_load = (!ack_valid_r || ack_done) && snp_answer_valid && !ack_snoop_r;
-  assign ack_comp_load  = (!ack_valid_r || ack_done) && ack_pick_valid && !ack_snoop_load;
-  assign ack_load       = ack_snoop_load || ack_comp_load;
-
-  sp_rr_arb #(
-      .N(FILL_BUFFERS)
-  ) u_ack_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (ack_cand),
-      .i_accept     (ack_comp_load),
-      .o_grant      (ack_grant),
-      .o_grant_index(ack_grant_index),
-      .o_valid      (ack_pick_valid)
+  sp_miss_unit_ack #(
+      .FILL_BUFFERS(FILL_BUFFERS)
+  ) u_ack (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_comp_ready  (ack_cand),
+      .o_comp_sent   (ack_sent),
+      .i_answer_valid(snp_answer_valid),
+      .i_answer_next (snp_answer_next),
+      .i_answer_data (snp_answer_data),
+      .i_answer_id   (snp_answer_id),
+      .i_answer_line (snp_answer_line),
+      .o_answer_done (snp_done),
+      .o_l2_ack_valid(o_l2_ack_valid),
+      .i_l2_ack_ready(i_l2_ack_ready),
+      .o_l2_ack_op   (o_l2_ack_op),
+      .o_l2_ack_id   (o_l2_ack_id),
+      .o_l2_ack_data (o_l2_ack_data),
+      .o_l2_ack_last (o_l2_ack_last)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_valid_r <= 1'b0;
-      ack_snoop_r <= 1'b0;
-      ack_high_r  <= 1'b0;
-      ack_fb_r    <= '0;
-    end else if (ack_load) begin
-      ack_valid_r <= 1'b1;
-      ack_snoop_r <= ack_snoop_load;
-      ack_high_r  <= 1'b0;
-      ack_fb_r    <= ack_grant_index;
-    end else if (ack_done) begin
-      ack_valid_r <= 1'b0;
-      ack_snoop_r <= 1'b0;
-      ack_high_r  <= 1'b0;
-    end else if (ack_valid_r && i_l2_ack_ready) begin
-      ack_high_r <= 1'b1;
-    end
-  end
-
-  assign o_l2_ack_valid = ack_valid_r;
-
-  always_comb begin
-    o_l2_ack_op   = L2_COMP_ACK;
-    o_l2_ack_id   = L2_ID_W'(ack_fb_r);
-    o_l2_ack_data = '0;
-    o_l2_ack_last = 1'b1;
-    if (ack_snoop_r) begin
-      o_l2_ack_id = L2_ID_W'(snp_answer_id);
-      if (snp_answer_data) begin
-        o_l2_ack_op = L2_SNOOP_ACK_DATA;
-        o_l2_ack_data = ack_high_r ? snp_answer_line[LINE_W-1:BEAT_W] : snp_answer_line[BEAT_W-1:0];
-        o_l2_ack_last = ack_high_r;
-      end else begin
-        o_l2_ack_op = L2_SNOOP_ACK;
-      end
-    end
-  end
 
   // Fill buffer states
   always_comb begin
@@ -570,9 +465,25 @@ module sp_miss_unit
 
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       if (alloc[r]) begin
-        line_r[alloc_id[r]] <= alloc_line[r];
-        op_r[alloc_id[r]]   <= alloc_op[r];
-        way_r[alloc_id[r]]  <= alloc_way[r];
+        way_r[alloc_id[r]] <= alloc_way[r];
+      end
+    end
+  end
+
+  // The request channel shows buffer zero's line and opcode after reset, so
+  // both are reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+        line_r[f] <= '0;
+        op_r[f]   <= L2_GETS;
+      end
+    end else begin
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (alloc[r]) begin
+          line_r[alloc_id[r]] <= alloc_line[r];
+          op_r[alloc_id[r]]   <= alloc_op[r];
+        end
       end
     end
   end
@@ -590,8 +501,8 @@ module sp_miss_unit
       .o_put_valid    (wb_put_valid),
       .o_put_id       (wb_put_id),
       .i_put_take     (wb_put_take),
-      .i_rd_id        (req_wb_r),
-      .i_rd_high      (req_high_r),
+      .i_rd_id        (req_wb),
+      .i_rd_high      (req_high),
       .o_rd_data      (wb_rd_data),
       .i_put_ack_valid(wb_put_ack),
       .i_put_ack_id   (i_l2_rsp_id[WB_W-1:0]),
@@ -628,11 +539,6 @@ module sp_miss_unit
   assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_rsp_ready && !o_l2_snp_ready &&
       !o_l2_req_valid && !o_l2_ack_valid && !o_install.valid && !o_snoop.valid);
 
-  // No snoop answer without a snoop
-  a_snoop_ack_has_snoop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_l2_ack_valid && o_l2_ack_op != L2_COMP_ACK |-> snp_answer_valid);
-
   // The L2 holds a snoop back while a fill for its line has data and no
   // CompAck yet
   for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_snoop_fill
@@ -642,63 +548,10 @@ module sp_miss_unit
         |-> state_r[f] inside {FB_HOLD, FB_REQ, FB_WAIT});
   end
 
-  // Channel handshakes hold their payload
-  logic   req_stall;
-  logic   ack_stall;
-  logic   install_stall;
-  fb_id_t install_id;
-
-  assign req_stall     = o_l2_req_valid && !i_l2_req_ready;
-  assign ack_stall     = o_l2_ack_valid && !i_l2_ack_ready;
-  assign install_stall = o_install.valid && !i_install_ready;
-  assign install_id    = o_install.fb_id;
-
-  a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> o_l2_req_valid);
-
-  a_req_id_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_id));
-
-  a_req_op_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_op));
-
-  a_req_line_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_line));
-
-  a_req_last_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_stall |=> $stable(o_l2_req_last));
-
-  a_ack_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> o_l2_ack_valid);
-
-  a_ack_id_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(o_l2_ack_id));
-
-  a_ack_op_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(o_l2_ack_op));
-
-  a_ack_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_stall |=> $stable(
-      o_l2_ack_data
-  ) && $stable(
-      o_l2_ack_last
-  ));
-
-  a_install_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) install_stall |=> o_install.valid);
-
-  // A refused install keeps its buffer unless another ready buffer takes its
-  // place
-  a_install_id_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      install_stall && !inst_switch |=> $stable(
-      install_id
-  ));
-
   // No Get or Upgrade for a line in the write-back buffer
   a_no_get_in_writeback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_l2_req_valid && !req_put_r |-> !fb_wb_hold[req_fb_r]);
+      o_l2_req_valid && o_l2_req_op != L2_PUTM |-> !fb_wb_hold[FB_W'(o_l2_req_id)]);
 
   // Responses match what a buffer waits for
   a_rsp_id_known :

@@ -122,11 +122,13 @@ module sp_miss_unit_alloc
         rq_match[r][f] = rq_valid[r] && i_fb_live[f] && i_fb_line[f] == rq_line[r];
       end
 
-      // A requester on the line of an earlier one in this cycle shares its answer
+      // A requester on the line of an earlier one in this cycle shares its
+      // answer. An idle requester shares nothing, or a load on the line it
+      // last showed would acknowledge it and mark a buffer as the drain's.
       rq_share[r]     = 1'b0;
       rq_share_src[r] = '0;
       for (int j = int'(r) - 1; j >= 0; j--) begin
-        if (rq_valid[j] && rq_line[j] == rq_line[r]) begin
+        if (rq_valid[r] && rq_valid[j] && rq_line[j] == rq_line[r]) begin
           rq_share[r]     = 1'b1;
           rq_share_src[r] = 2'(j);
         end
@@ -226,6 +228,12 @@ module sp_miss_unit_alloc
   a_atomic_upgrade_not_in_writeback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rq_alloc[ATOMIC] && i_atomic_own_req.upgrade |-> !rq_wb_hold[ATOMIC]);
+
+  // Answers go only to requests
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_answer
+    a_ok_needs_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_ok[r] |-> rq_valid[r]);
+  end
 
   // Two new buffers a cycle at most, and never the same one twice
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_alloc

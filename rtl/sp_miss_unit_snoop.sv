@@ -1,13 +1,16 @@
 // Snoop handling of the miss unit
 //
-// We take one snoop at a time into a register and send it down the line
-// pipe. Its P4 answer says whether the cache held the line and gives the
-// data of a dirty line. A line the cache no longer holds is looked up in the
-// write-back buffer in that same cycle, and the answer then waits here until
-// the acknowledge channel has sent it.
+// Snoops wait in the snoop queue and go down the line pipe back to back. Their
+// ids follow them down a four-stage delay line, because the line pipe takes
+// exactly four cycles from P0 to its P4 answer. A line the cache no longer
+// holds is looked up in the write-back buffer at P4, and the answer then waits
+// in a small buffer until the acknowledge channel has sent it.
 module sp_miss_unit_snoop
   import sp_lsu_pkg::*;
-(
+#(
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned HOLDS         = 3
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_rst_done,
@@ -18,6 +21,9 @@ module sp_miss_unit_snoop
     input  l2_snp_op_e                i_l2_snp_op,
     input  line_addr_t                i_l2_snp_line,
     input  logic       [SNP_ID_W-1:0] i_l2_snp_id,
+
+    // Lines under a hold
+    input snp_hold_t [HOLDS-1:0] i_holds,
 
     // Line pipe
     output snoop_req_t o_snoop,
@@ -30,116 +36,138 @@ module sp_miss_unit_snoop
     input  logic       i_wb_hit,
     input  line_data_t i_wb_data,
 
-    // Answer for the acknowledge channel
+    // Answers for the acknowledge channel, oldest first
     output logic                      o_answer_valid,
+    output logic                      o_answer_next,
     output logic                      o_answer_data,
     output logic       [SNP_ID_W-1:0] o_answer_id,
     output line_data_t                o_answer_line,
     input  logic                      i_answer_done
 );
 
-  typedef enum logic [1:0] {
-    SNP_IDLE   = 2'd0,
-    SNP_PIPE   = 2'd1,
-    SNP_LOOKUP = 2'd2,
-    SNP_ANSWER = 2'd3
-  } snp_state_e;
+  // Every snoop that the line pipe takes has an answer slot until its answer
+  // has left, one slot for each of P1 to P4
+  localparam int unsigned ANSWERS = 4;
+  localparam int unsigned ANSWER_W = $clog2(ANSWERS);
+  localparam int unsigned COUNT_W = $clog2(ANSWERS + 1);
+  localparam int unsigned PIPE_STAGES = 4;
 
-  snp_state_e                state_r;
-  snp_state_e                state_nxt;
-  logic                      take;
-  logic                      answer_load;
-  logic       [SNP_ID_W-1:0] id_r;
-  line_addr_t                line_r;
-  logic                      unique_r;
-  logic                      data_r;
-  line_data_t                line_data_r;
+  logic                                       room;
+  logic                                       take;
+  logic       [   SNP_ID_W-1:0]               take_id;
+  logic       [    COUNT_W-1:0]               pending_r;
 
-  assign o_l2_snp_ready     = i_rst_done && state_r == SNP_IDLE;
-  assign take               = i_l2_snp_valid && o_l2_snp_ready;
+  // Delay line of the ids in P1 to P4
+  logic       [PIPE_STAGES-1:0]               stage_valid_r;
+  logic       [PIPE_STAGES-1:0][SNP_ID_W-1:0] stage_id_r;
+  line_addr_t [PIPE_STAGES-1:0]               stage_line_r;
 
-  assign o_snoop.valid      = state_r == SNP_PIPE;
-  assign o_snoop.line       = line_r;
-  assign o_snoop.invalidate = unique_r;
+  // Answer buffer
+  logic       [    COUNT_W-1:0]               answer_count_r;
+  logic       [   ANSWER_W-1:0]               head_r;
+  logic       [   ANSWER_W-1:0]               tail_r;
+  logic       [    ANSWERS-1:0]               answer_data_r;
+  logic       [    ANSWERS-1:0][SNP_ID_W-1:0] answer_id_r;
+  line_data_t [    ANSWERS-1:0]               answer_line_r;
+  logic                                       answer_load;
 
-  // Only a line the cache did not hold can be in the write-back buffer
-  assign answer_load        = state_r == SNP_LOOKUP && i_snoop_rsp.valid;
-  assign o_wb_lookup_valid  = answer_load && !i_snoop_rsp.hit;
-  assign o_wb_lookup_line   = line_r;
+  sp_miss_unit_snoop_queue #(
+      .ENTRIES(SNOOP_ENTRIES),
+      .HOLDS  (HOLDS)
+  ) u_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rst_done    (i_rst_done),
+      .i_l2_snp_valid(i_l2_snp_valid),
+      .o_l2_snp_ready(o_l2_snp_ready),
+      .i_l2_snp_op   (i_l2_snp_op),
+      .i_l2_snp_line (i_l2_snp_line),
+      .i_l2_snp_id   (i_l2_snp_id),
+      .i_holds       (i_holds),
+      .i_room        (room),
+      .o_snoop       (o_snoop),
+      .i_snoop_ready (i_snoop_ready),
+      .o_take        (take),
+      .o_take_id     (take_id)
+  );
 
-  always_comb begin
-    state_nxt = state_r;
-    unique case (state_r)
-      SNP_IDLE: begin
-        if (take) begin
-          state_nxt = SNP_PIPE;
-        end
-      end
-      SNP_PIPE: begin
-        if (i_snoop_ready) begin
-          state_nxt = SNP_LOOKUP;
-        end
-      end
-      SNP_LOOKUP: begin
-        if (i_snoop_rsp.valid) begin
-          state_nxt = SNP_ANSWER;
-        end
-      end
-      SNP_ANSWER: begin
-        if (i_answer_done) begin
-          state_nxt = SNP_IDLE;
-        end
-      end
-    endcase
-  end
+  // Answer slots
+  assign room = int'(pending_r) < int'(ANSWERS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= SNP_IDLE;
-      data_r  <= 1'b0;
+      pending_r <= '0;
     end else begin
-      state_r <= state_nxt;
+      pending_r <= pending_r + COUNT_W'(take) - COUNT_W'(i_answer_done);
+    end
+  end
+
+  // Ids down the pipe
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[PIPE_STAGES-2:0], take};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_id_r   <= {stage_id_r[PIPE_STAGES-2:0], take_id};
+    stage_line_r <= {stage_line_r[PIPE_STAGES-2:0], o_snoop.line};
+  end
+
+  // Only a line the cache did not hold can be in the write-back buffer
+  assign answer_load       = i_snoop_rsp.valid;
+  assign o_wb_lookup_valid = answer_load && !i_snoop_rsp.hit;
+  assign o_wb_lookup_line  = stage_line_r[PIPE_STAGES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_count_r <= '0;
+      head_r         <= '0;
+      tail_r         <= '0;
+    end else begin
+      answer_count_r <= answer_count_r + COUNT_W'(answer_load) - COUNT_W'(i_answer_done);
       if (answer_load) begin
-        data_r <= i_snoop_rsp.dirty || (!i_snoop_rsp.hit && i_wb_hit);
+        tail_r <= (int'(tail_r) == int'(ANSWERS) - 1) ? '0 : tail_r + 1'b1;
+      end
+      if (i_answer_done) begin
+        head_r <= (int'(head_r) == int'(ANSWERS) - 1) ? '0 : head_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      id_r     <= i_l2_snp_id;
-      line_r   <= i_l2_snp_line;
-      unique_r <= i_l2_snp_op == L2_SNP_UNIQUE;
-    end
     if (answer_load) begin
-      line_data_r <= i_snoop_rsp.dirty ? i_snoop_rsp.data : i_wb_data;
+      answer_data_r[tail_r] <= i_snoop_rsp.dirty || (!i_snoop_rsp.hit && i_wb_hit);
+      answer_id_r[tail_r]   <= stage_id_r[PIPE_STAGES-1];
+      answer_line_r[tail_r] <= i_snoop_rsp.dirty ? i_snoop_rsp.data : i_wb_data;
     end
   end
 
-  assign o_answer_valid = state_r == SNP_ANSWER;
-  assign o_answer_data  = data_r;
-  assign o_answer_id    = id_r;
-  assign o_answer_line  = line_data_r;
+  // An answer that arrives from P4 counts in its own cycle, so that the
+  // acknowledge register can take it at once
+  assign o_answer_valid = answer_count_r != '0 || answer_load;
+  assign o_answer_next  = int'(answer_count_r) > 1 || (answer_count_r != '0 && answer_load);
+  assign o_answer_data  = answer_data_r[head_r];
+  assign o_answer_id    = answer_id_r[head_r];
+  assign o_answer_line  = answer_line_r[head_r];
 
 `ifndef SYNTHESIS
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_snp_ready && !o_snoop.valid);
 
-  a_ready_after_reset :
-  assert property (@(posedge i_clk) !i_rst_done |-> !o_l2_snp_ready);
-
+  // The line pipe answers every snoop exactly four cycles after taking it
   a_snoop_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_snoop_rsp.valid |-> state_r == SNP_LOOKUP);
+      i_snoop_rsp.valid == stage_valid_r[PIPE_STAGES-1]);
 
   a_answer_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer_done |-> o_answer_valid);
 
-  a_pipe_held :
+  a_answer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_snoop.valid && !i_snoop_ready |=> o_snoop.valid && $stable(
-      o_snoop.line
-  ));
+      int'(pending_r) <= int'(ANSWERS) && answer_count_r <= pending_r);
 
   // Data comes from the cache or the write-back buffer, never both
   a_one_source :

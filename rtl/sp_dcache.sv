@@ -8,10 +8,12 @@
 module sp_dcache
   import sp_lsu_pkg::*;
 #(
-    parameter int unsigned L1_KIB   = 64,
-    parameter int unsigned L1_WAYS  = 4,
+    parameter int unsigned L1_KIB = 64,
+    parameter int unsigned L1_WAYS = 4,
     parameter int unsigned LD_PIPES = 2,
-    parameter int unsigned HOLD_CYCLES = 64
+    parameter int unsigned HOLD_CYCLES = 64,
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    localparam int unsigned DRAIN_HOLDS = (SNOOP_ENTRIES > 2) ? 2 : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,10 +42,11 @@ module sp_dcache
     output wc_id_t     o_drain_done_id,
 
     // Snoops
-    input  snoop_req_t i_snoop,
-    output logic       o_snoop_ready,
-    output snoop_rsp_t o_snoop_rsp,
-    input  snp_hold_t  i_snp_hold,
+    input  snoop_req_t                   i_snoop,
+    output logic                         o_snoop_ready,
+    output snoop_rsp_t                   o_snoop_rsp,
+    input  snp_hold_t                    i_snp_hold,
+    output snp_hold_t  [DRAIN_HOLDS-1:0] o_drain_holds,
 
     // LR, SC and AMO
     input  atomic_req_t i_atomic,
@@ -378,9 +381,10 @@ module sp_dcache
   );
 
   sp_dcache_line_pipe #(
-      .SETS       (SETS),
-      .WAYS       (WAYS),
-      .HOLD_CYCLES(HOLD_CYCLES)
+      .SETS         (SETS),
+      .WAYS         (WAYS),
+      .HOLD_CYCLES  (HOLD_CYCLES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) u_line_pipe (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -400,6 +404,7 @@ module sp_dcache
       .o_snoop_ready       (o_snoop_ready),
       .o_snoop_rsp         (o_snoop_rsp),
       .i_snp_hold          (i_snp_hold),
+      .o_drain_holds       (o_drain_holds),
       .i_atomic            (i_atomic),
       .o_atomic_ready      (o_atomic_ready),
       .i_atomic_resv       (i_atomic_resv),

@@ -1,8 +1,8 @@
 // Line pipe of the data cache, the only writer of tags, state and data
 //
-// P0 takes an install, then a snoop, then an atomic, then a drain, and
-// refuses an install whose set, or another op whose line, is still busy in P1
-// to P4 or in a bank queue. P1 reads the tag copy, a dirty victim or the
+// P0 takes a held op that is ready, then an install, then a snoop, then an
+// atomic, then a drain, and refuses an install whose set, or another op whose
+// line, is still busy in P1 to P4 or in a bank queue. P1 reads the tag copy, a dirty victim or the
 // whole line of a snoop or an atomic, P2 compares tags and resolves the
 // drain's bank queue entries, P3 answers the drain and presents the victim,
 // and P4 writes state, tags and data and answers the snoop or the atomic.
@@ -13,7 +13,8 @@ module sp_dcache_line_pipe
     parameter int unsigned SETS = 256,
     parameter int unsigned WAYS = 4,
     parameter int unsigned HOLD_CYCLES = 64,
-    parameter int unsigned DRAIN_HOLDS = 2,
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    localparam int unsigned DRAIN_HOLDS = (SNOOP_ENTRIES > 2) ? 2 : 1,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned WAY_BITS = $clog2(WAYS),
     localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS
@@ -38,10 +39,11 @@ module sp_dcache_line_pipe
     output wc_id_t     o_drain_done_id,
 
     // Snoops from the miss unit, and the line under the atomic hold
-    input  snoop_req_t i_snoop,
-    output logic       o_snoop_ready,
-    output snoop_rsp_t o_snoop_rsp,
-    input  snp_hold_t  i_snp_hold,
+    input  snoop_req_t                   i_snoop,
+    output logic                         o_snoop_ready,
+    output snoop_rsp_t                   o_snoop_rsp,
+    input  snp_hold_t                    i_snp_hold,
+    output snp_hold_t  [DRAIN_HOLDS-1:0] o_drain_holds,
 
     // LR, SC and AMO from the atomics unit
     input  atomic_req_t i_atomic,
@@ -162,8 +164,6 @@ module sp_dcache_line_pipe
 
   logic       [   BANKS-1:0]               urgent_r;
   logic       [   BANKS-1:0]               urgent_nxt;
-  evict_t                                  evict_r;
-  evict_t                                  evict_nxt;
   logic                                    install_done_valid_r;
   fb_id_t                                  install_done_id_r;
 
@@ -175,46 +175,28 @@ module sp_dcache_line_pipe
   logic                                    victim_found;
   logic       [   SLOTS-1:0]               slot_pick;
   logic                                    slot_free;
-  logic                                    install_set_busy;
-  logic                                    install_can;
   logic                                    take_install;
 
   // P0 drain
   logic       [SET_BITS-1:0]               drain_set;
   logic       [TAG_BITS-1:0]               drain_tag;
   logic       [   BANKS-1:0]               drain_banks;
-  logic                                    drain_line_busy;
-  logic                                    drain_room;
-  logic                                    drain_behind_install;
-  logic                                    drain_behind_snoop;
-  logic                                    drain_can;
   logic                                    take_drain;
 
   // P0 snoop
   logic       [SET_BITS-1:0]               snoop_set;
   logic       [TAG_BITS-1:0]               snoop_tag;
-  logic                                    snoop_line_busy;
-  logic                                    snoop_held;
-  logic                                    snoop_can;
   logic                                    take_snoop;
 
   // P0 atomic
   line_addr_t                              atomic_line;
   logic       [SET_BITS-1:0]               atomic_set;
   logic       [TAG_BITS-1:0]               atomic_tag;
-  logic                                    atomic_line_busy;
   logic                                    atomic_in_pipe;
-  logic                                    atomic_can;
   logic                                    take_atomic;
   logic       [    WAYS-1:0]               atomic_pinned;
 
-  // P0 held ops and drain holds
-  logic                                    atomic_base;
-  logic                                    atomic_first;
-  logic                                    drain_base;
-  logic                                    drain_first;
-  logic                                    held_first;
-  logic       [SET_BITS-1:0]               held_set;
+  // P0 drain holds
   logic                                    snoop_drain_held;
   logic                                    drain_held;
   logic       [    WAYS-1:0]               hold_pinned;
@@ -234,7 +216,7 @@ module sp_dcache_line_pipe
   logic                                    p2_drain;
   logic                                    p3_drain;
   logic                                    p4_drain;
-  line_data_t                              snoop_data_r;
+  line_data_t                              snoop_data_p4;
   logic                                    snoop_change;
   logic                                    p4_written;
   logic                                    p2_atomic;
@@ -244,17 +226,6 @@ module sp_dcache_line_pipe
   logic                                    atomic_write;
   logic       [   BANKS-1:0]               atomic_write_banks;
   xdata_t                                  atomic_write_word;
-
-  function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
-    logic [WAY_BITS-1:0] result;
-    result = '0;
-    for (int w = 0; w < int'(WAYS); w++) begin
-      if (onehot[w]) begin
-        result = WAY_BITS'(w);
-      end
-    end
-    return result;
-  endfunction
 
   // Ops in P1 read the line-pipe tag copy, which a line write in P4 also
   // needs, so P0 takes nothing while P3 holds a line write.
@@ -295,98 +266,57 @@ module sp_dcache_line_pipe
   assign o_bq_snoop_line  = i_snoop.line;
   assign o_bq_atomic_line = atomic_line;
 
-  // An install conflicts with anything in its set, because its victim can
-  // be any line there. Drains of different lines in one set do not meet.
   assign stage_valid      = {p4_r.valid, p3_r.valid, p2_r.valid, p1_r.valid};
   assign stage_install    = {p4_r.install, p3_r.install, p2_r.install, p1_r.install};
   assign stage_set        = {p4_r.set, p3_r.set, p2_r.set, p1_r.set};
   assign stage_tag        = {p4_r.tag, p3_r.tag, p2_r.tag, p1_r.tag};
 
-  always_comb begin
-    install_set_busy = i_bq_install_match != '0;
-    drain_line_busy  = i_bq_drain_match != '0;
-    snoop_line_busy  = i_bq_snoop_match != '0;
-    atomic_line_busy = i_bq_atomic_match != '0;
-    for (int s = 0; s < 4; s++) begin
-      if (stage_valid[s] && stage_set[s] == install_set) begin
-        install_set_busy = 1'b1;
-      end
-      if (stage_valid[s] && stage_set[s] == drain_set
-          && (stage_install[s] || stage_tag[s] == drain_tag)) begin
-        drain_line_busy = 1'b1;
-      end
-      if (stage_valid[s] && stage_set[s] == snoop_set
-          && (stage_install[s] || stage_tag[s] == snoop_tag)) begin
-        snoop_line_busy = 1'b1;
-      end
-      if (stage_valid[s] && stage_set[s] == atomic_set
-          && (stage_install[s] || stage_tag[s] == atomic_tag)) begin
-        atomic_line_busy = 1'b1;
-      end
-    end
-  end
+  assign atomic_line      = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
+  assign atomic_set       = atomic_line[SET_BITS-1:0];
+  assign atomic_tag       = atomic_line[LINE_ADDR_W-1:SET_BITS];
+  assign atomic_in_pipe   = (p1_r.valid && p1_r.atomic) || p2_atomic || p3_atomic || p4_atomic;
+  assign drain_set        = i_drain.line[SET_BITS-1:0];
+  assign drain_tag        = i_drain.line[LINE_ADDR_W-1:SET_BITS];
+  assign snoop_set        = i_snoop.line[SET_BITS-1:0];
+  assign snoop_tag        = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
 
-  // Held ops first. While a hold waits on an op that is ready at P0, the op
-  // goes ahead of snoops and of installs to other sets, because the snoop to
-  // its line waits for it anyway.
-  assign atomic_line = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
-  assign atomic_set = atomic_line[SET_BITS-1:0];
-  assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
-  assign atomic_in_pipe = (p1_r.valid && p1_r.atomic) || p2_atomic || p3_atomic || p4_atomic;
-  assign atomic_base = i_rst_n && !bubble && !atomic_line_busy && !atomic_in_pipe;
-  assign atomic_first = i_atomic.valid && atomic_base && i_snp_hold.valid
-      && i_snp_hold.line == atomic_line;
-
-  assign drain_set = i_drain.line[SET_BITS-1:0];
-  assign drain_tag = i_drain.line[LINE_ADDR_W-1:SET_BITS];
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_drain_banks
-    assign drain_banks[b] = i_drain.mask[b*WORD_BYTES+:WORD_BYTES] != '0;
-  end
-
-  assign drain_room = (drain_banks & ~i_bq_free) == '0;
-
-  // A drain stays out of the set of an install that waits on that set, so
-  // that a stream of drains cannot keep the install out. An install that
-  // waits on pins does not hold drains back, because a drain retry can be
-  // what releases the pin.
-  assign drain_behind_install = i_install.valid && install_set == drain_set && install_set_busy;
-  assign drain_base = i_rst_n && !bubble && !drain_line_busy && drain_room && !drain_behind_install;
-  assign drain_first = i_drain.valid && drain_base && drain_held && !atomic_first;
-
-  assign held_first = atomic_first || drain_first;
-  assign held_set = atomic_first ? atomic_set : drain_set;
-
-  assign install_can = i_rst_n && !bubble && slot_free && !install_set_busy
-      && (i_install.upgrade || victim_found) && !(held_first && held_set != install_set);
-  assign take_install = i_install.valid && install_can;
-  assign o_install_ready = install_can;
-
-  // P0 snoop. A snoop to a held line is not taken and blocks nothing, so the
-  // op that holds the line can still pass.
-  assign snoop_set = i_snoop.line[SET_BITS-1:0];
-  assign snoop_tag = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
-  assign snoop_held = (i_snp_hold.valid && i_snp_hold.line == i_snoop.line) || snoop_drain_held;
-
-  assign snoop_can = i_rst_n && !bubble && !snoop_line_busy && !snoop_held && !take_install
-      && !held_first;
-  assign take_snoop = i_snoop.valid && snoop_can;
-  assign o_snoop_ready = snoop_can;
-
-  // P0 atomic. One atomic is in the pipe at a time, because its request is
-  // kept in one register until P4.
-  assign atomic_can = atomic_base && !take_install && !take_snoop && !drain_first;
-  assign take_atomic = i_atomic.valid && atomic_can;
-  assign o_atomic_ready = take_atomic;
-
-  // Likewise a drain keeps out of the line of a snoop that waits on it,
-  // unless a hold keeps the snoop out
-  assign drain_behind_snoop = i_snoop.valid && !snoop_held && i_snoop.line == i_drain.line;
-
-  assign drain_can = drain_base && !drain_behind_snoop && !take_install && !take_snoop
-      && !take_atomic;
-  assign take_drain = i_drain.valid && drain_can;
-  assign o_drain_ready = drain_can;
+  // P0 choice
+  sp_dcache_lp_select #(
+      .SETS(SETS)
+  ) u_select (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_install         (i_install),
+      .i_drain           (i_drain),
+      .i_snoop           (i_snoop),
+      .i_atomic          (i_atomic),
+      .i_snp_hold        (i_snp_hold),
+      .i_snoop_drain_held(snoop_drain_held),
+      .i_drain_held      (drain_held),
+      .i_stage_valid     (stage_valid),
+      .i_stage_install   (stage_install),
+      .i_stage_set       (stage_set),
+      .i_stage_tag       (stage_tag),
+      .i_bubble          (bubble),
+      .i_slot_free       (slot_free),
+      .i_victim_found    (victim_found),
+      .i_atomic_in_pipe  (atomic_in_pipe),
+      .i_bq_install_match(i_bq_install_match),
+      .i_bq_drain_match  (i_bq_drain_match),
+      .i_bq_snoop_match  (i_bq_snoop_match),
+      .i_bq_atomic_match (i_bq_atomic_match),
+      .i_bq_free         (i_bq_free),
+      .o_install_ready   (o_install_ready),
+      .o_snoop_ready     (o_snoop_ready),
+      .o_atomic_ready    (o_atomic_ready),
+      .o_drain_ready     (o_drain_ready),
+      .o_take_install    (take_install),
+      .o_take_snoop      (take_snoop),
+      .o_take_atomic     (take_atomic),
+      .o_take_drain      (take_drain),
+      .o_drain_banks     (drain_banks),
+      .o_urgent          (urgent_nxt)
+  );
 
   // Bank queue allocation
   assign o_bq_alloc_valid = take_drain ? drain_banks : '0;
@@ -394,17 +324,6 @@ module sp_dcache_line_pipe
   assign o_bq_alloc_wc = i_drain.wc_id;
   assign o_bq_alloc_mask = i_drain.mask;
   assign o_bq_alloc_data = i_drain.data;
-
-  // A refused op pushes the queues that hold its set, or that lack room
-  always_comb begin
-    for (int b = 0; b < int'(BANKS); b++) begin
-      urgent_nxt[b] = (i_install.valid && !take_install && i_bq_install_match[b])
-          || (i_snoop.valid && !take_snoop && !snoop_held && i_bq_snoop_match[b])
-          || (i_atomic.valid && !take_atomic && i_bq_atomic_match[b])
-          || (i_drain.valid && !take_drain
-              && (i_bq_drain_match[b] || (drain_banks[b] && !i_bq_free[b])));
-    end
-  end
 
   assign o_bq_urgent = urgent_r;
 
@@ -452,87 +371,80 @@ module sp_dcache_line_pipe
   assign o_line_rd_set   = p1_r.set;
   assign o_line_rd_way   = p1_r.way;
 
-  // P2 tag compare
+  // P2 state read
   assign o_p2_set        = p2_r.set;
 
-  for (genvar w = 0; w < WAYS; w++) begin : g_compare
-    assign p2_hit_ways[w] = i_p2_state[w] != MESI_I && i_tag_rdata[w] == p2_r.tag;
-  end
+  // Kind of op in each stage
+  assign p1_drain        = p1_r.valid && !p1_r.install && !p1_r.snoop && !p1_r.atomic;
+  assign p2_drain        = p2_r.valid && !p2_r.install && !p2_r.snoop && !p2_r.atomic;
+  assign p3_drain        = p3_r.valid && !p3_r.install && !p3_r.snoop && !p3_r.atomic;
+  assign p4_drain        = p4_r.valid && !p4_r.install && !p4_r.snoop && !p4_r.atomic;
+  assign p2_atomic       = p2_r.valid && p2_r.atomic;
+  assign p3_atomic       = p3_r.valid && p3_r.atomic;
+  assign p4_atomic       = p4_r.valid && p4_r.atomic;
 
-  assign p2_hit       = p2_hit_ways != '0;
-  assign p2_hit_way   = way_index(p2_hit_ways);
-  assign p2_hit_state = i_p2_state[p2_hit_way];
+  // P2 lookup, and the fields it hands to P3
+  logic          [TAG_BITS-1:0] p3_victim_tag;
+  logic          [WAY_BITS-1:0] p3_way;
+  logic                         p3_hit;
+  mesi_e                        p3_old_state;
+  mesi_e                        p3_new_state;
+  logic                         p3_line_write;
+  drain_result_e                p3_result;
 
-  assign p1_drain     = p1_r.valid && !p1_r.install && !p1_r.snoop && !p1_r.atomic;
-  assign p2_drain     = p2_r.valid && !p2_r.install && !p2_r.snoop && !p2_r.atomic;
-  assign p3_drain     = p3_r.valid && !p3_r.install && !p3_r.snoop && !p3_r.atomic;
-  assign p4_drain     = p4_r.valid && !p4_r.install && !p4_r.snoop && !p4_r.atomic;
-  assign p2_atomic    = p2_r.valid && p2_r.atomic;
-  assign p3_atomic    = p3_r.valid && p3_r.atomic;
-  assign p4_atomic    = p4_r.valid && p4_r.atomic;
+  sp_dcache_lp_lookup #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_lookup (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (p2_r.valid),
+      .i_install     (p2_r.install),
+      .i_snoop       (p2_r.snoop),
+      .i_atomic      (p2_r.atomic),
+      .i_invalidate  (p2_r.invalidate),
+      .i_set         (p2_r.set),
+      .i_tag         (p2_r.tag),
+      .i_way         (p2_r.way),
+      .i_victim_valid(p2_r.victim_valid),
+      .i_victim_dirty(p2_r.victim_dirty),
+      .i_line_write  (p2_r.line_write),
+      .i_new_state   (p2_r.new_state),
+      .i_atomic_write(atomic_p2_write),
+      .i_p3_snoop    (p3_r.valid && p3_r.snoop),
+      .i_state       (i_p2_state),
+      .i_tag_rdata   (i_tag_rdata),
+      .i_bank_rdata  (i_bank_rdata),
+      .o_hit_ways    (p2_hit_ways),
+      .o_hit         (p2_hit),
+      .o_hit_way     (p2_hit_way),
+      .o_hit_state   (p2_hit_state),
+      .o_victim_tag  (p3_victim_tag),
+      .o_way         (p3_way),
+      .o_op_hit      (p3_hit),
+      .o_old_state   (p3_old_state),
+      .o_new_state   (p3_new_state),
+      .o_line_write  (p3_line_write),
+      .o_result      (p3_result),
+      .o_evict       (o_evict),
+      .o_snoop_data  (snoop_data_p4)
+  );
 
   always_comb begin
-    p3_nxt = p2_r;
-    if (p2_r.install) begin
-      p3_nxt.victim_tag = i_tag_rdata[p2_r.way];
-    end
-    if (p2_r.snoop) begin
-      p3_nxt.way       = p2_hit_way;
-      p3_nxt.hit       = p2_hit;
-      p3_nxt.old_state = p2_hit ? p2_hit_state : MESI_I;
-      if (p2_r.invalidate || !p2_hit) begin
-        p3_nxt.new_state = MESI_I;
-      end else begin
-        p3_nxt.new_state = MESI_S;
-      end
-    end
-    if (p2_atomic) begin
-      p3_nxt.way        = p2_hit_way;
-      p3_nxt.hit        = p2_hit;
-      p3_nxt.line_write = atomic_p2_write;
-      p3_nxt.new_state  = MESI_M;
-    end
-    if (p2_drain) begin
-      p3_nxt.way = p2_hit_way;
-      if (!p2_hit) begin
-        p3_nxt.result = DRAIN_NEED_GETM;
-      end else if (p2_hit_state == MESI_S) begin
-        p3_nxt.result = DRAIN_NEED_UPGRADE;
-      end else begin
-        p3_nxt.result = DRAIN_WRITTEN;
-      end
-    end
+    p3_nxt            = p2_r;
+    p3_nxt.victim_tag = p3_victim_tag;
+    p3_nxt.way        = p3_way;
+    p3_nxt.hit        = p3_hit;
+    p3_nxt.old_state  = p3_old_state;
+    p3_nxt.new_state  = p3_new_state;
+    p3_nxt.line_write = p3_line_write;
+    p3_nxt.result     = p3_result;
   end
 
-  assign o_bq_resolve_valid   = p2_drain;
-  assign o_bq_resolve_wc      = p2_r.wc;
+  assign o_bq_resolve_valid = p2_drain;
+  assign o_bq_resolve_wc = p2_r.wc;
   assign o_bq_resolve_confirm = p3_nxt.result == DRAIN_WRITTEN;
-  assign o_bq_resolve_way     = p2_hit_way;
-
-  // P2 victim capture, presented in P3
-  always_comb begin
-    evict_nxt = '0;
-    if (p2_r.valid && p2_r.victim_valid) begin
-      evict_nxt.valid = 1'b1;
-      evict_nxt.line  = {i_tag_rdata[p2_r.way], p2_r.set};
-      evict_nxt.dirty = p2_r.victim_dirty;
-      for (int b = 0; b < int'(BANKS); b++) begin
-        evict_nxt.data[b*XLEN+:XLEN] = p2_r.victim_dirty ? i_bank_rdata[b][p2_r.way] : '0;
-      end
-    end
-  end
-
-  assign o_evict = evict_r;
-
-  // P2 snoop data, kept until the answer in P4. The miss unit has one snoop
-  // in the pipe at a time.
-  always_ff @(posedge i_clk) begin
-    if (p2_r.valid && p2_r.snoop) begin
-      for (int b = 0; b < int'(BANKS); b++) begin
-        snoop_data_r[b*XLEN+:XLEN] <= i_bank_rdata[b][p2_hit_way];
-      end
-    end
-  end
+  assign o_bq_resolve_way = p2_hit_way;
 
   // P4 snoop answer and marks
   assign snoop_change = p4_r.valid && p4_r.snoop && p4_r.hit && p4_r.new_state != p4_r.old_state;
@@ -541,7 +453,7 @@ module sp_dcache_line_pipe
   assign o_snoop_rsp.valid = p4_r.valid && p4_r.snoop;
   assign o_snoop_rsp.hit = p4_r.hit;
   assign o_snoop_rsp.dirty = p4_r.hit && p4_r.old_state == MESI_M;
-  assign o_snoop_rsp.data = snoop_data_r;
+  assign o_snoop_rsp.data = snoop_data_p4;
 
   always_comb begin
     o_mark = '0;
@@ -625,11 +537,12 @@ module sp_dcache_line_pipe
       .o_pinned      (atomic_pinned)
   );
 
-  // Drain holds
+  // Drain holds, within one hold less than the snoop queue has entries
   sp_dcache_lp_hold #(
       .SETS       (SETS),
       .WAYS       (WAYS),
       .ENTRIES    (DRAIN_HOLDS),
+      .LIMIT      (SNOOP_ENTRIES - 1),
       .HOLD_CYCLES(HOLD_CYCLES)
   ) u_hold (
       .i_clk          (i_clk),
@@ -642,12 +555,14 @@ module sp_dcache_line_pipe
       .i_written_valid(p4_written),
       .i_written_line ({p4_r.tag, p4_r.set}),
       .i_mark         (o_mark),
+      .i_atomic_hold  (i_snp_hold.valid),
       .i_snoop_line   (i_snoop.line),
       .o_snoop_held   (snoop_drain_held),
       .i_drain_line   (i_drain.line),
       .o_drain_held   (drain_held),
       .i_victim_set   (install_set),
-      .o_pinned       (hold_pinned)
+      .o_pinned       (hold_pinned),
+      .o_holds        (o_drain_holds)
   );
 
   // Install data slots
@@ -703,7 +618,6 @@ module sp_dcache_line_pipe
       p4_r                 <= '0;
       slot_busy_r          <= '0;
       urgent_r             <= '0;
-      evict_r              <= '0;
       install_done_valid_r <= 1'b0;
       install_done_id_r    <= '0;
     end else begin
@@ -713,7 +627,6 @@ module sp_dcache_line_pipe
       p4_r                 <= p3_r;
       slot_busy_r          <= slot_busy_nxt;
       urgent_r             <= urgent_nxt;
-      evict_r              <= evict_nxt;
       install_done_valid_r <= p4_r.valid && p4_r.install;
       install_done_id_r    <= p4_r.fb_id;
     end
@@ -751,21 +664,19 @@ module sp_dcache_line_pipe
       |-> (i_p2_state[p2_r.way] != MESI_I && i_tag_rdata[p2_r.way] == p2_r.tag)
           || (p2_r.line_write && i_p2_state[p2_r.way] == MESI_I));
 
-  a_snoop_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_snoop.valid && !o_snoop_ready |=> i_snoop.valid && $stable(
-      i_snoop.line
-  ));
+  // Snoops in P1 to P4 are to different lines
+  logic [3:0] stage_snoop;
 
-  // A held snoop never enters the pipe
-  a_held_snoop_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !snoop_held);
+  assign stage_snoop = {p4_r.snoop, p3_r.snoop, p2_r.snoop, p1_r.snoop} & stage_valid;
 
-  // One snoop in P1 to P4 at a time, as the miss unit sends them
-  a_one_snoop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_snoop |-> !(p1_r.valid && p1_r.snoop) && !(p2_r.valid && p2_r.snoop)
-          && !(p3_r.valid && p3_r.snoop) && !(p4_r.valid && p4_r.snoop));
+  for (genvar s = 0; s < 4; s++) begin : g_snoop_stage
+    for (genvar t = s + 1; t < 4; t++) begin : g_pair
+      a_one_snoop_per_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          stage_snoop[s] && stage_snoop[t] |->
+          stage_set[s] != stage_set[t] || stage_tag[s] != stage_tag[t]);
+    end
+  end
 
   // Snoops only lower a state, and never meet a queued write of their line
   a_snoop_lowers :
@@ -802,25 +713,6 @@ module sp_dcache_line_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       atomic_write |-> !o_line_rd_valid && !o_tag_rd_en);
 
-  // Held ops go first, and a snoop never passes one
-  a_held_atomic_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      atomic_first && !take_install |-> take_atomic);
-
-  a_held_drain_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_first && !take_install |-> take_drain);
-
-  a_snoop_not_past_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !held_first);
-
-  a_install_past_held_same_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_install && held_first |-> held_set == install_set);
-
-  // A line is in one way at most
-  a_hit_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid |-> $onehot0(p2_hit_ways));
 `endif
 
 endmodule

@@ -2,18 +2,22 @@
 //
 // When a fill that the drain asked for installs in E or M, we open an entry
 // for its line. Until the first drain write of that line passes P4, or the
-// entry's counter runs out, a snoop to the line waits outside the line pipe,
-// the held drain goes ahead of snoops at P0 and the line's way is never a
-// victim. With every entry in use an install opens no hold.
+// entry's counter runs out, a snoop to the line parks in the snoop queue, the
+// held drain goes ahead of snoops at P0 and the line's way is never a victim.
+// The node keeps at most LIMIT holds, the atomic hold included, so that a
+// snoop to a line without a hold always finds a snoop-queue entry. With no
+// room left an install opens no hold, and when the atomic hold opens on top of
+// a full set of drain holds, the drain hold in the lowest entry ends early.
 module sp_dcache_lp_hold
   import sp_lsu_pkg::*;
 #(
-    parameter int unsigned SETS        = 256,
-    parameter int unsigned WAYS        = 4,
-    parameter int unsigned ENTRIES     = 2,
-    parameter int unsigned HOLD_CYCLES = 64,
-    localparam int unsigned SET_BITS = $clog2(SETS),
-    localparam int unsigned WAY_BITS = $clog2(WAYS)
+    parameter  int unsigned SETS        = 256,
+    parameter  int unsigned WAYS        = 4,
+    parameter  int unsigned ENTRIES     = 2,
+    parameter  int unsigned LIMIT       = 3,
+    parameter  int unsigned HOLD_CYCLES = 64,
+    localparam int unsigned SET_BITS    = $clog2(SETS),
+    localparam int unsigned WAY_BITS    = $clog2(WAYS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,16 +34,23 @@ module sp_dcache_lp_hold
     input line_addr_t i_written_line,
     input line_mark_t i_mark,
 
+    // Atomic hold, which counts against the limit
+    input logic i_atomic_hold,
+
     // P0 lookups
     input  line_addr_t                i_snoop_line,
     output logic                      o_snoop_held,
     input  line_addr_t                i_drain_line,
     output logic                      o_drain_held,
     input  logic       [SET_BITS-1:0] i_victim_set,
-    output logic       [    WAYS-1:0] o_pinned
+    output logic       [    WAYS-1:0] o_pinned,
+
+    // Held lines for the snoop queue
+    output snp_hold_t [ENTRIES-1:0] o_holds
 );
 
   localparam int unsigned CNT_W = $clog2(HOLD_CYCLES);
+  localparam int unsigned OPEN_W = $clog2(ENTRIES + 2);
 
   typedef struct packed {
     logic                valid;
@@ -54,12 +65,31 @@ module sp_dcache_lp_hold
   logic   [ENTRIES-1:0] pick;
   logic                 pick_valid;
   logic                 open;
+  logic   [ENTRIES-1:0] used;
+  logic   [ENTRIES-1:0] first_used;
+  logic   [ OPEN_W-1:0] open_count;
+  logic                 room;
+  logic                 over;
 
   always_comb begin
+    open_count = OPEN_W'(i_atomic_hold);
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      free[e] = !entry_r[e].valid;
+      free[e]    = !entry_r[e].valid;
+      used[e]    = entry_r[e].valid;
+      open_count = open_count + OPEN_W'(entry_r[e].valid);
     end
   end
+
+  assign room = int'(open_count) < int'(LIMIT);
+  assign over = int'(open_count) > int'(LIMIT);
+
+  sp_prio_pick #(
+      .N(ENTRIES)
+  ) u_first (
+      .i_req  (used),
+      .o_grant(first_used),
+      .o_valid()
+  );
 
   sp_prio_pick #(
       .N(ENTRIES)
@@ -69,7 +99,7 @@ module sp_dcache_lp_hold
       .o_valid(pick_valid)
   );
 
-  assign open = i_install_valid && i_install_hold && pick_valid &&
+  assign open = i_install_valid && i_install_hold && pick_valid && room &&
       (i_install_state == MESI_E || i_install_state == MESI_M);
 
   always_comb begin
@@ -80,6 +110,9 @@ module sp_dcache_lp_hold
         if (entry_r[e].count == CNT_W'(HOLD_CYCLES - 1)
             || (i_written_valid && i_written_line == entry_r[e].line)
             || (i_mark.valid && i_mark.line == entry_r[e].line)) begin
+          entry_nxt[e].valid = 1'b0;
+        end
+        if (over && first_used[e]) begin
           entry_nxt[e].valid = 1'b0;
         end
       end
@@ -97,6 +130,13 @@ module sp_dcache_lp_hold
       entry_r <= '0;
     end else begin
       entry_r <= entry_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      o_holds[e].valid = entry_r[e].valid;
+      o_holds[e].line  = entry_r[e].line;
     end
   end
 
@@ -121,6 +161,9 @@ module sp_dcache_lp_hold
   end
 
 `ifndef SYNTHESIS
+  if (LIMIT < 1 || ENTRIES > LIMIT) begin : g_bad_limit
+    $error("sp_dcache_lp_hold: ENTRIES %0d and LIMIT %0d do not fit", ENTRIES, LIMIT);
+  end
   if (HOLD_CYCLES < 16 || HOLD_CYCLES > 256) begin : g_bad_hold_cycles
     $error("sp_dcache_lp_hold: HOLD_CYCLES %0d is outside 16 to 256", HOLD_CYCLES);
   end
@@ -147,6 +190,13 @@ module sp_dcache_lp_hold
       install_held = install_held || (entry_r[e].valid && entry_r[e].line == i_install_line);
     end
   end
+
+  // The limit is passed only in the cycle the atomic hold opens on top of
+  // a full set
+  a_hold_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) over |-> $rose(
+      i_atomic_hold
+  ) && int'(open_count) == int'(LIMIT) + 1);
 
   a_open_new_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open |-> !install_held);

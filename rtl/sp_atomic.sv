@@ -4,8 +4,8 @@
 // run it through the line pipe, fetching ownership and resending when the line
 // is not in E or M. After the op performs we ask the load queue to re-execute
 // marked younger loads, write the result back through load pipe 0 and free the
-// entry. The unit also keeps the reservation of the last LR and the snoop hold
-// of its line, and raises o_amo_busy once an SC or AMO can no longer be flushed.
+// entry. The reservation and the snoop hold are kept in sp_atomic_resv, and
+// o_amo_busy is raised once an SC or AMO can no longer be flushed.
 module sp_atomic
   import sp_lsu_pkg::*;
 #(
@@ -21,6 +21,7 @@ module sp_atomic
     input  atomic_head_t i_head,
     /* verilator lint_on UNUSEDSIGNAL */
     output atomic_done_t o_done,
+    output atomic_done_t o_read,
     input  logic         i_resv_flush,
     input  age_t         i_retire_age,
 
@@ -55,10 +56,7 @@ module sp_atomic
     output logic o_amo_busy
 );
 
-  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_CYCLES);
   localparam int unsigned HALF_W = XLEN / 2;
-
-  typedef logic [HOLD_CNT_W-1:0] hold_cnt_t;
 
   typedef enum logic [2:0] {
     OP_IDLE   = 3'd0,
@@ -108,20 +106,6 @@ module sp_atomic
   logic       busy_nxt;
   logic       passed_r;
 
-  logic       resv_valid_r;
-  logic       resv_valid_nxt;
-  line_addr_t resv_line_r;
-  line_addr_t resv_line_nxt;
-
-  logic       hold_valid_r;
-  logic       hold_valid_nxt;
-  logic       hold_window_r;
-  logic       hold_window_nxt;
-  line_addr_t hold_line_r;
-  line_addr_t hold_line_nxt;
-  hold_cnt_t  hold_cnt_r;
-  hold_cnt_t  hold_cnt_nxt;
-
   //--------------------------------------------------------------------
   // Events
   //--------------------------------------------------------------------
@@ -134,8 +118,6 @@ module sp_atomic
   logic       op_live;
   logic       cancel;
   logic       resv_match;
-  logic       mark_resv;
-  logic       mark_hold;
   logic       rsp_take;
   logic       rsp_killed;
   logic       performed;
@@ -158,11 +140,6 @@ module sp_atomic
   assign op_live = state_r != OP_IDLE;
   assign flush_hit = i_flush_valid && !age_older(op_r.age, i_flush_age);
   assign cancel = op_live && flush_hit;
-
-  // Reservation and marks
-  assign mark_resv = i_mark.valid && resv_valid_r && i_mark.line == resv_line_r;
-  assign mark_hold = i_mark.valid && hold_valid_r && i_mark.line == hold_line_r;
-  assign resv_match = resv_valid_r && resv_line_r == op_line && !mark_resv;
 
   // Line pipe answer
   assign rsp_take = state_r == OP_FLIGHT && i_dc_rsp.valid;
@@ -325,84 +302,47 @@ module sp_atomic
   logic commit_sc;
   logic commit_amo;
   logic cancel_resv;
-  logic cancel_fetch;
+  logic op_removed;
 
   assign commit_lr = performed && op_r.kind == KIND_LR;
   assign commit_amo = performed && op_r.kind == KIND_AMO;
   assign commit_sc = (performed && op_r.kind == KIND_SC) ||
       (state_r == OP_START && !flush_hit && !op_r.fault && op_r.kind == KIND_SC && !resv_match);
 
+  assign op_removed = cancel || rsp_killed;
+
+  // The read of an LR or AMO ends at its commit point, or at the writeback of
+  // its fault, and the barrier counters stop counting it as a load
+  assign o_read.valid = commit_lr || commit_amo ||
+      (o_wb.valid && i_wb_ack && op_r.fault && op_r.kind != KIND_SC && !flush_hit);
+  assign o_read.sq_idx = op_r.sq_idx;
+
   // A cancelled LR or SC clears the reservation, unless it faulted and never
   // reached the cache. The store queue also tells us of a flush that removes
   // the LR or SC at the retire pointer before we take it, for example while
   // the entry ahead of it is still being freed, so that the outcome does not
   // depend on how far the op got. A younger one that a flush takes with it
-  // leaves the reservation. The short hold of a fetched line ends with its op.
-  assign cancel_resv = ((cancel || rsp_killed) && !op_r.fault &&
+  // leaves the reservation.
+  assign cancel_resv = (op_removed && !op_r.fault &&
       (op_r.kind == KIND_LR || op_r.kind == KIND_SC)) || i_resv_flush;
-  assign cancel_fetch = (cancel || rsp_killed) && hold_valid_r && !hold_window_r;
 
-  always_comb begin
-    resv_valid_nxt  = resv_valid_r;
-    resv_line_nxt   = resv_line_r;
-    hold_valid_nxt  = hold_valid_r;
-    hold_window_nxt = hold_window_r;
-    hold_line_nxt   = hold_line_r;
-    hold_cnt_nxt    = hold_cnt_r;
-
-    // Window time
-    if (hold_valid_r) begin
-      hold_cnt_nxt = hold_cnt_r + 1'b1;
-      if (hold_cnt_r == HOLD_CNT_W'(HOLD_CYCLES - 1)) begin
-        hold_valid_nxt = 1'b0;
-      end
-    end
-
-    // A snoop or an eviction took the line
-    if (mark_resv) begin
-      resv_valid_nxt = 1'b0;
-      if (hold_window_r) begin
-        hold_valid_nxt = 1'b0;
-      end
-    end
-    if (mark_hold) begin
-      hold_valid_nxt = 1'b0;
-    end
-
-    // Short hold from the cycle after the install, so no snoop gets in first
-    if (fill_installed && !cancel) begin
-      hold_valid_nxt  = 1'b1;
-      hold_window_nxt = 1'b0;
-      hold_line_nxt   = op_line;
-      hold_cnt_nxt    = '0;
-    end
-
-    // Commit point
-    if (commit_lr) begin
-      resv_valid_nxt  = 1'b1;
-      resv_line_nxt   = op_line;
-      hold_valid_nxt  = 1'b1;
-      hold_window_nxt = 1'b1;
-      hold_line_nxt   = op_line;
-      hold_cnt_nxt    = '0;
-    end
-    if (commit_sc) begin
-      resv_valid_nxt = 1'b0;
-      hold_valid_nxt = 1'b0;
-    end
-    if (commit_amo && !hold_window_r) begin
-      hold_valid_nxt = 1'b0;
-    end
-
-    // Cancel
-    if (cancel_resv) begin
-      resv_valid_nxt = 1'b0;
-      hold_valid_nxt = 1'b0;
-    end
-    if (cancel_fetch) begin
-      hold_valid_nxt = 1'b0;
-    end
-  end
+  sp_atomic_resv #(
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_resv (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_op_line       (op_line),
+      .i_fill_installed(fill_installed),
+      .i_cancel        (cancel),
+      .i_op_removed    (op_removed),
+      .i_commit_lr     (commit_lr),
+      .i_commit_sc     (commit_sc),
+      .i_commit_amo    (commit_amo),
+      .i_cancel_resv   (cancel_resv),
+      .i_mark          (i_mark),
+      .o_resv_match    (resv_match),
+      .o_snp_hold      (o_snp_hold)
+  );
 
   //--------------------------------------------------------------------
   // Busy: from the cycle after an SC or AMO commit point until the cycle
@@ -425,35 +365,25 @@ module sp_atomic
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= OP_IDLE;
-      kill_r        <= 1'b0;
-      finished_r    <= 1'b0;
-      busy_r        <= 1'b0;
-      passed_r      <= 1'b0;
-      resv_valid_r  <= 1'b0;
-      hold_valid_r  <= 1'b0;
-      hold_window_r <= 1'b0;
-      hold_cnt_r    <= '0;
+      state_r    <= OP_IDLE;
+      kill_r     <= 1'b0;
+      finished_r <= 1'b0;
+      busy_r     <= 1'b0;
+      passed_r   <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      kill_r        <= kill_nxt;
-      finished_r    <= finished_nxt;
-      busy_r        <= busy_nxt;
-      passed_r      <= state_r == OP_DONE && !passed_r && i_retire_age != op_r.age && !flush_hit;
-      resv_valid_r  <= resv_valid_nxt;
-      hold_valid_r  <= hold_valid_nxt;
-      hold_window_r <= hold_window_nxt;
-      hold_cnt_r    <= hold_cnt_nxt;
+      state_r    <= state_nxt;
+      kill_r     <= kill_nxt;
+      finished_r <= finished_nxt;
+      busy_r     <= busy_nxt;
+      passed_r   <= state_r == OP_DONE && !passed_r && i_retire_age != op_r.age && !flush_hit;
     end
   end
 
   // Payload, qualified by the control state above
   always_ff @(posedge i_clk) begin
-    op_r        <= op_nxt;
-    fb_r        <= fb_nxt;
-    result_r    <= result_nxt;
-    resv_line_r <= resv_line_nxt;
-    hold_line_r <= hold_line_nxt;
+    op_r     <= op_nxt;
+    fb_r     <= fb_nxt;
+    result_r <= result_nxt;
   end
 
   //--------------------------------------------------------------------
@@ -479,9 +409,6 @@ module sp_atomic
   assign o_own_req.upgrade  = i_dc_rsp.result == ATOMIC_NEED_UPGRADE;
   assign o_own_req.way      = i_dc_rsp.way;
 
-  assign o_snp_hold.valid   = hold_valid_r;
-  assign o_snp_hold.line    = hold_line_r;
-
   assign o_reexec.valid     = state_r == OP_REEXEC;
   assign o_reexec.pos       = op_r.lq_pos;
 
@@ -499,10 +426,6 @@ module sp_atomic
   assign o_amo_busy         = busy_r;
 
 `ifndef SYNTHESIS
-  if (HOLD_CYCLES < 16 || HOLD_CYCLES > 256) begin : g_bad_hold_cycles
-    $error("sp_atomic: HOLD_CYCLES %0d is outside 16 to 256", HOLD_CYCLES);
-  end
-
   logic reexec_taken_r;
   logic wb_taken_r;
 
@@ -592,15 +515,6 @@ module sp_atomic
   a_busy_not_cancelled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_amo_busy |-> !cancel);
 
-  // Hold
-  a_hold_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_snp_hold.valid |-> 32'(hold_cnt_r) < HOLD_CYCLES);
-
-  a_hold_window_resv :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_valid_r && hold_window_r |-> resv_valid_r && resv_line_r == hold_line_r);
-
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_dc_req.valid && !o_reexec.valid &&
       !o_wb.valid && !o_done.valid && !o_snp_hold.valid && !o_own_req.valid);
@@ -609,10 +523,6 @@ module sp_atomic
   c_flush_at_sc_commit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_take && op_r.kind == KIND_SC && i_dc_rsp.result == ATOMIC_DONE && flush_hit);
-
-  c_hold_window_ends :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_valid_r && hold_window_r && hold_cnt_r == HOLD_CNT_W'(HOLD_CYCLES - 1));
 `endif
 
 endmodule

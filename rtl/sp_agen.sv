@@ -5,20 +5,20 @@
 module sp_agen
   import sp_lsu_pkg::*;
 (
-    input  xdata_t              i_base,
-    input  logic       [  11:0] i_offset,
-    input  mem_size_e           i_size,
-    output xdata_t              o_addr,
-    output logic   [XLEN-4:0]   o_next_word,
-    output logic                o_split,
-    output byte_mask_t          o_mask0,
-    output byte_mask_t          o_mask1
+    input  xdata_t                i_base,
+    input  logic       [    11:0] i_offset,
+    input  mem_size_e             i_size,
+    output xdata_t                o_addr,
+    output logic       [XLEN-4:0] o_next_word,
+    output logic                  o_split,
+    output byte_mask_t            o_mask0,
+    output byte_mask_t            o_mask1
 );
 
-  xdata_t     offset_ext;
-  logic [3:0] low_sum;
-  logic [1:0] word_step;
-  logic [15:0] mask;
+  xdata_t        offset_ext;
+  logic   [ 3:0] low_sum;
+  logic   [ 1:0] word_step;
+  logic   [15:0] mask;
 
   assign offset_ext = {{(XLEN - 12) {i_offset[11]}}, i_offset};
 
@@ -45,8 +45,7 @@ module sp_agen
 `ifndef SYNTHESIS
   // Operands are unknown before the first reset edge in a four-state run
   always_comb begin
-    a_low_bits :
-    assert final ($isunknown({i_base, i_offset}) || o_addr[2:0] == low_sum[2:0]);
+    a_low_bits : assert final ($isunknown({i_base, i_offset}) || o_addr[2:0] == low_sum[2:0]);
     a_next_word :
     assert final ($isunknown({i_base, i_offset}) || o_next_word == o_addr[XLEN-1:3] + 1'b1);
   end

@@ -3,7 +3,8 @@
 // cycle. A miss allocates one of four walk slots, merged by VPN and ASID, and
 // the walker response is registered, then installs the translation and frees
 // the slot in the next cycle. An invalidation marks every walk already sent as
-// stale, so its answer is dropped and its waiters walk again.
+// stale, so its answer is dropped and its waiters walk again. Each port is told
+// how many free slots it must leave to store halves that wait for one.
 module sp_dtlb
   import sp_lsu_pkg::*;
 #(
@@ -18,6 +19,9 @@ module sp_dtlb
     input  tlb_req_t [    PORTS-1:0] i_req,
     output tlb_rsp_t [    PORTS-1:0] o_rsp,
     output logic     [PTW_SLOTS-1:0] o_miss_busy,
+
+    // Free walk slots that a new walk of each port must leave
+    input logic [PORTS-1:0][PTW_ID_W:0] i_walk_keep,
 
     // Invalidation
     input  logic                    i_tlbi_valid,
@@ -191,17 +195,29 @@ module sp_dtlb
   logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_r;
 
   logic [PORTS-1:0] port_new;
+  logic [PORTS-1:0][PTW_ID_W:0] port_room;
   logic [PTW_SLOTS-1:0] slot_new;
   vpn_t [PTW_SLOTS-1:0] slot_new_vpn;
 
+  function automatic logic [PTW_ID_W:0] count_free(logic [PTW_SLOTS-1:0] free);
+    logic [PTW_ID_W:0] count;
+    count = '0;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      count = count + (PTW_ID_W + 1)'(free[s]);
+    end
+    return count;
+  endfunction
+
   // Merge into a live walk of the same page, then into a walk another port
-  // opens this cycle, else take the lowest slot still free
+  // opens this cycle, else take the lowest slot still free if more are free
+  // than the port must leave
   always_comb begin
     logic [PTW_SLOTS-1:0] free;
     free = ~busy_r;
     port_full = '0;
     port_slot = '0;
     port_new = '0;
+    port_room = '0;
     slot_new = '0;
     slot_new_vpn = '0;
     for (int unsigned k = 0; k < PORTS; k++) begin
@@ -220,8 +236,9 @@ module sp_dtlb
           port_slot[k] = port_slot[j];
         end
       end
+      port_room[k] = count_free(free);
       if (port_miss[k] && !merged) begin
-        if (free == '0) begin
+        if (port_room[k] <= i_walk_keep[k]) begin
           port_full[k] = 1'b1;
         end else begin
           for (int s = PTW_SLOTS - 1; s >= 0; s--) begin
@@ -263,7 +280,7 @@ module sp_dtlb
   end
 
   assign o_ptw_req_valid = (|unsent) && i_rst_n;
-  assign o_ptw_req_vpn   = slot_vpn_r[o_ptw_req_id];
+  assign o_ptw_req_vpn   = o_ptw_req_valid ? slot_vpn_r[o_ptw_req_id] : '0;
 
   always_comb begin
     send_now = '0;
@@ -471,6 +488,11 @@ module sp_dtlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(same_page));
   a_install_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(target));
+  for (genvar k = 0; k < PORTS; k++) begin : g_keep_check
+    a_walk_keep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_new[k] |-> port_room[k] > i_walk_keep[k]);
+  end
   a_victim_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(victim_r) < TLB_ENTRIES);
 `endif

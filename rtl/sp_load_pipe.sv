@@ -146,42 +146,52 @@ module sp_load_pipe
   // Stage 0
   //--------------------------------------------------------------------
 
-  logic              ready_r;
-  logic              ready_nxt;
-  logic              half1_valid_r;
-  logic              half1_valid_nxt;
-  op_t               half1_r;
+  logic                  ready_r;
+  logic                  ready_nxt;
+  logic                  half1_valid_r;
+  logic                  half1_valid_nxt;
+  op_t                   half1_r;
 
-  logic              s0_half1;
-  logic              s0_replay;
-  logic              s0_core;
-  logic              s0_valid;
-  logic              s0_kill;
-  op_t               s0_op;
-  op_t               half1_nxt;
-  logic   [XLEN-4:0] s0_next_word;
-  byte_mask_t        s0_mask1;
-  xdata_t            replay_base;
-  xdata_t            core_addr;
-  logic   [XLEN-4:0] core_next_word;
-  logic              core_split;
-  byte_mask_t        core_mask0;
-  byte_mask_t        core_mask1;
-  xdata_t            replay_addr;
-  logic   [XLEN-4:0] replay_next_word;
-  logic              replay_split;
-  byte_mask_t        replay_mask0;
-  byte_mask_t        replay_mask1;
+  logic                  s0_half1;
+  logic                  s0_replay;
+  logic                  s0_core;
+  logic                  s0_valid;
+  logic                  s0_kill;
+  op_t                   s0_op;
+  op_t                   half1_nxt;
+  logic       [XLEN-4:0] s0_next_word;
+  byte_mask_t            s0_mask1;
+  xdata_t                replay_base;
+  xdata_t                core_addr;
+  logic       [XLEN-4:0] core_next_word;
+  logic                  core_split;
+  byte_mask_t            core_mask0;
+  byte_mask_t            core_mask1;
+  xdata_t                replay_addr;
+  logic       [XLEN-4:0] replay_next_word;
+  logic                  replay_split;
+  byte_mask_t            replay_mask0;
+  byte_mask_t            replay_mask1;
 
   // An atomic writeback waits for a free writeback register. While it is
   // offered, no replay starts and issue ready goes low, so the stages in
   // flight drain. We test the request, not its acknowledge, because the
   // acknowledge depends on stage 4's late outcome.
-  atomic_wb_t        atomic_wb;
-  logic              atomic_wait;
+  atomic_wb_t            atomic_wb;
+  logic                  atomic_wait;
 
-  assign atomic_wb = (PIPE_ID == 0) ? i_atomic_wb : '0;
+  assign atomic_wb   = (PIPE_ID == 0) ? i_atomic_wb : '0;
   assign atomic_wait = atomic_wb.valid;
+
+  // The atomics unit still offers a result in the cycle of a flush that
+  // removes its op (an LR that has performed), so the writeback register
+  // drops it here, as it does the stages' own writebacks.
+  atomic_wb_t atomic_wb_live;
+
+  always_comb begin
+    atomic_wb_live       = atomic_wb;
+    atomic_wb_live.valid = atomic_wb.valid && !flushed(i_flush_valid, i_flush_age, atomic_wb.age);
+  end
 
   // Source select: second half, then replay, then the core
   assign s0_half1 = half1_valid_r;
@@ -570,7 +580,7 @@ module sp_load_pipe
       .i_s4_tval      (s4_tval),
       .i_s4_line      (s4_line_r),
       .i_s4_split     (s4_r.split),
-      .i_atomic_wb    (atomic_wb),
+      .i_atomic_wb    (atomic_wb_live),
       .o_atomic_wb_ack(o_atomic_wb_ack),
       .o_lq_wb        (o_lq_wb),
       .o_wb_valid     (o_wb_valid),

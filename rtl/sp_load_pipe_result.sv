@@ -11,16 +11,16 @@ module sp_load_pipe_result
     input logic i_rst_n,
 
     // Half in stage 4, not flushed
-    input logic                  i_valid,
-    input logic                  i_split,
-    input logic                  i_half,
-    input logic   [LQ_IDX_W-1:0] i_lq_idx,
-    input byte_mask_t            i_mask,
-    input wait_e                 i_hold,
-    input va_t                   i_va,
-    input line_addr_t            i_line,
-    input logic                  i_marked,
-    input line_mark_t            i_mark,
+    input logic                      i_valid,
+    input logic                      i_split,
+    input logic                      i_half,
+    input logic       [LQ_IDX_W-1:0] i_lq_idx,
+    input byte_mask_t                i_mask,
+    input wait_e                     i_hold,
+    input va_t                       i_va,
+    input line_addr_t                i_line,
+    input logic                      i_marked,
+    input line_mark_t                i_mark,
 
     // Translation and bank grant from stage 1
     input logic    i_ok,
@@ -44,15 +44,15 @@ module sp_load_pipe_result
     output va_t         o_half_tval,
 
     // The whole load
-    output xdata_t                      o_word0,
-    output ld_outcome_e                 o_outcome,
-    output wait_e                       o_reason,
-    output logic         [SQ_IDX_W-1:0] o_wait_id,
-    output cause_e                      o_cause,
-    output va_t                         o_tval,
-    output logic                        o_src_cache,
-    output sq_pos_t                     o_src_oldest,
-    output logic                        o_marked
+    output xdata_t                     o_word0,
+    output ld_outcome_e                o_outcome,
+    output wait_e                      o_reason,
+    output logic        [SQ_IDX_W-1:0] o_wait_id,
+    output cause_e                     o_cause,
+    output va_t                        o_tval,
+    output logic                       o_src_cache,
+    output sq_pos_t                    o_src_oldest,
+    output logic                       o_marked
 );
 
   typedef struct packed {
@@ -69,15 +69,15 @@ module sp_load_pipe_result
     logic                marked;
   } result_t;
 
-  byte_mask_t fwd_mask;
-  logic       needs_cache;
-  result_t    half;
-  logic       h0_valid_r;
-  logic       h0_valid_nxt;
-  logic [LQ_IDX_W-1:0] h0_lq_idx_r;
-  line_addr_t h0_line_r;
-  result_t    h0_r;
-  logic       h0_mark;
+  byte_mask_t                fwd_mask;
+  logic                      needs_cache;
+  result_t                   half;
+  logic                      h0_valid_r;
+  logic                      h0_valid_nxt;
+  logic       [LQ_IDX_W-1:0] h0_lq_idx_r;
+  line_addr_t                h0_line_r;
+  result_t                   h0_r;
+  logic                      h0_mark;
 
   assign fwd_mask = i_fwd_hit ? i_fwd_rsp.fwd_mask : '0;
   assign needs_cache = |(i_mask & ~fwd_mask);

@@ -131,48 +131,75 @@ module sp_load_pipe_wb
     end
   end
 
+  logic   [LQ_IDX_W-1:0] wb_lq_idx_r;
+  age_t                  wb_age_r;
+  rd_t                   wb_rd_r;
+  xdata_t                wb_data_r;
+  logic                  wb_fault_r;
+  cause_e                wb_cause_r;
+  va_t                   wb_tval_r;
+
   always_ff @(posedge i_clk) begin
     if (i_s4_wb) begin
-      o_wb_lq_idx <= i_s4_lq_idx;
-      o_wb_age    <= i_s4_info.age;
-      o_wb_rd     <= i_s4_info.rd;
-      o_wb_data   <= i_s4_data;
-      o_wb_fault  <= i_s4_fault;
-      o_wb_cause  <= i_s4_cause;
-      o_wb_tval   <= i_s4_tval;
+      wb_lq_idx_r <= i_s4_lq_idx;
+      wb_age_r    <= i_s4_info.age;
+      wb_rd_r     <= i_s4_info.rd;
+      wb_data_r   <= i_s4_data;
+      wb_fault_r  <= i_s4_fault;
+      wb_cause_r  <= i_s4_cause;
+      wb_tval_r   <= i_s4_tval;
     end else if (o_atomic_wb_ack) begin
-      o_wb_lq_idx <= '0;
-      o_wb_age    <= i_atomic_wb.age;
-      o_wb_rd     <= i_atomic_wb.rd;
-      o_wb_data   <= i_atomic_wb.data;
-      o_wb_fault  <= i_atomic_wb.fault;
-      o_wb_cause  <= i_atomic_wb.cause;
-      o_wb_tval   <= i_atomic_wb.tval;
+      wb_lq_idx_r <= '0;
+      wb_age_r    <= i_atomic_wb.age;
+      wb_rd_r     <= i_atomic_wb.rd;
+      wb_data_r   <= i_atomic_wb.data;
+      wb_fault_r  <= i_atomic_wb.fault;
+      wb_cause_r  <= i_atomic_wb.cause;
+      wb_tval_r   <= i_atomic_wb.tval;
     end else if (o_s3_wb) begin
-      o_wb_lq_idx <= i_s3_lq_idx;
-      o_wb_age    <= i_s3_info.age;
-      o_wb_rd     <= i_s3_info.rd;
-      o_wb_data   <= s3_data;
+      wb_lq_idx_r <= i_s3_lq_idx;
+      wb_age_r    <= i_s3_info.age;
+      wb_rd_r     <= i_s3_info.rd;
+      wb_data_r   <= s3_data;
       if (i_s3_split && s3_h0_fault) begin
-        o_wb_fault <= 1'b1;
-        o_wb_cause <= i_h0_cause;
-        o_wb_tval  <= i_h0_tval;
+        wb_fault_r <= 1'b1;
+        wb_cause_r <= i_h0_cause;
+        wb_tval_r  <= i_h0_tval;
       end else begin
-        o_wb_fault <= i_s3_fault;
-        o_wb_cause <= i_s3_cause;
-        o_wb_tval  <= i_s3_tval;
+        wb_fault_r <= i_s3_fault;
+        wb_cause_r <= i_s3_cause;
+        wb_tval_r  <= i_s3_tval;
       end
     end
   end
 
-  assign o_wb_valid = wb_valid_r;
+  // Ports
+  //
+  // We gate the payload with valid instead of resetting it, because an AND
+  // on a port is cheaper than a reset term on the D path of these
+  // load-enabled registers, and the ports have most of the cycle to spare.
+  // Cause and tval read zero without a fault, and data reads zero with one.
+  logic wb_clean;
+  logic wb_faulted;
 
-  assign o_lq_wb.valid = wb_valid_r && !wb_atomic_r;
-  assign o_lq_wb.fault = o_wb_fault;
-  assign o_lq_wb.lq_idx = o_wb_lq_idx;
-  assign o_lq_wb.age = o_wb_age;
-  assign o_lq_wb.line = wb_line_r;
-  assign o_lq_wb.split = wb_split_r;
+  assign wb_clean        = wb_valid_r && !wb_fault_r;
+  assign wb_faulted      = wb_valid_r && wb_fault_r;
+
+  assign o_wb_valid      = wb_valid_r;
+  assign o_wb_lq_idx     = wb_valid_r ? wb_lq_idx_r : '0;
+  assign o_wb_age        = wb_valid_r ? wb_age_r : '0;
+  assign o_wb_rd         = wb_valid_r ? wb_rd_r : '0;
+  assign o_wb_fault      = wb_faulted;
+  assign o_wb_data       = wb_clean ? wb_data_r : '0;
+  assign o_wb_cause      = wb_faulted ? wb_cause_r : cause_e'(0);
+  assign o_wb_tval       = wb_faulted ? wb_tval_r : '0;
+
+  assign o_lq_wb.valid   = wb_valid_r && !wb_atomic_r;
+  assign o_lq_wb.fault   = wb_fault_r;
+  assign o_lq_wb.lq_idx  = wb_lq_idx_r;
+  assign o_lq_wb.age     = wb_age_r;
+  assign o_lq_wb.line    = wb_line_r;
+  assign o_lq_wb.split   = wb_split_r;
   assign o_lq_wb.acquire = wb_acquire_r;
 
 `ifndef SYNTHESIS

@@ -312,7 +312,7 @@ module sp_load_queue_viol
   end
 
   assign o_viol_valid = viol_valid_r;
-  assign o_viol_age   = viol_age_r;
+  assign o_viol_age   = viol_valid_r ? viol_age_r : '0;
   assign o_mdp_train  = train_r;
 
   //--------------------------------------------------------------------

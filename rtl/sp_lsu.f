@@ -7,6 +7,7 @@ common/sp_fifo.sv
 common/sp_ram_1rw.sv
 sp_agen.sv
 sp_atomic_alu.sv
+sp_atomic_resv.sv
 sp_atomic.sv
 sp_dcache.sv
 sp_dcache_bank_queue.sv
@@ -14,6 +15,8 @@ sp_dcache_lp_victim.sv
 sp_dcache_lp_drain_done.sv
 sp_dcache_lp_atomic.sv
 sp_dcache_lp_hold.sv
+sp_dcache_lp_select.sv
+sp_dcache_lp_lookup.sv
 sp_dcache_line_pipe.sv
 sp_dcache_state.sv
 sp_dispatch.sv
@@ -31,8 +34,12 @@ sp_load_queue_wait.sv
 sp_mdp.sv
 sp_miss_unit.sv
 sp_miss_unit_alloc.sv
+sp_miss_unit_install.sv
+sp_miss_unit_snoop_queue.sv
 sp_miss_unit_snoop.sv
 sp_miss_unit_wb.sv
+sp_miss_unit_req.sv
+sp_miss_unit_ack.sv
 sp_ordering.sv
 sp_sta_pipe.sv
 sp_store_drain.sv

@@ -3,16 +3,17 @@
 module sp_lsu
   import sp_lsu_pkg::*;
 #(
-    parameter int unsigned LD_PIPES     = 2,
-    parameter int unsigned LQ_ENTRIES   = 72,
-    parameter int unsigned SQ_ENTRIES   = 56,
-    parameter int unsigned FILL_BUFFERS = 16,
-    parameter int unsigned L1_KIB       = 64,
-    parameter int unsigned L1_WAYS      = 4,
-    parameter int unsigned WC_ENTRIES   = 8,
-    parameter int unsigned WB_ENTRIES   = 4,
-    parameter int unsigned BAR_ENTRIES  = 4,
-    parameter int unsigned HOLD_CYCLES  = 64
+    parameter int unsigned LD_PIPES      = 2,
+    parameter int unsigned LQ_ENTRIES    = 72,
+    parameter int unsigned SQ_ENTRIES    = 56,
+    parameter int unsigned FILL_BUFFERS  = 16,
+    parameter int unsigned L1_KIB        = 64,
+    parameter int unsigned L1_WAYS       = 4,
+    parameter int unsigned WC_ENTRIES    = 8,
+    parameter int unsigned WB_ENTRIES    = 4,
+    parameter int unsigned BAR_ENTRIES   = 4,
+    parameter int unsigned HOLD_CYCLES   = 64,
+    parameter int unsigned SNOOP_ENTRIES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -137,6 +138,9 @@ module sp_lsu
 
   localparam int unsigned TLB_PORTS = LD_PIPES + 1;
 
+  // Drain holds: two, or one while the snoop queue leaves room for one hold
+  localparam int unsigned DRAIN_HOLDS = (SNOOP_ENTRIES > 2) ? 2 : 1;
+
   // Reset status: high in reset and in the cycle after it
   logic rst_seen_r;
 
@@ -180,6 +184,8 @@ module sp_lsu
   // Translation
   tlb_req_t     [ TLB_PORTS-1:0]               tlb_req;
   tlb_rsp_t     [ TLB_PORTS-1:0]               tlb_rsp;
+  logic         [ TLB_PORTS-1:0][  PTW_ID_W:0] walk_keep;
+  logic         [    PTW_ID_W:0]               walk_keep_load;
   logic         [ PTW_SLOTS-1:0]               tlb_miss_busy;
 
   // Data cache load ports
@@ -225,6 +231,8 @@ module sp_lsu
   logic         [    SQ_IDX_W:0]               st_undrained;
   logic         [    SQ_IDX_W:0]               st_commit_cnt;
   logic         [    SQ_IDX_W:0]               st_drain_cnt;
+  logic         [    SQ_IDX_W:0]               st_reads_open;
+  logic                                        st_read_done;
 
   // Store drain
   drain_store_t [           1:0]               drain_store;
@@ -259,6 +267,7 @@ module sp_lsu
   // Exclusives and atomics
   atomic_head_t                                atomic_head;
   atomic_done_t                                atomic_done;
+  atomic_done_t                                atomic_read;
   logic                                        resv_flush;
   atomic_req_t                                 dc_atomic_req;
   logic                                        dc_atomic_ready;
@@ -313,6 +322,7 @@ module sp_lsu
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_bar_alloc     (bar_alloc),
+      .i_sq_alloc      (sq_alloc),
       .i_lq_tail       (o_lq_tail),
       .i_sq_tail       (o_sq_tail),
       .i_flush_valid   (i_flush_valid),
@@ -323,6 +333,8 @@ module sp_lsu
       .i_st_undrained  (st_undrained),
       .i_st_commit_cnt (st_commit_cnt),
       .i_st_drain_cnt  (st_drain_cnt),
+      .i_rd_open       (st_reads_open),
+      .i_rd_done       (st_read_done),
       .o_reexec        (bar_reexec),
       .i_reexec_ready  (bar_reexec_ready),
       .o_cmpl          (bar_cmpl),
@@ -423,8 +435,11 @@ module sp_lsu
       .o_undrained      (st_undrained),
       .o_commit_cnt     (st_commit_cnt),
       .o_drain_cnt      (st_drain_cnt),
+      .o_reads_open     (st_reads_open),
+      .o_read_done      (st_read_done),
       .o_atomic_head    (atomic_head),
       .i_atomic_done    (atomic_done),
+      .i_atomic_read    (atomic_read),
       .o_resv_flush     (resv_flush),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_store_ready),
@@ -495,29 +510,36 @@ module sp_lsu
   assign ld_atomic_wb[0] = atomic_wb;
 
   sp_sta_pipe u_sta_pipe (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_issue_valid  (i_sta_valid),
-      .o_issue_ready  (o_sta_ready),
-      .i_issue_sq_idx (i_sta_sq_idx),
-      .i_issue_base   (i_sta_base),
-      .i_issue_offset (i_sta_offset),
-      .o_sq_rd_idx    (sq_rd_idx),
-      .i_sq_rd_size   (sq_rd_size),
-      .i_sq_rd_kind   (sq_rd_kind),
-      .i_sq_rd_age    (sq_rd_age),
-      .i_sq_head      (sq_head),
-      .i_xlate        (i_xlate),
-      .i_flush_valid  (i_flush_valid),
-      .i_flush_age    (i_flush_age),
-      .o_tlb_req      (tlb_req[LD_PIPES]),
-      .i_tlb_rsp      (tlb_rsp[LD_PIPES]),
-      .i_tlb_miss_busy(tlb_miss_busy),
-      .o_sq_addr      (sq_addr),
-      .o_viol_search  (viol_search),
-      .o_done_valid   (sta_done_valid),
-      .o_done_idx     (sta_done_idx)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_issue_valid    (i_sta_valid),
+      .o_issue_ready    (o_sta_ready),
+      .i_issue_sq_idx   (i_sta_sq_idx),
+      .i_issue_base     (i_sta_base),
+      .i_issue_offset   (i_sta_offset),
+      .o_sq_rd_idx      (sq_rd_idx),
+      .i_sq_rd_size     (sq_rd_size),
+      .i_sq_rd_kind     (sq_rd_kind),
+      .i_sq_rd_age      (sq_rd_age),
+      .i_sq_head        (sq_head),
+      .i_xlate          (i_xlate),
+      .i_flush_valid    (i_flush_valid),
+      .i_flush_age      (i_flush_age),
+      .o_tlb_req        (tlb_req[LD_PIPES]),
+      .i_tlb_rsp        (tlb_rsp[LD_PIPES]),
+      .i_tlb_miss_busy  (tlb_miss_busy),
+      .o_walk_keep_load (walk_keep_load),
+      .o_walk_keep_store(walk_keep[LD_PIPES]),
+      .o_sq_addr        (sq_addr),
+      .o_viol_search    (viol_search),
+      .o_done_valid     (sta_done_valid),
+      .o_done_idx       (sta_done_idx)
   );
+
+  // The load ports leave as many free walk slots as store halves wait for
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_walk_keep
+    assign walk_keep[p] = walk_keep_load;
+  end
 
   sp_dtlb #(
       .PORTS(TLB_PORTS)
@@ -528,6 +550,7 @@ module sp_lsu
       .i_req          (tlb_req),
       .o_rsp          (tlb_rsp),
       .o_miss_busy    (tlb_miss_busy),
+      .i_walk_keep    (walk_keep),
       .i_tlbi_valid   (i_tlbi_valid),
       .o_tlbi_ready   (o_tlbi_ready),
       .i_tlbi_kind    (i_tlbi_kind),
@@ -546,11 +569,18 @@ module sp_lsu
       .i_ptw_rsp_fault(i_ptw_rsp_fault)
   );
 
+  // Held lines for the snoop queue, the atomic hold on top
+  snp_hold_t [DRAIN_HOLDS-1:0] drain_holds;
+  snp_hold_t [  DRAIN_HOLDS:0] snoop_holds;
+
+  assign snoop_holds = {snp_hold, drain_holds};
+
   sp_dcache #(
-      .L1_KIB     (L1_KIB),
-      .L1_WAYS    (L1_WAYS),
-      .LD_PIPES   (LD_PIPES),
-      .HOLD_CYCLES(HOLD_CYCLES)
+      .L1_KIB       (L1_KIB),
+      .L1_WAYS      (L1_WAYS),
+      .LD_PIPES     (LD_PIPES),
+      .HOLD_CYCLES  (HOLD_CYCLES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) u_dcache (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -575,6 +605,7 @@ module sp_lsu
       .o_snoop_ready       (dc_snoop_ready),
       .o_snoop_rsp         (dc_snoop_rsp),
       .i_snp_hold          (snp_hold),
+      .o_drain_holds       (drain_holds),
       .i_atomic            (dc_atomic_req),
       .o_atomic_ready      (dc_atomic_ready),
       .i_atomic_resv       (dc_atomic_resv),
@@ -584,9 +615,11 @@ module sp_lsu
   );
 
   sp_miss_unit #(
-      .FILL_BUFFERS(FILL_BUFFERS),
-      .WB_ENTRIES  (WB_ENTRIES),
-      .LD_PIPES    (LD_PIPES)
+      .FILL_BUFFERS (FILL_BUFFERS),
+      .WB_ENTRIES   (WB_ENTRIES),
+      .LD_PIPES     (LD_PIPES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .HOLDS        (DRAIN_HOLDS + 1)
   ) u_miss_unit (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -606,6 +639,7 @@ module sp_lsu
       .o_snoop             (dc_snoop),
       .i_snoop_ready       (dc_snoop_ready),
       .i_snoop_rsp         (dc_snoop_rsp),
+      .i_holds             (snoop_holds),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
       .o_pin               (fb_pin),
@@ -663,6 +697,7 @@ module sp_lsu
       .i_rst_n       (i_rst_n),
       .i_head        (atomic_head),
       .o_done        (atomic_done),
+      .o_read        (atomic_read),
       .i_resv_flush  (resv_flush),
       .i_retire_age  (i_retire_age),
       .i_flush_valid (i_flush_valid),
@@ -692,6 +727,10 @@ module sp_lsu
   assign bar_reexec_ready    = reexec_ready && !atomic_reexec.valid;
 
 `ifndef SYNTHESIS
+  if (SNOOP_ENTRIES < 2 || SNOOP_ENTRIES > 8) begin : g_bad_snoop_entries
+    $error("sp_lsu: SNOOP_ENTRIES %0d is outside 2 to 8", SNOOP_ENTRIES);
+  end
+
   // Registered outputs take their reset values at the first edge in reset,
   // so each reset rule is checked from the cycle after a reset cycle. That
   // covers every reset cycle but the first, and the cycle after reset.
@@ -716,6 +755,49 @@ module sp_lsu
 
   a_reset_status :
   assert property (@(posedge i_clk) !i_rst_n |=> o_rst_status);
+
+  // Payloads after reset: zero, except the L2 request and acknowledge, which
+  // show fill buffer zero's request and a CompAck
+  a_reset_payloads :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_wb_lq_idx == '0 && o_wb_age == '0 &&
+      o_wb_rd == '0 && o_wb_data == '0 && o_wb_fault == '0 && o_wb_cause == '0 &&
+      o_wb_tval == '0 && o_cmpl == '0 && o_ptw_req_id == '0 && o_ptw_req_vpn == '0);
+
+  a_reset_l2_payloads :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_l2_req_op == L2_GETS &&
+      o_l2_req_line == '0 && o_l2_req_id == '0 && o_l2_req_data == '0 && o_l2_req_last &&
+      o_l2_ack_op == L2_COMP_ACK && o_l2_ack_id == '0 && o_l2_ack_data == '0 && o_l2_ack_last);
+
+  // Idle payloads read zero, and a result carries cause and tval only with a
+  // fault and data only without one
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_wb_payload
+    a_wb_idle_zero :
+    assert property (@(posedge i_clk) !o_wb_valid[p] |->
+        {o_wb_lq_idx[p], o_wb_age[p], o_wb_rd[p], o_wb_data[p], o_wb_fault[p], o_wb_cause[p],
+         o_wb_tval[p]} == '0);
+
+    a_wb_report_only_fault :
+    assert property (@(posedge i_clk) !o_wb_fault[p] |-> o_wb_cause[p] == '0 && o_wb_tval[p] == '0);
+
+    a_wb_data_no_fault :
+    assert property (@(posedge i_clk) o_wb_fault[p] |-> o_wb_data[p] == '0);
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_cmpl_payload
+    a_cmpl_idle_zero :
+    assert property (@(posedge i_clk) !o_cmpl[j].valid |-> o_cmpl[j] == '0);
+
+    a_cmpl_report_only_fault :
+    assert property (@(posedge i_clk) !o_cmpl[j].fault |-> o_cmpl[j].cause == '0 &&
+        o_cmpl[j].tval == '0);
+  end
+
+  a_ptw_req_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_ptw_req_valid |-> o_ptw_req_id == '0 && o_ptw_req_vpn == '0);
+
+  a_viol_idle_zero :
+  assert property (@(posedge i_clk) !o_viol_valid |-> o_viol_age == '0);
 
   a_response_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rst_status |-> o_l2_rsp_ready);

@@ -1,7 +1,8 @@
 // Memory dependence predictor (store sets)
 //
 // A hash of each dispatched op's PC reads the store-set table (SSIT), four read
-// ports in flops, one per slot. A store with a valid set writes its store-queue
+// ports in flops, one per slot. Training borrows the ports of the last two slots
+// for one cycle after each violation. A store with a valid set writes its store-queue
 // position into the last-fetched-store table (LFST) entry of that set, and a
 // load with a valid set depends on the store named there, or on an older store
 // of its set in the same dispatch group. Violations put the load and the store
@@ -71,24 +72,51 @@ module sp_mdp
   ssit_index_t [  SQ_ENTRIES-1:0] store_index_r;
   logic        [  SQ_ENTRIES-1:0] store_plain_r;
 
+  // Violation waiting for its table reads
+  logic                           train_valid_r;
+  ssit_index_t                    train_load_index_r;
+  ssit_index_t                    train_store_index_r;
+
   //--------------------------------------------------------------------
   // Lookup
   //--------------------------------------------------------------------
 
-  logic        [  DISP_SLOTS-1:0] is_load;
-  logic        [  DISP_SLOTS-1:0] is_store;
-  ssit_index_t [  DISP_SLOTS-1:0] slot_index;
-  logic        [  DISP_SLOTS-1:0] slot_in_set;
-  store_set_t  [  DISP_SLOTS-1:0] slot_set;
-  logic        [  DISP_SLOTS-1:0] store_in_set;
+  // Training reads the load's entry through the last slot's port and the
+  // store's through the one before it. An op dispatched into either slot in
+  // that cycle goes without a prediction, so a load does not wait and a store
+  // is not recorded in the LFST. That costs at most a later violation, and it
+  // never hits the violating load itself, because the core flushes that load
+  // no earlier than the cycle of the report and dispatches nothing in the
+  // flush cycle or the one after it.
+  localparam int unsigned LOAD_PORT = DISP_SLOTS - 1;
+  localparam int unsigned STORE_PORT = DISP_SLOTS - 2;
+
+  logic        [DISP_SLOTS-1:0] is_load;
+  logic        [DISP_SLOTS-1:0] is_store;
+  ssit_index_t [DISP_SLOTS-1:0] slot_index;
+  ssit_index_t [DISP_SLOTS-1:0] port_index;
+  logic        [DISP_SLOTS-1:0] port_taken;
+  logic        [DISP_SLOTS-1:0] port_valid;
+  store_set_t  [DISP_SLOTS-1:0] port_set;
+  logic        [DISP_SLOTS-1:0] slot_in_set;
+  store_set_t  [DISP_SLOTS-1:0] slot_set;
+  logic        [DISP_SLOTS-1:0] store_in_set;
 
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       is_load[k] = i_disp_valid[k] && i_disp_op[k].kind == KIND_LOAD;
       is_store[k] = i_sq_alloc[k].valid && i_sq_alloc[k].kind == KIND_STORE;
       slot_index[k] = pc_index(i_disp_op[k].pc);
-      slot_in_set[k] = ssit_valid_r[slot_index[k]];
-      slot_set[k] = ssit_set_r[slot_index[k]];
+
+      port_taken[k] = train_valid_r && (k == LOAD_PORT || k == STORE_PORT);
+      port_index[k] = slot_index[k];
+      if (train_valid_r && k == LOAD_PORT) port_index[k] = train_load_index_r;
+      if (train_valid_r && k == STORE_PORT) port_index[k] = train_store_index_r;
+      port_valid[k] = ssit_valid_r[port_index[k]];
+      port_set[k] = ssit_set_r[port_index[k]];
+
+      slot_in_set[k] = port_valid[k] && !port_taken[k];
+      slot_set[k] = port_set[k];
       store_in_set[k] = is_store[k] && slot_in_set[k];
     end
   end
@@ -224,11 +252,9 @@ module sp_mdp
 
   // The violation is taken into a register and applied one cycle later, so the
   // table reads behind it start from a flop. The store's PC is read at once,
-  // while the violation still names a live store-queue entry.
-  logic        train_valid_r;
-  ssit_index_t train_load_index_r;
-  ssit_index_t train_store_index_r;
-
+  // while the violation still names a live store-queue entry. The waiting
+  // violation holds table indices only, so a flush leaves it alone, and it
+  // trains even when its own flush comes in that cycle.
   // The bound keeps the read inside the table for a queue size that is not a
   // power of two
   logic        train_in_range;
@@ -265,10 +291,10 @@ module sp_mdp
   logic       new_set;
 
   // A training in the clearing cycle finds the table already empty
-  assign load_in_set = ssit_valid_r[train_load_index_r] && !clear_now;
-  assign store_has_set = ssit_valid_r[train_store_index_r] && !clear_now;
-  assign load_set = ssit_set_r[train_load_index_r];
-  assign store_set = ssit_set_r[train_store_index_r];
+  assign load_in_set = port_valid[LOAD_PORT] && !clear_now;
+  assign store_has_set = port_valid[STORE_PORT] && !clear_now;
+  assign load_set = port_set[LOAD_PORT];
+  assign store_set = port_set[STORE_PORT];
 
   // Store-set merge: a fresh set for two strays, else the one set there is,
   // else the smaller id

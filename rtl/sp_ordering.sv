@@ -1,14 +1,15 @@
 // Ordering unit: the barrier table of dispatched fences
 //
-// Each fence takes a table entry in age order and keeps three counters, older
-// loads not yet performed, older stores not yet committed and older stores not
-// yet drained, started from the queues' totals at dispatch and counted down by
-// the perform, commit and drain events that follow. The oldest entry completes
-// once its predecessor set is met. With R in its successor set it first asks
-// the load queue to re-execute marked younger loads and completes in the cycle
-// after the request is taken. The queue totals and events reach the counters
-// through registers, so a counter runs one cycle behind its events and a new
-// entry's counters start in the cycle after its dispatch.
+// Each fence takes a table entry in age order and keeps four counters, older
+// loads not yet performed, older LR and AMO ops not yet performed, older stores
+// not yet committed and older stores not yet drained, started from the queues'
+// totals at dispatch and counted down by the perform, commit and drain events
+// that follow. The oldest entry completes once its predecessor set is met.
+// With R in its successor set it first asks the load queue to re-execute
+// marked younger loads and completes in the cycle after the request is taken.
+// The queue totals and events reach the counters through registers, so a
+// counter runs one cycle behind its events and a new entry's counters start in
+// the cycle after its dispatch.
 module sp_ordering
   import sp_lsu_pkg::*;
 #(
@@ -22,6 +23,7 @@ module sp_ordering
 
     // Dispatch
     input bar_alloc_t [DISP_SLOTS-1:0] i_bar_alloc,
+    input sq_alloc_t  [DISP_SLOTS-1:0] i_sq_alloc,
     input lq_pos_t                     i_lq_tail,
     input sq_pos_t                     i_sq_tail,
 
@@ -38,6 +40,10 @@ module sp_ordering
     input logic [SQ_IDX_W:0] i_st_undrained,
     input logic [SQ_IDX_W:0] i_st_commit_cnt,
     input logic [SQ_IDX_W:0] i_st_drain_cnt,
+
+    // LR and AMO reads, which count as loads
+    input logic [SQ_IDX_W:0] i_rd_open,
+    input logic              i_rd_done,
 
     // Re-execution
     output reexec_req_t o_reexec,
@@ -74,6 +80,7 @@ module sp_ordering
 
   typedef struct packed {
     logic [LD_CNT_W-1:0] loads;
+    logic [ST_CNT_W-1:0] reads;
     logic [ST_CNT_W-1:0] uncommitted;
     logic [ST_CNT_W-1:0] undrained;
   } bar_cnt_t;
@@ -127,6 +134,8 @@ module sp_ordering
 
   logic       [ DISP_SLOTS-1:0]                 is_fence;
   logic       [   DISP_SLOTS:0][SLOT_CNT_W-1:0] fences_before;
+  logic       [ DISP_SLOTS-1:0]                 is_read;
+  logic       [ DISP_SLOTS-1:0][SLOT_CNT_W-1:0] reads_before;
   bar_cnt_t   [BAR_ENTRIES-1:0]                 start_cnt;
   logic       [BAR_ENTRIES-1:0][PERF_CNT_W-1:0] perf_older;
   entry_t     [ DISP_SLOTS-1:0]                 alloc_entry;
@@ -135,6 +144,17 @@ module sp_ordering
   always_comb begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       is_fence[k] = i_bar_alloc[k].valid;
+      is_read[k]  = i_sq_alloc[k].valid && i_sq_alloc[k].kind inside {KIND_LR, KIND_AMO};
+    end
+  end
+
+  // LR and AMO ops ahead of each slot in its group
+  always_comb begin
+    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+      reads_before[k] = '0;
+      for (int unsigned j = 0; j < k; j++) begin
+        reads_before[k] += SLOT_CNT_W'(is_read[j]);
+      end
     end
   end
 
@@ -161,7 +181,9 @@ module sp_ordering
   logic [LD_PIPES-1:0] perf_valid_r;
   lq_pos_t [LD_PIPES-1:0] perf_pos_r;
   logic flush_r;
+  logic rd_done_r;
   logic [LD_CNT_W-1:0] disp_loads_r;
+  logic [ST_CNT_W-1:0] disp_reads_r;
   logic [ST_CNT_W-1:0] disp_uncommitted_r;
   logic [ST_CNT_W-1:0] disp_undrained_r;
   lq_pos_t disp_lq_tail_r;
@@ -171,11 +193,13 @@ module sp_ordering
     if (!i_rst_n) begin
       perf_valid_r <= '0;
       flush_r      <= 1'b0;
+      rd_done_r    <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < LD_PIPES; p++) begin
         perf_valid_r[p] <= i_ld_perf[p].valid;
       end
-      flush_r <= i_flush_valid;
+      flush_r   <= i_flush_valid;
+      rd_done_r <= i_rd_done;
     end
   end
 
@@ -184,6 +208,7 @@ module sp_ordering
       perf_pos_r[p] <= i_ld_perf[p].pos;
     end
     disp_loads_r       <= i_ld_unperf;
+    disp_reads_r       <= i_rd_open;
     disp_uncommitted_r <= i_st_uncommitted;
     disp_undrained_r   <= i_st_undrained;
     disp_lq_tail_r     <= i_lq_tail;
@@ -217,12 +242,17 @@ module sp_ordering
     end
   end
 
-  // Store-queue position of each fence, for its starting count
+  // Store-queue position of each fence and the LR and AMO ops ahead of it in
+  // its group, for its starting counts
   sq_pos_t [BAR_ENTRIES-1:0] sq_pos_r;
+  logic [BAR_ENTRIES-1:0][SLOT_CNT_W-1:0] reads_ahead_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      if (is_fence[k]) sq_pos_r[alloc_entry[k]] <= i_bar_alloc[k].sq_pos;
+      if (is_fence[k]) begin
+        sq_pos_r[alloc_entry[k]]      <= i_bar_alloc[k].sq_pos;
+        reads_ahead_r[alloc_entry[k]] <= reads_before[k];
+      end
     end
   end
 
@@ -231,6 +261,7 @@ module sp_ordering
   always_comb begin
     for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
       start_cnt[e].loads = disp_loads_r + lq_span(disp_lq_tail_r, info_r[e].lq_pos);
+      start_cnt[e].reads = disp_reads_r + ST_CNT_W'(reads_ahead_r[e]);
       start_cnt[e].uncommitted = disp_uncommitted_r + sq_span(disp_sq_tail_r, sq_pos_r[e]);
       start_cnt[e].undrained = disp_undrained_r + sq_span(disp_sq_tail_r, sq_pos_r[e]);
     end
@@ -262,8 +293,10 @@ module sp_ordering
   assign head_cnt = cnt_r[head_r];
   assign head_live = valid_r[head_r] && !kill[head_r];
 
-  // Predecessor set met: R waits for older loads, W for older stores to drain
-  assign head_met = !start_r[head_r] && (!head_info.pred.r || head_cnt.loads == '0) &&
+  // Predecessor set met: R waits for older loads, LR and AMO, W for older
+  // stores to drain
+  assign head_met = !start_r[head_r] &&
+      (!head_info.pred.r || (head_cnt.loads == '0 && head_cnt.reads == '0)) &&
       (!head_info.pred.w || (head_cnt.uncommitted == '0 && head_cnt.undrained == '0));
 
   assign reexec_take = o_reexec.valid && i_reexec_ready;
@@ -293,14 +326,17 @@ module sp_ordering
     req_valid_nxt = req_valid_r && !reexec_take && head_live;
 
     // Count down by the previous cycle's events, from the starting counts in
-    // the cycle after dispatch
+    // the cycle after dispatch. An LR or AMO performs only at the retire
+    // pointer, so it is older than every fence in the table.
     for (int unsigned e = 0; e < BAR_ENTRIES; e++) begin
       if (start_r[e]) begin
         cnt_nxt[e].loads = start_cnt[e].loads - LD_CNT_W'(perf_older[e]);
+        cnt_nxt[e].reads = start_cnt[e].reads - ST_CNT_W'(rd_done_r);
         cnt_nxt[e].uncommitted = start_cnt[e].uncommitted - commit_prev;
         cnt_nxt[e].undrained = start_cnt[e].undrained - drain_prev;
       end else begin
         cnt_nxt[e].loads = cnt_r[e].loads - LD_CNT_W'(perf_older[e]);
+        cnt_nxt[e].reads = cnt_r[e].reads - ST_CNT_W'(rd_done_r);
         cnt_nxt[e].uncommitted = cnt_r[e].uncommitted - commit_prev;
         cnt_nxt[e].undrained = cnt_r[e].undrained - drain_prev;
       end
@@ -399,6 +435,8 @@ module sp_ordering
       valid_count = valid_count + BAR_CNT_W'(valid_r[e]);
       if (valid_r[e] && !start_r[e]) begin
         if (cnt_r[e].loads < LD_CNT_W'(perf_older[e])) counts_ok = 1'b0;
+        if (cnt_r[e].reads < ST_CNT_W'(rd_done_r)) counts_ok = 1'b0;
+        if (cnt_r[e].reads > cnt_r[e].undrained) counts_ok = 1'b0;
         if (cnt_r[e].uncommitted < commit_prev) counts_ok = 1'b0;
         if (cnt_r[e].undrained < drain_prev) counts_ok = 1'b0;
         if (cnt_r[e].uncommitted > cnt_r[e].undrained) counts_ok = 1'b0;

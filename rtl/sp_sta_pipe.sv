@@ -5,7 +5,9 @@
 // to the load queue's violation search. A half that misses the TLB parks in
 // one of four slots, one per walk that can be in flight, and the core goes on
 // issuing behind it. A parked half comes back through stage 0 once its walk
-// slot frees, ahead of the next core issue. LR, SC and AMO take the same path
+// slot frees, ahead of the next core issue. A half that found no walk slot
+// waits in turn, and the TLB keeps freed slots for the waiting halves, so each
+// gets one within a bounded number of walks. LR, SC and AMO take the same path
 // without a split, and LR looks up load permissions and reports load faults.
 module sp_sta_pipe
   import sp_lsu_pkg::*;
@@ -40,6 +42,11 @@ module sp_sta_pipe
     input  tlb_rsp_t                 i_tlb_rsp,
     input  logic     [PTW_SLOTS-1:0] i_tlb_miss_busy,
 
+    // Free walk slots kept for halves waiting for one, by the load ports and
+    // by this pipe's lookup
+    output logic [PTW_ID_W:0] o_walk_keep_load,
+    output logic [PTW_ID_W:0] o_walk_keep_store,
+
     // Store queue and load queue
     output sq_addr_t                    o_sq_addr,
     output viol_search_t                o_viol_search,
@@ -49,6 +56,7 @@ module sp_sta_pipe
 
   localparam int unsigned PARK_SLOTS = PTW_SLOTS;
   localparam int unsigned PARK_W = $clog2(PARK_SLOTS);
+  localparam int unsigned COUNT_W = PTW_ID_W + 1;
 
   typedef logic [PARK_W-1:0] park_id_t;
 
@@ -111,35 +119,35 @@ module sp_sta_pipe
   // Stage 0
   //--------------------------------------------------------------------
 
-  logic                      ready_r;
-  logic                      ready_nxt;
-  logic                      half1_valid_r;
-  logic                      half1_valid_nxt;
-  op_t                       half1_r;
-  op_t                       half1_nxt;
+  logic                        ready_r;
+  logic                        ready_nxt;
+  logic                        half1_valid_r;
+  logic                        half1_valid_nxt;
+  op_t                         half1_r;
+  op_t                         half1_nxt;
 
-  logic   [PARK_SLOTS-1:0]   park_valid_r;
-  logic   [PARK_SLOTS-1:0]   park_valid_nxt;
-  logic   [PARK_SLOTS-1:0]   park_awake;
-  logic   [PARK_SLOTS-1:0]   park_awake_nxt;
-  park_id_t                  park_pick;
+  logic       [PARK_SLOTS-1:0] park_valid_r;
+  logic       [PARK_SLOTS-1:0] park_valid_nxt;
+  logic       [PARK_SLOTS-1:0] park_awake;
+  logic       [PARK_SLOTS-1:0] park_awake_nxt;
+  park_id_t                    park_pick;
 
-  logic                      s0_half1;
-  logic                      s0_retry;
-  logic                      s0_core;
-  logic                      s0_valid;
-  logic                      s0_kill;
-  logic                      s0_drop;
-  logic                      s0_unparked;
-  op_t                       s0_op;
-  op_t                       core_op;
+  logic                        s0_half1;
+  logic                        s0_retry;
+  logic                        s0_core;
+  logic                        s0_valid;
+  logic                        s0_kill;
+  logic                        s0_drop;
+  logic                        s0_unparked;
+  op_t                         s0_op;
+  op_t                         core_op;
 
-  xdata_t                    core_addr;
-  logic   [XLEN-4:0]         core_next_word;
-  logic                      core_split;
-  byte_mask_t                core_mask0;
-  byte_mask_t                core_mask1;
-  logic                      core_wrap;
+  xdata_t                      core_addr;
+  logic       [      XLEN-4:0] core_next_word;
+  logic                        core_split;
+  byte_mask_t                  core_mask0;
+  byte_mask_t                  core_mask1;
+  logic                        core_wrap;
 
   sp_agen u_agen (
       .i_base     (i_issue_base),
@@ -271,36 +279,101 @@ module sp_sta_pipe
   // Parking slots
   //--------------------------------------------------------------------
 
-  logic     [PARK_SLOTS-1:0] park_flight_r;
-  logic     [PARK_SLOTS-1:0] park_flight_nxt;
-  logic     [PARK_SLOTS-1:0] park_woken_r;
-  logic     [PARK_SLOTS-1:0] park_woken_nxt;
-  logic     [PARK_SLOTS-1:0] park_any_r;
-  ptw_id_t  [PARK_SLOTS-1:0] park_walk_r;
-  logic     [PARK_SLOTS-1:0] park_walk_done;
-  logic     [PARK_SLOTS-1:0] park_flushed;
-  logic     [PARK_SLOTS-1:0] park_free;
-  logic                      park_new;
-  park_id_t                  park_new_slot;
-  park_id_t                  park_slot;
-  logic                      room_one;
-  logic                      room_two;
+  logic     [PARK_SLOTS-1:0]                 park_flight_r;
+  logic     [PARK_SLOTS-1:0]                 park_flight_nxt;
+  logic     [PARK_SLOTS-1:0]                 park_woken_r;
+  logic     [PARK_SLOTS-1:0]                 park_woken_nxt;
+  logic     [PARK_SLOTS-1:0]                 park_any_r;
+  ptw_id_t  [PARK_SLOTS-1:0]                 park_walk_r;
+  logic     [PARK_SLOTS-1:0]                 park_walk_done;
+  logic     [PARK_SLOTS-1:0]                 park_flushed;
+  logic     [PARK_SLOTS-1:0]                 park_free;
+  logic                                      park_new;
+  park_id_t                                  park_new_slot;
+  park_id_t                                  park_slot;
+  logic                                      room_one;
+  logic                                      room_two;
 
-  // A half without a walk slot waits for any walk to end, else for its own
+  //--------------------------------------------------------------------
+  // Halves waiting for a walk slot
+  //--------------------------------------------------------------------
+
+  // A half that found no walk slot waits behind the halves that were waiting
+  // before it. ahead_r[i][j] is set when the half in slot j began to wait
+  // before the one in slot i.
+  logic     [PARK_SLOTS-1:0]                 waiting;
+  logic     [PARK_SLOTS-1:0][PARK_SLOTS-1:0] ahead_r;
+  logic     [PARK_SLOTS-1:0][PARK_SLOTS-1:0] ahead_nxt;
+  logic     [PARK_SLOTS-1:0][   COUNT_W-1:0] wait_rank;
+  logic     [   COUNT_W-1:0]                 wait_count;
+  logic     [   COUNT_W-1:0]                 walk_free;
+  logic                                      wait_new;
+  logic                                      s1_waiting;
+
+  assign waiting = park_valid_r & park_any_r;
+
+  always_comb begin
+    wait_count = '0;
+    walk_free  = '0;
+    for (int i = 0; i < PARK_SLOTS; i++) begin
+      wait_count = wait_count + COUNT_W'(waiting[i]);
+      walk_free = walk_free + COUNT_W'(!i_tlb_miss_busy[i]);
+      wait_rank[i] = '0;
+      for (int j = 0; j < PARK_SLOTS; j++) begin
+        wait_rank[i] = wait_rank[i] + COUNT_W'(waiting[j] && ahead_r[i][j]);
+      end
+    end
+  end
+
+  // The k-th waiting half may take a slot once k are free, every other
+  // lookup only while more are free than halves wait
+  assign s1_waiting = s1_valid_r && s1_r.parked && waiting[s1_r.slot];
+  assign o_walk_keep_load = wait_count;
+  assign o_walk_keep_store = s1_waiting ? wait_rank[s1_r.slot] : wait_count;
+
+  // A half joins the end of the line when it first finds no slot, and keeps
+  // its place when it finds none again
+  assign wait_new = s1_park && (!i_tlb_rsp.miss || i_tlb_rsp.miss_full) && !waiting[park_slot];
+
+  always_comb begin
+    ahead_nxt = ahead_r;
+    if (wait_new) begin
+      for (int j = 0; j < PARK_SLOTS; j++) begin
+        ahead_nxt[park_slot][j] = waiting[j];
+        ahead_nxt[j][park_slot] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      ahead_r <= ahead_nxt;
+    end
+  end
+
+  // A waiting half wakes once enough slots are free for the halves ahead of
+  // it and itself, any other for its own walk to end
   always_comb begin
     for (int i = 0; i < PARK_SLOTS; i++) begin
-      park_walk_done[i] = park_any_r[i] ? !(&i_tlb_miss_busy) : !i_tlb_miss_busy[park_walk_r[i]];
+      park_walk_done[i] = park_any_r[i] ? walk_free > wait_rank[i] :
+          !i_tlb_miss_busy[park_walk_r[i]];
       park_flushed[i] = flushed(i_flush_valid, i_flush_age, park_op_r[i].age);
       park_awake[i] = park_valid_r[i] && !park_flight_r[i] &&
           (park_woken_r[i] || park_walk_done[i]);
     end
   end
 
-  // Lowest awake slot goes first
+  // Lowest awake slot goes first, a waiting half ahead of the others. An awake
+  // waiting half always gets its walk slot, so it comes back only once.
   always_comb begin
     park_pick = '0;
     for (int i = PARK_SLOTS - 1; i >= 0; i--) begin
       if (park_awake[i]) park_pick = park_id_t'(i);
+    end
+    for (int i = PARK_SLOTS - 1; i >= 0; i--) begin
+      if (park_awake[i] && waiting[i]) park_pick = park_id_t'(i);
     end
   end
 
@@ -364,8 +437,7 @@ module sp_sta_pipe
   // op now in stage 0 if it holds no slot, so both need room. A parked half
   // that will be awake takes the next free cycle of stage 0.
   assign park_awake_nxt = park_valid_nxt & ~park_flight_nxt & park_woken_nxt;
-  assign ready_nxt = !half1_valid_nxt && !(|park_awake_nxt) &&
-      (s0_unparked ? room_two : room_one);
+  assign ready_nxt = !half1_valid_nxt && !(|park_awake_nxt) && (s0_unparked ? room_two : room_one);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -488,8 +560,7 @@ module sp_sta_pipe
       park_valid_r[s1_r.slot] && park_flight_r[s1_r.slot]);
 
   a_flight_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (park_flight_r & ~park_valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (park_flight_r & ~park_valid_r) == '0);
 
   // No two slots hold one store
   for (genvar i = 0; i < PARK_SLOTS; i++) begin : g_slot_check
@@ -514,6 +585,21 @@ module sp_sta_pipe
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         s1_park && park_slot == park_id_t'(i) |=> park_valid_r[i] && !park_flight_r[i]);
   end
+
+  // Waiting halves are in one order, and the first k of them find a slot once
+  // k are free
+  for (genvar i = 0; i < PARK_SLOTS; i++) begin : g_wait_check
+    for (genvar j = i + 1; j < PARK_SLOTS; j++) begin : g_pair
+      a_wait_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          waiting[i] && waiting[j] |-> ahead_r[i][j] != ahead_r[j][i]);
+    end
+  end
+
+  a_waiting_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_waiting && !s1_kill && o_tlb_req.valid && walk_free > wait_rank[s1_r.slot] |->
+      !i_tlb_rsp.miss_full);
 
   // Half 1 follows its own half 0
   a_half1_follows :

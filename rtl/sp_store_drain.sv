@@ -351,10 +351,12 @@ module sp_store_drain
   assign own_need = i_dc_rsp.valid &&
       (i_dc_rsp.result == DRAIN_NEED_GETM || i_dc_rsp.result == DRAIN_NEED_UPGRADE);
 
+  // The payload is gated with the valid, so it is known whatever the line
+  // pipe's idle answer holds
   assign o_own_req.valid = own_need;
-  assign o_own_req.line = line_r[ENTRY_W'(i_dc_rsp.wc_id)];
-  assign o_own_req.upgrade = i_dc_rsp.result == DRAIN_NEED_UPGRADE;
-  assign o_own_req.way = i_dc_rsp.way;
+  assign o_own_req.line = own_need ? line_r[ENTRY_W'(i_dc_rsp.wc_id)] : '0;
+  assign o_own_req.upgrade = own_need && i_dc_rsp.result == DRAIN_NEED_UPGRADE;
+  assign o_own_req.way = own_need ? i_dc_rsp.way : '0;
 
   // Entry updates
   always_comb begin
@@ -475,6 +477,7 @@ module sp_store_drain
       open_cnt_r  <= '0;
       req_valid_r <= 1'b0;
       req_id_r    <= '0;
+      line_r      <= '0;
     end else begin
       state_r     <= state_nxt;
       older_r     <= older_nxt;
@@ -483,12 +486,15 @@ module sp_store_drain
       open_cnt_r  <= open_cnt_nxt;
       req_valid_r <= req_valid_nxt;
       req_id_r    <= req_id_nxt;
+      line_r      <= line_nxt;
     end
   end
 
-  // Payload and per-entry fields, meaningful only while the entry is live
+  // Payload and per-entry fields, meaningful only while the entry is live.
+  // The line is reset, because the miss unit and the line pipe compare it
+  // before their valids gate the result, and a netlist started from unknown
+  // values would carry that into their valids.
   always_ff @(posedge i_clk) begin
-    line_r <= line_nxt;
     mask_r <= mask_nxt;
     data_r <= data_nxt;
     fb_r   <= fb_nxt;

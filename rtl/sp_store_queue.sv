@@ -61,10 +61,13 @@ module sp_store_queue
     output logic [SQ_IDX_W:0] o_undrained,
     output logic [SQ_IDX_W:0] o_commit_cnt,
     output logic [SQ_IDX_W:0] o_drain_cnt,
+    output logic [SQ_IDX_W:0] o_reads_open,
+    output logic              o_read_done,
 
     // Exclusives and atomics at the head
     output atomic_head_t o_atomic_head,
     input  atomic_done_t i_atomic_done,
+    input  atomic_done_t i_atomic_read,
     output logic         o_resv_flush,
 
     // Drain
@@ -97,6 +100,7 @@ module sp_store_queue
     logic handed;
     logic drained0;
     logic drained1;
+    logic read_open;
   } entry_ctrl_t;
 
   // Payload of an entry, meaningful only under its control bits
@@ -169,6 +173,7 @@ module sp_store_queue
   entry_vec_t std_hit;
   entry_vec_t done_hit;
   entry_vec_t atomic_done_hit;
+  entry_vec_t read_done_hit;
   entry_vec_t cmpl_pick;
   entry_vec_t hand_now;
   entry_vec_t free_now;
@@ -199,6 +204,8 @@ module sp_store_queue
       // A flush in the cycle of the done wins, and the entry goes with the flush
       atomic_done_hit[i] = i_atomic_done.valid && i_atomic_done.sq_idx == SQ_IDX_W'(i) &&
           ctrl_r[i].valid && !kill[i];
+      read_done_hit[i] = i_atomic_read.valid && i_atomic_read.sq_idx == SQ_IDX_W'(i) &&
+          ctrl_r[i].valid && ctrl_r[i].read_open && !kill[i];
 
       // The retire pointer can pass an atomic before its done arrives
       commit_now[i] = uncommitted && (age_older(info_r[i].age, i_retire_age) || atomic_done_hit[i]);
@@ -234,7 +241,7 @@ module sp_store_queue
   logic [SQ_ENTRIES-1:0][2:0] offset_now;
 
   assign addr_entry = entry_index(i_addr.sq_idx);
-  assign std_entry = entry_index(i_std_sq_idx);
+  assign std_entry  = entry_index(i_std_sq_idx);
 
   always_comb begin
     for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
@@ -272,6 +279,7 @@ module sp_store_queue
   entry_vec_t atomic_now;
   entry_vec_t drained_all;
   entry_vec_t wrap_now;
+  entry_vec_t read_open_now;
 
   always_comb begin
     for (int unsigned i = 0; i < SQ_ENTRIES; i++) begin
@@ -281,6 +289,7 @@ module sp_store_queue
       atomic_now[i] = info_r[i].atomic;
       drained_all[i] = ctrl_r[i].drained0 && (ctrl_r[i].drained1 || !ctrl_r[i].split);
       wrap_now[i] = info_r[i].wrap;
+      read_open_now[i] = ctrl_r[i].valid && ctrl_r[i].read_open;
     end
   end
 
@@ -388,6 +397,7 @@ module sp_store_queue
       if (alloc_hit[i]) begin
         ctrl_nxt = '0;
         ctrl_nxt.valid = 1'b1;
+        ctrl_nxt.read_open = alloc_sel[i].kind inside {KIND_LR, KIND_AMO};
         info_nxt.wrap = alloc_sel[i].pos.wrap;
         info_nxt.age = alloc_sel[i].age;
         info_nxt.kind = alloc_sel[i].kind;
@@ -428,6 +438,7 @@ module sp_store_queue
         if (done_hit[i]) ctrl_nxt.addr_done = 1'b1;
         if (cmpl_pick[i]) ctrl_nxt.cmpl_sent = 1'b1;
         if (commit_now[i]) ctrl_nxt.committed = 1'b1;
+        if (read_done_hit[i]) ctrl_nxt.read_open = 1'b0;
 
         // Hand-over and drain of each half
         if (hand_now[i]) begin
@@ -510,12 +521,16 @@ module sp_store_queue
       .i_kill          (kill),
       .i_commit        (commit_now),
       .i_drained       (drained_now),
+      .i_read_done     (read_done_hit),
+      .i_read_open     (read_open_now),
       .i_is_uncommitted(valid_now & ~committed_now),
       .i_is_undrained  (valid_now & ~(handed_now & drained_all)),
       .o_uncommitted   (o_uncommitted),
       .o_undrained     (o_undrained),
       .o_commit_cnt    (o_commit_cnt),
-      .o_drain_cnt     (o_drain_cnt)
+      .o_drain_cnt     (o_drain_cnt),
+      .o_reads_open    (o_reads_open),
+      .o_read_done     (o_read_done)
   );
 
   //--------------------------------------------------------------------
@@ -631,6 +646,11 @@ module sp_store_queue
       (commit_now & ~cmpl_sent_vec & ~atomic_now) == '0);
   a_atomic_no_cmpl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmpl_sent_vec & atomic_now) == '0);
+  a_read_done_before_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_now & read_open_now) == '0);
+  a_read_done_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_atomic_read.valid |-> read_done_hit[head_entry]);
 `endif
 
 endmodule

@@ -80,19 +80,34 @@ module sp_store_queue_cmpl
     end
   end
 
+  // Only the valids are reset, because the ports gate the payload. This keeps
+  // the reset off the D path of the payload, which ends the pick from every
+  // entry.
   always_ff @(posedge i_clk) begin
+    cmpl_r <= cmpl_nxt;
     if (!i_rst_n) begin
-      cmpl_r <= '0;
-    end else begin
-      cmpl_r <= cmpl_nxt;
+      cmpl_r[0].valid <= 1'b0;
+      cmpl_r[1].valid <= 1'b0;
     end
   end
 
-  // Nothing is reported in the first cycle of a reset, before the registers clear
+  // Nothing is reported in the first cycle of a reset, before the registers
+  // clear. The register loads an unused entry's fields whenever a slot is
+  // empty, so the ports gate the payload with valid, and cause and tval with
+  // the fault as well.
   always_comb begin
-    o_cmpl = cmpl_r;
-    o_cmpl[0].valid = cmpl_r[0].valid && i_rst_n;
-    o_cmpl[1].valid = cmpl_r[1].valid && i_rst_n;
+    for (int j = 0; j < 2; j++) begin
+      o_cmpl[j] = '0;
+      o_cmpl[j].valid = cmpl_r[j].valid && i_rst_n;
+      if (o_cmpl[j].valid) begin
+        o_cmpl[j].age   = cmpl_r[j].age;
+        o_cmpl[j].fault = cmpl_r[j].fault;
+      end
+      if (o_cmpl[j].valid && cmpl_r[j].fault) begin
+        o_cmpl[j].cause = cmpl_r[j].cause;
+        o_cmpl[j].tval  = cmpl_r[j].tval;
+      end
+    end
   end
 
 `ifndef SYNTHESIS

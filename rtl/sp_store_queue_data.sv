@@ -6,22 +6,22 @@ module sp_store_queue_data
     parameter int unsigned SQ_ENTRIES = 56
 ) (
     // First half of an address from the store-address pipe
-    input  logic                                     i_addr_first,
-    input  logic   [$clog2(SQ_ENTRIES)-1:0]          i_addr_entry,
-    input  byte_mask_t                               i_addr_mask,
-    output logic   [                   2:0]          o_addr_offset,
-    output xdata_t                                   o_stored_rotated,
+    input  logic                                i_addr_first,
+    input  logic       [$clog2(SQ_ENTRIES)-1:0] i_addr_entry,
+    input  byte_mask_t                          i_addr_mask,
+    output logic       [                   2:0] o_addr_offset,
+    output xdata_t                              o_stored_rotated,
 
     // Store data port
-    input  logic   [$clog2(SQ_ENTRIES)-1:0]          i_std_entry,
-    input  xdata_t                                   i_std_data,
-    output logic                                     o_std_offset_known,
-    output xdata_t                                   o_std_rotated,
+    input  logic   [$clog2(SQ_ENTRIES)-1:0] i_std_entry,
+    input  xdata_t                          i_std_data,
+    output logic                            o_std_offset_known,
+    output xdata_t                          o_std_rotated,
 
     // Entries
-    input  logic   [        SQ_ENTRIES-1:0]          i_offset_known,
-    input  logic   [        SQ_ENTRIES-1:0][2:0]     i_offset,
-    input  xdata_t                                   i_data        [SQ_ENTRIES]
+    input logic   [SQ_ENTRIES-1:0]      i_offset_known,
+    input logic   [SQ_ENTRIES-1:0][2:0] i_offset,
+    input xdata_t                       i_data        [SQ_ENTRIES]
 );
 
   function automatic logic [2:0] low_bit(byte_mask_t mask);
@@ -33,11 +33,15 @@ module sp_store_queue_data
     return index;
   endfunction
 
-  // Move store bytes up to their lanes: lane L holds byte (L - offset) mod 8
+  // Move store bytes up to their lanes: lane L holds byte (L - offset) mod 8.
+  // The byte index is kept in its own 3-bit variable, because inside the
+  // part-select the difference would be taken at 32 bits and not wrap.
   function automatic xdata_t rotate_lanes(xdata_t data, logic [2:0] offset);
     xdata_t rotated;
+    logic [2:0] source;
     for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
-      rotated[8*lane+:8] = data[8*(3'(lane)-offset)+:8];
+      source = 3'(lane) - offset;
+      rotated[8*lane+:8] = data[8*source+:8];
     end
     return rotated;
   endfunction

@@ -12,6 +12,7 @@ module tb_atomic;
   localparam int SQ_SIZE = 16;
   localparam int OP_TIMEOUT = 4 * HOLD_CYCLES + 2000;
   localparam int SNOOP_BOUND = 2 * HOLD_CYCLES + 24;
+  localparam int RESEND_CYCLES = 6;
 
   `include "amo_ref.svh"
 
@@ -58,6 +59,7 @@ module tb_atomic;
       .i_rst_n       (rst_n),
       .i_head        (head),
       .o_done        (done),
+      .o_read        (),
       .i_resv_flush  (resv_flush),
       .i_retire_age  (retire_age),
       .i_flush_valid (flush_valid),
@@ -109,6 +111,7 @@ module tb_atomic;
   int    p_stale_head;
   int    init_owned;
   int    sweep;
+  bit    refuse_installed;
 
   function automatic bit chance(int percent);
     return $urandom_range(0, 99) < percent;
@@ -178,6 +181,15 @@ module tb_atomic;
   bit      cur_own_fetch;
   xdata_t  cur_exp_data;
 
+  // The refused ownership request: the first refusal, the buffer it found,
+  // and the cycles the resent op then waited at P0 once that buffer was free
+  int      cur_refused_at;
+  int      cur_refused_fb;
+  bit      cur_refused_freed;
+  int      cur_refused_wait;
+  int      cur_refused_free_at;
+  int      cur_ack_wait;
+
   age_t    next_age;
   age_t    retire_model;
   bit      core_flush_pending;
@@ -226,6 +238,11 @@ module tb_atomic;
   int      max_snoop_wait;
   int      n_cancel_in_pipe;
   int      n_commit_flush_cycle;
+  int      n_refused;
+  int      n_refused_ops;
+  int      max_refused_cost;
+  int      max_refused_bound;
+  int      max_resend;
 
   task automatic error(string msg);
     errors++;
@@ -271,6 +288,7 @@ module tb_atomic;
   task automatic new_op();
     op_s o;
     int  r;
+    int  held_line;
     r = $urandom_range(0, 99);
     if (last_was_lr && chance(p_pair)) begin
       o.kind = KIND_SC;
@@ -278,6 +296,23 @@ module tb_atomic;
     end else begin
       o.kind = (r < 30) ? KIND_LR : (r < 50) ? KIND_SC : KIND_AMO;
       o.line = $urandom_range(0, LINES - 1);
+    end
+
+    // An AMO or LR on a line that a load's fill brings in shared just ahead
+    // of it, so that its Upgrade finds that buffer installed
+    held_line = -1;
+    if (refuse_installed) begin
+      int free_lines[$];
+      for (int l = 0; l < LINES; l++) begin
+        bit quiet;
+        quiet = !line_in_fill(l) && !line_busy(l);
+        if (quiet && !(hold_valid && hold_line == l) && !resv_on(l)) free_lines.push_back(l);
+      end
+      o.kind = chance(70) ? KIND_AMO : KIND_LR;
+      if (free_lines.size() > 0) begin
+        held_line = free_lines[$urandom_range(0, free_lines.size()-1)];
+        o.line = held_line;
+      end
     end
     o.amo_op         = amo_op_e'($urandom_range(0, 8));
     o.size           = chance(50) ? SIZE_D : SIZE_W;
@@ -323,8 +358,33 @@ module tb_atomic;
     end else if (chance(p_flush)) begin
       cur_flush_at = cur_t0 + $urandom_range(0, 40);
     end
+    cur_refused_at = -1;
+    cur_refused_fb = -1;
+    cur_ack_wait   = 0;
+    if (held_line >= 0) start_held_fill(held_line);
     n_kind[o.kind]++;
     ops_created++;
+  endtask
+
+  // A GetS fill granted S whose CompAck waits on a held-back acknowledge
+  // channel. It leaves at most 3F(1 + L_A) cycles after the install,
+  // the acknowledge term of D_fill in the interface document (Forward
+  // progress), and in half the trials exactly then.
+  task automatic start_held_fill(int l);
+    int ack_latency;
+    for (int f = 0; f < FBS; f++) begin
+      if (l >= 0 && fb_state[f] == FB_FREE) begin
+        ack_latency     = $urandom_range(0, 24);
+        cur_ack_wait    = 3 * FBS * (1 + ack_latency);
+        st[l]           = MESI_I;
+        fb_state[f]     = FB_WAIT;
+        fb_line[f]      = l;
+        fb_time[f]      = cycle + $urandom_range(0, 8);
+        fb_grant[f]     = MESI_S;
+        fb_ack_delay[f] = chance(50) ? cur_ack_wait : $urandom_range(1, cur_ack_wait);
+        l               = -1;
+      end
+    end
   endtask
 
   //--------------------------------------------------------------------
@@ -362,6 +422,8 @@ module tb_atomic;
   int        fb_line          [FBS];
   int        fb_time          [FBS];
   mesi_e     fb_grant         [FBS];
+  int        fb_ack_delay     [FBS];
+  bit        own_refused;
 
   // Snoops waiting at the miss unit
   bit        snoop_pending;
@@ -487,18 +549,24 @@ module tb_atomic;
     end
 
     // Miss unit: the answer to an ownership request, decided before it is
-    // seen. A live buffer of the line is shared.
-    own_ack   = 1'b0;
-    own_fb_id = '0;
+    // seen. A live buffer of the line is shared, unless the test refuses
+    // installed ones as the miss unit does.
+    own_ack     = 1'b0;
+    own_fb_id   = '0;
+    own_refused = 1'b0;
     if (pipe[4].kind == PK_ATOMIC && chance(p_own_ack)) begin
       for (int f = 0; f < FBS; f++) begin
-        if (!own_ack && fb_state[f] != FB_FREE && fb_line[f] == pipe[4].line) begin
-          own_ack   = 1'b1;
+        if (!own_ack && !own_refused && fb_state[f] != FB_FREE && fb_line[f] == pipe[4].line) begin
+          if (refuse_installed && fb_state[f] == FB_INSTALLED) begin
+            own_refused = 1'b1;
+          end else begin
+            own_ack = 1'b1;
+          end
           own_fb_id = FB_ID_W'(f);
         end
       end
       for (int f = 0; f < FBS; f++) begin
-        if (!own_ack && fb_state[f] == FB_FREE) begin
+        if (!own_ack && !own_refused && fb_state[f] == FB_FREE) begin
           own_ack   = 1'b1;
           own_fb_id = FB_ID_W'(f);
         end
@@ -679,6 +747,15 @@ module tb_atomic;
       commit_effects(1'b1);
     end
 
+    // Once the refused buffer is free, the resent op may still wait at P0
+    if (cur_refused_at >= 0) begin
+      if (fb_state[cur_refused_fb] == FB_FREE && !cur_refused_freed) begin
+        cur_refused_freed   = 1'b1;
+        cur_refused_free_at = cycle - 1;
+      end
+      if (cur_refused_freed && dc_req.valid && !dc_ready) cur_refused_wait++;
+    end
+
     // Line pipe request
     if (dc_req.valid && dc_ready) begin
       if (!cur_started || cur_in_pipe || cur_committed)
@@ -727,6 +804,7 @@ module tb_atomic;
       end else begin
         case (dc_rsp.result)
           ATOMIC_DONE: begin
+            check_refused_cost();
             mem[cur.line][cur.word] = expect_word(cur.kind, cur.amo_op, cur.size, cur.high,
                                                   mem[cur.line][cur.word], cur.data);
             if (cur.kind != KIND_LR) st[cur.line] = MESI_M;
@@ -757,8 +835,21 @@ module tb_atomic;
                     own_req.way !== dc_rsp.way) begin
               error("ownership request fields");
             end
+            if (own_refused) begin
+              n_refused++;
+              if (cur_refused_at < 0) begin
+                cur_refused_at    = cycle;
+                cur_refused_fb    = int'(own_fb_id);
+                cur_refused_freed = 1'b0;
+                cur_refused_wait  = 0;
+                n_refused_ops++;
+              end else if (cur_refused_freed) begin
+                error("ownership request refused again after the buffer sent its CompAck");
+              end
+            end
             if (own_ack) begin
               int f;
+              check_refused_cost();
               f = int'(own_fb_id);
               // A shared buffer that has already installed gives no hold,
               // and the op resends
@@ -790,6 +881,10 @@ module tb_atomic;
       st[fb_line[f]] = fb_grant[f];
       fb_state[f] = FB_INSTALLED;
       fb_time[f] = cycle + $urandom_range(1, 16);
+      if (fb_ack_delay[f] > 0) begin
+        fb_time[f] = cycle + fb_ack_delay[f];
+        fb_ack_delay[f] = 0;
+      end
       if (cur_started && !cur_done && f == cur_wait_fb && !cancel_now) begin
         fill_hit = 1'b1;
       end
@@ -985,6 +1080,31 @@ module tb_atomic;
     for (int s = 4; s > 0; s--) pipe[s] = pipe[s-1];
   endtask
 
+  // From the first refusal to the accepted request or the op's write: the
+  // CompAck's wait, the resend, and the resent op's wait at P0
+  task automatic check_refused_cost();
+    int cost;
+    int bound;
+    if (cur_refused_at < 0) return;
+    cost  = cycle - cur_refused_at;
+    bound = cur_ack_wait + RESEND_CYCLES + cur_refused_wait;
+    if (cost > max_refused_cost) max_refused_cost = cost;
+    if (bound > max_refused_bound) max_refused_bound = bound;
+    if (cur_refused_freed && cycle - cur_refused_free_at - cur_refused_wait > max_resend) begin
+      max_resend = cycle - cur_refused_free_at - cur_refused_wait;
+    end
+    if (cost > bound) begin
+      error($sformatf(
+            "refused request took %0d cycles, bound %0d (CompAck %0d, P0 wait %0d)",
+            cost,
+            bound,
+            cur_ack_wait,
+            cur_refused_wait
+            ));
+    end
+    cur_refused_at = -1;
+  endtask
+
   task automatic pipe_mark_flushed();
     for (int s = 0; s < 5; s++) begin
       if (pipe[s].kind == PK_ATOMIC) pipe[s].flushed = 1'b1;
@@ -1010,6 +1130,7 @@ module tb_atomic;
     p_stale_head = 20;
     init_owned = 1;
     sweep = -1;
+    refuse_installed = 1'b0;
     case (name)
       "basic": ;
       "fetch": begin
@@ -1038,6 +1159,13 @@ module tb_atomic;
         p_fault = 40;
         p_flush = 10;
       end
+      "refused": begin
+        n_ops = 300;
+        p_own_ack = 100;
+        p_pair = 0;
+        init_owned = 0;
+        refuse_installed = 1'b1;
+      end
       "random": begin
         n_ops = 3000;
         p_flush = 15;
@@ -1058,7 +1186,10 @@ module tb_atomic;
       st[l] = (init_owned != 0) ? (chance(50) ? MESI_E : MESI_M) : MESI_I;
       for (int w = 0; w < 8; w++) mem[l][w] = rand64();
     end
-    for (int f = 0; f < FBS; f++) fb_state[f] = FB_FREE;
+    for (int f = 0; f < FBS; f++) begin
+      fb_state[f] = FB_FREE;
+      fb_ack_delay[f] = 0;
+    end
     for (int s = 0; s < 5; s++) begin
       pipe[s].kind = PK_NONE;
       pipe[s].line = -1;
@@ -1147,21 +1278,28 @@ module tb_atomic;
     $display(
         "%s: %0d ownership fetches (%0d on an installed buffer), %0d snoop cycles held, longest snoop wait %0d",
         test_name, n_fetch, n_fill_gone, n_snoop_held, max_snoop_wait);
+    if (refuse_installed) begin
+      $display("%s: %0d refusals in %0d ops, longest cost %0d cycles, largest bound %0d",
+               test_name, n_refused, n_refused_ops, max_refused_cost, max_refused_bound);
+      $display("%s: at most %0d cycles from the CompAck to the accepted request, besides P0 waits",
+               test_name, max_resend);
+    end
 
     // Each test must reach the cases it is for
     if (ops_done == 0) error("no op finished");
     case (test_name)
-      "basic":  if (n_sc_ok == 0 || n_local_fail == 0) error("basic: SC outcomes not both seen");
-      "fetch":  if (n_fetch == 0) error("fetch: no ownership fetch");
-      "lrsc":   if (n_sc_ok == 0 || n_sc_fail + n_local_fail == 0) error("lrsc: SC outcomes");
-      "hold":   if (n_snoop_held == 0) error("hold: no snoop was held");
+      "basic": if (n_sc_ok == 0 || n_local_fail == 0) error("basic: SC outcomes not both seen");
+      "fetch": if (n_fetch == 0) error("fetch: no ownership fetch");
+      "lrsc": if (n_sc_ok == 0 || n_sc_fail + n_local_fail == 0) error("lrsc: SC outcomes");
+      "hold": if (n_snoop_held == 0) error("hold: no snoop was held");
       "flush":
       if (ops_cancelled == 0 || n_cancel_in_pipe == 0 || flush_refused == 0) begin
         error("flush: cancel in the pipe, cancel and refused flush not all seen");
       end
-      "fault":  if (n_fault_wb == 0) error("fault: no fault written back");
+      "fault": if (n_fault_wb == 0) error("fault: no fault written back");
       "random": if (n_fetch == 0 || ops_cancelled == 0) error("random: fetches and cancels");
-      default:  ;
+      "refused": if (n_refused_ops == 0) error("refused: no ownership request was refused");
+      default: ;
     endcase
 
     if (errors != 0) $fatal(1, "tb_atomic %s: %0d errors", test_name, errors);

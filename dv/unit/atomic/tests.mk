@@ -8,13 +8,15 @@ build/unit_atomic_alu/Vtb_atomic_alu: $(ATOMIC_ALU_SOURCES) dv/unit/atomic/amo_r
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_atomic_alu -Idv/unit/atomic \
 	  --top-module tb_atomic_alu $(ATOMIC_ALU_SOURCES)
 
+TEST_NEEDS_unit_atomic_alu :=
 run-unit_atomic_alu: build/unit_atomic_alu/Vtb_atomic_alu
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 
 # The unit against models of its neighbours, one run per test, with the
 # shortest and the longest legal hold window for the random run
-ATOMIC_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_atomic.sv dv/unit/atomic/tb_atomic.sv
-ATOMIC_TESTS := basic fetch lrsc hold flush fault random
+ATOMIC_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_atomic_resv.sv rtl/sp_atomic.sv \
+                  dv/unit/atomic/tb_atomic.sv
+ATOMIC_TESTS := basic fetch lrsc hold flush fault refused random
 
 TESTS += $(ATOMIC_TESTS:%=unit_atomic_%) unit_atomic_short_random unit_atomic_long_hold
 TEST_PREREQS += build/unit_atomic/Vtb_atomic build/unit_atomic_short/Vtb_atomic \
@@ -34,6 +36,10 @@ build/unit_atomic_long/Vtb_atomic: $(ATOMIC_SOURCES) dv/unit/atomic/amo_ref.svh 
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_atomic -Idv/unit/atomic \
 	  --top-module tb_atomic -GHOLD_CYCLES=256 $(ATOMIC_SOURCES)
+
+$(foreach test,$(ATOMIC_TESTS),$(eval TEST_NEEDS_unit_atomic_$(test) := build/unit_atomic/Vtb_atomic))
+TEST_NEEDS_unit_atomic_short_random := build/unit_atomic_short/Vtb_atomic
+TEST_NEEDS_unit_atomic_long_hold := build/unit_atomic_long/Vtb_atomic
 
 run-unit_atomic_%: build/unit_atomic/Vtb_atomic
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED) +test=$*

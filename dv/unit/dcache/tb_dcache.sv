@@ -18,7 +18,8 @@ module tb_dcache
 #(
     parameter int unsigned L1_KIB   = 64,
     parameter int unsigned L1_WAYS  = 4,
-    parameter int unsigned LD_PIPES = 2
+    parameter int unsigned LD_PIPES = 2,
+    parameter int unsigned SNOOP_ENTRIES = 4
 );
 
   localparam int unsigned SETS = L1_KIB * 1024 / LINE_BYTES / L1_WAYS;
@@ -130,6 +131,8 @@ module tb_dcache
   logic                        snoop_ready;
   snoop_rsp_t                  snoop_rsp;
   snp_hold_t                   snp_hold;
+  // Read by the snoop queue, which this bench stands in for
+  snp_hold_t [(SNOOP_ENTRIES > 2 ? 2 : 1)-1:0] drain_holds;
   line_mark_t                  mark;
   atomic_req_t                 atomic;
   logic                        atomic_ready;
@@ -141,7 +144,8 @@ module tb_dcache
   sp_dcache #(
       .L1_KIB  (L1_KIB),
       .L1_WAYS (L1_WAYS),
-      .LD_PIPES(LD_PIPES)
+      .LD_PIPES     (LD_PIPES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -166,6 +170,7 @@ module tb_dcache
       .o_snoop_ready       (snoop_ready),
       .o_snoop_rsp         (snoop_rsp),
       .i_snp_hold          (snp_hold),
+      .o_drain_holds       (drain_holds),
       .i_atomic            (atomic),
       .o_atomic_ready      (atomic_ready),
       .i_atomic_resv       (atomic_resv),
@@ -209,6 +214,9 @@ module tb_dcache
   bit                           snoop_presenting;
   snoop_req_t                   snoop_next;
   snoop_flight_t                snoop_flight;
+  snoop_flight_t                snoop_flights   [$];
+  int                           snoop_percent;
+  int unsigned                  snoops_overlapped;
   line_addr_t                   mark_expect        [int];
   int unsigned                  snoops_done;
   int unsigned                  snoops_dirty;
@@ -603,14 +611,15 @@ module tb_dcache
     end
     drain = (wc_presenting >= 0) ? wc[wc_presenting].req : '0;
 
-    // L2 snoops: one at a time, never for a line with a fill or an
-    // ownership request of its own on the way
-    if (allow_snoops && !snoop_presenting && !snoop_flight.valid && pool.size() != 0
+    // L2 snoops, back to back up to one per stage, never for a line with a
+    // fill or an ownership request of its own on the way, nor for a line
+    // already snooped
+    if (allow_snoops && !snoop_presenting && snoop_flights.size() < 4 && pool.size() != 0
         && $urandom_range(
             0, 99
-        ) < 5) begin
+        ) < snoop_percent) begin
       line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
-      if (!line_busy.exists(line) && !pinned_line(line)) begin
+      if (!line_busy.exists(line) && !pinned_line(line) && !snooped_line(line)) begin
         snoop_presenting      = 1'b1;
         snoop_next            = '0;
         snoop_next.valid      = 1'b1;
@@ -652,6 +661,11 @@ module tb_dcache
   // Outcomes of this cycle, in the order the cache makes them visible
   //--------------------------------------------------------------------
 
+  function automatic bit snooped_line(line_addr_t line);
+    foreach (snoop_flights[i]) if (snoop_flights[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // The model's line as a snoop finds it at P0. Nothing can change it
   // before P4, because P0 keeps every other op of that line out meanwhile.
   function automatic void snoop_accepted(snoop_req_t req);
@@ -666,6 +680,8 @@ module tb_dcache
     if (snoop_flight.hit && snoop_flight.new_state != cache[req.line].state) begin
       mark_expect[int'(cycle)+4] = req.line;
     end
+    if (snoop_flights.size() != 0) snoops_overlapped++;
+    snoop_flights.push_back(snoop_flight);
     // An Upgrade held back for a line that a SnpUnique takes gets Data in M
     if (req.invalidate) begin
       foreach (held_jobs[i]) begin
@@ -693,44 +709,49 @@ module tb_dcache
       fail($sformatf("mark of line %0h the model does not expect", mark.line));
     end
 
-    // Snoop answer in P4, and the new state from the next cycle on
+    // Snoop answer in P4, and the new state from the next cycle on. The
+    // oldest snoop in the pipe answers first.
     if (snoop_rsp.valid) begin
-      if (!snoop_flight.valid || int'(cycle) != snoop_flight.answer_cycle) begin
+      snoop_flight_t flight;
+      if (snoop_flights.size() != 0) flight = snoop_flights.pop_front();
+      else flight.valid = 1'b0;
+      if (!flight.valid || int'(cycle) != flight.answer_cycle) begin
         fail($sformatf(
              "snoop answer in cycle %0d, expected in %0d",
              cycle,
-             snoop_flight.valid ? snoop_flight.answer_cycle : -1
+             flight.valid ? flight.answer_cycle : -1
              ));
       end else begin
-        line_addr_t line = snoop_flight.line;
+        line_addr_t line = flight.line;
         checks++;
-        if (snoop_rsp.hit != snoop_flight.hit || snoop_rsp.dirty != snoop_flight.dirty) begin
+        if (snoop_rsp.hit != flight.hit || snoop_rsp.dirty != flight.dirty) begin
           fail($sformatf(
                "snoop %0h: hit %0b dirty %0b, model %0b %0b",
                line,
                snoop_rsp.hit,
                snoop_rsp.dirty,
-               snoop_flight.hit,
-               snoop_flight.dirty
+               flight.hit,
+               flight.dirty
                ));
-        end else if (snoop_rsp.dirty && snoop_rsp.data != snoop_flight.data) begin
+        end else if (snoop_rsp.dirty && snoop_rsp.data != flight.data) begin
           fail($sformatf("snoop %0h: data differs from the model", line));
         end
-        if (snoop_flight.dirty) begin
-          memory[line] = snoop_flight.data;
+        if (flight.dirty) begin
+          memory[line] = flight.data;
           snoops_dirty++;
         end
-        if (snoop_flight.hit) begin
-          if (snoop_flight.invalidate) cache.delete(line);
+        if (flight.hit) begin
+          if (flight.invalidate) cache.delete(line);
           else cache[line].state = MESI_S;
         end
         snoops_done++;
         last_progress = cycle;
       end
-      snoop_flight.valid = 1'b0;
-    end else if (snoop_flight.valid && int'(cycle) >= snoop_flight.answer_cycle) begin
-      fail($sformatf("snoop %0h not answered in its P4", snoop_flight.line));
-      snoop_flight.valid = 1'b0;
+      if (snoop_flights.size() == 0) snoop_flight.valid = 1'b0;
+    end else if (snoop_flights.size() != 0 && int'(cycle) >= snoop_flights[0].answer_cycle) begin
+      fail($sformatf("snoop %0h not answered in its P4", snoop_flights[0].line));
+      void'(snoop_flights.pop_front());
+      if (snoop_flights.size() == 0) snoop_flight.valid = 1'b0;
     end
   endfunction
 
@@ -1224,7 +1245,7 @@ module tb_dcache
     if (install_queue.size() != 0 || install_presenting || held_jobs.size() != 0) return 1'b0;
     foreach (fb_used[f]) if (fb_used[f]) return 1'b0;
     foreach (wc[id]) if (wc[id].phase != WC_IDLE) return 1'b0;
-    if (snoop_presenting || snoop_flight.valid) return 1'b0;
+    if (snoop_presenting || snoop_flights.size() != 0) return 1'b0;
     if (atomic_presenting || atomic_flight.valid || atomic_owning) return 1'b0;
     return 1'b1;
   endfunction
@@ -1337,6 +1358,7 @@ module tb_dcache
     snoop = '0;
     snoop_presenting = 1'b0;
     snoop_flight.valid = 1'b0;
+    snoop_flights.delete();
     mark_expect.delete();
     atomic = '0;
     atomic_presenting = 1'b0;
@@ -2370,6 +2392,9 @@ module tb_dcache
     allow_snoops = 1'b0;
     snoop_presenting = 1'b0;
     snoop_flight.valid = 1'b0;
+    snoop_flights.delete();
+    snoop_percent = 5;
+    snoops_overlapped = 0;
     snoop = '0;
     snp_hold = '0;
     atomic = '0;
@@ -2420,6 +2445,8 @@ module tb_dcache
       allow_fills  = phase != 4;
       allow_drains = 1'b1;
       allow_snoops = phase != 4;
+      // The spread phase offers snoops back to back
+      snoop_percent = (phase == 3) ? 40 : 5;
       allow_atomics = phase != 4;
       hot_banks    = phase == 1;
       load_percent = (phase == 0) ? 60 : (phase == 3) ? 70 : (phase == 2) ? 80 : 100;
@@ -2477,8 +2504,8 @@ module tb_dcache
              measure_cycles, load_rate, LD_PIPES, drain_rate);
     $display("  pool of %0d lines, %0.2f loads offered a cycle", pool.size(), offered);
     $display("  directed runs %0d, probe ops refused %0d", directed_cases, probes_refused);
-    $display("  snoops %0d (dirty %0d, refused cycles %0d), marks %0d", snoops_done, snoops_dirty,
-             snoops_refused, marks_seen);
+    $display("  snoops %0d (dirty %0d, refused cycles %0d, behind another snoop %0d), marks %0d",
+             snoops_done, snoops_dirty, snoops_refused, snoops_overlapped, marks_seen);
     $display("  atomics done LR %0d SC %0d AMO %0d, written %0d, SC failed %0d, killed %0d",
              atomics_done[0], atomics_done[1], atomics_done[2], atomics_written, sc_fails,
              atomics_killed);
@@ -2486,7 +2513,7 @@ module tb_dcache
              atomic_owns, atomics_refused, held_snoop_cycles);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
         || resets == 0 || directed_cases != 23 || probes_refused != 3 || snoops_done < 50
-        || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
+        || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
         || held_snoop_cycles == 0) begin
       fail("the run missed a main case");

@@ -16,6 +16,9 @@ build/unit_load_queue_min/Vtb_load_queue: $(LQ_UNIT_SOURCES) $(VLT_WAIVERS)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_load_queue \
 	  --top-module tb_load_queue -GLQ_ENTRIES=16 -GLD_PIPES=1 $(LQ_UNIT_SOURCES)
 
+TEST_NEEDS_unit_load_queue := build/unit_load_queue/Vtb_load_queue
+TEST_NEEDS_unit_load_queue_min := build/unit_load_queue_min/Vtb_load_queue
+
 run-unit_load_queue: build/unit_load_queue/Vtb_load_queue
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 
@@ -36,5 +39,6 @@ build/unit_load_mark/Vtb_load_mark: $(LQ_MARK_SOURCES) $(VLT_WAIVERS)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_load_mark \
 	  --top-module tb_load_mark $(LQ_MARK_SOURCES)
 
+TEST_NEEDS_unit_load_mark := build/unit_load_mark/Vtb_load_mark
 run-unit_load_mark: build/unit_load_mark/Vtb_load_mark
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)

@@ -14,6 +14,10 @@ module tb_mdp;
   localparam longint SSIT_SIZE = 1024;
   localparam int SETS = 128;
 
+  // Slots whose lookups a training takes in the cycle after the violation
+  localparam int LOAD_PORT = DISP_SLOTS - 1;
+  localparam int STORE_PORT = DISP_SLOTS - 2;
+
   //--------------------------------------------------------------------
   // DUT
   //--------------------------------------------------------------------
@@ -126,6 +130,10 @@ module tb_mdp;
   // store updating the table that later slots read
   mdp_dep_t [DISP_SLOTS-1:0] expect_dep;
 
+  function automatic bit port_taken(int slot);
+    return train_pending && (slot == LOAD_PORT || slot == STORE_PORT);
+  endfunction
+
   function automatic void model_lookup();
     bit      valid_now[SETS];
     sq_pos_t pos_now  [SETS];
@@ -136,7 +144,7 @@ module tb_mdp;
     for (int k = 0; k < DISP_SLOTS; k++) begin
       int index;
       expect_dep[k] = '0;
-      if (!disp_valid[k]) continue;
+      if (!disp_valid[k] || port_taken(k)) continue;
       index = model_index(longint'(disp_op[k].pc));
       if (!ssit_valid[index]) continue;
       if (disp_op[k].kind == KIND_LOAD) begin
@@ -172,6 +180,7 @@ module tb_mdp;
       if (sq_alloc[k].valid) store_plain[sq_alloc[k].pos.idx] = disp_op[k].kind == KIND_STORE;
       if (!disp_valid[k] || disp_op[k].kind != KIND_STORE) continue;
       store_pc[sq_alloc[k].pos.idx] = longint'(disp_op[k].pc);
+      if (port_taken(k)) continue;
       index = model_index(longint'(disp_op[k].pc));
       if (!ssit_valid[index]) continue;
       lfst_valid[ssit_set[index]]  = 1;
@@ -349,6 +358,33 @@ module tb_mdp;
     return 0;
   endfunction
 
+  // A group with a violation beside it, the violation naming a live store
+  task automatic group_train(slot_t slots[$], longint load_pc, int serial,
+                             output mdp_dep_t [DISP_SLOTS-1:0] seen);
+    sq_pos_t tail;
+    idle_inputs();
+    tail = sq_tail;
+    foreach (slots[k]) begin
+      void'(put_group_slot(k, slots[k], tail));
+      if (slots[k].kind != "L") tail = pos_step(tail);
+    end
+    put_train(load_pc, serial);
+    #1;
+    seen = dep;
+    step();
+    take_group();
+  endtask
+
+  function automatic void put_train(longint load_pc, int serial);
+    int i;
+    i = find_live(serial);
+    if (i < 0) $fatal(1, "train: store %0d is not live", serial);
+    train.valid = 1'b1;
+    train.load_pc = va_t'(load_pc);
+    train.store_idx = live[i].pos.idx;
+    trains_sent++;
+  endfunction
+
   task automatic idle(int n = 1);
     repeat (n) begin
       idle_inputs();
@@ -439,10 +475,12 @@ module tb_mdp;
   localparam longint PC_STORE_E = 64'h40_0452;
 
   function automatic void check_pcs_distinct();
-    int index[5];
+    int index[7];
     index = '{
         model_index(PC_LOAD_A),
         model_index(PC_LOAD_C),
+        model_index(PC_LOAD_A + 64'h20_0000),
+        model_index(PC_LOAD_C + 64'h20_0000),
         model_index(PC_STORE_B),
         model_index(PC_STORE_D),
         model_index(PC_STORE_E)
@@ -655,6 +693,66 @@ module tb_mdp;
     end
   endtask
 
+  // Training borrows the lookups of the last two slots for one cycle
+  task automatic test_train_ports();
+    int store_b;
+    int store_e;
+    group('{'{"S", PC_STORE_B}}, seen);
+    do_train(PC_LOAD_A, next_serial - 1);
+    drain_all();
+
+    // A violation beside a four-wide group, and a four-wide group in the
+    // training cycle: slots 0 and 1 look up as usual, the load in slot 2
+    // gets no prediction and the store in slot 3 is not recorded
+    group('{'{"S", PC_STORE_E}}, seen);
+    store_e = next_serial - 1;
+    group_train('{'{"S", PC_STORE_B}, '{"L", PC_LOAD_A}, '{"L", PC_LOAD_A}, '{"L", PC_LOAD_C}},
+                PC_LOAD_C, store_e, seen);
+    expect_slot("beside a violation", seen, 1, 1, pos_of(next_serial - 1));
+    expect_slot("beside a violation", seen, 2, 1, pos_of(next_serial - 1));
+    expect_slot("beside a violation, untrained", seen, 3, 0);
+    group('{'{"S", PC_STORE_B}, '{"L", PC_LOAD_A}, '{"L", PC_LOAD_A}, '{"S", PC_STORE_B}}, seen);
+    store_b = next_serial - 2;
+    expect_slot("training cycle, slot 1", seen, 1, 1, pos_of(store_b));
+    expect_slot("training cycle, slot 2 taken", seen, 2, 0);
+    group('{'{"L", PC_LOAD_A}, '{"L", PC_LOAD_C}}, seen);
+    expect_slot("store of slot 3 not recorded", seen, 0, 1, pos_of(store_b));
+    expect_slot("new set without a store yet", seen, 1, 0);
+    group('{'{"S", PC_STORE_E}, '{"L", PC_LOAD_C}}, seen);
+    expect_slot("trained beside a group", seen, 1, 1, pos_of(next_serial - 1));
+    drain_all();
+
+    // Two violations back to back, the second joining the set that the
+    // first makes, so the second reads what the first wrote
+    group('{'{"S", PC_STORE_D}}, seen);
+    idle_inputs();
+    put_train(PC_LOAD_A + 64'h20_0000, next_serial - 1);
+    step();
+    idle_inputs();
+    put_train(PC_LOAD_C + 64'h20_0000, next_serial - 1);
+    step();
+    idle(2);
+    drain_all();
+    group('{'{"S", PC_STORE_D}, '{"L", PC_LOAD_A + 64'h20_0000}, '{"L", PC_LOAD_C + 64'h20_0000}},
+          seen);
+    expect_slot("first of two violations", seen, 1, 1, pos_of(next_serial - 1));
+    expect_slot("second of two violations", seen, 2, 1, pos_of(next_serial - 1));
+    drain_all();
+
+    // A flush in the training cycle, removing the violation's own store,
+    // leaves the training in place
+    group('{'{"S", PC_STORE_D}}, seen);
+    group('{'{"S", PC_STORE_E}}, seen);
+    store_e = next_serial - 1;
+    idle_inputs();
+    put_train(PC_LOAD_C, next_serial - 2);
+    step();
+    flush_from(store_e - 1);
+    group('{'{"S", PC_STORE_D}, '{"L", PC_LOAD_C}}, seen);
+    expect_slot("trained across a flush", seen, 1, 1, pos_of(next_serial - 1));
+    drain_all();
+  endtask
+
   //--------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------
@@ -720,7 +818,7 @@ module tb_mdp;
     end
 
     // Dispatch group, packed from slot 0, within the queue's room
-    dispatch_ok = !flush_valid && !flushed_last;
+    dispatch_ok  = !flush_valid && !flushed_last;
     flushed_last = flush_valid;
     if (dispatch_ok) begin
       stores = 0;
@@ -844,16 +942,17 @@ module tb_mdp;
     rst_n = 1'b1;
 
     case (test_name)
-      "train":   test_train();
-      "group":   test_group();
-      "merge":   test_merge();
+      "train": test_train();
+      "group": test_group();
+      "merge": test_merge();
       "resolve": test_resolve();
-      "flush":   test_flush();
-      "clear":   test_clear();
-      "reset":   test_reset();
-      "atomic":  test_atomic();
-      "random":  random_run(RANDOM_CYCLES, 1);
-      default:   $fatal(1, "unknown test %s", test_name);
+      "flush": test_flush();
+      "clear": test_clear();
+      "reset": test_reset();
+      "atomic": test_atomic();
+      "train_ports": test_train_ports();
+      "random": random_run(RANDOM_CYCLES, 1);
+      default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(2);
 

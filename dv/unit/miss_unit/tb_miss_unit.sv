@@ -10,8 +10,11 @@ module tb_miss_unit
 #(
     parameter int unsigned FILL_BUFFERS = 16,
     parameter int unsigned WB_ENTRIES   = 4,
-    parameter int unsigned LD_PIPES     = 2
+    parameter int unsigned LD_PIPES     = 2,
+    parameter int unsigned SNOOP_ENTRIES = 4
 );
+
+  localparam int unsigned HOLDS = 3;
 
   localparam int unsigned TIMEOUT = 200;
   localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
@@ -32,7 +35,15 @@ module tb_miss_unit
     l2_ack_op_e         op;
     logic [L2_ID_W-1:0] id;
     line_data_t         data;
+    int unsigned        cycle;
+    int                 beats;
   } ack_msg_t;
+
+  typedef struct {
+    line_addr_t line;
+    bit         unique_snoop;
+    int         done_cycle;
+  } snoop_flight_t;
 
   typedef struct {
     install_req_t req;
@@ -58,6 +69,7 @@ module tb_miss_unit
   snoop_req_t                  snoop;
   logic                        snoop_ready;
   snoop_rsp_t                  snoop_rsp;
+  snp_hold_t    [   HOLDS-1:0] holds;
   logic         [  FB_MAX-1:0] fb_busy;
   logic                        fb_full;
   pin_t         [  FB_MAX-1:0] pin;
@@ -90,7 +102,9 @@ module tb_miss_unit
   sp_miss_unit #(
       .FILL_BUFFERS(FILL_BUFFERS),
       .WB_ENTRIES  (WB_ENTRIES),
-      .LD_PIPES    (LD_PIPES)
+      .LD_PIPES     (LD_PIPES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .HOLDS        (HOLDS)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -110,6 +124,7 @@ module tb_miss_unit
       .o_snoop             (snoop),
       .i_snoop_ready       (snoop_ready),
       .i_snoop_rsp         (snoop_rsp),
+      .i_holds             (holds),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
       .o_pin               (pin),
@@ -145,10 +160,9 @@ module tb_miss_unit
   req_msg_t        req_log            [          $];
   ack_msg_t        ack_log            [          $];
   install_flight_t install_queue      [          $];
-  int              snoop_answer_cycle;
-  bit              snoop_in_pipe;
-  line_addr_t      snoop_pipe_line;
-  bit              snoop_pipe_unique;
+  snoop_flight_t   snoop_flights      [          $];
+  int              snoop_stall_percent;
+  int              snoops_in_pipe_most;
   bit              req_high;
   req_msg_t        req_partial;
   bit              ack_high;
@@ -198,11 +212,13 @@ module tb_miss_unit
 
       // Snoop accepted: answered in its P4
       if (snoop.valid && snoop_ready) begin
-        if (snoop_in_pipe) fail("second snoop in the line pipe");
-        snoop_in_pipe      = 1'b1;
-        snoop_pipe_line    = snoop.line;
-        snoop_pipe_unique  = snoop.invalidate;
-        snoop_answer_cycle = int'(cycle) + 4;
+        snoop_flight_t flight;
+        if (line_held(snoop.line)) fail($sformatf("snoop of held line %0h taken", snoop.line));
+        flight.line = snoop.line;
+        flight.unique_snoop = snoop.invalidate;
+        flight.done_cycle = int'(cycle) + 4;
+        snoop_flights.push_back(flight);
+        if (snoop_flights.size() > snoops_in_pipe_most) snoops_in_pipe_most = snoop_flights.size();
       end
 
       // Requests
@@ -236,7 +252,9 @@ module tb_miss_unit
           ack_partial.id = ack_id;
           ack_partial.data = '0;
           ack_partial.data[BEAT_W-1:0] = ack_data;
+          ack_partial.beats = 1;
         end else begin
+          ack_partial.beats = 2;
           ack_partial.data[LINE_W-1:BEAT_W] = ack_data;
           if (ack_op != ack_partial.op || ack_id != ack_partial.id)
             fail("SnoopAckData changed between beats");
@@ -249,10 +267,22 @@ module tb_miss_unit
           if (ack_op != L2_SNOOP_ACK_DATA && ack_data != '0)
             fail("acknowledge without data has data bits");
           ack_high = 1'b0;
+          ack_partial.cycle = cycle;
           ack_log.push_back(ack_partial);
         end
       end
     end
+  endfunction
+
+  function automatic bit line_held(line_addr_t line);
+    foreach (holds[h]) if (holds[h].valid && holds[h].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The line pipe refuses a snoop whose line is in P1 to P4 or held
+  function automatic bit line_in_pipe(line_addr_t line);
+    foreach (snoop_flights[i]) if (snoop_flights[i].line == line) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Drive the line-pipe side for the next cycle
@@ -262,12 +292,14 @@ module tb_miss_unit
   end
 
   function automatic void drive_line_pipe();
+    snoop_ready = rst_n && $urandom_range(0, 99) >= snoop_stall_percent && !line_held(snoop.line)
+        && !line_in_pipe(snoop.line);
     install_done_valid = 1'b0;
     install_done_id    = '0;
     snoop_rsp          = '0;
     if (!rst_n) begin
       install_queue.delete();
-      snoop_in_pipe = 1'b0;
+      snoop_flights.delete();
       req_high = 1'b0;
       ack_high = 1'b0;
     end else begin
@@ -286,22 +318,22 @@ module tb_miss_unit
           cache[line].data  = flight.req.data;
         end
       end
-      if (snoop_in_pipe && snoop_answer_cycle == int'(cycle)) begin
+      if (snoop_flights.size() != 0 && snoop_flights[0].done_cycle == int'(cycle)) begin
+        snoop_flight_t flight;
         line_addr_t line;
-        line = snoop_pipe_line;
+        flight = snoop_flights.pop_front();
+        line = flight.line;
         snoop_rsp.valid = 1'b1;
         snoop_rsp.hit = cache.exists(line);
         if (snoop_rsp.hit) begin
           snoop_rsp.dirty = cache[line].state == MESI_M;
           snoop_rsp.data  = snoop_rsp.dirty ? cache[line].data : '0;
-          if (snoop_pipe_unique) cache.delete(line);
+          if (flight.unique_snoop) cache.delete(line);
           else cache[line].state = MESI_S;
         end
-        snoop_in_pipe = 1'b0;
       end
     end
     install_ready = rst_n && !install_block && install_queue.size() < 2;
-    snoop_ready   = rst_n && $urandom_range(0, 2) != 0;
     ack_ready     = $urandom_range(0, 99) >= ack_stall_percent;
   endfunction
 
@@ -322,6 +354,7 @@ module tb_miss_unit
     own_req = '0;
     atomic_own_req = '0;
     evict = '0;
+    holds = '0;
     rsp_valid = 1'b0;
     snp_valid = 1'b0;
     req_ready = 1'b1;
@@ -910,6 +943,234 @@ module tb_miss_unit
     cases_run++;
   endtask
 
+  // A fill granted E that the core has since written
+  task automatic fill_dirty(line_addr_t line, line_data_t data);
+    fill(line, MESI_E, random_line());
+    cache[line].state = MESI_M;
+    cache[line].data  = data;
+  endtask
+
+  // Collect count acknowledges, in the order they left
+  task automatic collect_acks(int count, output ack_msg_t acks[$]);
+    acks.delete();
+    for (int k = 0; k < count; k++) begin
+      int unsigned start = cycle;
+      while (ack_log.size() == 0 && cycle - start < TIMEOUT) step();
+      if (ack_log.size() == 0) begin
+        fail($sformatf("%0d of %0d acknowledges arrived", k, count));
+        return;
+      end
+      acks.push_back(ack_log.pop_front());
+    end
+  endtask
+
+  // Snoops to six lines, every other one dirty, offered back to back with
+  // the line pipe and the channel always ready. Several are in the line pipe
+  // at once, and each answer leaves no more than one idle cycle after the
+  // one before it.
+  task automatic case_snoop_burst();
+    localparam int LINES = 6;
+    line_addr_t lines[LINES];
+    line_data_t data[LINES];
+    ack_msg_t   acks[$];
+    int         late = 0;
+    do_reset();
+    for (int i = 0; i < LINES; i++) begin
+      lines[i] = some_line(i);
+      data[i]  = random_line();
+      fill(lines[i], MESI_E, i % 2 == 0 ? random_line() : data[i]);
+      if (i % 2 == 0) begin
+        cache[lines[i]].state = MESI_M;
+        cache[lines[i]].data  = data[i];
+      end
+    end
+    snoop_stall_percent = 0;
+    ack_stall_percent = 0;
+    snoops_in_pipe_most = 0;
+    for (int i = 0; i < LINES; i++) send_snoop(L2_SNP_UNIQUE, lines[i], i);
+    collect_acks(LINES, acks);
+    foreach (acks[k]) begin
+      int i = int'(acks[k].id);
+      checks++;
+      if (i >= LINES) begin
+        fail($sformatf("answer with id %0d", i));
+        continue;
+      end
+      if (i % 2 == 0 && (acks[k].op != L2_SNOOP_ACK_DATA || acks[k].data != data[i]))
+        fail($sformatf("snoop %0d: %s or other data, expected SnoopAckData", i, acks[k].op.name()));
+      if (i % 2 == 1 && acks[k].op != L2_SNOOP_ACK)
+        fail($sformatf("snoop %0d: %s, expected SnoopAck", i, acks[k].op.name()));
+      if (k > 0 && acks[k].cycle - acks[k-1].cycle > acks[k].beats + 1) begin
+        $display("  burst: answer %0d (%0d beats) in cycle %0d, the one before in cycle %0d", i,
+                 acks[k].beats, acks[k].cycle, acks[k-1].cycle);
+        late++;
+      end
+    end
+    checks++;
+    if (snoops_in_pipe_most < 2) fail("the snoops never overlapped in the line pipe");
+    if (late != 0) fail($sformatf("%0d answers left more than one cycle after the one before", late));
+    snoop_stall_percent = 33;
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // A snoop to a held line parks, snoops to two other lines pass it, and it
+  // is answered from the line's state once the hold ends
+  task automatic case_parked_pass();
+    line_addr_t x = some_line(1);
+    line_addr_t y = some_line(2);
+    line_addr_t z = some_line(3);
+    line_data_t dx = random_line();
+    line_data_t dy = random_line();
+    ack_msg_t   ack;
+    do_reset();
+    fill_dirty(x, dx);
+    fill_dirty(y, dy);
+    fill(z, MESI_E, random_line());
+    holds[1] = '{valid: 1'b1, line: x};
+    send_snoop(L2_SNP_UNIQUE, x, 1);
+    send_snoop(L2_SNP_SHARED, y, 2);
+    send_snoop(L2_SNP_UNIQUE, z, 3);
+    expect_ack(L2_SNOOP_ACK_DATA, 2, ack);
+    if (ack.data != dy) fail("SnoopAckData of the passing snoop carries other data");
+    expect_ack(L2_SNOOP_ACK, 3, ack);
+    expect_quiet(20);
+    checks++;
+    if (!cache.exists(x) || cache[x].state != MESI_M) fail("the parked snoop reached the line");
+    cache[x].data = random_line();
+    dx = cache[x].data;
+    holds[1] = '0;
+    expect_ack(L2_SNOOP_ACK_DATA, 1, ack);
+    if (ack.data != dx) fail("the parked snoop did not answer from the line's state at its end");
+    if (cache.exists(x)) fail("the parked SnpUnique left the line");
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // Snoops to one line keep their order, parked or not, while a snoop to
+  // another line passes the parked pair
+  task automatic case_same_line_order();
+    line_addr_t x = some_line(4);
+    line_addr_t y = some_line(5);
+    line_data_t dx = random_line();
+    ack_msg_t   ack;
+    do_reset();
+    fill_dirty(x, dx);
+    fill(y, MESI_E, random_line());
+    holds[0] = '{valid: 1'b1, line: x};
+    send_snoop(L2_SNP_SHARED, x, 4);
+    send_snoop(L2_SNP_UNIQUE, x, 5);
+    // With two entries the pair fills the queue
+    if (SNOOP_ENTRIES > 2) begin
+      send_snoop(L2_SNP_SHARED, y, 6);
+      expect_ack(L2_SNOOP_ACK, 6, ack);
+    end
+    expect_quiet(10);
+    holds[0] = '0;
+    expect_ack(L2_SNOOP_ACK_DATA, 4, ack);
+    if (ack.data != dx) fail("first snoop of the line carries other data");
+    expect_ack(L2_SNOOP_ACK, 5, ack);
+    if (cache.exists(x)) fail("the second snoop of the line did not take it");
+
+    // Without a hold, back to back
+    fill_dirty(x, dx);
+    snoop_stall_percent = 0;
+    send_snoop(L2_SNP_SHARED, x, 7);
+    send_snoop(L2_SNP_UNIQUE, x, 8);
+    expect_ack(L2_SNOOP_ACK_DATA, 7, ack);
+    expect_ack(L2_SNOOP_ACK, 8, ack);
+    snoop_stall_percent = 33;
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // Parked snoops fill every entry, so the snoop port stays low and a snoop
+  // to a free line waits outside until the hold ends
+  task automatic case_queue_full();
+    line_addr_t x = some_line(6);
+    line_addr_t y = some_line(7);
+    ack_msg_t   acks[$];
+    int unsigned start;
+    int         next_x;
+    bit         taken;
+    bit         y_seen;
+    do_reset();
+    fill(x, MESI_S, random_line());
+    fill(y, MESI_E, random_line());
+    holds[2] = '{valid: 1'b1, line: x};
+    for (int i = 0; i < int'(SNOOP_ENTRIES); i++) send_snoop(L2_SNP_SHARED, x, i);
+    snp_valid = 1'b1;
+    snp_op    = L2_SNP_UNIQUE;
+    snp_line  = y;
+    snp_id    = SNP_ID_W'(SNOOP_ENTRIES);
+    taken     = 1'b0;
+    for (int c = 0; c < 30; c++) begin
+      #1;
+      if (snp_ready) taken = 1'b1;
+      step();
+    end
+    checks++;
+    if (taken) fail("the snoop port was ready with every entry parked");
+    if (ack_log.size() != 0) fail("a parked snoop was answered");
+    holds[2] = '0;
+    start = cycle;
+    #1;
+    while (!snp_ready && cycle - start < TIMEOUT) begin
+      step();
+      #1;
+    end
+    step();
+    snp_valid = 1'b0;
+    // The snoop of y may pass the later snoops of x, which wait on each other
+    collect_acks(int'(SNOOP_ENTRIES) + 1, acks);
+    next_x = 0;
+    y_seen = 1'b0;
+    foreach (acks[k]) begin
+      checks++;
+      if (acks[k].op != L2_SNOOP_ACK) fail($sformatf("%s, expected SnoopAck", acks[k].op.name()));
+      if (int'(acks[k].id) == int'(SNOOP_ENTRIES)) y_seen = 1'b1;
+      else if (int'(acks[k].id) == next_x) next_x++;
+      else fail($sformatf("snoop %0d of the held line answered out of order", acks[k].id));
+    end
+    if (!y_seen || next_x != int'(SNOOP_ENTRIES)) fail("answers missing after the hold ended");
+    if (cache.exists(y)) fail("the snoop that waited at the port did not take its line");
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // Reset with one snoop parked and one queued behind it: the node forgets
+  // both, and the port stays low in reset and the cycle after
+  task automatic case_reset_parked();
+    line_addr_t x = some_line(8);
+    line_addr_t y = some_line(9);
+    ack_msg_t   ack;
+    do_reset();
+    fill_dirty(x, random_line());
+    fill_dirty(y, random_line());
+    holds[0] = '{valid: 1'b1, line: x};
+    holds[1] = '{valid: 1'b1, line: y};
+    send_snoop(L2_SNP_UNIQUE, x, 9);
+    send_snoop(L2_SNP_SHARED, y, 10);
+    repeat (5) step();
+    rst_n = 1'b0;
+    holds = '0;
+    cache.delete();
+    // Ready falls at the first edge that samples reset
+    step();
+    checks++;
+    if (snp_ready) fail("snoop ready in reset");
+    step();
+    rst_n = 1'b1;
+    #1;
+    if (snp_ready) fail("snoop ready in the cycle after reset");
+    step();
+    expect_quiet(20);
+    send_snoop(L2_SNP_UNIQUE, x, 11);
+    expect_ack(L2_SNOOP_ACK, 11, ack);
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -919,6 +1180,8 @@ module tb_miss_unit
     cases_run = 0;
     install_block = 1'b0;
     ack_stall_percent = 0;
+    snoop_stall_percent = 33;
+    holds = '0;
     rst_n = 1'b0;
     ld_miss = '0;
     own_req = '0;
@@ -951,11 +1214,16 @@ module tb_miss_unit
     case_atomic_ownership();
     case_atomic_merge();
     case_atomic_turns();
+    case_snoop_burst();
+    case_parked_pass();
+    case_same_line_order();
+    case_queue_full();
+    case_reset_parked();
 
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 18 || checks < 60) fail("the run missed a case");
+    if (cases_run != 23 || checks < 75) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

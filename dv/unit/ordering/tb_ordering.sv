@@ -21,6 +21,7 @@ module tb_ordering;
   logic clk;
   logic rst_n;
   bar_alloc_t [DISP_SLOTS-1:0] bar_alloc;
+  sq_alloc_t [DISP_SLOTS-1:0] sq_alloc;
   lq_pos_t lq_tail;
   sq_pos_t sq_tail;
   logic flush_valid;
@@ -31,6 +32,8 @@ module tb_ordering;
   logic [SQ_IDX_W:0] st_undrained;
   logic [SQ_IDX_W:0] st_commit_cnt;
   logic [SQ_IDX_W:0] st_drain_cnt;
+  logic [SQ_IDX_W:0] rd_open;
+  logic rd_done;
   reexec_req_t reexec;
   logic reexec_ready;
   cmpl_t cmpl;
@@ -45,6 +48,7 @@ module tb_ordering;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_bar_alloc     (bar_alloc),
+      .i_sq_alloc      (sq_alloc),
       .i_lq_tail       (lq_tail),
       .i_sq_tail       (sq_tail),
       .i_flush_valid   (flush_valid),
@@ -55,6 +59,8 @@ module tb_ordering;
       .i_st_undrained  (st_undrained),
       .i_st_commit_cnt (st_commit_cnt),
       .i_st_drain_cnt  (st_drain_cnt),
+      .i_rd_open       (rd_open),
+      .i_rd_done       (rd_done),
       .o_reexec        (reexec),
       .i_reexec_ready  (reexec_ready),
       .o_cmpl          (cmpl),
@@ -71,14 +77,41 @@ module tb_ordering;
   typedef enum int {
     OP_LOAD,
     OP_STORE,
-    OP_FENCE
+    OP_FENCE,
+    OP_LR,
+    OP_SC,
+    OP_AMO
   } op_kind_e;
+
+  // LR, SC and AMO take a store queue entry and commit and drain as stores.
+  // LR and AMO also read, so a fence with R in its predecessor set waits for
+  // them to perform, which they do only at the retire pointer.
+  function automatic bit store_like(op_kind_e kind);
+    return kind inside {OP_STORE, OP_LR, OP_SC, OP_AMO};
+  endfunction
+
+  function automatic bit atomic_op(op_kind_e kind);
+    return kind inside {OP_LR, OP_SC, OP_AMO};
+  endfunction
+
+  function automatic bit reads_atomic(op_kind_e kind);
+    return kind inside {OP_LR, OP_AMO};
+  endfunction
+
+  function automatic mem_kind_e kind_code(op_kind_e kind);
+    case (kind)
+      OP_LR:   return KIND_LR;
+      OP_SC:   return KIND_SC;
+      OP_AMO:  return KIND_AMO;
+      default: return KIND_STORE;
+    endcase
+  endfunction
 
   typedef struct {
     op_kind_e kind;
     int       alloc_cycle;
     int       queue_count;   // running load or store number, for queue positions
-    int       perf_cycle;    // load: first perform
+    int       perf_cycle;    // load, LR, SC, AMO: first perform
     int       commit_cycle;  // store: retired
     int       drain_cycle;   // store: drained
     bit       pred_r;
@@ -106,6 +139,7 @@ module tb_ordering;
   int  fences_done;
   int  fences_flushed;
   int  reexec_done;
+  int  reads_done;
   int  held_cycles;
   int  combos_seen                                        [16];
 
@@ -139,9 +173,10 @@ module tb_ordering;
   function automatic bit fence_met(int serial, int now);
     for (int s = retire_serial; s < serial; s++) begin
       if (!op.exists(s)) continue;
-      if (op[serial].pred_r && op[s].kind == OP_LOAD && !happened(op[s].perf_cycle, now - 1))
+      if (op[serial].pred_r && (op[s].kind == OP_LOAD || reads_atomic(op[s].kind)) &&
+          !happened(op[s].perf_cycle, now - 1))
         return 0;
-      if (op[serial].pred_w && op[s].kind == OP_STORE && !happened(op[s].drain_cycle, now - 1))
+      if (op[serial].pred_w && store_like(op[s].kind) && !happened(op[s].drain_cycle, now - 1))
         return 0;
     end
     return 1;
@@ -157,7 +192,7 @@ module tb_ordering;
     if (op[serial].pred_w) begin
       if (last_drain_cycle >= now - 1) return 0;
       for (int s = drain_serial; s < retire_serial; s++) begin
-        if (op.exists(s) && op[s].kind == OP_STORE && !happened(op[s].drain_cycle, now - 1))
+        if (op.exists(s) && store_like(op[s].kind) && !happened(op[s].drain_cycle, now - 1))
           return 0;
       end
     end
@@ -227,6 +262,7 @@ module tb_ordering;
     bit [1:0] succ[DISP_SLOTS];
     int       flush_serial;      // -1: none
     int       perf[LD_PIPES];    // serial of a load to perform, or -1
+    int       atomic_perf;       // serial of the LR, SC or AMO to perform, or -1
     int       retire_n;
     int       drain_n;
     bit       ready;
@@ -244,6 +280,7 @@ module tb_ordering;
     end
     p.flush_serial = -1;
     for (int q = 0; q < int'(LD_PIPES); q++) p.perf[q] = -1;
+    p.atomic_perf = -1;
     p.retire_n = 0;
     p.drain_n = 0;
     p.ready = 1'b1;
@@ -257,9 +294,11 @@ module tb_ordering;
     int unperf;
     int uncommitted;
     int undrained;
+    int reads;
     int lq_base;
     int sq_base;
     bar_alloc = '0;
+    sq_alloc = '0;
     ld_perf = '0;
     flush_valid = plan.flush_serial >= 0;
     flush_age = age_t'(plan.flush_serial >= 0 ? plan.flush_serial % 512 : 0);
@@ -268,16 +307,20 @@ module tb_ordering;
     unperf = 0;
     uncommitted = 0;
     undrained = 0;
+    reads = 0;
     for (int s = drain_serial; s < tail_serial; s++) begin
       if (!op.exists(s)) continue;
       if (op[s].kind == OP_LOAD && s >= retire_serial && !happened(op[s].perf_cycle, cycle))
         unperf++;
-      if (op[s].kind == OP_STORE && !happened(op[s].commit_cycle, cycle)) uncommitted++;
-      if (op[s].kind == OP_STORE && !happened(op[s].drain_cycle, cycle)) undrained++;
+      if (store_like(op[s].kind) && !happened(op[s].commit_cycle, cycle)) uncommitted++;
+      if (store_like(op[s].kind) && !happened(op[s].drain_cycle, cycle)) undrained++;
+      if (reads_atomic(op[s].kind) && !happened(op[s].perf_cycle, cycle)) reads++;
     end
     ld_unperf = (LQ_IDX_W + 1)'(unperf);
     st_uncommitted = (SQ_IDX_W + 1)'(uncommitted);
     st_undrained = (SQ_IDX_W + 1)'(undrained);
+    rd_open = (SQ_IDX_W + 1)'(reads);
+    rd_done = plan.atomic_perf >= 0 && reads_atomic(op[plan.atomic_perf].kind);
     lq_tail = lq_pos_of(load_count);
     sq_tail = sq_pos_of(store_count);
 
@@ -304,6 +347,9 @@ module tb_ordering;
       end else if (plan.kind[k] == OP_LOAD) begin
         lq_base++;
       end else begin
+        sq_alloc[k].valid = 1'b1;
+        sq_alloc[k].pos = sq_pos_of(sq_base);
+        sq_alloc[k].kind = kind_code(plan.kind[k]);
         sq_base++;
       end
     end
@@ -326,9 +372,11 @@ module tb_ordering;
       n = 0;
       for (int s = retire_serial; s < tail_serial && n < plan.retire_n; s++) begin
         if (!op.exists(s) || !happened(op[s].alloc_cycle, cycle)) break;
-        if (op[s].kind == OP_LOAD && !happened(op[s].perf_cycle, cycle - 1)) break;
+        if ((op[s].kind == OP_LOAD || atomic_op(op[s].kind)) &&
+            !happened(op[s].perf_cycle, cycle - 1))
+          break;
         if (op[s].kind == OP_FENCE && !happened(op[s].cmpl_cycle, cycle)) break;
-        if (op[s].kind == OP_STORE) commits_now.push_back(s);
+        if (store_like(op[s].kind)) commits_now.push_back(s);
         n++;
       end
     end
@@ -336,7 +384,7 @@ module tb_ordering;
     for (int s = drain_serial; s < retire_serial && n < plan.drain_n; s++) begin
       if (op.exists(
               s
-          ) && op[s].kind == OP_STORE && happened(
+          ) && store_like(op[s].kind) && happened(
               op[s].commit_cycle, cycle
           ) && op[s].drain_cycle < 0 && $urandom_range(
               0, 2
@@ -420,6 +468,10 @@ module tb_ordering;
     for (int q = 0; q < int'(LD_PIPES); q++) begin
       if (plan.perf[q] >= 0) op[plan.perf[q]].perf_cycle = cycle;
     end
+    if (plan.atomic_perf >= 0) begin
+      op[plan.atomic_perf].perf_cycle = cycle;
+      if (reads_atomic(op[plan.atomic_perf].kind)) reads_done++;
+    end
     foreach (commits_now[i]) op[commits_now[i]].commit_cycle = cycle;
     foreach (drains_now[i]) op[drains_now[i]].drain_cycle = cycle;
     if (drains_now.size() > 0) last_drain_cycle = cycle;
@@ -433,7 +485,9 @@ module tb_ordering;
         s = retire_serial;
         if (op.exists(s)) begin
           if (!happened(op[s].alloc_cycle, cycle)) break;
-          if (op[s].kind == OP_LOAD && !happened(op[s].perf_cycle, cycle - 1)) break;
+          if ((op[s].kind == OP_LOAD || atomic_op(op[s].kind)) &&
+              !happened(op[s].perf_cycle, cycle - 1))
+            break;
           if (op[s].kind == OP_FENCE && !happened(op[s].cmpl_cycle, cycle)) break;
           if (op[s].kind == OP_LOAD) load_free++;
         end
@@ -443,8 +497,8 @@ module tb_ordering;
     end
     while (drain_serial < retire_serial && (!op.exists(
         drain_serial
-    ) || op[drain_serial].kind != OP_STORE || op[drain_serial].drain_cycle >= 0)) begin
-      if (op.exists(drain_serial) && op[drain_serial].kind == OP_STORE) store_free++;
+    ) || !store_like(op[drain_serial].kind) || op[drain_serial].drain_cycle >= 0)) begin
+      if (op.exists(drain_serial) && store_like(op[drain_serial].kind)) store_free++;
       op.delete(drain_serial);
       drain_serial++;
     end
@@ -455,7 +509,7 @@ module tb_ordering;
       for (int s = plan.flush_serial; s < tail_serial; s++) begin
         if (!op.exists(s)) continue;
         if (op[s].kind == OP_LOAD) load_count--;
-        if (op[s].kind == OP_STORE) store_count--;
+        if (store_like(op[s].kind)) store_count--;
         if (op[s].kind == OP_FENCE && !happened(op[s].cmpl_cycle, cycle + 1)) fences_flushed++;
         op.delete(s);
       end
@@ -481,7 +535,7 @@ module tb_ordering;
       o.accept_cycle = -1;
       o.cmpl_cycle = -1;
       if (o.kind == OP_LOAD) load_count++;
-      if (o.kind == OP_STORE) store_count++;
+      if (store_like(o.kind)) store_count++;
       if (o.kind == OP_FENCE) combos_seen[{plan.pred[k], plan.succ[k]}]++;
       op[tail_serial] = o;
       tail_serial++;
@@ -527,11 +581,11 @@ module tb_ordering;
     for (int k = 0; k < plan.slots; k++) begin
       if (plan.kind[k] == OP_FENCE) fences++;
       if (plan.kind[k] == OP_LOAD) loads++;
-      if (plan.kind[k] == OP_STORE) stores++;
+      if (store_like(plan.kind[k])) stores++;
     end
     if (kind == OP_FENCE && fences + 1 > expected_free(cycle)) return 0;
     if (kind == OP_LOAD && loads_live() + loads + 1 > int'(LQ_ENTRIES)) return 0;
-    if (kind == OP_STORE && stores_live() + stores + 1 > int'(SQ_ENTRIES)) return 0;
+    if (store_like(kind) && stores_live() + stores + 1 > int'(SQ_ENTRIES)) return 0;
     plan.kind[plan.slots] = kind;
     plan.pred[plan.slots] = pred;
     plan.succ[plan.slots] = succ;
@@ -557,6 +611,20 @@ module tb_ordering;
     end
   endtask
 
+  // The LR, SC or AMO at the retire pointer performs, once every older store
+  // has drained and unless this cycle's flush removes it
+  task automatic atomic_step(int chance);
+    int s;
+    s = retire_serial;
+    if (!op.exists(s) || !atomic_op(op[s].kind) || op[s].perf_cycle >= 0) return;
+    if (!happened(op[s].alloc_cycle, cycle)) return;
+    if (plan.flush_serial >= 0 && plan.flush_serial <= s) return;
+    for (int t = drain_serial; t < s; t++) begin
+      if (op.exists(t) && store_like(op[t].kind) && op[t].drain_cycle < 0) return;
+    end
+    if ($urandom_range(0, 99) < chance) plan.atomic_perf = s;
+  endtask
+
   task automatic random_cycle(int perf_chance, int flush_per_mille);
     plan = empty_plan();
     if (flush_per_mille > 0 && $urandom_range(
@@ -568,13 +636,17 @@ module tb_ordering;
       n = $urandom_range(0, DISP_SLOTS);
       for (int k = 0; k < n; k++) begin
         int pick;
-        pick = $urandom_range(0, 9);
-        if (pick < 4) void'(add_op(OP_LOAD));
-        else if (pick < 8) void'(add_op(OP_STORE));
+        pick = $urandom_range(0, 19);
+        if (pick < 8) void'(add_op(OP_LOAD));
+        else if (pick < 14) void'(add_op(OP_STORE));
+        else if (pick == 14) void'(add_op(OP_LR));
+        else if (pick == 15) void'(add_op(OP_SC));
+        else if (pick == 16) void'(add_op(OP_AMO));
         else void'(add_op(OP_FENCE, 2'($urandom_range(0, 3)), 2'($urandom_range(0, 3))));
       end
     end
     random_perf(perf_chance);
+    atomic_step(perf_chance);
     plan.retire_n = $urandom_range(0, 4);
     plan.drain_n = $urandom_range(0, 3);
     plan.ready = $urandom_range(0, 2) != 0;
@@ -584,6 +656,7 @@ module tb_ordering;
     for (int i = 0; i < n; i++) begin
       plan = empty_plan();
       random_perf(100);
+      atomic_step(100);
       plan.retire_n = 4;
       plan.drain_n  = 4;
       tick();
@@ -820,6 +893,53 @@ module tb_ordering;
     quiet(10);
   endtask
 
+  // An LR, SC or AMO at the retire pointer that does not perform for a while,
+  // as on a miss, with a fence behind it dispatched in the same group or
+  // later. A fence with R waits for an LR or AMO, and a fence with W for any
+  // of the three to drain, but an SC alone never holds a fence with R only.
+  task automatic directed_atomic_read(op_kind_e kind, bit [1:0] pred, bit same_group);
+    int atomic_serial;
+    int fence_serial;
+    bit must_wait;
+    quiet(8);
+    plan = empty_plan();
+    atomic_serial = tail_serial;
+    if (!add_op(kind)) fail("atomic read: no store queue entry");
+    if (same_group) begin
+      fence_serial = tail_serial + 1;
+      if (!add_op(OP_FENCE, pred, 2'b10)) fail("atomic read: no credit");
+    end
+    tick();
+    if (!same_group) begin
+      plan = empty_plan();
+      fence_serial = tail_serial;
+      if (!add_op(OP_FENCE, pred, 2'b10)) fail("atomic read: no credit");
+      tick();
+    end
+    must_wait = (pred[1] && reads_atomic(kind)) || pred[0];
+    for (int i = 0; i < 30; i++) begin
+      plan = empty_plan();
+      plan.retire_n = 4;
+      plan.drain_n = 4;
+      tick();
+    end
+    if (retire_serial != atomic_serial) fail("atomic read: op not at the retire pointer");
+    if (!op.exists(fence_serial)) fail("atomic read: fence lost");
+    else if (must_wait && op[fence_serial].cmpl_cycle >= 0) begin
+      fail($sformatf("atomic read: fence pred %0b completed before kind %s performed", pred,
+                     kind.name()));
+    end else if (!must_wait && op[fence_serial].cmpl_cycle < 0) begin
+      fail($sformatf("atomic read: fence pred %0b waits for kind %s", pred, kind.name()));
+    end
+    plan = empty_plan();
+    plan.atomic_perf = atomic_serial;
+    tick();
+    quiet(30);
+    if (op.exists(fence_serial) && op[fence_serial].cmpl_cycle < 0) begin
+      fail("atomic read: fence never completed");
+    end
+  endtask
+
   //--------------------------------------------------------------------
   // Test sequence
   //--------------------------------------------------------------------
@@ -837,6 +957,7 @@ module tb_ordering;
     fences_done = 0;
     fences_flushed = 0;
     reexec_done = 0;
+    reads_done = 0;
     held_cycles = 0;
     foreach (combos_seen[i]) combos_seen[i] = 0;
     plan = empty_plan();
@@ -859,6 +980,13 @@ module tb_ordering;
     directed_flush();
     directed_reexec();
     directed_order();
+    directed_atomic_read(OP_LR, 2'b10, 1'b1);
+    directed_atomic_read(OP_LR, 2'b10, 1'b0);
+    directed_atomic_read(OP_AMO, 2'b11, 1'b1);
+    directed_atomic_read(OP_AMO, 2'b10, 1'b0);
+    directed_atomic_read(OP_SC, 2'b10, 1'b1);
+    directed_atomic_read(OP_LR, 2'b01, 1'b0);
+    if (reads_done < 5) fail("atomic read cases did not run");
 
     for (int i = 0; i < int'(RANDOM_CYCLES); i++) begin
       if (i == int'(RANDOM_CYCLES) / 2) do_reset(2);
@@ -867,13 +995,15 @@ module tb_ordering;
     end
     quiet(200);
 
-    $display("tb_ordering: %0d cycles, %0d fences completed, %0d flushed, %0d re-executions",
-             cycle, fences_done, fences_flushed, reexec_done);
+    $display(
+        "tb_ordering: %0d cycles, %0d fences completed, %0d flushed, %0d re-executions, %0d LR and AMO reads",
+        cycle, fences_done, fences_flushed, reexec_done, reads_done);
     for (int c = 0; c < 16; c++) begin
       if (combos_seen[c] == 0) fail($sformatf("set combination %0d never dispatched", c));
     end
     if (live_fences(cycle) != 0) fail("fences left at the end");
-    if (fences_done < 1000 || fences_flushed < 20 || reexec_done < 200 || held_cycles < 10) begin
+    if (fences_done < 1000 || fences_flushed < 20 || reexec_done < 200 || held_cycles < 10 ||
+        reads_done < 200) begin
       fail("traffic too thin to mean anything");
     end
     if (errors != 0) $fatal(1, "tb_ordering: %0d errors", errors);

@@ -17,6 +17,11 @@ build/unit_ordering_max/Vtb_ordering: $(ORD_UNIT_SOURCES) $(VLT_WAIVERS)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_ordering --top-module tb_ordering \
 	  -GBAR_ENTRIES=8 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GLD_PIPES=2 $(ORD_UNIT_SOURCES)
 
+# Each build has one test, which makes it
+TEST_NEEDS_unit_ordering :=
+TEST_NEEDS_unit_ordering_min :=
+TEST_NEEDS_unit_ordering_max :=
+
 run-unit_ordering: build/unit_ordering/Vtb_ordering
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 

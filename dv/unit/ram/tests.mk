@@ -10,5 +10,6 @@ $(RAM_BINARY): rtl/common/sp_ram_1rw.sv $(MACRO_MODELS) $(MACROS_F) dv/unit/ram/
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o $(@F) --top-module tb_ram_shapes \
 	  rtl/common/sp_ram_1rw.sv -F $(MACROS_F) dv/unit/ram/tb_ram.sv dv/unit/ram/tb_ram_shapes.sv
 
+$(foreach shape,$(RAM_SHAPES),$(eval TEST_NEEDS_ram_$(shape) := $(RAM_BINARY)))
 run-ram_%: $(RAM_BINARY)
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED) +shape=$*

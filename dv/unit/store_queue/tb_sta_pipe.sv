@@ -25,6 +25,8 @@ module tb_sta_pipe;
   logic flush_valid;
   age_t flush_age;
   logic [PTW_SLOTS-1:0] walk_busy;
+  logic [PTW_ID_W:0] walk_keep_load;
+  logic [PTW_ID_W:0] walk_keep_store;
 
   // Store queue contents the pipe reads at issue
   mem_size_e st_size[SQ_MAX];
@@ -67,6 +69,8 @@ module tb_sta_pipe;
       .o_tlb_req      (tlb_req),
       .i_tlb_rsp      (tlb_rsp),
       .i_tlb_miss_busy(walk_busy),
+      .o_walk_keep_load (walk_keep_load),
+      .o_walk_keep_store(walk_keep_store),
       .o_sq_addr      (sq_addr),
       .o_viol_search  (viol_search),
       .o_done_valid   (done_valid),
@@ -75,7 +79,8 @@ module tb_sta_pipe;
 
   // TLB. Without the walk model every lookup hits with the physical page
   // equal to the virtual one. With it, pages below 256 hit once mapped, and
-  // a miss merges into a walk of its page or opens one of four walk slots.
+  // a miss merges into a walk of its page or opens one of four walk slots,
+  // while more slots are free than the pipe asks to keep.
   localparam longint unsigned PPN_STEP = 64'h300;
 
   bit model_on;
@@ -85,14 +90,17 @@ module tb_sta_pipe;
   int lookup_vpn;
   int merge_slot;
   int free_slot;
+  int free_count;
 
   always_comb begin
     lookup_vpn = int'(tlb_req.va[PAGE_OFF_W+:8]);
     merge_slot = -1;
     free_slot  = -1;
+    free_count = 0;
     for (int s = PTW_SLOTS - 1; s >= 0; s--) begin
       if (walk_busy[s] && walk_vpn[s] == 8'(lookup_vpn)) merge_slot = s;
       if (!walk_busy[s]) free_slot = s;
+      if (!walk_busy[s]) free_count++;
     end
     tlb_rsp = '0;
     if (!model_on || !(xlate.en && xlate.priv != PRIV_M)) begin
@@ -106,7 +114,7 @@ module tb_sta_pipe;
         tlb_rsp.miss = 1'b1;
         if (merge_slot >= 0) begin
           tlb_rsp.miss_id = ptw_id_t'(merge_slot);
-        end else if (free_slot >= 0) begin
+        end else if (free_slot >= 0 && free_count > int'(walk_keep_store)) begin
           tlb_rsp.miss_id = ptw_id_t'(free_slot);
         end else begin
           tlb_rsp.miss_full = 1'b1;

@@ -55,6 +55,9 @@ module tb_store_queue;
   logic [SQ_MAX-1:0] addr_valid;
   atomic_head_t atomic_head;
   atomic_done_t atomic_done;
+  atomic_done_t atomic_read;
+  logic [SQ_IDX_W:0] reads_open;
+  logic read_done;
 
   sp_store_queue #(
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -90,8 +93,11 @@ module tb_store_queue;
       .o_undrained      (undrained),
       .o_commit_cnt     (commit_cnt),
       .o_drain_cnt      (drain_cnt),
+      .o_reads_open     (reads_open),
+      .o_read_done      (read_done),
       .o_atomic_head    (atomic_head),
       .i_atomic_done    (atomic_done),
+      .i_atomic_read    (atomic_read),
       .o_resv_flush     (),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
@@ -161,6 +167,7 @@ module tb_store_queue;
   int fence_completions;
   int counted_commits;
   int counted_drains;
+  int counted_reads;
   int atomic_heads_checked;
   int atomics_done;
   int atomics_flushed;
@@ -250,6 +257,7 @@ module tb_store_queue;
     rd_idx = '0;
     bar_cmpl = '0;
     atomic_done = '0;
+    atomic_read = '0;
   endtask
 
   function automatic int retire_age_now();
@@ -652,6 +660,10 @@ module tb_store_queue;
     int exp_undrained;
     int exp_commits;
     int exp_drains;
+    int exp_reads;
+    int exp_read_done;
+    exp_reads = 0;
+    exp_read_done = 0;
     exp_uncommitted = 0;
     exp_undrained = 0;
     exp_commits = 0;
@@ -662,7 +674,16 @@ module tb_store_queue;
       if (!drained_by(s, cycle - 1)) exp_undrained++;
       if (committed_by(s, cycle) && !committed_by(s, cycle - 1)) exp_commits++;
       if (drained_by(s, cycle) && !drained_by(s, cycle - 1)) exp_drains++;
+      if (st[s].atomic && st[s].kind != KIND_SC && !seen(st[s].perform_cycle, cycle)) exp_reads++;
+      if (st[s].atomic && st[s].kind != KIND_SC && st[s].perform_cycle == cycle) exp_read_done++;
     end
+    if (int'(reads_open) != exp_reads) begin
+      fail($sformatf("open LR and AMO reads %0d, expected %0d", reads_open, exp_reads));
+    end
+    if (int'(read_done) != exp_read_done) begin
+      fail($sformatf("LR and AMO reads done %0d, expected %0d", read_done, exp_read_done));
+    end
+    counted_reads += exp_read_done;
     if (int'(uncommitted) != exp_uncommitted) begin
       fail($sformatf("uncommitted total %0d, expected %0d", uncommitted, exp_uncommitted));
     end
@@ -1030,6 +1051,8 @@ module tb_store_queue;
   task automatic finish_atomic(int serial, int retire_offset, string tag);
     expect_head(serial, 1, tag);
     st[serial].perform_cycle = cycle;
+    atomic_read.valid = st[serial].kind != KIND_SC;
+    atomic_read.sq_idx = SQ_IDX_W'(idx_of(serial));
     step();
     if (retire_offset <= 0) retire(1);
     if (retire_offset < 0) step();
@@ -1210,6 +1233,8 @@ module tb_store_queue;
       return;
     end
     if (st[s].perform_cycle >= 0 || retire_serial != s || !atomic_ready(s, cycle)) return;
+    // A flush at or older than the op cancels it, so it does not perform now
+    if (flush_first >= 0 && flush_first <= s) return;
     if (seen(st[s].fault_cycle, cycle)) begin
       if (flush_first < 0) begin
         flush_first = s;
@@ -1218,6 +1243,8 @@ module tb_store_queue;
     end else if ($urandom_range(0, 2) == 0) begin
       st[s].perform_cycle   = cycle;
       st[s].atomic_done_due = cycle + $urandom_range(1, 4);
+      atomic_read.valid     = st[s].kind != KIND_SC;
+      atomic_read.sq_idx    = SQ_IDX_W'(idx_of(s));
     end
   endtask
 
@@ -1393,6 +1420,7 @@ module tb_store_queue;
     fence_completions = 0;
     counted_commits = 0;
     counted_drains = 0;
+    counted_reads = 0;
     atomic_heads_checked = 0;
     atomics_done = 0;
     atomics_flushed = 0;
@@ -1451,12 +1479,14 @@ module tb_store_queue;
     $display(
         "tb_store_queue: %0d cycles, %0d loads checked, %0d bytes forwarded, %0d waits, %0d atomic holds, %0d completions",
         cycle, checked_loads, forwarded_bytes, waited_loads, held_loads, completions);
-    $display("tb_store_queue: %0d fence completions merged, %0d commits and %0d drains counted",
-             fence_completions, counted_commits, counted_drains);
+    $display(
+        "tb_store_queue: %0d fence completions merged, %0d commits, %0d drains and %0d LR and AMO reads counted",
+        fence_completions, counted_commits, counted_drains, counted_reads);
     $display("tb_store_queue: %0d atomic head cycles checked, %0d atomics done, %0d flushed",
              atomic_heads_checked, atomics_done, atomics_flushed);
     if (checked_loads < 1000 || forwarded_bytes < 1000 || waited_loads < 50 || held_loads < 5 ||
         fence_completions < 100 || counted_commits < 1000 || counted_drains < 1000 ||
+        counted_reads < 20 ||
         atomic_heads_checked < 200 || atomics_done < 50 || atomics_flushed < 3) begin
       fail("random traffic too thin to mean anything");
     end

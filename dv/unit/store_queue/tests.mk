@@ -16,6 +16,9 @@ build/unit_store_queue_min/Vtb_store_queue: $(SQ_UNIT_SOURCES) $(VLT_WAIVERS)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_store_queue \
 	  --top-module tb_store_queue -GSQ_ENTRIES=12 -GLD_PIPES=1 $(SQ_UNIT_SOURCES)
 
+TEST_NEEDS_unit_store_queue := build/unit_store_queue/Vtb_store_queue
+TEST_NEEDS_unit_store_queue_min := build/unit_store_queue_min/Vtb_store_queue
+
 run-unit_store_queue: build/unit_store_queue/Vtb_store_queue
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 
@@ -36,6 +39,9 @@ build/unit_store_drain_min/Vtb_store_drain: $(SD_UNIT_SOURCES) $(VLT_WAIVERS)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_store_drain \
 	  --top-module tb_store_drain -GWC_ENTRIES=2 $(SD_UNIT_SOURCES)
 
+TEST_NEEDS_unit_store_drain :=
+TEST_NEEDS_unit_store_drain_min :=
+
 run-unit_store_drain: build/unit_store_drain/Vtb_store_drain
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)
 
@@ -52,5 +58,6 @@ build/unit_sta_pipe/Vtb_sta_pipe: $(STA_UNIT_SOURCES) $(VLT_WAIVERS)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(@D) -o Vtb_sta_pipe \
 	  --top-module tb_sta_pipe $(STA_UNIT_SOURCES)
 
+TEST_NEEDS_unit_sta_pipe :=
 run-unit_sta_pipe: build/unit_sta_pipe/Vtb_sta_pipe
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)

@@ -13,8 +13,9 @@ module tb_multi
     parameter int unsigned WC_ENTRIES = 8,
     parameter int unsigned WB_ENTRIES = 4,
     parameter int unsigned HOLD_CYCLES = 64,
-    // Snoops a node holds at once (Q of the interface's progress bound)
-    parameter int unsigned SNOOP_QUEUE = 1
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    // Snoop-queue depth (Q of the interface's progress bound)
+    parameter int unsigned SNOOP_QUEUE = SNOOP_ENTRIES
 );
 
   // Axiomatic checker
@@ -218,7 +219,8 @@ module tb_multi
         .L1_WAYS     (L1_WAYS),
         .WC_ENTRIES  (WC_ENTRIES),
         .WB_ENTRIES  (WB_ENTRIES),
-        .HOLD_CYCLES (HOLD_CYCLES)
+        .HOLD_CYCLES (HOLD_CYCLES),
+        .SNOOP_ENTRIES(SNOOP_ENTRIES)
     ) u_lsu (
         .i_clk          (clk),
         .i_rst_n        (rst_n[n]),
@@ -683,6 +685,7 @@ module tb_multi
   end
 
   `include "tb_multi_tests.svh"
+  `include "tb_multi_tests_cex.svh"
 
   task automatic finish(bit normal);
     int verdict = -1;
@@ -716,9 +719,9 @@ module tb_multi
     sp_ax_init(NODES);
     u_l2.log_coherence = 1;
     $display(
-        "test %s seed %0d: %0d nodes, LD_PIPES %0d LQ %0d SQ %0d FB %0d L1 %0d KiB %0d ways WC %0d WB %0d",
+        "test %s seed %0d: %0d nodes, LD_PIPES %0d LQ %0d SQ %0d FB %0d L1 %0d KiB %0d ways WC %0d WB %0d snoop queue %0d",
         test_name, seed, NODES, LD_PIPES, LQ_ENTRIES, SQ_ENTRIES, FILL_BUFFERS, L1_KIB, L1_WAYS,
-        WC_ENTRIES, WB_ENTRIES);
+        WC_ENTRIES, WB_ENTRIES, SNOOP_QUEUE);
     repeat (5) @(negedge clk);
     for (int n = 0; n < NODES; n++) rst_n[n] = 1;
     cycles(3);

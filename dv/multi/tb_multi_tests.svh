@@ -507,6 +507,21 @@ task automatic test_random(int ops, int shared_percent);
       end
     end
   end
+
+  // Ordering classes in each node's program
+  for (int n = 0; n < NODES; n++) begin
+    int acquires = 0;
+    int releases = 0;
+    foreach (feed[n][i]) begin
+      acquires += int'(feed[n][i].ord inside {ORD_ACQ_PC, ORD_ACQ_SC, ORD_ACQ_REL});
+      releases += int'(feed[n][i].ord inside {ORD_REL_PC, ORD_REL_SC, ORD_ACQ_REL});
+    end
+    $display("random: node %0d program has %0d ops with an acquire class and %0d with a release class",
+             n, acquires, releases);
+    if (!plain && (acquires == 0 || releases == 0))
+      tb_error($sformatf("node %0d's program has no acquire or no release op", n));
+  end
+
   run_all();
   for (int n = 0; n < NODES; n++) begin
     $display("random: node %0d retired %0d LR, SC and AMO ops (%0d SCs succeeded) and %0d fences, %0d fences dropped",
@@ -1358,14 +1373,15 @@ endfunction
 function automatic longint unsigned snoop_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
-  return 5 * f + 2 * (q - 1) + 15 + (2 * q + 1);
+  longint a = 4;
+  return 5 * f + 2 * (q - 1) + 15 + 3 * (q + a);
 endfunction
 
 // D_fill: the requester's cycles from the response's last beat to its CompAck
 function automatic longint unsigned fill_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
-  return 5 * f + 2 * (q - 1) + 9 + (f + 2 * q);
+  return 5 * f + 2 * (q - 1) + 9 + 3 * f;
 endfunction
 
 // B_own for N nodes with an ownership request for the line, from the L2
@@ -1591,7 +1607,8 @@ endtask
 // L2 takes them all back at once. The snoops reach A back to back, and the
 // answers must leave at one per line-pipe slot: the first within D_snoop of
 // the interface's progress bound, and each later one no more than its own
-// beats plus one cycle after the answer before.
+// beats plus one cycle after the answer before. A dirty line is answered
+// with SnoopAckData and a clean one with SnoopAck.
 task automatic test_snoop_burst(int rounds);
   localparam int LINES = 8;
   int slow = 0;
@@ -1615,8 +1632,13 @@ task automatic test_snoop_burst(int rounds);
     wait_snoops_answered(NODE_A, from, LINES, 2000);
     first_taken = snoop_log[NODE_A][from].taken;
     for (int i = from; i < snoop_log[NODE_A].size(); i++) begin
+      bit dirty = ((snoop_log[NODE_A][i].line << 6) - base) / 64'h40 % 2 == 0;
       answered.push_back(snoop_log[NODE_A][i].answered);
       beats.push_back(snoop_log[NODE_A][i].with_data ? 2 : 1);
+      if (snoop_log[NODE_A][i].with_data != dirty)
+        tb_error($sformatf("round %0d: the snoop of %s line 0x%0h was answered %s data", r,
+                           dirty ? "dirty" : "clean", snoop_log[NODE_A][i].line,
+                           dirty ? "without" : "with"));
     end
     // Answers in the order they left
     for (int i = 1; i < answered.size(); i++) begin
@@ -1646,11 +1668,13 @@ endtask
 // that waits for the window. The L2 then takes back two other lines that A
 // holds dirty. Their snoops pass the held one and are answered within the
 // normal latency of a snoop (D_snoop of the progress bound, counted from when
-// the L2 presents them), while the snoop of X is still waiting.
+// the L2 presents them), while the snoop of X is still waiting. The held
+// snoop is answered only after the window, which opened no earlier than the
+// LR's fill.
 task automatic test_held_snoop_pass();
   longint unsigned x = atomic_line(7);
   longint unsigned y[2];
-  longint unsigned lr_done, x_answered;
+  longint unsigned lr_done, x_answered, fill;
   int lr, mark, from, x_record;
   atomic_setup();
   bounded_l2();
@@ -1668,6 +1692,7 @@ task automatic test_held_snoop_pass();
   lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
   wait_result(NODE_A, lr);
   lr_done = result_cycle[NODE_A][lr];
+  fill = u_l2.fill_cycle(x >> 6);
   mark = u_l2.events.size();
   from = snoop_log[NODE_A].size();
   void'(push_store(NODE_B, SIZE_D, x, unique_value(NODE_B)));
@@ -1696,16 +1721,25 @@ task automatic test_held_snoop_pass();
   end
   if (x_answered > lr_done + HOLD_CYCLES + snoop_cycles())
     tb_error($sformatf("the held snoop was answered %0d cycles after the LR's writeback", x_answered - lr_done));
+  if (fill == 0 || x_answered < fill + HOLD_CYCLES)
+    tb_error($sformatf("the held snoop was answered in cycle %0d, inside the window that opened no earlier than cycle %0d",
+                       x_answered, fill));
 endtask
 
 // While node A has an install (a load miss), a drain (a store to a line it
 // holds) and an AMO (which fetches its line) in flight, all to one set, the
-// L2 takes back five other lines A holds, which fills A's snoop queue. The
-// point at which the snoops come is swept. Every op must finish within the
-// progress bound, and every snoop within a hold and D_snoop for itself and
-// for each snoop ahead of it in the queue. The values are judged by the
-// checker.
+// L2 takes back twice as many other dirty lines as A has snoop-queue entries,
+// and two more, which fills A's snoop queue, because the snoops come one a
+// cycle and each answer takes two beats. The L2 has 16 snoop ids a node, so
+// the lines stop three short of that, leaving ids for the three lines of the
+// ops. The point at which the snoops come is swept. Every op must finish
+// within the progress bound, and every snoop within a hold and D_snoop for
+// itself and for each snoop ahead of it in the queue. The queue counts as
+// full when a snoop waits at the port while at least SNOOP_QUEUE snoops are
+// open. The values are judged by the checker.
 task automatic test_snoop_queue_full(int points);
+  int lines = 2 * int'(SNOOP_QUEUE) + 2 > (1 << SNP_ID_W) - 3 ? (1 << SNP_ID_W) - 3 :
+      2 * int'(SNOOP_QUEUE) + 2 < 5 ? 5 : 2 * int'(SNOOP_QUEUE) + 2;
   int queue_waits = 0;
   int most_open = 0;
   longint unsigned snoop_bound = longint'(SNOOP_QUEUE + 1) * (HOLD_CYCLES + snoop_cycles());
@@ -1724,7 +1758,7 @@ task automatic test_snoop_queue_full(int points);
     clear_line(load_line);
     clear_line(store_line);
     clear_line(amo_line);
-    for (int j = 1; j <= 5; j++) begin
+    for (int j = 1; j <= lines; j++) begin
       clear_line(base + 64'h40 * longint'(j));
       void'(push_store(NODE_A, SIZE_D, base + 64'h40 * longint'(j), unique_value(NODE_A)));
     end
@@ -1747,7 +1781,7 @@ task automatic test_snoop_queue_full(int points);
       int open = 0;
       for (int i = from; i < snoop_log[NODE_A].size(); i++) open += int'(snoop_log[NODE_A][i].answered == 0);
       if (open > most_open) most_open = open;
-      if (l2_snp_valid[NODE_A] && !l2_snp_ready[NODE_A] && open != 0) queue_waits++;
+      if (l2_snp_valid[NODE_A] && !l2_snp_ready[NODE_A] && open >= int'(SNOOP_QUEUE)) queue_waits++;
       cycles(1);
     end
     wait_idle(NODE_A);
@@ -1766,8 +1800,8 @@ task automatic test_snoop_queue_full(int points);
                            k, snoop_log[NODE_A][i].line, snoop_log[NODE_A][i].answered - presented));
     end
   end
-  $display("snoop queue full: %0d points, at most %0d snoops open at once, %0d cycles with a snoop waiting at the port",
-           points, most_open, queue_waits);
+  $display("snoop queue full: %0d points, %0d snoops each, at most %0d snoops open at once, %0d cycles with a snoop waiting at a full queue",
+           points, lines, most_open, queue_waits);
   if (queue_waits == 0) tb_error("no snoop ever waited at a full queue, so the case was not reached");
 endtask
 
@@ -1775,7 +1809,8 @@ endtask
 // nodes B and C stream stores and loads to those lines, so that A's AMOs,
 // each held from its install until it performs, meet a storm of snoops to
 // other lines. With four nodes the fourth also adds to X. Every AMO node must
-// perform each AMO within the progress bound.
+// perform each AMO within the progress bound. A holds none of the other
+// lines, so each snoop to them is answered within D_snoop of its acceptance.
 task automatic test_amo_storm(int amos);
   longint unsigned x = atomic_line(9);
   longint unsigned y = atomic_line(10);
@@ -1822,8 +1857,24 @@ task automatic test_amo_storm(int amos);
     end
     check_progress(n, start, done, progress_bound(amo_nodes.size()));
   end
-  $display("amo storm: A took %0d snoops", snoop_log[NODE_A].size());
-  if (snoop_log[NODE_A].size() < amos) tb_error("A took fewer snoops than it ran AMOs, so there was no storm");
+  begin
+    int storm = 0;
+    longint unsigned slowest = 0;
+    foreach (snoop_log[NODE_A][i]) begin
+      longint unsigned line = snoop_log[NODE_A][i].line;
+      longint unsigned wait_cycles;
+      if (line < y >> 6 || line >= (y >> 6) + 8 || snoop_log[NODE_A][i].answered == 0) continue;
+      storm++;
+      wait_cycles = snoop_log[NODE_A][i].answered - snoop_log[NODE_A][i].taken;
+      if (wait_cycles > slowest) slowest = wait_cycles;
+      if (wait_cycles > snoop_cycles())
+        tb_error($sformatf("A answered a snoop of line 0x%0h %0d cycles after taking it, over D_snoop of %0d",
+                           line, wait_cycles, snoop_cycles()));
+    end
+    $display("amo storm: A took %0d snoops, %0d of them to the streamed lines, slowest answer %0d cycles (D_snoop %0d)",
+             snoop_log[NODE_A].size(), storm, slowest, snoop_cycles());
+    if (storm < amos) tb_error("A took fewer snoops to the streamed lines than it ran AMOs, so there was no storm");
+  end
   check_sequence(old_values, total, "values the AMO adds read");
   check_count(x, total);
 endtask
@@ -2059,6 +2110,297 @@ task automatic test_mark_same_cycle(int from_offset, int to_offset);
 endtask
 
 //--------------------------------------------------------------------
+// Snoops at the install-to-write hold, and snoop races of the covergroups
+//--------------------------------------------------------------------
+
+// Node A's store to X fetches ownership, with GetM from I (B then loads X or
+// stores to it) or with Upgrade from S (B stores to it). B's request waits at
+// the L2 behind A's transaction, and the L2 snoops A a swept number of
+// cycles after A's CompAck, so that the snoop reaches A in each cycle from
+// the install of A's line until after A's write. The install-to-write hold
+// keeps the line until the write has performed: A asks for X only once, its
+// answer is SnoopAckData, and the L2 copy holds A's value after it. The
+// answer comes within HOLD_CYCLES and D_snoop of the snoop. The fence behind
+// A's store shows at the ports when the write has performed.
+task automatic test_install_snoop(int offsets);
+  int before_write = 0;
+  int short_sweeps = 0;
+  atomic_setup();
+  bounded_l2();
+  fences = 1;
+  for (int variant = 0; variant < 3; variant++) begin
+    longint unsigned last_presented = 0;
+    longint unsigned last_fence = 0;
+    for (int d = 0; d < offsets; d++) begin
+      longint unsigned x = atomic_line(64 + offsets * variant + d);
+      longint unsigned a_value = unique_value(NODE_A);
+      longint unsigned b_value = unique_value(NODE_B);
+      string own = variant == 2 ? "Upgrade" : "GetM";
+      string snoop = variant == 0 ? "present SnpShared" : "present SnpUnique";
+      longint unsigned start, fill, comp_ack, presented, answered, fence_done;
+      int mark, fence, b_op, first_own, answer;
+      clear_line(x);
+      u_l2.snoop_latency_min = 1;
+      u_l2.snoop_latency_max = 1;
+      u_l2.share_percent = variant == 2 ? 100 : 0;
+      if (variant == 2) begin
+        void'(push_load(NODE_A, SIZE_D, x));
+        void'(push_load(NODE_B, SIZE_D, x));
+        drain_all();
+      end
+
+      // A's request, whose response is late enough for B's to queue behind it
+      mark = u_l2.events.size();
+      u_l2.line_delay[x>>6] = 150;
+      void'(push_store(NODE_A, SIZE_D, x, a_value));
+      fence = push_fence(NODE_A, SET_W, SET_RW);
+      run_node[NODE_A] = 1;
+      wait_event(NODE_A, own, x >> 6, 2000);
+      first_own = u_l2.find_event(NODE_A, own, x >> 6, mark);
+      u_l2.snoop_latency_min = d;
+      u_l2.snoop_latency_max = d;
+      if (variant == 0) b_op = push_load(NODE_B, SIZE_D, x);
+      else b_op = push_store(NODE_B, SIZE_D, x + 8, b_value);
+      run_node[NODE_B] = 1;
+      start = now;
+      while (u_l2.requests[NODE_B].size() == 0) begin
+        wait_cycles_checked(1);
+        if (now > start + 2000) begin
+          tb_error($sformatf("variant %0d offset %0d: B's request for X never reached the L2", variant, d));
+          finish(0);
+        end
+      end
+      if (u_l2.find_event(NODE_A, variant == 2 ? "UpgradeAck" : "Data", x >> 6, mark) >= 0)
+        tb_error($sformatf("variant %0d offset %0d: B's request came after A's response, so the case was not set up",
+                           variant, d));
+
+      wait_snoop_answer(NODE_A, x >> 6, mark, answer);
+      answered = u_l2.events[answer].cycle;
+      if (u_l2.events[answer].what != "SnoopAckData")
+        tb_error($sformatf("variant %0d offset %0d: A answered with %s, not SnoopAckData after its write",
+                           variant, d, u_l2.events[answer].what));
+      if (u_l2.read_word(x) != a_value)
+        tb_error($sformatf("variant %0d offset %0d: the L2 copy of X holds 0x%0h after A's answer, not A's store 0x%0h",
+                           variant, d, u_l2.read_word(x), a_value));
+      wait_result(NODE_A, fence);
+      wait_result(NODE_B, b_op);
+      drain_all();
+      u_l2.line_delay.delete(x >> 6);
+
+      fill = event_cycle(NODE_A, variant == 2 ? "UpgradeAck" : "Data", x >> 6, mark);
+      comp_ack = event_cycle(NODE_A, "CompAck", x >> 6, mark);
+      presented = event_cycle(NODE_A, snoop, x >> 6, mark);
+      fence_done = result_cycle[NODE_A][fence];
+      $display("install snoop: variant %0d offset %2d: A's response ends in cycle %0d, CompAck %0d, snoop presented %0d, answered %0d, fence %0d",
+               variant, d, fill, comp_ack, presented, answered, fence_done);
+      if (u_l2.find_event(NODE_A, "GetM", x >> 6, first_own + 1) >= 0 ||
+          u_l2.find_event(NODE_A, "Upgrade", x >> 6, first_own + 1) >= 0)
+        tb_error($sformatf("variant %0d offset %0d: A asked for X again, so the snoop took the line before A's write",
+                           variant, d));
+      if (variant == 0 && result_value[NODE_B][b_op] != a_value)
+        tb_error($sformatf("offset %0d: B read 0x%0h, not A's 0x%0h that A's answer carried", d,
+                           result_value[NODE_B][b_op], a_value));
+      if (presented == 0 || answered > presented + HOLD_CYCLES + snoop_cycles())
+        tb_error($sformatf("variant %0d offset %0d: A answered %0d cycles after the snoop came, over HOLD_CYCLES and D_snoop",
+                           variant, d, answered - presented));
+      if (presented < fence_done) before_write++;
+      last_presented = presented;
+      last_fence = fence_done;
+    end
+    if (last_presented < last_fence) short_sweeps++;
+  end
+  $display("install snoop: %0d of %0d snoops came before the fence behind A's store completed", before_write,
+           3 * offsets);
+  if (before_write == 0) tb_error("no snoop came before A's write, so the hold was never exercised");
+  if (short_sweeps != 0) tb_error("a sweep ended before A's write, so not every cycle up to it was reached");
+endtask
+
+// A GetS of B snoops A also where the directory lists A as a sharer or not
+// at all, and a GetM of B snoops A where A is not listed, as an L2 with a
+// coarser directory may. A answers a SnpShared for a line it holds in S, and
+// a SnpShared or SnpUnique for a line it does not hold, with SnoopAck. It
+// keeps its S copy, so its next load of that line sends nothing, and it
+// fetches the other lines as usual.
+task automatic test_snoop_shared_states();
+  longint unsigned s_line = atomic_line(120);
+  longint unsigned i_line = atomic_line(121);
+  longint unsigned u_line = atomic_line(124);
+  longint unsigned value = unique_value(NODE_A);
+  longint unsigned b_value = unique_value(NODE_B);
+  int mark, b_load[2], a_load[3];
+  atomic_setup();
+  clear_line(s_line);
+  clear_line(i_line);
+  clear_line(u_line);
+  for (int k = 1; k <= 2 * int'(L1_WAYS); k++) clear_line(s_line + SET_STRIDE * longint'(k));
+  u_l2.share_percent = 100;
+  void'(push_store(NODE_B, SIZE_D, s_line + 8, value));
+  wait_empty(NODE_B);
+  void'(push_load(NODE_A, SIZE_D, s_line));
+  wait_idle(NODE_A);
+  // B drops its clean copy, so that it asks for the line again
+  evict_line(NODE_B, s_line);
+  wait_idle(NODE_B);
+  if (int'(u_l2.dir_of(s_line >> 6, NODE_A)) != 1)
+    tb_error("A does not hold the line in S, so the case was not set up");
+
+  mark = u_l2.events.size();
+  u_l2.snoop_sharers = 1;
+  u_l2.snoop_unlisted = 1;
+  b_load[0] = push_load(NODE_B, SIZE_D, s_line + 8);
+  b_load[1] = push_load(NODE_B, SIZE_D, i_line);
+  void'(push_store(NODE_B, SIZE_D, u_line, b_value));
+  wait_empty(NODE_B);
+  u_l2.snoop_sharers = 0;
+  u_l2.snoop_unlisted = 0;
+  foreach (b_load[k]) begin
+    longint unsigned line = (k == 0 ? s_line : i_line) >> 6;
+    void'(expect_event(NODE_A, "SnpShared", line, mark));
+    void'(expect_event(NODE_A, "SnoopAck", line, mark));
+    expect_no_event(NODE_A, "SnoopAckData", line, mark);
+  end
+  void'(expect_event(NODE_A, "SnpUnique", u_line >> 6, mark));
+  void'(expect_event(NODE_A, "SnoopAck", u_line >> 6, mark));
+  expect_no_event(NODE_A, "SnoopAckData", u_line >> 6, mark);
+  if (result_value[NODE_B][b_load[0]] != value)
+    tb_error($sformatf("B read 0x%0h, not its own 0x%0h", result_value[NODE_B][b_load[0]], value));
+
+  mark = u_l2.events.size();
+  a_load[0] = push_load(NODE_A, SIZE_D, s_line + 8);
+  a_load[1] = push_load(NODE_A, SIZE_D, i_line);
+  a_load[2] = push_load(NODE_A, SIZE_D, u_line);
+  wait_idle(NODE_A);
+  expect_no_event(NODE_A, "GetS", s_line >> 6, mark);
+  void'(expect_event(NODE_A, "GetS", i_line >> 6, mark));
+  void'(expect_event(NODE_A, "GetS", u_line >> 6, mark));
+  if (result_value[NODE_A][a_load[2]] != b_value)
+    tb_error($sformatf("A read 0x%0h, not B's 0x%0h", result_value[NODE_A][a_load[2]], b_value));
+  if (result_value[NODE_A][a_load[0]] != value)
+    tb_error($sformatf("A read 0x%0h from its S copy, not B's 0x%0h", result_value[NODE_A][a_load[0]], value));
+endtask
+
+// Node A holds X in E and drops it silently (loads to its set push it out
+// clean), so the directory still lists A as owner. B's GetS sends A a
+// SnpShared, which the L2 holds back until A's own GetS for X has arrived.
+// The snoop then meets A's fill buffer, which has no data yet, and the
+// protocol's answer is SnoopAck. A's request is served after B's transaction
+// and gets the line from the L2.
+task automatic test_snoop_shared_fill();
+  longint unsigned x = atomic_line(122);
+  longint unsigned value = unique_value(NODE_B);
+  longint unsigned start;
+  int mark, answer, b_load, a_load, a_gets;
+  atomic_setup();
+  clear_line(x);
+  for (int k = 1; k <= 2 * int'(L1_WAYS); k++) clear_line(x + SET_STRIDE * longint'(k));
+  u_l2.share_percent = 0;
+  void'(push_load(NODE_A, SIZE_D, x));
+  wait_idle(NODE_A);
+  mark = u_l2.events.size();
+  evict_line(NODE_A, x);
+  wait_idle(NODE_A);
+  expect_no_event(NODE_A, "PutM", x >> 6, mark);
+  if (int'(u_l2.dir_of(x >> 6, NODE_A)) != 2)
+    tb_error("the directory does not list A as the owner of X, so the case was not set up");
+
+  mark = u_l2.events.size();
+  u_l2.hold_snoops[NODE_A] = 1;
+  b_load = push_load(NODE_B, SIZE_D, x);
+  run_node[NODE_B] = 1;
+  wait_event(NODE_A, "queue SnpShared", x >> 6, 2000);
+  a_load = push_load(NODE_A, SIZE_D, x);
+  run_node[NODE_A] = 1;
+  start = now;
+  while (u_l2.requests[NODE_A].size() == 0) begin
+    wait_cycles_checked(1);
+    if (now > start + 2000) begin
+      tb_error("A sent no GetS for X, so its load found the line and the case was not reached");
+      finish(0);
+    end
+  end
+  wait_cycles_checked(10);
+  u_l2.hold_snoops[NODE_A] = 0;
+  wait_snoop_answer(NODE_A, x >> 6, mark, answer);
+  if (u_l2.events[answer].what != "SnoopAck")
+    tb_error($sformatf("A answered the SnpShared that met its fill with %s, not SnoopAck",
+                       u_l2.events[answer].what));
+  wait_idle(NODE_A);
+  wait_idle(NODE_B);
+  a_gets = expect_event(NODE_A, "GetS", x >> 6, mark);
+  expect_before(expect_event(NODE_B, "CompAck", x >> 6, mark), a_gets,
+                "B's transaction before A's GetS, which waited behind it");
+  if (result_value[NODE_A][a_load] != 0 || result_value[NODE_B][b_load] != 0)
+    tb_error("a load of X did not read the L2's zero");
+
+  // B stores to X afterwards, and A reads the new value
+  void'(push_store(NODE_B, SIZE_D, x, value));
+  wait_empty(NODE_B);
+  a_load = push_load(NODE_A, SIZE_D, x);
+  wait_idle(NODE_A);
+  if (result_value[NODE_A][a_load] != value)
+    tb_error($sformatf("A read 0x%0h, not B's later 0x%0h", result_value[NODE_A][a_load], value));
+endtask
+
+// A's LR fetches X and opens its hold window, and B's load of X sends A a
+// SnpShared inside the window. A answers once the window has ended, no
+// earlier than HOLD_CYCLES after the fill and no later than HOLD_CYCLES and
+// HOLD_MARGIN after the LR's writeback, with SnoopAckData for a line granted
+// M and SnoopAck for one granted E, and the L2 copy keeps the zero because
+// the LR wrote nothing. The downgrade clears the reservation, so A's SC
+// afterwards fails and B's later load still reads the zero.
+task automatic test_snoop_shared_hold();
+  longint unsigned x = atomic_line(123);
+  longint unsigned a_value = unique_value(NODE_A);
+  longint unsigned fill, lr_done, presented, answered;
+  int lr, sc, b_load, mark, answer, present;
+  bit granted_m;
+  atomic_setup();
+  clear_line(x);
+  u_l2.share_percent = 0;
+  u_l2.ack_ready_percent = 100;
+
+  mark = u_l2.events.size();
+  lr = node_push_atomic(NODE_A, KIND_LR, ORD_NONE, AMO_SWAP, x, 0);
+  wait_result(NODE_A, lr);
+  lr_done = result_cycle[NODE_A][lr];
+  if (u_l2.find_event(NODE_A, "Data", x >> 6, mark) < 0) tb_error("A's LR did not fetch its line");
+  fill = u_l2.fill_cycle(x >> 6);
+  granted_m = u_l2.find_event(NODE_A, "GetM", x >> 6, mark) >= 0;
+
+  mark = u_l2.events.size();
+  b_load = push_load(NODE_B, SIZE_D, x);
+  run_node[NODE_B] = 1;
+  wait_snoop_answer(NODE_A, x >> 6, mark, answer);
+  present = expect_event(NODE_A, "present SnpShared", x >> 6, mark);
+  presented = u_l2.events[present].cycle;
+  answered = u_l2.events[answer].cycle;
+  $display("shared snoop in window: fill in cycle %0d, LR writeback %0d, snoop presented %0d, answered %0d",
+           fill, lr_done, presented, answered);
+  if (presented >= fill + HOLD_CYCLES)
+    tb_error("the snoop reached A after the window had closed, so the hold was not exercised");
+  if (answered < fill + HOLD_CYCLES)
+    tb_error($sformatf("A answered the SnpShared in cycle %0d, inside the window that opened no earlier than cycle %0d",
+                       answered, fill));
+  if (answered > lr_done + HOLD_CYCLES + HOLD_MARGIN)
+    tb_error($sformatf("A answered the SnpShared in cycle %0d, more than %0d cycles after its LR's writeback",
+                       answered, HOLD_CYCLES + HOLD_MARGIN));
+  if (u_l2.events[answer].what != (granted_m ? "SnoopAckData" : "SnoopAck"))
+    tb_error($sformatf("A answered with %s for a line it held in %s", u_l2.events[answer].what,
+                       granted_m ? "M" : "E"));
+  if (u_l2.read_word(x) != 0) tb_error("the L2 copy of X changed although the LR wrote nothing");
+  wait_idle(NODE_B);
+  if (result_value[NODE_B][b_load] != 0) tb_error("B did not read X's zero");
+
+  sc = node_push_atomic(NODE_A, KIND_SC, ORD_NONE, AMO_SWAP, x, a_value);
+  wait_result(NODE_A, sc);
+  expect_sc(NODE_A, sc, 1, "the SC after the SnpShared downgraded the reserved line");
+  b_load = push_load(NODE_B, SIZE_D, x);
+  wait_idle(NODE_B);
+  if (result_value[NODE_B][b_load] != 0)
+    tb_error($sformatf("B read 0x%0h after A's failed SC, which writes nothing", result_value[NODE_B][b_load]));
+endtask
+
+//--------------------------------------------------------------------
 
 task automatic run_test(string name);
   case (name)
@@ -2089,6 +2431,11 @@ task automatic run_test(string name);
     "reset_requester_parked": test_reset_requester_parked();
     "reset_holder_parked": test_reset_holder_parked();
     "mark_same_cycle": test_mark_same_cycle(-8, 8);
+    "hold_counter_cross_nodes": test_hold_counter_cross_nodes();
+    "install_snoop": test_install_snoop(16);
+    "snoop_shared_states": test_snoop_shared_states();
+    "snoop_shared_fill": test_snoop_shared_fill();
+    "snoop_shared_hold": test_snoop_shared_hold();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

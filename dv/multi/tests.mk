@@ -7,6 +7,9 @@ AXIOM_C := dv/model/sp_axiom.c
 MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model.c \
               dv/model/sp_ref_model.h $(AXIOM_C) dv/model/sp_axiom.h dv/multi/tests.mk \
               $(RTL_SOURCES)
+MULTI_DEPS += dv/multi/tb_multi_tests_cex.svh
+
+# A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
 # Builds as build:nodes
 MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
@@ -14,10 +17,10 @@ MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
 MULTI_TESTS := hot_word snoop_before_compack snoop_hits_writeback stale_putm \
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
                reset_mid acquire_snoop release_drain store_line snoop_burst \
-               snoop_queue_full
+               snoop_queue_full install_snoop snoop_shared_states snoop_shared_fill
 MULTI_TESTS_FOUR := hot_word store_line snoop_burst snoop_queue_full
 MULTI_ATOMIC_TESTS := sc_after_snoop sc_after_evict hold_expiry sc_in_window amo_contend \
-                      lr_sc_contend held_snoop_pass reset_holder_parked
+                      lr_sc_contend held_snoop_pass reset_holder_parked snoop_shared_hold
 MULTI_ATOMIC_TESTS_FOUR := amo_contend lr_sc_contend held_snoop_pass reset_holder_parked amo_storm \
                            reset_requester_parked
 # Two load pipes, so that two loads can write back in one cycle
@@ -46,6 +49,7 @@ LITMUS_ATOMIC_ARG := +litmus=$(subst $(MULTI_SPACE),$(MULTI_COMMA),$(abspath $(L
 # One test: name, build directory, test plusarg, seed, further plusargs
 define multi_test
 TESTS += $(1)
+TEST_NEEDS_$(1) := build/multi_$(2)/Vtb_multi
 run-$(1): build/multi_$(2)/Vtb_multi
 	@mkdir -p build/multi_$(2)/$(1)
 	cd build/multi_$(2)/$(1) && ../Vtb_multi +test=$(3) +seed=$(4) $(5) $(TB_FENCE_ARG) \
@@ -70,6 +74,10 @@ $(foreach b,large min,$(foreach t,$(MULTI_ATOMIC_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+# Protocol-model counterexamples on two nodes
+MULTI_CEX_TESTS := hold_counter_cross_nodes
+$(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
 # Four nodes run each case fewer times, because every run costs twice the cycles
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences +litmus_runs=40)))
@@ -90,6 +98,7 @@ build/multi_l2_n%/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c \
 define l2_nodes_test
 TESTS += $(1)
 TEST_PREREQS += build/multi_l2_n$(2)/Vtb_l2_nodes
+TEST_NEEDS_$(1) := build/multi_l2_n$(2)/Vtb_l2_nodes
 run-$(1): build/multi_l2_n$(2)/Vtb_l2_nodes
 	@mkdir -p build/multi_l2_n$(2)/run
 	cd build/multi_l2_n$(2)/run && ../Vtb_l2_nodes +seed=1 $(VERILATOR_RUN_FLAGS) | tee run.log

@@ -3,7 +3,9 @@
 // One instance sits inside each core model. It reads the node's sp_lsu ports
 // and the L2 model through upward references (u_lsu and u_l2 are siblings of
 // the core model in both testbenches), and the core model calls the sample
-// functions below with what only it knows.
+// functions below with what only it knows. Every covergroup takes its values
+// as arguments of sample(), because a covergroup that reads the module's
+// variables sampled another instance's copy in the two-node testbench.
 module tb_cover
   import sp_lsu_pkg::*;
   import tb_pkg::*;
@@ -60,28 +62,7 @@ module tb_cover
 
   int node = 0;
 
-  // Sampled values
-  ord_class_e load_ord;
-  outcome_e load_outcome;
-  int merged;
-  rw_set_t fence_pred;
-  rw_set_t fence_succ;
-  l2_snp_op_e snoop_op;
-  int snoop_state;
-  pending_e snoop_pending;
-  full_e full_what;
-  split_tlb_e split_tlb;
-  bit split_forward;
-  mem_kind_e atomic_kind;
-  amo_op_e atomic_amo;
-  mem_size_e atomic_size;
-  bit sc_success;
-  atomic_e flush_kind;
-  flush_when_e flush_when;
-  bit sweep_amo;
-  int sweep_offset;
-
-  covergroup cg_load;
+  covergroup cg_load with function sample (ord_class_e load_ord, outcome_e load_outcome);
     cp_ord: coverpoint load_ord {
       bins none = {ORD_NONE};
       bins acquire_pc = {ORD_ACQ_PC};
@@ -95,7 +76,7 @@ module tb_cover
     x_ord_outcome: cross cp_ord, cp_outcome;
   endgroup
 
-  covergroup cg_merge;
+  covergroup cg_merge with function sample (int merged);
     cp_stores: coverpoint merged {
       bins none = {0};
       bins one = {1};
@@ -105,7 +86,7 @@ module tb_cover
     }
   endgroup
 
-  covergroup cg_fence;
+  covergroup cg_fence with function sample (rw_set_t fence_pred, rw_set_t fence_succ);
     cp_pred: coverpoint fence_pred {
       bins none = {2'b00};
       bins w = {2'b01};
@@ -121,7 +102,9 @@ module tb_cover
     x_pred_succ: cross cp_pred, cp_succ;
   endgroup
 
-  covergroup cg_snoop;
+  covergroup cg_snoop with function sample (
+      l2_snp_op_e snoop_op, int snoop_state, pending_e snoop_pending
+  );
     cp_op: coverpoint snoop_op {
       bins shared = {L2_SNP_SHARED};
       bins unique_ = {L2_SNP_UNIQUE};
@@ -144,7 +127,7 @@ module tb_cover
     x_op_pending: cross cp_op, cp_pending;
   endgroup
 
-  covergroup cg_full;
+  covergroup cg_full with function sample (full_e full_what);
     cp_what: coverpoint full_what {
       bins load_queue = {FULL_LQ};
       bins store_queue = {FULL_SQ};
@@ -158,7 +141,7 @@ module tb_cover
     }
   endgroup
 
-  covergroup cg_split;
+  covergroup cg_split with function sample (split_tlb_e split_tlb, bit split_forward);
     cp_tlb: coverpoint split_tlb {
       bins hit = {TLB_HIT};
       bins first_miss = {TLB_FIRST};
@@ -172,7 +155,7 @@ module tb_cover
     x_tlb_forward: cross cp_tlb, cp_forward;
   endgroup
 
-  covergroup cg_atomic;
+  covergroup cg_atomic with function sample (mem_kind_e atomic_kind, mem_size_e atomic_size);
     cp_op: coverpoint atomic_kind {
       bins lr = {KIND_LR};
       bins sc = {KIND_SC};
@@ -185,7 +168,7 @@ module tb_cover
     x_op_size: cross cp_op, cp_size;
   endgroup
 
-  covergroup cg_amo;
+  covergroup cg_amo with function sample (amo_op_e atomic_amo, mem_size_e atomic_size);
     cp_amo: coverpoint atomic_amo {
       bins swap = {AMO_SWAP};
       bins add = {AMO_ADD};
@@ -204,7 +187,7 @@ module tb_cover
     x_amo_size: cross cp_amo, cp_size;
   endgroup
 
-  covergroup cg_sc;
+  covergroup cg_sc with function sample (bit sc_success, mem_size_e atomic_size);
     cp_result: coverpoint sc_success {
       bins fail = {0};
       bins success = {1};
@@ -216,7 +199,7 @@ module tb_cover
     x_result_size: cross cp_result, cp_size;
   endgroup
 
-  covergroup cg_atomic_flush;
+  covergroup cg_atomic_flush with function sample (atomic_e flush_kind, flush_when_e flush_when);
     cp_kind: coverpoint flush_kind {
       bins lr = {ATOMIC_LR};
       bins sc = {ATOMIC_SC};
@@ -231,7 +214,7 @@ module tb_cover
   endgroup
 
   // Flush offsets of the sweeps, relative to the calibrated commit point
-  covergroup cg_commit;
+  covergroup cg_commit with function sample (bit sweep_amo, int sweep_offset);
     cp_kind: coverpoint sweep_amo {
       bins sc = {0};
       bins amo = {1};
@@ -298,11 +281,40 @@ module tb_cover
   endfunction
 
   function automatic void sample_full(full_e what);
-    full_what = what;
-    cov_full.sample();
+    cov_full.sample(what);
   endfunction
 
-  // Ports, every cycle
+  // Sizes of the LSU. A netlist has its parameters built in, so netlist
+  // builds take the testbench's build parameters, and the hold window that
+  // the interface gives for every build.
+`ifdef TB_NETLIST
+  function automatic int lsu_fill_buffers();
+    return int'(tb_top.FILL_BUFFERS);
+  endfunction
+
+  function automatic int lsu_wb_entries();
+    return int'(tb_top.WB_ENTRIES);
+  endfunction
+
+  function automatic longint unsigned lsu_hold_cycles();
+    return 64;
+  endfunction
+`else
+  function automatic int lsu_fill_buffers();
+    return int'(u_lsu.FILL_BUFFERS);
+  endfunction
+
+  function automatic int lsu_wb_entries();
+    return int'(u_lsu.WB_ENTRIES);
+  endfunction
+
+  function automatic longint unsigned lsu_hold_cycles();
+    return longint'(u_lsu.HOLD_CYCLES);
+  endfunction
+`endif
+
+  // Ports, every cycle. The typed ports are copied into typed variables,
+  // because a netlist has them as plain bits.
   always @(posedge i_clk) begin
     node = u_core.core_id;
     if (u_lsu.o_rst_status) begin
@@ -311,14 +323,16 @@ module tb_cover
       for (int i = 0; i < 4; i++) walk_open[i] = 0;
       lr_open = 0;
     end else begin
+      automatic xlate_ctrl_t xlate = u_lsu.i_xlate;
+
       // Queues and tables full with a request arriving
-      if (count_open_fills() >= int'(u_lsu.FILL_BUFFERS) && u_lsu.i_ld_valid != '0)
+      if (count_open_fills() >= lsu_fill_buffers() && u_lsu.i_ld_valid != '0)
         sample_full(FULL_FILL);
-      if (count_open_writebacks() >= int'(u_lsu.WB_ENTRIES) && u_lsu.i_l2_rsp_valid &&
+      if (count_open_writebacks() >= lsu_wb_entries() && u_lsu.i_l2_rsp_valid &&
           u_lsu.i_l2_rsp_op == L2_DATA)
         sample_full(FULL_WRITEBACK);
       if (count_open_walks() == 4 && (u_lsu.i_ld_valid != '0 || u_lsu.i_sta_valid) &&
-          u_lsu.i_xlate.en)
+          xlate.en)
         sample_full(FULL_WALK);
       if (u_lsu.i_l2_snp_valid && !u_lsu.o_l2_snp_ready) sample_full(FULL_SNOOP);
       if ((u_lsu.i_ld_valid & ~u_lsu.o_ld_ready) != '0) sample_full(FULL_LOAD_PIPE);
@@ -326,8 +340,8 @@ module tb_cover
 
       // Requests, fills, write-backs and walks in flight
       if (u_lsu.o_l2_req_valid && u_lsu.i_l2_req_ready) begin
-        longint unsigned line = longint'(u_lsu.o_l2_req_line);
-        int id = int'(u_lsu.o_l2_req_id);
+        automatic longint unsigned line = longint'(u_lsu.o_l2_req_line);
+        automatic int id = int'(u_lsu.o_l2_req_id);
         if (u_lsu.o_l2_req_op == L2_PUTM) begin
           if (u_lsu.o_l2_req_last && id >= 16 && id < 16 + WB_MAX) writeback_open[id-16] = 1;
         end else if (id < FB_MAX) begin
@@ -336,7 +350,7 @@ module tb_cover
         end
       end
       if (u_lsu.i_l2_rsp_valid && u_lsu.o_l2_rsp_ready && u_lsu.i_l2_rsp_last) begin
-        int id = int'(u_lsu.i_l2_rsp_id);
+        automatic int id = int'(u_lsu.i_l2_rsp_id);
         if (u_lsu.i_l2_rsp_op == L2_PUT_ACK) begin
           if (id >= 16 && id < 16 + WB_MAX) writeback_open[id-16] = 0;
         end else if (id < FB_MAX) begin
@@ -363,6 +377,8 @@ module tb_cover
 
   bit snoop_seen = 0;
   longint unsigned snoop_line;
+  l2_snp_op_e snoop_op;
+  int snoop_state;
   bit snoop_fill;
   bit snoop_writeback;
 
@@ -371,7 +387,7 @@ module tb_cover
     longint unsigned key = (line << 2) | longint'(node);
     snoop_seen = 1;
     snoop_line = line;
-    snoop_op = u_lsu.i_l2_snp_op;
+    snoop_op = l2_snp_op_e'(u_lsu.i_l2_snp_op);
     snoop_state = u_l2.dir.exists(key) ? int'(u_l2.dir[key]) : 0;
     snoop_fill = 0;
     snoop_writeback = 0;
@@ -388,34 +404,26 @@ module tb_cover
     bit any = 0;
     snoop_seen = 0;
     if (snoop_fill) begin
-      snoop_pending = PEND_FILL;
-      cov_snoop.sample();
+      cov_snoop.sample(snoop_op, snoop_state, PEND_FILL);
       any = 1;
     end
     if (snoop_writeback) begin
-      snoop_pending = PEND_WRITEBACK;
-      cov_snoop.sample();
+      cov_snoop.sample(snoop_op, snoop_state, PEND_WRITEBACK);
       any = 1;
     end
     if (write_queued || (store_line_cycle.exists(line) && now <= store_line_cycle[line] + 32)) begin
-      snoop_pending = PEND_WRITE;
-      cov_snoop.sample();
+      cov_snoop.sample(snoop_op, snoop_state, PEND_WRITE);
       any = 1;
     end
     if (read_parked) begin
-      snoop_pending = PEND_READ;
-      cov_snoop.sample();
+      cov_snoop.sample(snoop_op, snoop_state, PEND_READ);
       any = 1;
     end
-    if (lr_open && lr_line == line && now <= lr_cycle + longint'(u_lsu.HOLD_CYCLES)) begin
-      snoop_pending = PEND_HOLD;
-      cov_snoop.sample();
+    if (lr_open && lr_line == line && now <= lr_cycle + lsu_hold_cycles()) begin
+      cov_snoop.sample(snoop_op, snoop_state, PEND_HOLD);
       any = 1;
     end
-    if (!any) begin
-      snoop_pending = PEND_NONE;
-      cov_snoop.sample();
-    end
+    if (!any) cov_snoop.sample(snoop_op, snoop_state, PEND_NONE);
   endfunction
 
   // Calls from the core model
@@ -431,11 +439,8 @@ module tb_cover
     longint unsigned line = pa >> 6;
     bit missed = (line_request.exists(line) && line_request[line] >= issued) ||
         (line_fill.exists(line) && line_fill[line] >= issued && line_fill[line] <= done);
-    load_ord = ord;
-    load_outcome = stores != 0 ? OUT_FORWARD : missed ? OUT_MISS : OUT_HIT;
-    merged = stores;
-    cov_load.sample();
-    cov_merge.sample();
+    cov_load.sample(ord, stores != 0 ? OUT_FORWARD : missed ? OUT_MISS : OUT_HIT);
+    cov_merge.sample(stores);
   endfunction
 
   function automatic void sample_split(longint unsigned va, mem_size_e size, bit translated,
@@ -445,28 +450,20 @@ module tb_cover
     bit first_miss = translated && page_walk.exists(first) && page_walk[first] >= issued;
     bit second_miss = translated && second != first && page_walk.exists(second) &&
         page_walk[second] >= issued;
-    split_tlb = first_miss && second_miss ? TLB_BOTH : first_miss ? TLB_FIRST :
-        second_miss ? TLB_SECOND : TLB_HIT;
-    split_forward = stores != 0;
-    cov_split.sample();
+    cov_split.sample(first_miss && second_miss ? TLB_BOTH : first_miss ? TLB_FIRST :
+                     second_miss ? TLB_SECOND : TLB_HIT, stores != 0);
   endfunction
 
   function automatic void sample_fence(rw_set_t pred, rw_set_t succ);
-    fence_pred = pred;
-    fence_succ = succ;
-    cov_fence.sample();
+    cov_fence.sample(pred, succ);
   endfunction
 
   function automatic void sample_atomic(mem_kind_e kind, amo_op_e amo, mem_size_e size,
                                         bit success, longint unsigned pa, longint unsigned done);
-    atomic_kind = kind;
-    atomic_amo = amo;
-    atomic_size = size;
-    cov_atomic.sample();
-    if (kind == KIND_AMO) cov_amo.sample();
+    cov_atomic.sample(kind, size);
+    if (kind == KIND_AMO) cov_amo.sample(amo, size);
     if (kind == KIND_SC) begin
-      sc_success = success;
-      cov_sc.sample();
+      cov_sc.sample(success, size);
       lr_open = 0;
     end
     if (kind == KIND_LR) begin
@@ -477,15 +474,12 @@ module tb_cover
   endfunction
 
   function automatic void sample_atomic_flush(mem_kind_e kind, bit at_head, bit refused);
-    flush_kind = kind == KIND_LR ? ATOMIC_LR : kind == KIND_SC ? ATOMIC_SC : ATOMIC_AMO;
-    flush_when = refused ? FLUSH_REFUSED : at_head ? FLUSH_AT_HEAD : FLUSH_BEFORE_HEAD;
-    cov_atomic_flush.sample();
+    cov_atomic_flush.sample(kind == KIND_LR ? ATOMIC_LR : kind == KIND_SC ? ATOMIC_SC : ATOMIC_AMO,
+                            refused ? FLUSH_REFUSED : at_head ? FLUSH_AT_HEAD : FLUSH_BEFORE_HEAD);
   endfunction
 
   function automatic void sample_commit_sweep(bit amo, int offset);
-    sweep_amo = amo;
-    sweep_offset = offset;
-    cov_commit.sample();
+    cov_commit.sample(amo, offset);
   endfunction
 
   function automatic void note_store(longint unsigned pa);

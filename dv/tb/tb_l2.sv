@@ -139,6 +139,11 @@ module tb_l2
   bit log_coherence = 0;
   // Serve the nodes' oldest requests in arrival order instead of a random order
   bit fair = 0;
+  // A GetS also snoops the nodes listed as sharers, and every request also
+  // snoops the nodes not listed at all, as an L2 with a coarser directory
+  // may. The node answers these snoops with SnoopAck.
+  bit snoop_sharers = 0;
+  bit snoop_unlisted = 0;
 
   // Memory and directory
   line_data_t mem[longint unsigned];
@@ -304,6 +309,14 @@ module tb_l2
       if (m != node && dir_of(line, m) != DIR_I) return 1;
     end
     return 0;
+  endfunction
+
+  // Whether a request of node n for the line snoops node m
+  function automatic bit snoops_node(l2_req_op_e op, longint unsigned line, int n, int m);
+    dir_e state = dir_of(line, m);
+    if (m == n) return 0;
+    if (op != L2_GETS) return state != DIR_I || snoop_unlisted;
+    return owner(state) || (snoop_sharers && state == DIR_S) || (snoop_unlisted && state == DIR_I);
   endfunction
 
   function automatic int free_snoop_id(int node);
@@ -725,8 +738,9 @@ module tb_l2
 
     // Snoop ids for every node the request will snoop
     for (int m = 0; m < NODES; m++) begin
-      if (m == n || dir_of(r.line, m) == DIR_I) continue;
-      if (free_snoop_id(m) < 0) return;
+      if (((m != n && dir_of(r.line, m) != DIR_I) || snoops_node(r.op, r.line, n, m)) &&
+          free_snoop_id(m) < 0)
+        return;
     end
     void'(requests[n].pop_front());
 
@@ -751,9 +765,8 @@ module tb_l2
     t.dropped = 0;
     txn[r.line] = t;
     for (int m = 0; m < NODES; m++) begin
-      if (m == n) continue;
-      if (r.op == L2_GETS && owner(dir_of(r.line, m))) queue_snoop(m, L2_SNP_SHARED, r.line);
-      if (r.op != L2_GETS && dir_of(r.line, m) != DIR_I) queue_snoop(m, L2_SNP_UNIQUE, r.line);
+      if (snoops_node(r.op, r.line, n, m))
+        queue_snoop(m, r.op == L2_GETS ? L2_SNP_SHARED : L2_SNP_UNIQUE, r.line);
     end
     if (txn[r.line].snoops_open == 0) grant(r.line);
   endfunction

@@ -244,8 +244,18 @@ task automatic test_random(int profile);
     end
   endcase
   run_program();
-  $display("random: %0d fences and %0d LR, SC and AMO retired, %0d fences dropped",
-           u_core.retired_fences, u_core.retired_atomics, u_core.fences_skipped);
+  begin
+    int acquires = 0;
+    int releases = 0;
+    foreach (u_core.prog[p]) begin
+      if (!u_core.prog[p].retired) continue;
+      acquires += int'(u_core.prog[p].ord inside {ORD_ACQ_PC, ORD_ACQ_SC, ORD_ACQ_REL});
+      releases += int'(u_core.prog[p].ord inside {ORD_REL_PC, ORD_REL_SC, ORD_ACQ_REL});
+    end
+    $display("random: %0d fences and %0d LR, SC and AMO retired, %0d fences dropped, %0d ops with an acquire class and %0d with a release class retired",
+             u_core.retired_fences, u_core.retired_atomics, u_core.fences_skipped, acquires, releases);
+    if (acquires == 0 || releases == 0) tb_error("no op with an acquire class or none with a release class retired");
+  end
   if (u_core.fences && u_core.retired_fences == 0) tb_error("fences on but no fence retired");
   if (u_core.retired_atomics == 0) tb_error("no LR, SC or AMO retired");
 endtask
@@ -2164,6 +2174,69 @@ task automatic test_amo_flush_sweep();
   flush_sweep(1);
 endtask
 
+// Flush of an LR at every cycle from the retire pointer to one past its
+// writeback. An LR that has performed can still be flushed, and must then
+// not be written back from the cycle after the flush, which the core model
+// checks on every writeback. The flushed LR runs again and must read the
+// word. A calibration run gives the writeback's cycle, and every offset
+// before it must flush the LR.
+task automatic lr_sweep_trial(longint unsigned x, int offset, output bit flushed,
+                              output longint unsigned result, output longint unsigned word,
+                              output longint unsigned wb_offset);
+  int lr, load;
+  int flushes = u_core.flushes_random;
+  lr   = u_core.push_lr(SIZE_D, x);
+  load = u_core.push_load(SIZE_D, 0, x);
+  u_core.force_flush_refused = 0;
+  u_core.force_flush_missed = 0;
+  if (offset >= 0) begin
+    u_core.force_flush_prog  = lr;
+    u_core.force_flush_delay = offset;
+  end
+  run_program();
+  drain();
+  u_core.force_flush_prog = NO_OP;
+  u_core.force_flush_delay = NO_OP;
+  flushed = u_core.flushes_random != flushes;
+  result = u_core.prog[lr].value;
+  word = u_core.prog[load].value;
+  wb_offset = u_core.prog[lr].done_cycle - u_core.prog[lr].ready_cycle;
+endtask
+
+task automatic test_lr_flush_sweep();
+  longint unsigned x = ATOMIC_BASE + 64'h5800;
+  longint unsigned want, result, word, wb_offset;
+  bit flushed;
+  int writeback;
+  int made = 0;
+  atomic_core();
+  warm(x, 1);
+  want = sp_model_mem_word(x);
+  lr_sweep_trial(x, -1, flushed, result, word, wb_offset);
+  writeback = int'(wb_offset);
+  $display("LR flush sweep: writeback %0d cycles after the LR was at the retire pointer",
+           writeback);
+  if (writeback < 2 || writeback > 60) begin
+    tb_error($sformatf("calibration: LR writeback %0d cycles after it was ready", writeback));
+    finish(0);
+  end
+  for (int offset = 0; offset <= writeback + 1; offset++) begin
+    string outcome;
+    lr_sweep_trial(x, offset, flushed, result, word, wb_offset);
+    outcome = flushed ? "flushed" : "LR retired first";
+    $display("LR flush sweep: offset %0d (writeback at %0d): %s, result 0x%0h", offset,
+             writeback, outcome, result);
+    expect_value($sformatf("LR, flush at offset %0d: result", offset), result, want);
+    expect_value($sformatf("LR, flush at offset %0d: load after", offset), word, want);
+    if (flushed) made++;
+    else if (offset < writeback)
+      tb_error($sformatf("LR: no flush at offset %0d, before the writeback at %0d", offset,
+                         writeback));
+    if (errors != 0) finish(0);
+  end
+  $display("LR flush sweep: %0d flushes made", made);
+endtask
+
 // LR, SC and AMO with page faults and misaligned addresses. A faulting op
 // makes no access and leaves the reservation as it is.
 task automatic test_atomic_fault();
@@ -2335,6 +2408,14 @@ endtask
 `include "tb_tests_sta.svh"
 `include "tb_replay.svh"
 `include "tb_tests_coh.svh"
+`include "tb_tests_cex.svh"
+// The acknowledge tests read the miss unit and the atomics unit inside the
+// LSU, which a netlist lacks
+`ifndef TB_NETLIST
+`include "tb_tests_ack.svh"
+`endif
+`include "tb_tests_full.svh"
+`include "tb_tests_order.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2389,6 +2470,7 @@ task automatic run_test(string name);
     "lrsc_pair": test_lrsc_pair();
     "sc_flush_sweep": test_sc_flush_sweep();
     "amo_flush_sweep": test_amo_flush_sweep();
+    "lr_flush_sweep": test_lr_flush_sweep();
     "atomic_fault": test_atomic_fault();
     "random_atomic": test_random_atomic();
     "ax_atomic": test_ax_atomic();
@@ -2397,11 +2479,22 @@ task automatic run_test(string name);
     "sta_park_flush": test_sta_park_flush();
     "sta_park_tlbi": test_sta_park_tlbi();
     "sta_park_split": test_sta_park_split();
+    "sta_park_starve": test_sta_park_starve();
+    "fence_after_atomic": test_fence_after_atomic();
     "replay": test_replay();
     "coh_hold_amo": test_coh_hold_amo();
     "coh_hold_store": test_coh_hold_store();
     "coh_hold_lrsc": test_coh_hold_lrsc();
+    "hold_counter_own_install": test_hold_counter_own_install();
+    "held_line_victim": test_held_line_victim();
+`ifndef TB_NETLIST
     "coh_upgrade_flush": test_coh_upgrade_flush();
+    "compack_wait": test_compack_wait();
+    "atomic_refused": test_atomic_refused();
+`endif
+    "fb_full_issue": test_fb_full_issue();
+    "wb_full_fill": test_wb_full_fill();
+    "split_tlb_forward": test_split_tlb_forward();
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -120,7 +120,9 @@ endtask
 
 // A flush of an AMO around its Upgrade answer must leave no way pinned once
 // the node is idle. The sweep moves the flush over every cycle from the op
-// reaching the retire pointer to well past the Upgrade's install.
+// reaching the retire pointer to well past the Upgrade's install. It reads
+// the pins inside the cache and the miss unit, so netlist builds leave it out.
+`ifndef TB_NETLIST
 task automatic test_coh_upgrade_flush();
   int flushed = 0;
   int upgrades = u_l2.count_upgrade;
@@ -163,3 +165,4 @@ task automatic test_coh_upgrade_flush();
   if (flushed == 0) tb_error("no trial flushed the AMO");
   if (u_l2.count_upgrade == upgrades) tb_error("no Upgrade was sent");
 endtask
+`endif

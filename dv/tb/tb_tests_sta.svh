@@ -174,3 +174,108 @@ task automatic test_sta_park_split();
     run_program();
   end
 endtask
+
+// Walks open in the cycle the core hands over the next store address, the
+// cycle of the first walk request for a watched page after it, and the walks
+// opened in between
+bit sta_watch = 0;
+int sta_watch_walks = -1;
+longint unsigned sta_watch_vpn = 0;
+longint unsigned sta_watch_walk = 0;
+int sta_watch_walks_before = 0;
+
+always @(posedge clk) begin
+  if (rst_n && ptw_req_valid && ptw_req_ready && !sta_watch && sta_watch_walks >= 0 &&
+      sta_watch_walk == 0) begin
+    if (longint'(ptw_req_vpn) == sta_watch_vpn) sta_watch_walk = now;
+    else sta_watch_walks_before++;
+  end
+  if (rst_n && sta_valid && sta_ready && sta_watch) begin
+    sta_watch_walks = u_walker.in_flight();
+    sta_watch = 0;
+  end
+end
+
+// Walker latency as the LSU sees it, from a request's handshake to that of
+// its response
+longint unsigned walk_taken[PTW_SLOTS];
+longint unsigned walk_slowest = 0;
+
+always @(posedge clk) begin
+  if (rst_n && ptw_req_valid && ptw_req_ready) walk_taken[ptw_req_id] = now;
+  if (rst_n && ptw_rsp_valid && ptw_rsp_ready && now - walk_taken[ptw_rsp_id] > walk_slowest)
+    walk_slowest = now - walk_taken[ptw_rsp_id];
+end
+
+// Cycles from a store address's issue to its completion when it finds no
+// walk slot free and no other store half waits (n = 1 in the bound of the
+// interface's section on store-address issue). Its lookup is one cycle after
+// the issue, it opens its walk within T + 2 + 6 cycles of the lookup, and the
+// walk is answered within T of that. T is L + 4 for a walker that keeps its
+// request ready high and answers within L cycles. The last 12 cycles are the
+// testbench's allowance from the walk's response to the completion: the
+// install, the half's return to the pipe, the store queue taking the address
+// in the second cycle, the search one cycle later and the completion.
+function automatic longint unsigned sta_starve_bound(longint unsigned walker_cycles);
+  longint unsigned t = walker_cycles + 4;
+  return 1 + (t + 2) + 6 + t + 12;
+endfunction
+
+// A store address that misses the TLB while younger loads keep every walk
+// slot busy, each load on a page of its own. The store must still resolve
+// within the bound of the interface, because a parked store with no walk
+// slot takes the next free slot ahead of loads. The walker answers every
+// walk after exactly its longest latency and takes requests at once, so the
+// slots stay busy for as long as loads wait for them.
+task automatic test_sta_park_starve();
+  localparam longint unsigned LOAD_PAGES = 64'h12_0000_0000;
+  localparam longint unsigned STORE_PAGES = 64'h13_0000_0000;
+  int loads = 2 * int'(LQ_ENTRIES);
+  int reached = 0;
+  int late = 0;
+  longint unsigned worst = 0;
+  longint unsigned bound;
+  longint unsigned walker_cycles;
+  sta_setup();
+  for (int k = 0; k < loads; k++)
+    map_page(LOAD_PAGES + KIB4 * longint'(k), 64'h5_8000_0000 + KIB4 * longint'(k), PAGE_4K, PTE_RW);
+  for (int v = 0; v < 8; v++)
+    map_page(STORE_PAGES + KIB4 * longint'(v), 64'h5_9000_0000 + KIB4 * longint'(v), PAGE_4K, PTE_RW);
+  u_walker.ready_percent = 100;
+  u_walker.latency_min = u_walker.latency_max;
+  walker_cycles = longint'(u_walker.latency_max) + 1;
+  bound = sta_starve_bound(walker_cycles);
+  walk_slowest = 0;
+  for (int v = 0; v < 8; v++) begin
+    longint unsigned taken;
+    int st;
+    tlbi(TLBI_ALL, 0, 0);
+    drain();
+    st = u_core.push_store(SIZE_D, STORE_PAGES + KIB4 * longint'(v) + 8 * longint'(v), random_data());
+    sta_watch_vpn = (STORE_PAGES + KIB4 * longint'(v)) >> 12;
+    sta_watch_walk = 0;
+    sta_watch_walks_before = 0;
+    u_core.prog[st].delay_sta = 4 + 3 * v;
+    for (int k = 0; k < loads; k++)
+      void'(u_core.push_load(SIZE_D, 0, LOAD_PAGES + KIB4 * longint'(k) + 8 * longint'((k + v) % 8)));
+    sta_watch_walks = -1;
+    sta_watch = 1;
+    run_program();
+    taken = u_core.prog[st].issue_cycle;
+    $display("sta_park_starve %0d: store address taken in cycle %0d with %0d walks open, its walk requested in %0d after %0d other walks, completed in %0d, %0d cycles (bound %0d)",
+             v, taken, sta_watch_walks, sta_watch_walk, sta_watch_walks_before,
+             u_core.prog[st].done_cycle, u_core.prog[st].done_cycle - taken, bound);
+    if (sta_watch_walks == PTW_SLOTS) reached++;
+    if (u_core.prog[st].done_cycle - taken > worst) worst = u_core.prog[st].done_cycle - taken;
+    if (u_core.prog[st].done_cycle - taken > bound) late++;
+  end
+  $display("sta_park_starve: %0d of 8 stores found every walk slot busy, slowest %0d cycles, bound %0d",
+           reached, worst, bound);
+  if (late != 0)
+    tb_error($sformatf("%0d of 8 stores completed later than %0d cycles after their address was taken, the slowest after %0d",
+                       late, bound, worst));
+  if (reached == 0) tb_error("no store found every walk slot busy, so the case was not reached");
+  if (walk_slowest > walker_cycles)
+    tb_error($sformatf("a walk took %0d cycles, more than the %0d that the bound assumes",
+                       walk_slowest, walker_cycles));
+endtask

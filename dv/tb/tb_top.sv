@@ -10,7 +10,8 @@ module tb_top
     parameter int unsigned L1_KIB       = 64,
     parameter int unsigned L1_WAYS      = 4,
     parameter int unsigned WC_ENTRIES   = 8,
-    parameter int unsigned WB_ENTRIES   = 4
+    parameter int unsigned WB_ENTRIES   = 4,
+    parameter int unsigned SNOOP_ENTRIES = 4
 );
 
   logic clk = 0;
@@ -123,7 +124,8 @@ module tb_top
       .L1_KIB      (L1_KIB),
       .L1_WAYS     (L1_WAYS),
       .WC_ENTRIES  (WC_ENTRIES),
-      .WB_ENTRIES  (WB_ENTRIES)
+      .WB_ENTRIES  (WB_ENTRIES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) u_lsu (
 `endif
       .i_clk          (clk),

@@ -107,7 +107,7 @@ module tb_xcheck
 
   // Cause and tval are the fault report and data is the value of a load that
   // did not fault, so each is checked only for its own kind of result.
-  // +x_strict checks them on every result, and every payload leaving reset.
+  // +x_strict checks them on every result, and every payload while idle.
   bit strict;
   initial strict = $test$plusargs("x_strict");
 
@@ -278,39 +278,46 @@ module tb_xcheck
     report($sformatf("L2 acknowledge: op %b id %0d last %b data %h", $sampled(i_l2_ack_op),
                      $sampled(i_l2_ack_id), $sampled(i_l2_ack_last), $sampled(i_l2_ack_data)));
 
-  // First cycle out of reset. The interface gives reset values for valids,
-  // readies and credits only, so payloads are checked here under +x_strict.
-  logic rst_status_r = 1'b0;
-  logic leaving_reset;
-  always @(posedge i_clk) rst_status_r <= i_rst_status;
-  assign leaving_reset = reset_seen && !i_rst_status && rst_status_r;
+  // Idle payloads. The interface gives every output a known value from the
+  // first cycle after reset, so under +x_strict each payload is also checked
+  // while its valid is low, in every cycle outside reset.
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_wb_idle
+    assert property (@(posedge i_clk)
+        reset_seen && strict && i_rst_n && !i_wb_valid[p] |->
+        !$isunknown({i_wb_lq_idx[p], i_wb_age[p], i_wb_rd[p], i_wb_fault[p], i_wb_cause[p],
+                     i_wb_tval[p], i_wb_data[p]}))
+    else
+      report($sformatf("idle writeback %0d: lq_idx %b age %b rd %b fault %b cause %b tval %h data %h", p,
+                       $sampled(i_wb_lq_idx[p]), $sampled(i_wb_age[p]), $sampled(i_wb_rd[p]),
+                       $sampled(i_wb_fault[p]), $sampled(i_wb_cause[p]), $sampled(i_wb_tval[p]),
+                       $sampled(i_wb_data[p])));
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_cmpl_idle
+    assert property (@(posedge i_clk)
+        reset_seen && strict && i_rst_n && !i_cmpl[j].valid |-> !$isunknown(i_cmpl[j]))
+    else report($sformatf("idle o_cmpl[%0d] %h", j, $sampled(i_cmpl[j])));
+  end
 
   assert property (@(posedge i_clk)
-      leaving_reset && strict |->
-      !$isunknown({i_wb_lq_idx, i_wb_age, i_wb_rd, i_wb_fault, i_wb_cause, i_wb_tval, i_wb_data}))
-  else
-    report($sformatf("o_wb_* leaving reset: lq_idx %b age %b rd %b fault %b cause %b tval %h data %h",
-                     $sampled(i_wb_lq_idx), $sampled(i_wb_age), $sampled(i_wb_rd), $sampled(i_wb_fault),
-                     $sampled(i_wb_cause), $sampled(i_wb_tval), $sampled(i_wb_data)));
-  assert property (@(posedge i_clk) leaving_reset && strict |-> !$isunknown({i_cmpl, i_viol_age}))
-  else
-    report($sformatf("o_cmpl or o_viol_age leaving reset: o_cmpl %h o_viol_age %b", $sampled(i_cmpl),
-                     $sampled(i_viol_age)));
-  assert property (@(posedge i_clk) leaving_reset && strict |-> !$isunknown({i_ptw_req_id, i_ptw_req_vpn}))
-  else
-    report($sformatf("o_ptw_req_* leaving reset: id %b vpn %h", $sampled(i_ptw_req_id),
-                     $sampled(i_ptw_req_vpn)));
+      reset_seen && strict && i_rst_n && !i_viol_valid |-> !$isunknown(i_viol_age))
+  else report($sformatf("idle o_viol_age %b", $sampled(i_viol_age)));
   assert property (@(posedge i_clk)
-      leaving_reset && strict |->
+      reset_seen && strict && i_rst_n && !i_ptw_req_valid |-> !$isunknown({i_ptw_req_id, i_ptw_req_vpn}))
+  else
+    report($sformatf("idle o_ptw_req_*: id %b vpn %h", $sampled(i_ptw_req_id), $sampled(i_ptw_req_vpn)));
+  assert property (@(posedge i_clk)
+      reset_seen && strict && i_rst_n && !i_l2_req_valid |->
       !$isunknown({i_l2_req_op, i_l2_req_line, i_l2_req_id, i_l2_req_data, i_l2_req_last}))
   else
-    report($sformatf("o_l2_req_* leaving reset: op %b line %h id %b last %b data %h", $sampled(i_l2_req_op),
+    report($sformatf("idle o_l2_req_*: op %b line %h id %b last %b data %h", $sampled(i_l2_req_op),
                      $sampled(i_l2_req_line), $sampled(i_l2_req_id), $sampled(i_l2_req_last),
                      $sampled(i_l2_req_data)));
   assert property (@(posedge i_clk)
-      leaving_reset && strict |-> !$isunknown({i_l2_ack_op, i_l2_ack_id, i_l2_ack_data, i_l2_ack_last}))
+      reset_seen && strict && i_rst_n && !i_l2_ack_valid |->
+      !$isunknown({i_l2_ack_op, i_l2_ack_id, i_l2_ack_data, i_l2_ack_last}))
   else
-    report($sformatf("o_l2_ack_* leaving reset: op %b id %b last %b data %h", $sampled(i_l2_ack_op),
+    report($sformatf("idle o_l2_ack_*: op %b id %b last %b data %h", $sampled(i_l2_ack_op),
                      $sampled(i_l2_ack_id), $sampled(i_l2_ack_last), $sampled(i_l2_ack_data)));
 
 endmodule

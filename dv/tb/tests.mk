@@ -29,11 +29,22 @@ TB_DEPS += dv/coverage/coverage.vlt
 # left out, because it uses constructs the RTL rules forbid (delays, queues).
 # The run-time code is compiled at -O1 and the start-up code at -O0, because
 # the start-up code holds one call per coverage point, and -O1 on it made the
-# build with coverage much slower.
-TB_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# build with coverage much slower. The precompiled header is left out as for
+# every simulator build; here the build took the same CPU time without it.
+TB_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(VERILATOR_NO_PCH)"
+# With -j the simulator concatenates its C++ files into as many groups as it
+# has compile jobs, which put the whole test program into one of two large
+# compiles. Eight groups each of fast and of start-up code keep every compile
+# short, and let a planted-fault copy take the groups that its fault leaves
+# unchanged from the compiler cache. Note that the simulator does not group
+# at all when a group would get fewer than about four files, and every file
+# compiled on its own costs about 3 s of header parsing.
+TB_OUTPUT_GROUPS ?= 8
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign unique \
                       --x-initial unique $(VLT_WAIVERS) -Wno-fatal -Wno-lint -Wno-style \
-                      $(TB_OPT) -j 2
+                      $(TB_OPT) -j 2 --output-groups $(TB_OUTPUT_GROUPS)
+
+# A build whose parameter set names SNOOP_ENTRIES passes it on to sp_lsu
 
 TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr6_std_race \
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
@@ -41,12 +52,20 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 target_lat4 target_lat5 target_mdp random_ord fence_latency fence_table \
                 fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single \
                 amo_ops amo_load sc_fail_load sc_no_lr lr_replace resv_keep lrsc_pair \
-                sc_flush_sweep amo_flush_sweep atomic_fault ax_atomic \
+                sc_flush_sweep amo_flush_sweep lr_flush_sweep atomic_fault ax_atomic \
                 coh_hold_amo coh_hold_store coh_hold_lrsc \
-                sta_park_pass sta_park_full sta_park_flush sta_park_tlbi sta_park_split
+                sta_park_pass sta_park_full sta_park_flush sta_park_tlbi sta_park_split \
+                fb_full_issue wb_full_fill split_tlb_forward
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large \
                      coh_upgrade_flush:min
+# Protocol-model counterexamples that need a set of two ways, as test:build
+TOP_DIRECTED_CEX := hold_counter_own_install:min held_line_victim:min
+# Acknowledge-channel turns under snoops and a held-back CompAck, as test:build
+TOP_DIRECTED_ACK := compack_wait:min compack_wait:large atomic_refused:min atomic_refused:large
+# Walk slots for parked stores and fences behind LR and AMO, as test:build
+TOP_DIRECTED_ORDER := sta_park_starve:large sta_park_starve:min fence_after_atomic:large \
+                      fence_after_atomic:min
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \
               random_atomic:1 random_atomic:2
 
@@ -63,6 +82,7 @@ build/tb_%/Vtb_top: $(TB_DEPS)
 # One test: name, build, test plusarg, seed
 define top_test
 TESTS += $(1)
+TEST_NEEDS_$(1) := build/tb_$(2)/Vtb_top
 run-$(1): build/tb_$(2)/Vtb_top
 	@mkdir -p build/tb_$(2)/$(1)
 	cd build/tb_$(2)/$(1) && rm -f coverage.dat && ../Vtb_top +test=$(3) +seed=$(4) $(TB_FENCE_ARG) \
@@ -74,6 +94,9 @@ $(foreach b,$(BUILDS),$(eval TEST_PREREQS += build/tb_$(b)/Vtb_top))
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_DIRECTED),\
   $(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
 $(foreach t,$(TOP_DIRECTED_SOME),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+$(foreach t,$(TOP_DIRECTED_CEX),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+$(foreach t,$(TOP_DIRECTED_ACK),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+$(foreach t,$(TOP_DIRECTED_ORDER),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 $(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
   $(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(b)_s$(word 2,$(subst :, ,$(r))),$(b),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
 $(eval $(call top_test,top_target_throughput_large,large,target_throughput,1))

@@ -48,8 +48,11 @@ for name in "$@"; do
   rc=""
   [[ -f $rc_file ]] && rc=$(< "$rc_file")
 
-  # A missing result, a time-out or a crash fails whether listed or not
-  if [[ ! $rc =~ ^[0-9]+$ ]]; then
+  # A failed build, a missing result, a time-out or a crash fails whether
+  # listed or not
+  if [[ $rc == build ]]; then
+    status=BUILD-FAIL
+  elif [[ ! $rc =~ ^[0-9]+$ ]]; then
     status=NO-RESULT
   elif [[ $rc -eq 0 ]]; then
     status=PASS

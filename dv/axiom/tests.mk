@@ -4,6 +4,7 @@ AXIOM_TEST := build/axiom/axiom_test
 
 TESTS += axiom_selftest
 TEST_PREREQS += $(AXIOM_TEST)
+TEST_NEEDS_axiom_selftest := $(AXIOM_TEST)
 
 $(AXIOM_TEST): $(AXIOM_SOURCES) dv/model/sp_axiom.h dv/axiom/tests.mk
 	@mkdir -p $(@D)

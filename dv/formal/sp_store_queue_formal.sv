@@ -96,6 +96,7 @@ module sp_store_queue_formal
     wc_id_t     wc1;
     logic       drained0;
     logic       drained1;
+    logic       read_open;
   } shadow_t;
 
   shadow_t shadow_r  [N];
@@ -146,10 +147,15 @@ module sp_store_queue_formal
     return bits;
   endfunction
 
+  // Lane L holds byte (L - offset) mod 8. The byte index has a 3-bit variable
+  // of its own, because inside the part-select the difference would be taken
+  // at 32 bits and not wrap.
   function automatic xdata_t lanes(xdata_t data, logic [2:0] offset);
     xdata_t rotated;
+    logic [2:0] source;
     for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
-      rotated[8*lane+:8] = data[8*(3'(lane)-offset)+:8];
+      source = 3'(lane) - offset;
+      rotated[8*lane+:8] = data[8*source+:8];
     end
     return rotated;
   endfunction
@@ -184,6 +190,7 @@ module sp_store_queue_formal
   age_t                          rd_age;
   atomic_head_t                  atomic_head;
   atomic_done_t                  atomic_done;
+  atomic_done_t                  atomic_read;
 
   sp_store_queue #(
       .SQ_ENTRIES(N),
@@ -219,8 +226,11 @@ module sp_store_queue_formal
       .o_undrained      (),
       .o_commit_cnt     (),
       .o_drain_cnt      (),
+      .o_reads_open     (),
+      .o_read_done      (),
       .o_atomic_head    (atomic_head),
       .i_atomic_done    (atomic_done),
+      .i_atomic_read    (atomic_read),
       .o_resv_flush     (),
       .o_drain_store    (drain_store),
       .i_drain_ready    (drain_ready),
@@ -256,12 +266,28 @@ module sp_store_queue_formal
   assign atomic_done_legal = rst_n && i_atomic_done_req && head_model.valid &&
       head_model.atomic && !head_model.committed && head_model.age == retire_r &&
       head_model.done && !head_model.fault && head_model.addr0 &&
-      (head_model.lr || head_model.data_known);
+      (head_model.lr || head_model.data_known) && !head_model.read_open;
 
   always_comb begin
     atomic_done = '0;
     atomic_done.valid = atomic_done_legal;
     atomic_done.sq_idx = head.idx;
+  end
+
+  // The read of an LR or AMO ends in the first cycle the op could perform,
+  // unless a flush removes it then
+  logic atomic_read_legal;
+
+  assign atomic_read_legal = rst_n && head_model.valid && head_model.atomic &&
+      head_model.read_open && !head_model.committed && head_model.age == retire_r &&
+      head_model.done && !head_model.fault && head_model.addr0 &&
+      (head_model.lr || head_model.data_known) &&
+      !(flush_valid && !age_older(head_model.age, flush_age));
+
+  always_comb begin
+    atomic_read = '0;
+    atomic_read.valid = atomic_read_legal;
+    atomic_read.sq_idx = head.idx;
   end
 
   // Retire pointer: only past completed stores without a fault
@@ -492,6 +518,8 @@ module sp_store_queue_formal
 
       if (commit_now[i]) shadow_nxt[i].committed = 1'b1;
 
+      if (atomic_read_legal && head.idx == SQ_IDX_W'(i)) shadow_nxt[i].read_open = 1'b0;
+
       // A finished atomic counts as handed over and drained
       if (atomic_done_legal && head.idx == SQ_IDX_W'(i)) begin
         shadow_nxt[i].handed   = 1'b1;
@@ -518,6 +546,7 @@ module sp_store_queue_formal
           shadow_nxt[i].age = alloc[k].age;
           shadow_nxt[i].atomic = alloc[k].kind != KIND_STORE;
           shadow_nxt[i].lr = alloc[k].kind == KIND_LR;
+          shadow_nxt[i].read_open = alloc[k].kind inside {KIND_LR, KIND_AMO};
           shadow_nxt[i].size = alloc[k].size;
         end
       end
@@ -842,7 +871,8 @@ module sp_store_queue_formal
         (u_dut.ctrl_r[i].cmpl_sent || !model.completed) &&
         u_dut.ctrl_r[i].handed == model.handed &&
         u_dut.ctrl_r[i].drained0 == model.drained0 &&
-        u_dut.ctrl_r[i].drained1 == model.drained1);
+        u_dut.ctrl_r[i].drained1 == model.drained1 &&
+        u_dut.ctrl_r[i].read_open == model.read_open);
     assign info_ok = !u_dut.ctrl_r[i].valid || (
         u_dut.info_r[i].wrap == model.wrap &&
         u_dut.info_r[i].age == model.age &&

@@ -4,12 +4,14 @@ set -euo pipefail
 
 usage() {
   cat >&2 << 'EOF'
-usage: draw.sh [-T TABLE] [-t TEST] [-s SEED] UNIT COUNT control|data
+usage: draw.sh [-T TABLE] [-t TEST] [-s SEED] [-f "FILE..."] [-g REGEX] UNIT COUNT control|data
   Draws COUNT logic lines of UNIT of the given kind with shuf, gives each the
   first operator of operators.txt that changes it, and appends the rows to
   TABLE (default dv/mutants/table.tsv). TEST defaults to the unit's own first
   test, else a top-level random test on the smallest build. SEED defaults to
-  UNIT-KIND-ID, the id of the first new row.
+  UNIT-KIND-ID, the id of the first new row. -f draws only from the listed
+  files of the unit, and -g only from lines whose text matches the extended
+  regular expression REGEX.
 EOF
   exit 2
 }
@@ -22,11 +24,15 @@ export LC_ALL=C
 table=dv/mutants/table.tsv
 test_name=
 seed=
-while getopts "T:t:s:h" option; do
+only_files=
+only_text=
+while getopts "T:t:s:f:g:h" option; do
   case $option in
     T) table=$OPTARG ;;
     t) test_name=$OPTARG ;;
     s) seed=$OPTARG ;;
+    f) only_files=$OPTARG ;;
+    g) only_text=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -79,6 +85,19 @@ if [[ ${#files[@]} -eq 0 ]]; then
   exit 1
 fi
 
+# Part of the unit
+if [[ -n $only_files ]]; then
+  unit_files=" ${files[*]} "
+  files=()
+  for file in $only_files; do
+    if [[ $unit_files != *" $file "* ]]; then
+      echo "draw: $file is not a file of $unit" >&2
+      exit 1
+    fi
+    files+=("$file")
+  done
+fi
+
 # Test that should catch the faults
 if [[ -z $test_name ]]; then
   fragment=dv/unit/$unit/tests.mk
@@ -126,8 +145,9 @@ perl -MDigest::SHA=sha256 -e 'print sha256("$ARGV[0]:$_") for 0 .. 8191' "$seed"
 perl dv/mutants/candidates.pl dv/mutants/operators.txt "${files[@]}" > "$work/all.tsv"
 cat "${drawn[@]}" |
   awk -F '\t' '/^m[0-9]/ { print $3 "\t" $7 }' > "$work/taken.tsv"
-awk -F '\t' -v kind="$kind" 'FILENAME == ARGV[1] { taken[$0] = 1; next }
-  $3 == kind && !(($1 "\t" $5) in taken)' "$work/taken.tsv" "$work/all.tsv" > "$work/pool.tsv"
+awk -F '\t' -v kind="$kind" -v text="$only_text" 'FILENAME == ARGV[1] { taken[$0] = 1; next }
+  $3 == kind && !(($1 "\t" $5) in taken) && (text == "" || $5 ~ text)' \
+  "$work/taken.tsv" "$work/all.tsv" > "$work/pool.tsv"
 
 available=$(wc -l < "$work/pool.tsv")
 if [[ $available -lt $count ]]; then

@@ -4,11 +4,16 @@ set -euo pipefail
 
 usage() {
   cat >&2 << 'EOF'
-usage: run.sh [-T TABLE] [-W WAIVERS] [-o DIR] [-j JOBS] [-t SECONDS] [-k] [-r] [-u "UNIT..."] [ID...]
+usage: run.sh [-T TABLE] [-W WAIVERS] [-o DIR] [-j JOBS] [-t SECONDS] [-k] [-r] [-b RESULTS]
+              [-u "UNIT..."] [ID...]
   Runs the rows of TABLE (default dv/mutants/table.tsv) given by ID, or those
   of the listed units, or all rows. Each row and each unmutated test run in a
   copy of the tree under DIR (default build/mutants). -t bounds the build and
   the run of each, -k keeps the copies, -r only reports the last results.
+  With -b the unmutated runs are the results of make test in RESULTS, and
+  none is run here.
+  run.sh --snapshot DIR copies the tree to DIR/source, and
+  run.sh --job row ID runs one row from such a copy.
 EOF
   exit 2
 }
@@ -16,11 +21,27 @@ EOF
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 cd "$root"
+
+# The copies build under the caller's locale, because the compiler cache
+# hashes it and the tree's own builds ran under it. The jobs that this script
+# starts for itself inherit the caller's locale from MUTANT_CALLER_LOCALE.
+if [[ -z ${MUTANT_CALLER_LOCALE:-} ]]; then
+  if [[ -n ${LC_ALL+set} ]]; then
+    MUTANT_CALLER_LOCALE="LC_ALL=$LC_ALL"
+  else
+    MUTANT_CALLER_LOCALE="-u LC_ALL"
+  fi
+  export MUTANT_CALLER_LOCALE
+fi
+read -r -a caller_locale <<< "$MUTANT_CALLER_LOCALE"
 export LC_ALL=C
 
-# Make of a copy, with no flags or job server of a calling make. A planted
-# fault needs only a verdict, so its builds carry no coverage.
-copy_make=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TB_COVERAGE=0 make --no-print-directory -C)
+# Make of a copy, with no flags or job server of a calling make. The copy
+# builds exactly as the tree does, coverage included, so that the compiler
+# cache of the tree serves every file the fault leaves unchanged, and the
+# unmutated run of make test is the row's baseline.
+copy_make=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "${caller_locale[@]}" make --no-print-directory
+  COMPILER_CACHE_DIR="$root/build/ccache" COMPILER_CACHE_BASE="$root" -C)
 
 # Build targets under build/ that the test rule depends on
 build_targets() {
@@ -135,18 +156,26 @@ if [[ ${1:-} == --job ]]; then
   run_job "$2" "$3"
   exit 0
 fi
+if [[ ${1:-} == --snapshot ]]; then
+  rm -rf "$2"
+  mkdir -p "$2"
+  copy_tree "$root" "$(realpath "$2")/source"
+  exit 0
+fi
 
 # Options
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waived.txt
+survivors=dv/mutants/survivors.txt
 out=build/mutants
 jobs=1
 limit=1800
 keep=0
 report_only=0
+base_results=
 units=
 units_given=0
-while getopts "T:W:o:j:t:kru:h" option; do
+while getopts "T:W:o:j:t:krb:u:h" option; do
   case $option in
     T) table=$OPTARG ;;
     W) waivers=$OPTARG ;;
@@ -155,6 +184,7 @@ while getopts "T:W:o:j:t:kru:h" option; do
     t) limit=$OPTARG ;;
     k) keep=1 ;;
     r) report_only=1 ;;
+    b) base_results=$OPTARG ;;
     u)
       units=$OPTARG
       units_given=1
@@ -190,6 +220,22 @@ fi
 if [[ ${#waived[@]} -gt 2 ]]; then
   echo "mutants: ${#waived[@]} waivers in $waivers, two are allowed" >&2
   exit 1
+fi
+
+# Known survivors: "id # reason". A listed row that survives is reported with
+# its reason and does not fail the run, as a known failing test does not; it
+# is still counted as a survivor, never as caught or waived.
+declare -A known_survivor=()
+if [[ -f $survivors ]]; then
+  while IFS= read -r entry || [[ -n $entry ]]; do
+    [[ $entry =~ ^[[:space:]]*(\#.*)?$ ]] && continue
+    if [[ $entry =~ ^[[:space:]]*(m[0-9]+)[[:space:]]+#[[:space:]]*([^[:space:]].*)$ ]]; then
+      known_survivor[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+    else
+      echo "mutants: $survivors: expected 'id # reason': $entry" >&2
+      exit 1
+    fi
+  done < "$survivors"
 fi
 
 # Rows
@@ -234,7 +280,9 @@ export MUTANT_TABLE MUTANT_OUT MUTANT_SOURCE MUTANT_TIMEOUT=$limit MUTANT_KEEP=$
 declare -A tests=()
 for id in "${ids[@]}"; do tests[${row_test[$id]}]=1; done
 {
-  for test in "${!tests[@]}"; do echo "base $test"; done | sort
+  if [[ -z $base_results ]]; then
+    for test in "${!tests[@]}"; do echo "base $test"; done | sort
+  fi
   for id in "${ids[@]}"; do echo "row $id"; done
 } > "$out/jobs.txt"
 if [[ $report_only == 0 ]]; then
@@ -250,7 +298,16 @@ printf '%-6s %-14s %-8s %-26s %-20s %s\n' id unit kind test status evidence
 for id in "${ids[@]}"; do
   test=${row_test[$id]}
   status=$(cat "$out/row-$id/status" 2> /dev/null || echo no-result)
-  base=$(cat "$out/base-$test/status" 2> /dev/null || echo no-result)
+  if [[ -n $base_results ]]; then
+    base=$(cat "$base_results/$test.rc" 2> /dev/null || echo no-result)
+    case $base in
+      0) base=passed ;;
+      build) base=build-failed ;;
+      [0-9]*) base="failed with exit $base" ;;
+    esac
+  else
+    base=$(cat "$out/base-$test/status" 2> /dev/null || echo no-result)
+  fi
   note=$(cat "$out/row-$id/evidence" 2> /dev/null || true)
   if [[ $status != line-gone && $status != no-build && $base != passed ]]; then
     status=no-baseline
@@ -260,6 +317,8 @@ for id in "${ids[@]}"; do
   count[$status]=$((count[$status] + 1))
   if [[ $status == survived && -n ${waived[$id]:-} ]]; then
     note="waived: ${waived[$id]}"
+  elif [[ $status == survived && -n ${known_survivor[$id]:-} ]]; then
+    note="known survivor: ${known_survivor[$id]}"
   elif [[ $status != killed ]]; then
     bad=1
   fi
@@ -270,5 +329,9 @@ for status in line-gone timeout crash no-baseline no-result; do
   [[ ${count[$status]} -gt 0 ]] && others+=", ${count[$status]} $status"
 done
 [[ -z $others ]] || echo "mutants: also ${others#, }"
+for id in "${!known_survivor[@]}"; do
+  status=$(cat "$out/row-$id/status" 2> /dev/null || true)
+  [[ $status == killed ]] && echo "mutants: $id is listed in $survivors but was killed, take it off"
+done
 echo "mutants: ${count[killed]} killed, ${count[survived]} survived, ${count[no-build]} no-build"
 exit $bad

@@ -19,6 +19,7 @@ $(foreach b,$(BUILDS),build/tb_$(b)/Vtb_top): dv/tb/tb_replay.svh
 # One replay: program, build
 define replay_test
 TESTS += top_replay_$(1)_$(2)
+TEST_NEEDS_top_replay_$(1)_$(2) := build/tb_$(2)/Vtb_top build/replay/$(1).trace
 run-top_replay_$(1)_$(2): build/tb_$(2)/Vtb_top build/replay/$(1).trace
 	@mkdir -p build/tb_$(2)/top_replay_$(1)_$(2)
 	cd build/tb_$(2)/top_replay_$(1)_$(2) && ../Vtb_top +test=replay \

@@ -7,9 +7,8 @@ store queue or from the L1, and are re-executed when a later discovery shows
 that they read a value they were not allowed to read. Stores wait in the store
 queue until they retire, then drain through write-combine entries into the L1
 under M or E ownership. The whole block runs on one core clock with a target of
-384 MHz (2.6 ns) in ASAP7. This page walks through the units as a new colleague
-would meet them. The port rules are in the interface document and the L2
-messages in the protocol document.
+384 MHz (2.6 ns) in ASAP7. The port rules are in the interface document and
+the L2 messages in the protocol document.
 
 Units
 -----
@@ -95,8 +94,9 @@ Load pipe
 
 A load accepted in cycle N is in stage 3 in cycle N+3 and its data is on the
 writeback port in N+4. Forwarded loads leave from stage 4 and reach the port in
-N+5. Both pipes share one writeback register each, so a hit in stage 3 that
-meets a forwarded load in stage 4 moves to stage 4 and leaves one cycle later.
+N+5. Stages 3 and 4 of a pipe share its one writeback register, so a hit in
+stage 3 that meets a forwarded load in stage 4 moves to stage 4 and leaves one
+cycle later.
 
 A load that cannot finish goes back to sleep in the load queue with a reason
 and an id. Every wait is a level the queue checks when the load goes to sleep
@@ -146,8 +146,8 @@ the path from the issue operands into that register limited the clock.
 A store whose lookup misses the DTLB parks instead of blocking the port. There
 are four parking slots, as many as walks can be in flight. A slot keeps the
 half as it left stage 1, the walk slot it waits on, and whether it found no
-walk slot at all. When that walk slot frees (or any walk slot, for a store
-that found none), the slot wakes. Issue ready then drops for one cycle and the
+walk slot at all. When that walk slot frees (for a store that found none,
+when a slot is free for it, as below), the slot wakes. Issue ready then drops for one cycle and the
 parked half goes through stage 0 again. It keeps its parking slot while in
 flight. It frees the slot when its last half gets past translation, or parks
 again in the same slot when it misses again. A half 0 that hits passes the
@@ -164,6 +164,23 @@ stage 0 already holds a slot. A flush frees slots by age, like the stages.
 An invalidation needs nothing of its own, because a discarded walk frees its
 walk slot like any other, and the parked store misses again and opens a new
 walk.
+
+Without help, a store that found no walk slot could wait forever, because the
+load pipes look up the DTLB in the same cycle and can take every slot that
+frees. We therefore queue such halves. A 4 by 4 matrix of "waited first" bits
+orders the parked halves that found no slot, and each of them has a rank, the
+number of waiting halves ahead of it. Every DTLB port gets a count of free
+slots that it must leave: the load ports, and any store lookup that is not a
+waiting half, leave as many as halves are waiting, and a waiting half leaves
+its rank. A waiting half wakes once more slots are free than its rank, goes
+back through stage 0 ahead of the other awake slots, and always finds its
+slot. A half that finds no slot again keeps its place in the line. For
+example, with all four slots busy, store A misses and waits with rank 0, and
+store B then waits with rank 1. When slot 2 frees, loads see one free slot and
+two halves waiting, so they leave it alone, and A takes it three cycles later.
+When the next slot frees, B takes it the same way. Loads that miss meanwhile
+sleep on a full table and retry when any slot is free, so they can replay
+while a slot is kept (the few cycles until the waiting half takes it).
 
 Each store queue entry holds up to two word addresses with a byte mask each
 (two only for a store that crosses an 8-byte boundary) and the data aligned to
@@ -225,18 +242,69 @@ every bank can never make a queue overflow behind it.
 Snoops
 ------
 
-The miss unit takes one snoop at a time. It sends the snoop down the line
-pipe, where it waits at P0 like any other op for queued bank writes, parked
-reads and installs of its set, so the line it reads is current. SnpShared
-leaves the line in S and SnpUnique in I, and both read the whole line so that
-dirty data can go back. The P4 answer says whether the cache held the line.
-When it did not, the miss unit looks in the write-back buffer in the same
-cycle: a hit there is answered with that entry's data and marks its PutM
+Snoops wait in the miss unit's snoop queue of ``SNOOP_ENTRIES`` entries (four
+in the large and small builds, two in min, eight in max). Every cycle the
+queue picks its oldest entry whose line has no hold and no older entry of the
+same line, and presents it to P0 from a register in the next cycle. An entry
+frees when P0 takes its snoop, so the snoop port is ready while any entry is
+free. At P0 a snoop waits like any other op for queued bank writes, parked
+reads and installs of its set, so the line it reads is current. Snoops to
+different lines go down the line pipe back to back, one per cycle when
+nothing outranks them, and P3 and P4 each keep their own copy of the snoop
+data read in P2.
+
+A snoop to a held line parks in its entry and never enters the line pipe while
+the hold lasts. The snoops behind it pass it, and it is answered from the
+line's state when the hold ends. For example, take a node whose LR window is
+open on X while Y and Z are dirty. Snoops for X, Y and Z arrive in that order.
+X parks, Y and Z go down the pipe and leave with SnoopAckData, and X follows
+once the window closes. Snoops to one line keep their order, because an entry
+waits for every older entry of its line and P0 refuses a snoop whose line is
+still in P1 to P4.
+
+SnpShared leaves the line in S and SnpUnique in I, and both read the whole
+line so that dirty data can go back. The P4 answer says whether the cache held
+the line. When it did not, the miss unit looks in the write-back buffer in the
+same cycle: a hit there is answered with that entry's data and marks its PutM
 stale, and a miss is answered with SnoopAck. A snoop for a line that only a
-fill buffer without data holds therefore gets SnoopAck too. Snoop answers go
-ahead of CompAck on the acknowledge channel, and the two beats of a
-SnoopAckData are never split. While a hold names the snoop's line,
-the snoop waits outside the line pipe, so other ops keep flowing.
+fill buffer without data holds therefore gets SnoopAck too. The ids of the
+snoops in P1 to P4 follow them in a four-stage delay line, because the pipe
+never stalls.
+
+.. list-table:: Snoop registers of the miss unit
+   :header-rows: 1
+
+   * - Register
+     - Entries
+     - Holds
+   * - Snoop queue
+     - ``SNOOP_ENTRIES``
+     - Line, SnpShared or SnpUnique, snoop id, older entries, older entries
+       of the same line
+   * - Presented entry
+     - 1
+     - One-hot pointer to the entry P0 sees
+   * - Delay line
+     - 4
+     - Snoop id and line of the snoops in P1 to P4
+   * - Answer slots
+     - 4
+     - Snoop id, whether data goes back, the line's data
+
+Every snoop that P0 takes holds an answer slot until the last beat of its
+answer has left. There are four slots, one for each of P1 to P4, and P0 takes a
+snoop only while one is free. The acknowledge register takes an answer in the
+P4 cycle that brings it. A freed slot then brings its next answer to the
+channel six cycles later, which keeps a burst of snoops within one idle cycle
+between answers. Snoop answers and CompAcks take turns on the acknowledge
+channel. After a snoop answer a waiting CompAck goes next, and after a CompAck
+a waiting snoop answer. We do this because the L2 can keep the answer slots
+busy with snoops to other lines for as long as it likes, and a CompAck that
+always yielded could then wait without bound. The two beats of a SnoopAckData
+are never split. Answers leave in the order their snoops left P4, so answers to
+different lines can leave in another order than the snoops arrived, and the L2
+matches them by snoop id. Reset empties the queue and the answer slots, so the
+node forgets every snoop it has not answered, parked or not.
 
 Holds
 -----
@@ -245,12 +313,20 @@ A fill that the drain or the atomics unit fetched with GetM or Upgrade holds
 its line from its install until the op that needed it has written, so that a
 snoop cannot take the line back before the op it was fetched for. The fill
 buffer remembers that the drain asked for it and passes a hold bit with the
-install. At P4 an install with that bit, in E or M, opens one of the two
-entries of the line pipe's drain holds. The entry closes when a drain write of the line
-passes P4, when a snoop or an eviction changes the line, or after
-``HOLD_CYCLES`` cycles. With every entry taken the install opens no hold. The
-atomics unit keeps its own fetch hold and the LR window in one register (see
-Exclusives and atomics).
+install. At P4 an install with that bit, in E or M, opens an entry of the line
+pipe's drain holds. The entry closes when a drain write of the line passes
+P4, when a snoop or an eviction changes the line, or after ``HOLD_CYCLES``
+cycles. The atomics unit keeps its own fetch hold and the LR window in one
+register (see Exclusives and atomics).
+
+A node keeps at most ``SNOOP_ENTRIES - 1`` holds, the atomic hold included,
+so a snoop to a line without a hold always finds a free queue entry. There
+are two drain-hold entries, or one in a build with two snoop-queue entries.
+An install opens no hold when the limit is reached. The atomic hold does not
+wait for room, so when it opens on top of a full set of drain holds, which
+only builds with two or three snoop-queue entries allow, one drain hold ends
+in the next cycle. The miss unit compares every queue entry with the lines of
+the drain holds and the atomic hold to find the parked ones.
 
 While a hold is open and its op waits at P0, the op goes first, ahead of
 snoops and of installs to other sets, because the snoop to its line waits in
@@ -311,11 +387,19 @@ and does not issue until the store queue head has passed it, which is when
 that store and everything older has drained.
 
 Fences. The ordering unit keeps a table of fences in age order, with
-``BAR_ENTRIES`` entries and a registered credit. Each entry starts three
+``BAR_ENTRIES`` entries and a registered credit. Each entry starts four
 counters at dispatch from the queues' totals (older loads not yet performed,
-older stores not yet committed, older stores not yet drained) and counts them
-down with the perform, commit and drain events that follow, so no search over
-the queues is needed. The counters work one cycle late, from registered
+older LR and AMO ops not yet performed, older stores not yet committed, older
+stores not yet drained) and counts them down with the perform, commit and
+drain events that follow, so no search over the queues is needed. An LR or AMO
+reads, so it counts as a load for R, and it also counts as a store for W, as
+do SC ops, because it holds a store queue entry. The store queue keeps a bit
+per entry for an LR or AMO whose read is still open and a total of them, and
+the atomics unit clears the bit when the op performs, or when it writes back
+a fault. An atomic performs only at the retire pointer, so its event always
+belongs to an op older than every fence in the table, and the counter needs
+no position. A fence in the same dispatch group counts the LR and AMO ops in
+the slots ahead of it. The counters work one cycle late, from registered
 perform events and store-queue totals, and a new fence's counters start in
 the cycle after its dispatch. We derive the commits and drains of a cycle from
 the change in the store totals instead of the queue's own event counts,
@@ -332,24 +416,28 @@ into an entry older than the release. Stores younger than the release wait in
 the drain until the release's predecessors have drained, and may then merge
 into the release's own entry.
 
-Dependence predictor
---------------------
-
-The store-set predictor sits beside dispatch. A hash of each op's PC reads
-the 1,024-entry store-set table, which is in flops with one read port per
-dispatch slot, because a lookup that lost a port would miss the same load in
-every loop iteration. A store with a set writes its queue position into the
-last-fetched-store table, and a load with a set takes the position found
-there, or that of an older store of its set in the same dispatch group, as a
-predicted dependence. The load then waits until that store's address is known
-and forwards or replays as any load. An entry is dropped when its store's
-address resolves or a flush removes the store. A store-address violation
-trains the predictor with the load's PC and the store's queue index, so the
-two join one set, and the whole table is forgotten every 65,536 cycles.
-
 Same-address stores reach the cache in program order. A committed store merges
 only into the youngest open write-combine entry of its line, or opens a new one
 that drains after every older entry of that line.
+
+Dependence predictor
+--------------------
+
+The store-set predictor sits beside dispatch. A hash of each op's PC reads the
+1,024-entry store-set table, which is in flops with one read port per dispatch
+slot, because a lookup that lost a port would miss the same load in every loop
+iteration. Training borrows the ports of slots 2 and 3 in the cycle after a
+violation, so an op dispatched there in that cycle gets no prediction. The
+violating load is never among them, because the core flushes it and dispatches
+nothing in the flush cycle or the one after. A store with a set writes its
+queue position into the last-fetched-store table, and a load with a set takes
+the position found there, or that of an older store of its set in the same
+dispatch group, as a predicted dependence. The load then waits until that
+store's address is known and forwards or replays as any load. An entry is
+dropped when its store's address resolves or a flush removes the store. A
+store-address violation trains the predictor with the load's PC and the store's
+queue index, so the two join one set, and the whole table is forgotten every
+65,536 cycles.
 
 Exclusives and atomics
 ----------------------
@@ -375,11 +463,13 @@ back and forth for ever.
 
 The reservation is one register with a line address. An LR sets it and opens
 the hold window, a counter of ``HOLD_CYCLES``. While the window is open, a
-snoop to the line waits outside the line pipe in the miss unit, and the line
-is never picked as a victim. The window closes at the SC, when the
+snoop to the line parks in its snoop-queue entry, and the line is never
+picked as a victim. The window closes at the SC, when the
 reservation is cleared, or when the counter runs out, and the waiting snoop
 then goes ahead. A snoop or an eviction clears the reservation through the
-same mark that the load queue sees.
+same mark that the load queue sees. The reservation and the holds live in
+``sp_atomic_resv``, a small block under ``sp_atomic``, which runs the op
+itself.
 
 The P4 write is the commit point. The unit keeps a kill bit for the op in
 flight that a flush at or older than its age sets, and the line pipe drops
@@ -387,9 +477,38 @@ the write when the bit is set in the P4 cycle. From the next cycle
 ``o_amo_busy`` is high, and the core no longer flushes the op. After P4 the
 unit asks the load queue to re-execute younger marked loads, as for an
 acquire load, then hands the result to load pipe 0's writeback register, which
-stops taking new loads until the result is on the port. The store queue frees
+stops taking new loads until the result is on the port. An LR that has
+performed can still be flushed while it offers its result, so the register
+drops a result whose op the flush of that cycle removes, as it drops the
+writebacks of the load stages. The store queue frees
 the entry once the retire pointer has moved past the op, so the entry is
 never reused while the core can still see the op as unretired. A flush that
 removes the LR or SC at the retire pointer clears the reservation even when
 the op has not reached the head yet (the entry ahead of it can still be
 freeing), and the store queue reports that case to the unit.
+
+Outputs after reset
+-------------------
+
+Every output of the LSU is known from the first cycle after reset, so that a
+gate-level run of the core from unknown values sees none coming from us.
+Valids, readies and credits are reset registers. For each payload we took the
+cheaper of two ways: a reset on the registers that drive it, which adds a gate
+to their D path, or an AND with its valid at the port, which adds a gate to a
+path that has most of the cycle to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - How it is known
+   * - Load writeback
+     - Gated with valid. Cause and tval read zero without a fault, and data reads zero with one. The registers are load-enabled and fed by the end of the load pipe, so a reset would cost as many gates, on the load pipe's own path.
+   * - Completion
+     - Gated with valid, and cause and tval with the fault. The register takes an unused entry's fields whenever a slot is empty, so a reset alone would not keep an idle slot known. Only its valids are reset, which keeps the reset off the payload's D path at the end of the pick.
+   * - Walker request
+     - The VPN is gated with valid. It is read from the walk slot that the request names, which is slot zero while idle.
+   * - L2 request
+     - The opcode and line are read from the fill buffer that the request register names, which is buffer zero after reset, so the fill buffers' line and opcode registers are reset (576 flops in the large build). The id, data and last come from reset registers.
+   * - L2 acknowledge
+     - Already from reset registers

@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before any design work, and again later, by reviewers
-who had no part in it and who worked concrete cases through it. Each row is a
-fault they could show, with the fix that went into the plan and the test or
-run that covers it. The last three rows came from the line-pipe model check of
-the protocol and from reading the ordering RTL. A row whose test does not exist yet says so.
+Each row is a fault in the plan or the design, shown by a concrete failing
+case, with its severity, the fix that the design carries or the reason for
+none, and the test or run that covers it. A test name with ``<build>`` runs on
+the large, small, min and max builds, and a row names the builds where a test
+runs on fewer. The protocol model runs and cases are those of ``make model``,
+which runs outside CI, and are described in the L2 protocol document.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +19,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A drain's merged word waits in a bank write queue while loads hold the bank. A second drain, a snoop or a dirty-victim read of the same line passes P0 and reads the old word, so a store is lost or a stale line goes to the L2.
      - data corruption
      - P0 refuses an op whose line or victim line matches a queued write or a parked read. A refused op pushes the queue ahead of loads.
-     - ``dcache_<build>`` (queued word against a dirty-victim read, and a drain refused behind a queued word); the line-pipe model check; ``dcache_<build>`` (a snoop behind a queued write and behind a parked read, under loads on that bank)
+     - ``dcache_<build>`` (a queued word against a dirty-victim read, a drain refused behind a queued word, and a snoop behind a queued write and behind a parked read, under loads on that bank); the ``line_pipe`` model run and its ``line_pipe_snoop_behind_queued_write`` case
    * - A committed store waits hundreds of cycles for ownership while the core retires past it. The 9-bit ages wrap, so a flush or a same-address load treats the committed store as younger.
      - data corruption
      - Loads and stores are ordered by queue position recorded at dispatch. Ages are compared only on uncommitted entries, and committed stores are never flushed.
@@ -26,14 +27,14 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A line in S with an Upgrade in flight is evicted by two load fills to its set. The UpgradeAck then leaves M over a line that is gone, or the fill hangs.
      - data corruption
      - Victim selection skips lines with an Upgrade in flight. An install that finds every way pinned waits outside the line pipe.
-     - ``top_upgrade_<build>``; ``dcache_<build>`` (every way pinned by a delayed Upgrade); both model checks
+     - ``top_upgrade_<build>``; ``dcache_<build>`` (every way pinned by a delayed Upgrade); the ``evict_during_upgrade`` and ``line_pipe_evict_during_upgrade`` model cases
    * - A younger load to the address of an older AMO or SC reads the old value, or forwards the AMO's operand or a failed SC's data.
      - data corruption
      - SC and AMO resolve their address through the store-address pipe and never forward. An overlapping younger load waits until the op performs.
-     - ``top_amo_load_<build>`` (AMO add, then a load of the same word), ``top_sc_fail_load_<build>`` (failed SC, then a load), ``top_random_atomic_<build>_s1`` and ``_s2``
+     - ``top_amo_load_<build>`` (AMO add, then a load of the same word), ``top_sc_fail_load_<build>`` (failed SC, then a load), ``top_random_atomic_<build>_s1`` and ``top_random_atomic_<build>_s2``
    * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, about 41 violations per 1,000 loads against a target under 2.
      - target missed
-     - The store-set table is in flops with four read ports.
+     - The store-set table is in flops with four read ports for dispatch, one per slot.
      - ``top_target_mdp_large`` (loop with four-op dispatch groups, judged against the target)
    * - A load in stage 2 sees a store's data missing while the data port writes it in the same cycle. It sleeps on an event that has already passed and the core hangs. The same can happen with a fill install or a walker response during the load's trip down the pipe.
      - hang
@@ -42,7 +43,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A snoop invalidates a line in P4 while a younger load to it is in stage 2 reading the old state. The load is not marked, and an acquire lets it stand.
      - ordering violation
      - The mark is taken in the P4 cycle and covers loads in stages 2 to 4 as well as the load queue.
-     - ``top_multi_acquire_snoop_<build>`` (the snoop swept over 40 offsets); ``unit_load_mark`` (a mark 0 to 8 cycles after issue, through a real load pipe); the message-passing litmus files with acquire in ``top_multi_litmus_<build>``
+     - ``top_multi_acquire_snoop_<build>`` (the snoop swept over 40 points); ``unit_load_mark`` (a mark 0 to 8 cycles after issue, through a real load pipe); the message-passing litmus files with acquire in ``top_multi_litmus_<build>``
    * - One LSU is reset in mid-traffic beside a running L2. A response arrives on a port with no ready, or the L2 later trusts the reset node for dirty data.
      - missed requirement
      - Every inbound channel has a ready, low in reset and the cycle after. A reset-status output tells the L2 and the walker to drop the node. Dirty lines are lost unless software cleans them first.
@@ -54,7 +55,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A fill's P4 tag write meets another op's P1 tag read on the one-port tag copy, and two whole-line ops can both claim every bank in one cycle.
      - not buildable
      - P0 leaves a P1 slot empty when its access would meet a P4 tag or whole-line write.
-     - One-port assertions in the cache, on in every test; ``dcache_<build>`` (ops presented in an install's P3 cycle); ``top_fb_exhaust_<build>``; the line-pipe model check
+     - Assertions ``a_tag_port``, ``a_line_port`` of ``sp_dcache_line_pipe`` and ``a_data_one_access`` of ``sp_dcache``, on in every test; ``dcache_<build>`` (ops presented in an install's P3 cycle); ``top_fb_exhaust_<build>``; the ``line_pipe_tag_port`` model case
    * - Fill-buffer data in a one-port macro cannot take a beat every cycle and feed installs.
      - not buildable
      - Fill-buffer data stays in flops.
@@ -65,8 +66,8 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
      - ``top_wc_coalesce_<build>``; ``unit_store_drain`` (one word written on both sides of a release); ``top_multi_release_drain_<build>``
    * - A snoop held by the reservation window sits in the line pipe, where snoops have priority, and blocks the SC that would release it.
      - hang
-     - A held snoop waits outside the line pipe.
-     - ``top_multi_sc_in_window_<build>`` (LR, a snoop to the reserved line, then the SC inside the window succeeds while the snoop waits); ``top_multi_hold_expiry_<build>``; ``dcache_<build>`` (a held snoop waits outside the line pipe while an SC and a drain of that line pass)
+     - A held snoop waits in its snoop-queue entry, outside the line pipe.
+     - ``top_multi_sc_in_window_large`` and ``top_multi_sc_in_window_min`` (LR, a snoop to the reserved line, then the SC inside the window succeeds while the snoop waits); ``top_multi_hold_expiry_large`` and ``top_multi_hold_expiry_min``; ``dcache_<build>`` (a held snoop waits outside the line pipe while a drain of that line passes)
    * - A line-crossing store has drained one half while the other waits for a miss. A younger store to the same bytes drains and stops forwarding, and a later load takes the stale bytes of the older, half-drained store.
      - data corruption
      - Each half of a store queue entry has its own drained bit and stops forwarding once its own bytes are readable. The entry is freed when both are drained.
@@ -82,7 +83,7 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - An SC with acquire semantics does not re-execute younger marked loads, so two cores running LR, SC.aqrl, load can both read 0.
      - ordering violation
      - An SC with an acquire class joins the acquire rule: when it performs, younger performed marked loads re-execute. The LSU applies the rule to every LR, SC and AMO, whatever its class.
-     - Litmus file ``sb_lr_sc_aqrl`` (LR, SC.aqrl, load on two cores) and the other atomics litmus files in ``top_multi_litmus_atomic_<build>`` and ``top_multi_litmus_atomic_four_<build>``
+     - Litmus file ``sb_lr_sc_aqrl`` (LR, SC.aqrl, load on two cores) and the other litmus files with LR, SC or AMO, in ``top_multi_litmus_atomic_large``, ``top_multi_litmus_atomic_min``, ``top_multi_litmus_atomic_four_large`` and ``top_multi_litmus_atomic_four_min``
    * - Fences have no credit, so a run of fences behind a store miss overflows the barrier table and one is lost.
      - hang
      - The barrier table has a registered free count, ``o_bar_free``, with the rules of the queue credits.
@@ -90,16 +91,16 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - Stores younger than a release drain before the release's predecessors, because only the release itself is held back.
      - ordering violation
      - Every store younger than a release is held out of draining, and out of entries older than the release, until every store older than the release has drained.
-     - ``unit_store_drain`` (a release with an older store missing and a younger store to a line in M); ``top_multi_release_drain_<build>``; the 2+2W litmus files with release; the drain-order proof of ``make formal`` with the release rule
-   * - Two installs to one set can pick the same invalid way, because the P0 refusal compares lines and a free way has none. Found by the line-pipe model check.
+     - ``unit_store_drain`` (a release with an older store missing and a younger store to a line in M); ``top_multi_release_drain_<build>``; the 2+2W litmus file with release in ``top_multi_litmus_<build>``; the ``store_drain_order`` proof of ``make formal``
+   * - Two installs to one set can pick the same invalid way, because the P0 refusal compares lines and a free way has none.
      - data corruption
      - The cache refuses an install while anything in its set is in the line pipe.
-     - ``dcache_<build>`` (second install presented while the first is in P1 to P4)
-   * - With three or more ways, a drain reaches P4 with its bank write queue full while a whole-line read takes every bank, so the queue overflows. Found by the line-pipe model check.
+     - ``dcache_<build>`` (second install presented while the first is in P1 to P4); the ``line_pipe_install_same_way`` model case
+   * - With three or more ways, a drain reaches P4 with its bank write queue full while a whole-line read takes every bank, so the queue overflows.
      - data corruption
      - A drain's words enter the bank write queue at P0, and only when the queue has room.
-     - ``dcache_<build>`` (byte drains filling a bank queue under loads, then an install with a dirty victim)
-   * - An ordering class that is both acquire and release on a plain load or store. The load waits only for RCsc release stores, and the store holds no younger load, so store buffering with such ops gives a forbidden result. Found by reading the ordering RTL.
+     - ``dcache_<build>`` (byte drains filling a bank queue under loads, then an install with a dirty victim). The ``line_pipe_three_ways`` model run and its ``line_pipe_write_queue_full`` case check the same overflow under the model's own rule, which issues no snoop or victim read at P0 while a drain is in P3, not under the design's
+   * - An ordering class that is both acquire and release on a plain load or store. The load waits only for RCsc release stores, and the store holds no younger load, so store buffering with such ops gives a forbidden result.
      - ordering violation
      - The interface allows acquire classes only on loads, release classes only on stores and the combined class only on LR, SC and AMO, as the instructions carry them. Dispatch checks it with an assertion.
      - Assertion ``a_class_accepted`` of ``sp_dispatch``, on in every test
@@ -110,28 +111,40 @@ the protocol and from reading the ordering RTL. A row whose test does not exist 
    * - A drain that had to fetch ownership loses the line to a snoop from another node before it writes, asks again, and loses it again, so under steady snoops a store never drains.
      - livelock
      - A fill fetched for a drain holds snoops to its line from its install in E or M until the drain's first write of the line performs, for at most ``HOLD_CYCLES``. The counter ends the hold, so holds in two nodes never wait on each other. The held drain goes ahead of snoops at P0, and the held line is never a victim.
-     - ``top_coh_hold_store_<build>`` (a snoop in each cycle between the install and the write); ``top_multi_store_line_<build>`` and ``top_multi_store_line_four_<build>`` (every node storing to every word of one line, each store checked against the bound of the interface's Forward progress section); the protocol model's ``install_hold``, ``hold_counter_own_install`` and ``hold_counter_cross_nodes`` cases
+     - ``top_coh_hold_store_<build>`` (the L2 starts taking the line back 0 to 16 cycles after the fill's last data beat, one trial per offset, and the store must write under its one GetM); ``top_multi_store_line_<build>``, ``top_multi_store_line_four_large`` and ``top_multi_store_line_four_min`` (every node storing to every word of one line, each store checked against the bound of the interface specification, section Forward progress); the ``install_hold``, ``hold_counter_own_install`` and ``hold_counter_cross_nodes`` model cases
    * - Four nodes contend for one word with AMOs or LR/SC pairs, and one node waits longer than the progress bound between two of its ops.
      - hang
-     - The cause was in the testbench's L2 model: its in-order sort of requesters kept its swap variable in static storage, so it dropped nodes and served their requests late. The variable is now automatic, and the interface gives the bound with every term defined.
-     - ``top_multi_amo_contend_four_<build>``, ``top_multi_lr_sc_contend_four_<build>``, ``top_multi_amo_contend_<build>``, ``top_multi_lr_sc_contend_<build>``
+     - None in the design. The bound of the interface specification (section Forward progress) defines every term and assumes an L2 that serves the ownership requests for one line in the order it accepted them. The L2 model keeps that order.
+     - ``top_multi_amo_contend_<n>`` and ``top_multi_lr_sc_contend_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min``
    * - Node Y resets while its snoop waits at node X under a hold. The L2 drops Y's transaction, and X's late answer carries the only copy of the line, or a later snoop finds a stale line.
      - lost store, hang
-     - A snoop outstanding at a node that resets counts as answered with SnoopAck and no data. A transaction of a node that resets stays open at the L2 until its snoops are answered, and data they return is written into the L2. The protocol document states both rules and the L2 model keeps them.
-     - ``top_multi_reset_requester_parked_four_<build>`` (judged by the axiomatic checker), ``top_multi_reset_holder_parked_<build>`` and its four-node runs; the protocol model's ``reset_holder_during_snoop`` and ``reset_requester_keeps_snoop_data`` cases
+     - A snoop outstanding at a node that resets counts as answered with SnoopAck and no data. A transaction of a node that resets stays open at the L2 until its snoops are answered, and data they return is written into the L2. The L2 protocol document states both rules, and the L2 model keeps them.
+     - ``top_multi_reset_requester_parked_four_large`` and ``top_multi_reset_requester_parked_four_min`` (a third node must then read the holder's value); ``top_multi_reset_holder_parked_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min``; the ``coherence_resets`` model run and its ``reset_holder_during_snoop``, ``reset_requester_during_snoop`` and ``reset_requester_keeps_snoop_data`` cases
    * - A steady stream of snoops to other lines keeps a held op out of P0, because snoops go first, until its hold expires and the waiting snoop takes the line.
      - livelock
-     - A held op that is ready goes ahead of snoops, and of installs to other sets, at P0.
-     - ``top_multi_amo_storm_four_<build>`` (a held AMO under snoops from two streaming nodes, checked against the bound); the line-pipe model's ``line_pipe_held_first`` case and its ``line_pipe_storm`` run
-   * - A younger marked load reports done in the same cycle as an older load's writeback, and the re-execution that the older load's performing should start is lost. A planted fault at that point survived the load-queue tests.
+     - A held op that is ready goes ahead of snoops, and of installs to other sets, at P0. A held line is never chosen as a victim while its hold lasts.
+     - ``top_multi_amo_storm_four_large`` and ``top_multi_amo_storm_four_min`` (a held AMO under snoops caused by two streaming nodes, checked against the bound); the ``line_pipe_storm`` model run and the ``line_pipe_held_first`` and ``held_line_victim`` cases
+   * - A store's LFST write, if delayed by a cycle, lands after a flush that removed the store. A later load of the set then waits on whatever younger store takes the same queue position, which can depend on the load, and the core hangs.
+     - hang
+     - The store-set table is read, and the LFST written, in the dispatch cycle, so no predictor stage is delayed. A flush drops the LFST entries of removed stores one cycle later, and nothing is dispatched in that cycle, so no load reads a dropped entry. Assertions ``a_no_dispatch_after_flush`` and ``a_flush_drops_younger`` of ``sp_mdp`` check both.
+     - ``unit_mdp_flush`` (a waiting load and its store flushed, and flushes between two sets' stores); ``top_mdp_flush_<build>``; the two assertions, on in every test
+   * - A younger marked load reports done in the same cycle as an older load's writeback, and the re-execution that the older load's performing should start is lost.
      - ordering violation
-     - None needed in the design. A top-level test reaches the case.
+     - None needed in the design. The load queue's unit tests do not reach the case, so a top-level test with two load pipes covers it.
      - ``top_multi_mark_same_cycle_large``, ``top_multi_mark_same_cycle_max``
    * - A flush between an Upgrade answer and the atomic's ownership request leaves one way pinned until the next atomic, which halves a set on a two-way build.
      - performance
-     - No leak was found by reading the design, and the test found none, so the design was not changed.
-     - ``top_coh_upgrade_flush_min`` (25 trials, each checked for a pinned way)
-   * - The cache has answer codes for an atomic or a drain to retry that it never sends, so the units carry logic for a case that cannot occur.
-     - dead logic
-     - The two codes and the logic that took them were removed.
-     - ``make lint`` (no code left for the removed answers)
+     - None needed. A flush of the atomic at any cycle from the retire pointer to past the Upgrade's install leaves no way pinned.
+     - ``top_coh_upgrade_flush_min`` (the flush swept over 25 cycles, each trial checked for a pinned way)
+   * - An LR at the retire pointer has performed and offers its result to load pipe 0 when the core flushes it. The writeback register takes the result in the flush cycle and reports it in the next, so the core sees a writeback for an op it has removed.
+     - ordering violation
+     - Load pipe 0 drops an atomic result whose op the flush of that cycle removes, as it drops the writebacks of its own stages. The atomics unit cancels the op in the same cycle.
+     - ``top_lr_flush_sweep_<build>`` (the flush swept from the cycle the LR is at the retire pointer to one past its writeback); ``top_multi_random_mixed_four_large``
+   * - The line pipe's answer types carry retry outcomes for drains and atomics that no path sends, so the drain and the atomics unit keep handling for an answer that never comes, which no test can reach.
+     - none (untestable logic)
+     - The answer types hold only the outcomes the line pipe sends (written, or GetM or Upgrade needed, for a drain; done, SC failed, or GetM or Upgrade needed, for an atomic).
+     - ``dcache_<build>`` (every drain and atomic answer checked against the cache model); ``make coverage`` (an answer that is never sent shows as a missed branch)
+   * - A snoop to a held line parks while snoops to other lines pass it, so answers leave in a different order from their snoops. An L2 that matched answers to transactions by arrival order would give one line's data to another's transaction.
+     - data corruption
+     - Answers to different lines can leave in any order, and the L2 protocol document and the interface specification say that the L2 matches every answer by its snoop id. The L2 model does so.
+     - ``top_multi_held_snoop_pass_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min`` (two snoops answered past a held one); the ``snoop_passes_parked`` model case

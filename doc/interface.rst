@@ -51,6 +51,9 @@ The block has one clock, ``i_clk``, and one synchronous active-low reset,
    * - ``HOLD_CYCLES``
      - 16 to 256
      - Length of the hold window of a reserved line (64 in every build)
+   * - ``SNOOP_ENTRIES``
+     - 2 to 8
+     - Snoop-queue entries, for snoops taken but not yet in the cache pipeline
 
 The Makefile builds four parameter sets of the same top.
 
@@ -66,6 +69,7 @@ The Makefile builds four parameter sets of the same top.
      - Ways
      - WC
      - WB
+     - Snoops
    * - large
      - 2
      - 72
@@ -74,6 +78,7 @@ The Makefile builds four parameter sets of the same top.
      - 64 KiB
      - 4
      - 8
+     - 4
      - 4
    * - small
      - 1
@@ -84,12 +89,14 @@ The Makefile builds four parameter sets of the same top.
      - 4
      - 4
      - 2
+     - 4
    * - min
      - 1
      - 16
      - 12
      - 4
      - 16 KiB
+     - 2
      - 2
      - 2
      - 2
@@ -102,6 +109,7 @@ The Makefile builds four parameter sets of the same top.
      - 8
      - 8
      - 4
+     - 8
 
 Fixed sizes: 64-byte lines in eight 8-byte banks, 39-bit virtual and 40-bit
 physical addresses, 64-bit data, a 48-entry DTLB, four walks in flight, and
@@ -120,6 +128,32 @@ reset values at the first clock edge that samples ``i_rst_n`` low. From the
 cycle after that edge until ``o_rst_status`` falls, every ready output is low,
 every credit output reads zero, and no valid output is asserted. The first transfer on any inbound
 channel can therefore happen in the second cycle after ``i_rst_n`` rises.
+Four outputs are also gated by ``i_rst_n`` itself, so they fall in the cycle
+that reset is asserted, before the first edge: ``o_std_ready``,
+``o_tlbi_ready``, ``o_ptw_rsp_ready`` and ``o_bar_free``.
+
+Payload outputs are known from the same cycle on and stay known. While its
+valid is low, a payload shows the value in the table below. A writeback or
+completion without a fault carries zero cause and tval, and a writeback with a
+fault carries zero data.
+
+.. list-table:: Payloads while their valid is low
+   :header-rows: 1
+
+   * - Outputs
+     - Value
+   * - ``o_wb_lq_idx``, ``o_wb_age``, ``o_wb_rd``, ``o_wb_data``, ``o_wb_fault``, ``o_wb_cause``, ``o_wb_tval``
+     - Zero
+   * - Every field of ``o_cmpl[j]``
+     - Zero
+   * - ``o_ptw_req_id``, ``o_ptw_req_vpn``
+     - Zero. Before the first edge that samples ``i_rst_n`` low, the id can still show the last request's slot.
+   * - ``o_viol_age``
+     - Zero
+   * - ``o_l2_req_op``, ``o_l2_req_line``, ``o_l2_req_id``, ``o_l2_req_data``, ``o_l2_req_last``
+     - Known, with no meaning. After reset they show a GetS of line zero with id 0, zero data and last set.
+   * - ``o_l2_ack_op``, ``o_l2_ack_id``, ``o_l2_ack_data``, ``o_l2_ack_last``
+     - A CompAck with zero data and last set. The id is 0 after reset and later that of the last CompAck.
 
 The LSU has one reset domain, so a reset of the LSU is a reset of the node
 alone while the L2, the walker and other nodes keep running. It forgets every
@@ -312,7 +346,7 @@ Load issue and writeback
      - Issue request
    * - ``o_ld_ready[p]``
      - 1
-     - Registered. Low in reset, while the pipe replays a load from the load queue, and in the cycle the pipe handles the second half of a split access
+     - Registered. Low in reset, while the pipe replays a load from the load queue, in the cycle the pipe handles the second half of a split access, and on pipe 0 in the cycle after the atomics unit offers a result
    * - ``i_ld_lq_idx[p]``
      - 7
      - Load queue index of the load
@@ -355,16 +389,16 @@ its own translation and bank access.
      - Destination register tag
    * - ``o_wb_data[p]``
      - 64
-     - Loaded value, sign- or zero-extended
+     - Loaded value, sign- or zero-extended. Zero with a fault.
    * - ``o_wb_fault[p]``
      - 1
      - The load faulted and made no access
    * - ``o_wb_cause[p]``
      - 4
-     - Load access fault (5) or load page fault (13), and for LR, SC and AMO the causes of their section
+     - Load access fault (5) or load page fault (13), and for LR, SC and AMO the causes of their section. Zero without a fault.
    * - ``o_wb_tval[p]``
      - 39
-     - Virtual address of the first byte of the faulting half
+     - Bits 38 to 0 of the address of the first byte of the faulting half, virtual with translation on and untranslated with it off. Zero without a fault.
 
 A load's writeback can come from either pipe's port, in any order with other
 loads.
@@ -402,7 +436,7 @@ Store-address issue and store data
      - Address operands, as for loads
    * - ``i_std_valid``, ``o_std_ready``
      - 1 each
-     - Store data. Ready is registered and high except in reset.
+     - Store data. Ready is high except while ``o_rst_status`` is high.
    * - ``i_std_sq_idx``
      - 6
      - Store queue index
@@ -429,15 +463,38 @@ meantime. ``o_sta_ready`` falls for the following reasons only.
    * - Store that crosses an 8-byte boundary
      - The two halves take the pipe in consecutive cycles, and ready is low in the cycle of the second half.
    * - Miss in the DTLB
-     - The half parks until the walk it waits on ends, then translates again. Ready stays high while at least two parking slots are free, or one when the store just accepted holds none.
-   * - Miss with all four walk slots busy
-     - The half parks until any walk slot is free, then translates again and opens its walk.
+     - The half parks until the walk it waits on ends, then translates again. Ready stays high while at least one parking slot is free, or two while stage 0 holds a store that has not parked yet.
+   * - Miss with no walk slot free for it
+     - The half parks and waits for a walk slot, which is kept for it when it frees (see below). It then translates again and opens its walk.
    * - A parked half can return
      - Ready is low for one cycle, and the parked half takes the pipe.
    * - Every parking slot taken
      - Ready stays low until a parked store gets past translation.
    * - Flush
      - Parked halves at or younger than the flush age are removed with the rest of the pipe.
+
+The load pipes and the store-address pipe share the four walk slots. A store
+half that misses when no slot is free for it waits for one, and such halves
+are served in the order in which they began to wait. While halves wait, a
+slot that frees is kept for them. A load, or a store half that is not
+waiting, opens a new walk only while more slots are free than halves are
+waiting, and the k-th waiting half in that order (counting from 1) opens its
+walk once at least k slots are free. A load that misses meanwhile waits as it
+does when every slot is busy.
+
+This bounds the wait. Let n be one more than the number of store halves
+already waiting when a half finds no slot, so n is 4 at most. The half opens
+its walk no later than 6 cycles after the n-th walk slot to free from that
+lookup on, and its request then goes to the walker port like any other, the
+lowest unsent slot first. A slot frees in the second cycle
+after the walker's response for it. If every walk is answered within ``T``
+cycles of the lookup that opened it, the half therefore opens its walk within
+``n * (T + 2) + 6`` cycles of its lookup, which is in the cycle after its
+issue (the cycle after that for a second half). For example, a walker that
+keeps its request ready high and answers each request within ``L`` cycles of
+taking it gives ``T = L + 4``, because up to three other requests go first,
+and with ``L = 20`` and three halves already waiting the bound is 110 cycles.
+A flush that removes a waiting half only lowers n for the halves behind it.
 
 Completion, commit and flush
 ----------------------------
@@ -453,10 +510,10 @@ Completion, commit and flush
      - Completion, two slots per cycle, registered
    * - ``o_cmpl[j].age``
      - 9
-     - Age of the store
+     - Age of the store or fence
    * - ``o_cmpl[j].fault``, ``.cause``, ``.tval``
      - 1, 4, 39
-     - Fault report
+     - Fault report. Cause and tval are zero without a fault.
    * - ``i_retire_age``
      - 9
      - Age of the oldest unretired instruction
@@ -474,8 +531,8 @@ completes, so a core that retires the store at once still flushes the load.
 Completions of different stores come in any order.
 
 A fence completes exactly once, also on ``o_cmpl``, when its predecessor set
-is met: for R, every older load has performed, and for W, every older store
-has been committed and drained into the L1. A fence with R in its successor
+is met: for R, every older load, LR and AMO has performed, and for W, every
+older store has been committed and drained into the L1. A fence with R in its successor
 set first re-executes every younger performed load that a snoop or an
 eviction has marked (see Violations), and completes no earlier than the cycle
 in which such a load is reported. A fence whose predecessor set is already
@@ -489,7 +546,7 @@ from the second cycle after its writeback. That gap leaves room for the
 same-address and acquire checks, which run when an older load writes back. A
 retired store is committed. It will be written to the L1 and is never flushed.
 
-A flush in cycle T removes every uncommitted load, store and pipe operation at
+A flush in cycle T removes every uncommitted load, store, pending fence and pipe operation at
 or younger than the flush age. The flush age is never older than the retire
 pointer. From cycle T+1 there is no writeback, completion or violation for a
 removed micro-op. In cycle T itself the core ignores any writeback, completion
@@ -535,9 +592,9 @@ SC ops leaves the reservation alone, and so does a plain store of this core.
 
 During the hold window, which lasts ``HOLD_CYCLES`` cycles from the cycle in
 which the LR performs and ends early at an SC, a cleared reservation or a
-flush of the LR, a snoop to the reserved line waits before it is answered. The
-node takes no other snoop meanwhile (``o_l2_snp_ready`` stays low). When the
-window ends the snoop goes ahead, takes or downgrades the line and clears the
+flush of the LR, a snoop to the reserved line waits before it is answered.
+Snoops to other lines are taken and answered meanwhile. When the window ends
+the snoop goes ahead, takes or downgrades the line and clears the
 reservation, so a waiting node is never held for longer than the window. A
 shorter hold covers an op that had to fetch ownership: from the install of its
 line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
@@ -563,7 +620,9 @@ address search and reported as for stores. When an LR, SC or AMO performs,
 every younger performed load that a snoop or an eviction has marked
 re-executes, as for an acquire load, whatever the op's class, and the op's
 writeback comes no earlier than the cycle in which such a load is reported.
-For fences an LR, SC or AMO counts as a store that drains when it performs. An
+For a fence's predecessor set an LR or AMO counts as a load that performs when
+the op performs (an op that faults counts as performed at its writeback), and
+an LR, SC or AMO also counts as a store that drains when it performs. An
 RCsc acquire load waits for an older LR, SC or AMO with a release class to
 perform, as for an RCsc release store.
 
@@ -588,13 +647,17 @@ The guarantee rests on three holds, each with a counter of its own:
 - While a line is held, a snoop to it waits at the node and is answered when
   the hold ends.
 
-At most two drain holds are open at a time. A drain's fill that installs
-while both are open gets no hold, and the bound below does not cover that
-drain. While a hold is open and the op it waits for is ready, that op goes
-ahead of snoops in the line pipe, so a hold normally ends a few cycles after
-the install. The counters bound it when the op is late, for example behind a
-flush or older drains. Holds in two nodes can never wait on each other for
-longer than their counters.
+A node keeps at most ``SNOOP_ENTRIES - 1`` holds open, the LR window or atomic
+hold included, and at most two of them for drains. A drain's fill that
+installs while no hold is free gets no hold, and the bound below does not
+cover that drain. With two or three snoop-queue entries an atomic hold can
+open while the drain holds already use every free hold, and one drain hold
+then ends in the next cycle, which the bound does not cover either. While a
+hold is open and the op it waits for is ready, that op goes ahead of snoops in
+the line pipe, so a hold normally ends a few cycles after the install. The
+counters bound it when the op is late, for example behind a flush or older
+drains. Holds in two nodes can never wait on each other for longer than their
+counters.
 
 The bound assumes an L2 that keeps the protocol rules and also:
 
@@ -617,8 +680,8 @@ performs within
    T     = L_S + W + D_snoop + L_R + D_fill
    W     = HOLD_CYCLES          when no node runs LR on X
          = 2 * HOLD_CYCLES      otherwise
-   D_snoop = 5 * F + 2 * (Q - 1) + 15 + (2 * Q + 1) * (1 + L_A)
-   D_fill  = 5 * F + 2 * (Q - 1) + 9  + (F + 2 * Q) * (1 + L_A)
+   D_snoop = 5 * F + 2 * (Q - 1) + 15 + 3 * (Q + A) * (1 + L_A)
+   D_fill  = 5 * F + 2 * (Q - 1) + 9  + 3 * F * (1 + L_A)
 
 cycles of the L2 accepting its request, where the terms are:
 
@@ -645,18 +708,30 @@ cycles of the L2 accepting its request, where the terms are:
    * - ``F``
      - ``FILL_BUFFERS``
    * - ``Q``
-     - Snoops a node can hold at once (1)
+     - ``SNOOP_ENTRIES``, the snoop-queue depth
+   * - ``A``
+     - The node's answer slots for snoops in the cache pipeline or waiting to
+       be answered (4)
    * - ``L_S``, ``L_R``, ``L_A``, ``L_Q``
      - The L2's snoop latency, response latency, and longest waits on the
        acknowledge and request channels, as above
 
 ``D_snoop`` and ``D_fill`` come from the line pipe. A snoop or an install
 enters P0 behind at most ``F`` installs, each of which keeps an op of its set
-out of P0 for up to five cycles, behind the held ops of other lines, a
-bubble and at most four queued bank writes of its line (two cycles each).
-It takes six cycles from P0 to its answer. The acknowledge channel sends the
-snoop answers ahead of CompAcks, two beats for each snoop and one for each
-CompAck, and CompAcks take turns among the fill buffers.
+out of P0 for up to five cycles, behind the held ops of other lines, a bubble
+and at most four queued bank writes of its line (two cycles each). A snoop
+also waits for the ``Q - 1`` older snoops of the queue, and for a free answer
+slot. It takes six cycles from P0 to its answer. The acknowledge channel lets
+snoop answers and CompAcks take turns. After a snoop answer a waiting CompAck
+is loaded next, and after a CompAck a waiting snoop answer. A snoop answer
+takes two beats and a CompAck one, and the CompAcks take turns among the fill
+buffers. A CompAck therefore waits for at most ``F - 1`` other CompAcks and
+one snoop answer before each CompAck, its own included, which is ``3 * F``
+beats with the one in the acknowledge register counted among them. A snoop's
+answer waits for at most ``Q + A`` answers, its own included (those of the
+snoops in the queue and those that hold answer slots), and for one CompAck
+before each of them, which is ``3 * (Q + A)`` beats. Each beat is taken within
+``1 + L_A`` cycles.
 
 The time between two ops of one node that both need X is at most
 ``E + B_own``, where ``E`` is the node's time from the first op performing to
@@ -667,11 +742,25 @@ with its operands known, the LSU adds ``12 + 5 * F + L_Q`` cycles at most:
 two cycles in the atomics unit, the line-pipe pass that finds X missing, the
 fill buffer and the request register.
 
-An atomic ownership request that finds a fill buffer of its line installed
-but still waiting to send CompAck is refused, and the op goes down the line
-pipe again. The CompAck leaves within the ``D_fill`` acknowledge term above,
-so this costs at most ``(F + 2 * Q) * (1 + L_A) + 6`` cycles and adds no
-transaction.
+An atomic ownership request that finds a fill buffer of its line installed but
+still waiting to send CompAck is refused. This happens when a load's fill
+brought the line in S, or when another install evicted the line again before
+that CompAck. The op goes down the line pipe again, once every five cycles
+while P0 takes it, and the first request it makes after that CompAck is taken
+like any other. The refusal adds no transaction. From the first refusal to
+that request it costs the CompAck's wait on the acknowledge channel, plus 6
+cycles, plus the cycles the last pass waits at P0 behind installs, snoops and
+held ops. The atomics unit's testbench checks this with the CompAck held back
+for as long as the ``D_fill`` acknowledge term ``3 * F * (1 + L_A)``
+allows, with ``L_A`` up to 24 (``make run-unit_atomic_refused``), and measures
+at most 5 cycles from the CompAck to the request when P0 is free.
+
+The turns keep both acknowledge terms free of the L2's snoop traffic. Once
+``L_A`` is six cycles or more, a snoop to another line is answered while each
+beat waits, so if snoop answers always went first, a steady stream of such
+snoops could hold a CompAck back for as long as the stream lasts. With the
+turns, at most one answer goes ahead of each CompAck however many snoops
+arrive.
 
 A bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e`` with fixed
 ``c`` and ``e`` is right only in part. It counts one hold per transaction,
@@ -682,10 +771,11 @@ with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only for an L2 that serves
 one line's requests in acceptance order; an L2 that lets a later request go
 first gives no bound at all.
 
-For example, the min build (``F`` = 4) with ``N`` = 4, ``HOLD_CYCLES`` = 64,
-AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that never holds ready low
-(``L_A`` = 0) gives ``D_snoop`` = 38, ``D_fill`` = 35, ``T`` = 187 and
-``B_own`` = 748 cycles. With LR/SC loops ``T`` is 251 and ``B_own`` is 1,004.
+For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
+``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that
+never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 55, ``D_fill`` = 43,
+``T`` = 212 and ``B_own`` = 848 cycles. With LR/SC loops ``T`` is 276 and
+``B_own`` is 1,104.
 
 Violations
 ----------
@@ -779,7 +869,8 @@ matches the non-global entries of that ASID, ADDR matches every entry that
 maps the address, and ADDR_ASID matches the entries that map the address and
 are global or of that ASID. From the cycle after the invalidation is accepted,
 no lookup uses a removed entry. Every walk still in flight when an invalidation
-is accepted is discarded when its response returns, and the accesses that
+is accepted is discarded when its response returns, and so is a response that
+arrives in the cycle the invalidation is accepted. The accesses that
 waited for it walk again, so a translation read before the invalidation is
 never used after it.
 
@@ -797,10 +888,10 @@ never used after it.
      - Walk slot, 0 to 3
    * - ``o_ptw_req_vpn``
      - 27
-     - Virtual page number
+     - Virtual page number. Zero while valid is low.
    * - ``i_ptw_rsp_valid``, ``o_ptw_rsp_ready``
      - 1 each
-     - Walk response. Ready is registered and high except in reset.
+     - Walk response. Ready is high except while ``o_rst_status`` is high.
    * - ``i_ptw_rsp_id``
      - 2
      - Slot of the request it answers
@@ -843,7 +934,7 @@ document. The field widths are listed here.
      - ``i_l2_rsp_valid``, ``o_l2_rsp_ready``, ``i_l2_rsp_op`` (2), ``i_l2_rsp_id`` (5), ``i_l2_rsp_state`` (2), ``i_l2_rsp_data`` (256), ``i_l2_rsp_last``
      - Data (two beats, low half first, granted S, E or M), UpgradeAck, PutAck
    * - Snoop (in)
-     - ``i_l2_snp_valid``, ``o_l2_snp_ready``, ``i_l2_snp_op``, ``i_l2_snp_line`` (34), ``i_l2_snp_id`` (4)
+     - ``i_l2_snp_valid``, ``o_l2_snp_ready``, ``i_l2_snp_op`` (1), ``i_l2_snp_line`` (34), ``i_l2_snp_id`` (4)
      - SnpShared, SnpUnique
    * - Acknowledge (out)
      - ``o_l2_ack_valid``, ``i_l2_ack_ready``, ``o_l2_ack_op`` (2), ``o_l2_ack_id`` (5), ``o_l2_ack_data`` (256), ``o_l2_ack_last``
@@ -854,9 +945,14 @@ responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
 PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
 responses must never wait behind requests.
 
-``o_l2_snp_ready`` is low in reset and the cycle after it, and from the
-acceptance of a snoop until the last beat of its answer has left on the
-acknowledge channel: a node handles one snoop at a time.
+``o_l2_snp_ready`` is low in reset and the cycle after it, and while every
+snoop-queue entry is taken. An entry frees when its snoop enters the cache
+pipeline, so the node can have more snoops outstanding than it has entries. A
+snoop to a line under a hold stays in its entry until the hold ends, and
+snoops to other lines pass it. Snoops to one line are answered in the order
+they arrived. Answers to different lines can leave in any order, so the L2
+matches each answer to its snoop by snoop id. At reset the node forgets every
+snoop it has taken and not answered, parked or not.
 
 Reset status and atomic busy
 ----------------------------
@@ -918,6 +1014,12 @@ Where requests meet
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
      - As the race table of the L2 protocol document gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
+   * - Two snoops to one line meet in the node
+     - The later one waits until the earlier one has left the cache pipeline, and their answers leave in arrival order.
+   * - Snoops to different lines meet in the node, one of them to a held line
+     - Order free. The others pass the held one, and their answers can leave before it.
+   * - A snoop answer and a CompAck are ready in one cycle
+     - They take turns on the acknowledge channel, so a waiting CompAck goes after at most one snoop answer (see Forward progress).
    * - Two committed stores to the same bytes
      - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
 

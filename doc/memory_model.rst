@@ -74,20 +74,18 @@ holds.
 In these rules an LR counts as a load, a successful SC as a store and an AMO
 as both, also for the fence sets.
 
-The LSU keeps the fence edges of an LR or AMO although its barrier counters
-count these ops only as stores. An LR, SC or AMO performs at the retire
-pointer and then re-executes every younger performed load that a snoop or an
-eviction has marked, so a younger load that performed before it keeps only a
-value that was still current when the op performed. A fence with R alone in
-its predecessor set can therefore complete before an older LR or AMO
-performs, and the core model checks fence completion by the interface's rule.
+The barrier counters follow this directly. A fence with R in its predecessor
+set waits until every older LR and AMO has performed, as for older loads, and
+a fence with W waits until every older LR, SC and AMO has drained. An LR
+counts for W as well, which orders a little more than the rule asks.
 
 The RCsc rule is the only difference between the two flavours. An RCpc
 release store followed by an RCpc acquire load of another address may be
 reordered, as in store buffering, while the RCsc pair may not. Class 5 counts
-as an RCsc acquire and an RCsc release. The dispatch interface allows it only
-on LR, SC and AMO, and allows acquire classes only on loads and release
-classes only on stores, as the RISC-V instructions carry them.
+as an RCsc acquire and an RCsc release. As in the RISC-V instructions, the
+dispatch interface allows a plain load only an acquire class and a plain
+store only a release class, while LR, SC and AMO take any class, class 5
+included.
 
 The dispatch interface does not carry register dependencies, so the model has
 no address, data or control dependency rules and no pipeline-dependency rules.
@@ -177,8 +175,8 @@ orders the shared accesses around it.
 
 The report names the broken axiom. For a cycle it lists every event on it
 with node, program-order index, kind and class, address, size and the values
-read and written, and
-the relation that leads to the next event (for ppo, with the rule).
+read and written, and the relation that leads to the next event (for ppo,
+with the rule).
 
 Checker interface
 -----------------
@@ -324,7 +322,7 @@ forbidden.
      - AMO swaps in place of the stores, plain, with RCpc acquire, with release, with acquire and release, and an RCsc release AMO before an RCsc acquire load; a release AMO as the flag, an acquire AMO taking the flag, and acquire-release AMOs on both sides
      - as for SB and MP (allowed for the release AMO in SB)
    * - SB with LR and SC
-     - LR, then an SC of the same word, then a load of the other node's word, with the SC acquire, release, acquire and release (the fault of the design review document in which both loads read zero), or an RCsc release before an RCsc acquire load
+     - LR, then an SC of the same word, then a load of the other node's word, with the SC acquire, release, acquire and release (the case of the SC with acquire in the Design review, in which both loads read zero), or an RCsc release before an RCsc acquire load
      - both SCs succeed and both loads read zero (allowed for the release SC)
    * - MP with LR and SC
      - the flag set by an LR and a release SC and read by an acquire LR, RCpc and with acquire and release on both
@@ -337,10 +335,12 @@ The multi-node testbench reads a file through ``sp_lit_load`` and the other
 ``sp_lit_*`` functions of ``dv/model/sp_axiom.h``, maps each location's offset
 into its shared range, runs the nodes, and asks ``sp_lit_is_forbidden`` (or
 ``sp_lit_outcome_forbidden``) about the outcome it saw. The answer is 0 for an
-allowed outcome, 1 for a forbidden one and 2 for one the file does not list. Files
-with an LR, SC or AMO run in a litmus test of their own, which passes them to
-the core model as single LR, SC and AMO operations, and the ordinary litmus
-test skips them.
+allowed outcome, 1 for a forbidden one and 2 for one the file does not list.
+Files with an LR, SC or AMO run in a litmus test of their own
+(``top_multi_litmus_atomic_large`` and ``top_multi_litmus_atomic_min``, and
+their four-node runs), which passes them to the core model as single LR, SC
+and AMO operations, and the ordinary litmus test (``top_multi_litmus_<build>``)
+skips them.
 
 Self-test
 ---------

@@ -41,13 +41,14 @@ are zero.
      - L2 to LSU
      - valid, ready, opcode (SnpShared, SnpUnique), 34-bit line address, 4-bit
        snoop id
-     - The LSU may hold ready low, for example while a snoop waits for a
-       hold on its line.
+     - Ready is low in reset and the cycle after, and while every snoop-queue
+       entry is taken. A snoop that waits for a hold stays in its entry.
    * - Acknowledge
      - LSU to L2
      - valid, ready, opcode (CompAck, SnoopAck, SnoopAckData), id, 256-bit data
        beat, last
-     - Always accepted. The L2 never makes it wait on a request it has not
+     - The L2 takes every beat within ``L_A`` cycles (interface document,
+       Forward progress) and never makes it wait on a request it has not
        accepted.
 
 The transaction id of a GetS, GetM or Upgrade is the fill buffer number (0 to
@@ -162,6 +163,11 @@ costs one SnoopAck and is otherwise harmless. A requester that is listed as
 owner when its GetS or GetM arrives has dropped its line silently, so the L2
 clears that entry first and does not snoop the requester.
 
+An L2 with a coarser directory may also send SnpShared to nodes listed as
+sharers, and either snoop to nodes it does not list. The node answers such a
+snoop as the table below gives for the line's state, which for a line it does
+not hold is SnoopAck.
+
 .. list-table:: What the LSU answers to a snoop
    :header-rows: 1
 
@@ -207,7 +213,8 @@ Per-line rules
 #. No Get or Upgrade is sent for a line in the write-back buffer until its
    PutAck.
 #. GetS is never granted M, and GetM and Upgrade are only ever granted M.
-#. Responses and acknowledges are always accepted.
+#. Responses are always accepted. Acknowledges are accepted within ``L_A``
+   cycles.
 
 Races and their answers
 -----------------------
@@ -249,16 +256,22 @@ Races and their answers
    * - A snoop and a drain of the same line both wait at P0
      - The snoop goes first, unless the line is held for that drain (its
        fill fetched ownership for it) or for an atomic. Then the held op goes
-       first and the snoop waits outside the line pipe until the hold ends.
+       first and the snoop parks in its snoop-queue entry until the hold ends.
    * - A SnpUnique for X in S while the node's Upgrade for X is in flight
      - SnoopAck, and the line goes to I. Its way stays pinned, and the Data in
        M that answers the Upgrade is installed in that way (rule 5).
    * - A snoop answer and a CompAck are ready in the same cycle
-     - The snoop answer goes first. A CompAck never comes between the two
-       beats of a SnoopAckData.
+     - They take turns, so a waiting CompAck goes after at most one snoop
+       answer. A CompAck never comes between the two beats of a SnoopAckData.
    * - A second snoop arrives while one is being handled
-     - It waits with the snoop ready low. A node handles one snoop at a time,
-       from acceptance until the last beat of its answer has left.
+     - It takes a free snoop-queue entry and goes down the line pipe right
+       behind the first, or waits for the first to leave the line pipe when
+       both are for one line. The snoop ready is low only while every entry
+       is taken.
+   * - A snoop arrives while another one is parked on a held line
+     - A snoop to another line passes the parked one, and its answer can
+       leave first. A snoop to the held line parks behind it and is answered
+       after it.
 
 Reset of one node
 -----------------
@@ -299,8 +312,7 @@ in turn and requires the error that its case file in
 ``rule-removed``, ``constants`` (the size it was found at, when not the
 model's own), ``model-error``, ``setup``, ``steps`` and ``expect``. The steps
 give the sequence as a directed test for the RTL, and ``expect`` gives the
-outcome with the rule in place. Until the RTL for them exists these tests are
-known issues.
+outcome with the rule in place.
 
 Message model
 ~~~~~~~~~~~~~
@@ -521,8 +533,6 @@ we fixed both. They are the last two rows of the counterexample table below.
        answered, every fill buffer, write-back entry, write queue and read
        slot frees.
 
-Results
-
 Decisions on the holds, the snoop queue and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -736,11 +746,10 @@ given:
   can choose its line before the hold ends. The message model, where the
   held write waits for a load, needs the rule.
 
-In the earlier runs without holds, the upgrade pin and the one-install rule
-showed no error with two ways and two lines, where no install ever needs a
-victim, so their cases run at one way. Likewise the victim rule and the
-own-install deadlock need one line per cache, and the cross-node deadlock
-needs two.
+With two ways and two lines no install ever needs a victim, so the upgrade
+pin and the one-install rule show no error there, and their cases run at one
+way. Likewise the victim rule and the own-install deadlock need one line per
+cache, and the cross-node deadlock needs two.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -759,9 +768,9 @@ Message model:
   reservation of an LR/SC pair (an SC here always writes) are left out.
 * Silent drops of clean lines at any time, in every run but the lone-hold
   run. Evictions come from installs that need a way. A run that also allowed
-  silent drops at any time, as the earlier runs did, had passed 2,000,000
-  states after about three minutes and was stopped. For the same reason no
-  run has a cache of two lines with silent drops and resets together.
+  silent drops at any time had passed 2,000,000 states after about three
+  minutes and was stopped. For the same reason no run has a cache of two
+  lines with silent drops and resets together.
 * Resets in ``coherence_holds`` and ``coherence_atomics``. Resets beside
   holds and parked snoops are covered by ``coherence_resets`` and
   ``coherence_lone_hold``, at a cache of two lines.

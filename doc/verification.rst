@@ -13,7 +13,7 @@ also runs in a four-state simulator, on the RTL and on the synthesized netlist
 Top-level testbench
 -------------------
 
-The testbench in ``dv/tb`` has four parts.
+The testbench in ``dv/tb`` has five parts.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ The testbench in ``dv/tb`` has four parts.
    * - Walker model (``tb_walker``)
      - Sv39 page tables with 4 KiB, 2 MiB and 1 GiB pages, invalid and permission-faulting PTEs and access faults, random latency and back-pressure.
    * - L2 model (``tb_l2``)
-     - A MESI home with memory, per-line serialization, CompAck, PutM and PutAck, random latency and back-pressure on every channel it drives or receives. It grants S at random, as if another node shared the line, so that upgrades happen. It checks every message against the protocol.
+     - A MESI home with memory, per-line serialization, CompAck, PutM and PutAck, random latency and back-pressure on every channel it drives or receives. It grants S at random, as if another node shared the line, so that upgrades happen. When a test asks for it, a GetS also sends SnpShared to the nodes listed as sharers, and every request also snoops the nodes not listed, as an L2 with a coarser directory may. It checks every message against the protocol.
    * - Reference model (``dv/model``, C over DPI-C)
      - Gives each load's legal value per byte in program order for one core, and the expected fault for each access. It logs every event with its kind, ordering class and fence sets.
    * - Axiomatic checker (``dv/model/sp_axiom.c``, C over DPI-C)
@@ -75,10 +75,18 @@ carry their seed in the name.
      - Page faults on either half of a split access
    * - ``cold_miss``, ``merge_miss``, ``evict_wb``, ``upgrade``, ``fb_exhaust``
      - Cold misses, secondary-miss merges, evictions with write-back, upgrades from S while misses fill the same set, fill-buffer exhaustion and back-to-back fills
+   * - ``fb_full_issue``
+     - A hit, a new miss and a load of a line being filled issue while every fill buffer has its GetS open. The hit writes back 4 cycles after its issue before any fill arrives, the new miss asks only once a buffer frees, and the third load merges into the open fill.
+   * - ``wb_full_fill``
+     - One set more than there are write-back entries has only dirty lines, and a miss goes into each. The last fill arrives while every entry has its PutM open, and its CompAck comes only after a PutAck has freed an entry for its dirty victim.
+   * - ``split_tlb_forward``
+     - Split loads whose first half forwards from an uncommitted store, after a held walk of the second page or of both pages. Each writes back after its last walk has answered and before the store retires.
    * - ``wc_coalesce``, ``bank_drain``
      - Write-combine coalescing, and stores draining under continuous loads to the same bank
    * - ``tlbi_walk``
      - A TLB invalidation accepted while a walk is in flight, then accesses to the page
+   * - ``sta_park_starve`` (min and large builds)
+     - A store address misses the TLB while twice as many younger loads as the load queue holds, each on a page of its own, keep every walk slot busy, at 8 issue offsets. The walker takes every request at once and answers after its longest latency. The store must complete within the bound of the interface's section on store-address issue for a half with no other half waiting (one walk slot to free, its own walk), plus 12 cycles from its walk's response, and at least one store must have found every slot busy.
    * - ``late_sta_head`` (min and small builds)
      - A store at the store queue head resolving its address after a younger load to the same bytes read the cache, at every queue position with both wrap values
    * - ``miss_sleep`` (min and large builds)
@@ -89,6 +97,8 @@ carry their seed in the name.
      - Random programs with ordering classes on a fifth of the accesses
    * - ``fence_latency``, ``fence_table``, ``fence_drain``, ``fence_flush``
      - Completion within 6 cycles when the predecessor set is met, a full barrier table with dispatch held and released, pred W and pred R fences behind missing accesses, and flushes of pending fences
+   * - ``fence_after_atomic`` (min and large builds)
+     - An LR or an AMO add at the retire pointer misses and its ownership response comes 150 cycles late, with a fence behind it whose predecessor set is R or RW, under each successor set. An LR or AMO counts as a load for R, so the fence must complete only after the op's line was owned.
    * - ``rcsc``
      - An RCsc acquire load behind an RCsc release store that misses writes back only after the store's ownership answer
    * - ``mdp_flush``, ``mdp_pair``, ``mdp_clear``
@@ -103,12 +113,22 @@ carry their seed in the name.
      - An SC without an LR fails, a second LR replaces the reservation, a plain store keeps it, and LR/SC pairs and increment loops succeed
    * - ``sc_flush_sweep``, ``amo_flush_sweep``
      - A flush at the op's age swept from before its commit point to after it. Flushes up to and in the commit cycle cancel the op with nothing written and the reservation cleared. Later ones are held back by the core model because ``o_amo_busy`` is high, and the op takes effect exactly once.
+   * - ``lr_flush_sweep``
+     - A flush at an LR's age swept from the cycle it is at the retire pointer to one past its writeback. Every flush before the writeback must be made and remove the LR with no writeback from the next cycle on, and the LR then runs again and reads the word.
    * - ``atomic_fault``
      - LR, SC and AMO with a page fault and misaligned, with the causes of the interface and no change to memory
    * - ``ax_atomic``
      - One core running LR, SC and AMO with the checker hook on, judged by the axiomatic checker
    * - ``random_atomic``
      - Random programs with LR, SC and AMO mixed in, a fifth of them with an ordering class
+   * - ``hold_counter_own_install`` (min build)
+     - An LR/SC pair with a load of another line of the set between LR and SC, whose install has only the reserved line as its victim while a store's Upgrade pins the other way, at 6 load offsets. The install must wait until the window can have ended and follow within ``D_fill`` of its latest end, the line must leave by PutM, the SC must fail, and a second pair must fetch the line again and succeed.
+   * - ``held_line_victim`` (min build)
+     - A store fetches a line under its drain's hold while an LR keeps the other way of the set reserved, and a load's fill of a third line arrives 0 to 16 cycles after the store's. The store must write under its one GetM, the fill must then evict the stored line and never the reserved one, and the SC must succeed.
+   * - ``compack_wait`` (min and large builds)
+     - One miss per fill buffer while the L2 snoops back a dozen lines the node owns and takes every acknowledge beat 9 cycles after its valid, for six rounds. Every CompAck must be taken within the acknowledge term ``3 * F * (1 + L_A)`` of ``D_fill`` from its install.
+   * - ``atomic_refused`` (min and large builds)
+     - A load's fill granted S and then an AMO or LR to the line, with the fill's CompAck held back until 0 to 69 cycles after the refusal. The op's Upgrade must be refused, and its ownership request taken within the CompAck's acknowledge term plus 6 cycles and its P0 waits.
    * - ``replay_<program>``
      - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (``dv/replay/README.rst``)
 
@@ -136,13 +156,13 @@ progress" of the interface specification. The L2 model's largest latencies are
 put in for the L2's terms (``L_S`` is its snoop latency plus two cycles,
 ``L_R`` its response latency plus four), and these tests keep the model's
 acknowledge and request readies high and its response beats back to back, so
-``L_A`` and ``L_Q`` are zero. ``Q`` is the testbench parameter ``SNOOP_QUEUE``
-(1, as the section gives it). The core model's time to bring the next op to
-the retire pointer is not in the specification, and the testbench allows 40
-cycles for it. For example, the min build with four nodes running AMOs on one
-word gets a bound of 844 cycles between two ops of one node, and the large
-build 1,432, as ``top_multi_amo_contend_four_min`` and
-``top_multi_amo_contend_four_large`` print them.
+``L_A`` and ``L_Q`` are zero. ``Q`` is the testbench parameter
+``SNOOP_QUEUE``, which takes the build's ``SNOOP_ENTRIES``. The core model's
+time to bring the next op to the retire pointer is not in the specification,
+and the testbench allows 40 cycles for it. For example, the min build with
+four nodes running AMOs on one word gets a bound of 844 cycles between two ops
+of one node, and the large build 1,432, as ``top_multi_amo_contend_four_min``
+and ``top_multi_amo_contend_four_large`` print them.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +170,7 @@ build 1,432, as ``top_multi_amo_contend_four_min`` and
    * - Test
      - Stimulus
    * - ``random``, ``hot_word``, ``random_private``
-     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. These run plain loads and stores (``+plain``). The same random runs named ``random_mixed`` and ``random_private_mixed`` mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words
+     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. These run plain loads and stores (``+plain``). The same random runs named ``random_mixed`` and ``random_private_mixed`` mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words. A mixed run fails unless every node retires an LR, SC or AMO and a fence, and its program holds ops with an acquire and with a release class
    * - ``snoop_before_compack``, ``snoop_hits_writeback``, ``stale_putm``, ``upgrade_after_losing_copy``, ``evict_during_upgrade``, ``reset_requester_during_snoop``
      - The protocol model's counterexamples, each forced with hold knobs of the L2 model and checked on the L2's message order
    * - ``reset_mid``
@@ -172,19 +192,29 @@ build 1,432, as ``top_multi_amo_contend_four_min`` and
    * - ``store_line``
      - Every node stores every word of one line in a random order, with a fence behind every one to three stores. Each store must have drained (its fence completed) within the progress bound of its retirement.
    * - ``snoop_burst``
-     - The L2 takes back eight lines of one node at once, half of them dirty. The answers must leave at one per line-pipe slot, the first within ``D_snoop`` of its snoop and each later one ending at most its own beats plus one cycle after the one before.
+     - The L2 takes back eight lines of one node at once, half of them dirty. The answers must leave at one per line-pipe slot, the first within ``D_snoop`` of its snoop and each later one ending at most its own beats plus one cycle after the one before, with data exactly for the dirty lines.
    * - ``held_snoop_pass`` (large and min, two and four nodes)
-     - A snoop waits for an LR's hold window while two snoops to other lines come behind it. Those must be answered within ``D_snoop`` of the progress bound from the L2 presenting them, before the held one.
+     - A snoop waits for an LR's hold window while two snoops to other lines come behind it. Those must be answered within ``D_snoop`` of the progress bound from the L2 presenting them, before the held one, which is answered no earlier than ``HOLD_CYCLES`` after the LR's fill.
    * - ``snoop_queue_full``
-     - Five snoops to other lines arrive while an install, a drain and an AMO to one set are in flight, at 12 swept offsets. Every op must finish within the progress bound and every snoop within a hold and ``D_snoop`` for itself and each snoop the node can hold, and a snoop must have waited at the port at least once.
+     - Snoops to twice as many other dirty lines as the node has snoop-queue entries, and two more (at least five, and at most 13 so that the L2's 16 snoop ids a node also cover the lines of the ops), arrive one a cycle while an install, a drain and an AMO to one set are in flight, at 12 swept offsets. Every op must finish within the progress bound and every snoop within a hold and ``D_snoop`` for itself and each snoop the node can hold, and a snoop must have waited at the port while ``SNOOP_QUEUE`` snoops were open.
    * - ``amo_storm`` (large and min, four nodes)
-     - One node's AMO adds (and a fourth node's) under a stream of snoops to other lines caused by two streaming nodes. Each AMO node performs each op within the progress bound, and the count is exact.
+     - One node's AMO adds (and a fourth node's) under a stream of snoops to other lines caused by two streaming nodes. Each AMO node performs each op within the progress bound, the count is exact, and every snoop to the streamed lines is answered within ``D_snoop`` of its acceptance.
+   * - ``install_snoop``
+     - A store fetches ownership with GetM or Upgrade while another node's request for the line waits at the L2, whose snoop then comes 0 to 15 cycles after the CompAck, so that it reaches the owner in each cycle from the CompAck until after the write. The owner asks for the line once, answers with its stored value, and answers within ``HOLD_CYCLES`` and ``D_snoop``.
+   * - ``snoop_shared_states``
+     - SnpShared to a line the node holds in S, and SnpShared and SnpUnique to lines it does not hold, sent by the L2 model's coarse-directory knobs. All are answered with SnoopAck, the S copy stays and the other lines are fetched as usual.
+   * - ``snoop_shared_fill``
+     - A node drops its E line silently and asks for it again while another node's SnpShared to it waits at the L2. The snoop meets the fill buffer before its data and is answered with SnoopAck, and the node's GetS is served after the other transaction.
+   * - ``snoop_shared_hold`` (large and min)
+     - A SnpShared reaches a line inside an LR's hold window. It is answered no earlier than the window allows and no later than the window plus 32 cycles, with data exactly when the line was granted M, the L2 copy is unchanged, and the SC afterwards fails.
    * - ``reset_requester_parked`` (large and min, four nodes)
      - A requester is reset while its SnpShared waits in the holder's hold window. Its transaction stays open until the holder answers, and a third node then reads the holder's value.
    * - ``reset_holder_parked`` (large and min, two and four nodes)
      - A holder is reset while another node's SnpUnique waits in its hold window. The other node's store then drains within the progress bound of the end of the reset.
    * - ``mark_same_cycle`` (large and max)
      - An acquire load and a younger load write back in one cycle on the two pipes while a SnpUnique takes the younger load's line, swept over 17 offsets. Where the younger load wrote back the old value after the snoop had been answered, it must be re-executed.
+   * - ``hold_counter_cross_nodes`` (large and min)
+     - Each node reserves a line with an LR, then loads the line the other node reserves and puts its SC behind that load, at 9 offsets between the two LRs. Each SnpShared must wait in its holder's window and be answered with data within ``HOLD_CYCLES`` and ``D_snoop`` of the LR's writeback. At least one SC must fail, a failed SC's second pair must succeed, and both nodes and the L2 must end with the values of the SCs that succeeded. At least one trial must have both windows run out.
    * - ``multi_l2_nodes``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once.
 
@@ -212,7 +242,7 @@ every litmus file, and against a brute-force model on random small programs.
      - Violation reports of the store search, same-address, acquire and fence searches against a model, perform counts, waits, and mark timing through a real load pipe
    * - ``unit_ordering``, ``unit_ordering_min``, ``unit_ordering_max``
      - Ordering unit
-     - Barrier credits, every predecessor and successor combination, flushes, counts across flushes, the re-execution handshake
+     - Barrier credits, every predecessor and successor combination, flushes, counts across flushes, the re-execution handshake, LR and AMO held on a miss at the retire pointer in front of fences with R or W (an SC in front of a fence with R alone must not hold it)
    * - ``unit_store_drain``, ``unit_store_drain_min``
      - Store drain
      - Release order and same-address order against a model
@@ -222,6 +252,9 @@ every litmus file, and against a brute-force model on random small programs.
    * - ``unit_sta_pipe``
      - Store-address pipe
      - Permissions, alignment faults and causes of LR, SC and AMO against those of stores
+   * - ``unit_walk_keep``
+     - Store-address pipe and DTLB
+     - Store halves that find every walk slot busy while two load ports miss on a new page in 95% of cycles. Each half must get its walk within the bound of the interface specification (store-address TLB misses), taking ``T`` as the longest walk seen from its opening lookup to its answer, and every store must write its translated address
    * - ``unit_mdp_<test>``, ``unit_mdp_short_<test>``
      - Dependence predictor
      - Training, dispatch groups, address resolve, flushes, reset and clearing against a store-set model
@@ -268,7 +301,9 @@ acquire or a release class, and one op in 25 is an LR, an SC, an AMO of any
 operation or an LR/SC increment loop, a fifth of them with a class. Fences go
 out against ``o_bar_free`` on every build. ``FENCES=0`` drops them at
 dispatch instead, and counts them in the summary. Every load, LR, SC and AMO
-is checked by the reference model as in the other tests. Because the model
+is checked by the reference model as in the other tests. A run fails unless
+it retires a fence (with fences on), an LR, SC or AMO, an op with an acquire
+class and one with a release class. Because the model
 cannot see evictions, it lets any SC of these programs fail, and only the
 directed tests require an SC after its LR to succeed.
 
@@ -303,10 +338,10 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL on the four
-builds, from the directed and random top-level tests and the two-node tests
-other than the litmus runs. The test builds carry the coverage, so the data
-comes from the runs of ``make test`` and only missing or failed runs are
-repeated. The target is 90% of lines and of branches in each build, after the
+builds, from most of the directed and random top-level tests and the
+directed two-node tests (``dv/coverage/README.rst`` names the runs). The test
+builds carry the coverage, so the data comes from the runs of ``make test``
+and only missing or failed runs are repeated. The target is 90% of lines and of branches in each build, after the
 exclusions in ``dv/coverage/exclusions.txt``, each with its reason. Every
 cover point below must be hit at least once, and so must every bin of the
 testbench's covergroups (``dv/tb/tb_cover.sv``) unless the coverage README
@@ -372,7 +407,7 @@ The tests are named ``top_<test>_<build>_4state``. Two run at a time
 ``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
-``make synth``, writes the netlist to ``build/gls/large/`` (479,146 cells), and
+``make synth``, writes the netlist to ``build/gls/large/`` (485,109 cells for the RTL of the last gate-level run), and
 runs ``target_lat4``, ``random`` with seed 1 and ``reset_mid`` under the strict
 check on it from unknown values, with the PDK's cell models at the typical
 corner and without timing, and with the SRAM macros' behavioural models. The
@@ -408,14 +443,15 @@ checks compile and never fire.
    * - ``o_wb_cause``, ``o_wb_tval``, ``o_cmpl[j].cause``, ``o_cmpl[j].tval``
      - while the valid is high for a result that faulted
    * - Every payload output
-     - in the first cycle after ``o_rst_status`` falls, under ``+x_strict`` only
+     - while its valid is low, in every cycle outside reset, under ``+x_strict`` only
 
 A writeback or completion at or younger than a flush in the same cycle is
-dropped by the core, so its data and fault report are not checked. The
-interface gives reset values for valids, readies and credits only, and gives
-cause and tval only for a fault, which is why those two rows are limited.
-``+x_strict`` drops both limits: every payload output must be known when the
-LSU leaves reset, and cause, tval and data on every writeback and completion.
+dropped by the core, so its data and fault report are not checked. By
+default cause and tval are checked only on a result that faulted and data
+only on one that did not. ``+x_strict`` checks all three on every writeback
+and completion, and every payload while its valid is low, against the
+interface's rule that every output is known from the first cycle after
+reset.
 
 The valids, readies and credits are the registers that the checks reach from
 the ports. Internal state is not checked by name. A register that holds an
@@ -430,55 +466,28 @@ Results
    * - Run
      - Result
      - Target
-   * - Four-state RTL, 91 tests on the large and min builds
-     - 73 passed and 18 failed, in 814 s with two tests at a time on a shared eight-core machine (1,621 s of test time in all, the longest test 188 s)
+   * - Four-state RTL, large and min builds
+     - 116 of 116 passed, both strict runs included
      - ``make sim4``
    * - Gate-level, large build
-     - ``target_lat4`` passed (29 s) and ``random`` passed (17,101 cycles, 284 s). ``reset_mid`` under the strict check failed in the first cycle out of reset.
+     - All three passed (``target_lat4``, ``random`` with seed 1 and the strict
+       ``reset_mid``). Netlist builds (``TB_NETLIST``) leave out the coverage
+       module's reads of the top's parameters and the tests that read unit
+       registers, which a flat netlist does not have
      - ``make gls``
-
-The failures fall into two groups.
-
-- Both strict runs, on the RTL and on the netlist, stop in the first cycle
-  after reset. Valids, readies and credits are known, but the payload
-  registers of the writeback ports (index, age, tag, data, fault, cause and
-  tval), of both completion slots, of the walker request (VPN) and of the L2
-  request (op and line) are unknown. Cause and tval are also unknown on every
-  completion without a fault. The interface allows both, so only the strict
-  check fails.
-- Sixteen tests see one to five unknown bytes in data while the valid is
-  high: in the writeback data of a load that did not fault (``cold_miss`` on
-  the large build, ``corner_split3``, ``corner_split_tlb``, ``merge_miss``,
-  and ``random`` on the large build) or in the data of a PutM on the L2
-  request channel (``backpressure``, ``random_ord``, ``reset_mid``, and
-  ``cold_miss`` and ``random`` on the min build). Two of them were traced. In
-  ``merge_miss`` an 8-byte load that crosses an 8-byte boundary inside one
-  line writes back nine cycles after the CompAck of its line's fill, with the
-  first three bytes of its second half unknown. In ``corner_split_tlb`` an
-  aligned load takes five bytes from the second half of an older
-  page-crossing store and gets those five bytes unknown. The SRAM models are
-  not the source: ``merge_miss`` fails in the same cycle with macro models
-  that keep their read data on a write, and with arrays that start at zero.
-  The large build's netlist runs ``random``, ``random_ord``, ``cold_miss``,
-  ``merge_miss`` and ``corner_split_tlb`` to the end without an unknown
-  value (each run once by hand), and ``random`` on the large build passes in
-  two states, so the unknown bytes may come from how the RTL reads in four
-  states rather than from a register the hardware leaves unwritten. The cause
-  has not been found.
 
 The simulator also warns of ``unique case`` statements with no matching item
 in the miss unit at time 0, before the first clock edge, while every register
 is still unknown. These are not errors.
 
-Not covered yet
----------------
+Limits
+------
 
 Toggle coverage is not measured, and coverage leaves out the four-node runs
 and the litmus runs. The write-combine entries have no covergroup bin for
-being full, because nothing at the ports shows how many are open. No test yet
-issues a load while every fill buffer has an L2 request open or delivers a
-fill while every write-back entry has a PutM open, and none builds a split
-load that forwards after a walk of either page. The covergroup counts a load's bytes as
-forwarded only when their store was still uncommitted at the load's
-writeback, so merges from committed stores that have not drained count as
-cache bytes.
+being full, because nothing at the ports shows how many are open. The
+covergroup counts a load's bytes as forwarded only when their store was still
+uncommitted at the load's writeback, so merges from committed stores that
+have not drained count as cache bytes. The L2 can only snoop a node after the
+CompAck of its fill, so ``install_snoop`` reaches the cycles from the CompAck
+to the write, and not those between the install and the CompAck.

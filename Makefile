@@ -9,20 +9,22 @@ SHELL := /bin/bash
 NPROC := $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 1800
-TEST_BUILD_TIMEOUT ?= 3000
+TEST_BUILD_TIMEOUT ?= 4800
 
 # Builds: parameter sets of the one top
 BUILDS := large small min max
 BUILD ?= large
 
 PARAMS_large := -GLD_PIPES=2 -GLQ_ENTRIES=72 -GSQ_ENTRIES=56 -GFILL_BUFFERS=16 \
-                -GL1_KIB=64 -GL1_WAYS=4 -GWC_ENTRIES=8 -GWB_ENTRIES=4
+                -GL1_KIB=64 -GL1_WAYS=4 -GWC_ENTRIES=8 -GWB_ENTRIES=4 \
+                -GSNOOP_ENTRIES=4
 PARAMS_small := -GLD_PIPES=1 -GLQ_ENTRIES=24 -GSQ_ENTRIES=16 -GFILL_BUFFERS=8 \
-                -GL1_KIB=32 -GL1_WAYS=4 -GWC_ENTRIES=4 -GWB_ENTRIES=2
+                -GL1_KIB=32 -GL1_WAYS=4 -GWC_ENTRIES=4 -GWB_ENTRIES=2 -GSNOOP_ENTRIES=4
 PARAMS_min   := -GLD_PIPES=1 -GLQ_ENTRIES=16 -GSQ_ENTRIES=12 -GFILL_BUFFERS=4 \
-                -GL1_KIB=16 -GL1_WAYS=2 -GWC_ENTRIES=2 -GWB_ENTRIES=2
+                -GL1_KIB=16 -GL1_WAYS=2 -GWC_ENTRIES=2 -GWB_ENTRIES=2 -GSNOOP_ENTRIES=2
 PARAMS_max   := -GLD_PIPES=2 -GLQ_ENTRIES=96 -GSQ_ENTRIES=64 -GFILL_BUFFERS=16 \
-                -GL1_KIB=64 -GL1_WAYS=8 -GWC_ENTRIES=8 -GWB_ENTRIES=4
+                -GL1_KIB=64 -GL1_WAYS=8 -GWC_ENTRIES=8 -GWB_ENTRIES=4 \
+                -GSNOOP_ENTRIES=8
 PARAMS := $(PARAMS_$(BUILD))
 
 # Sources
@@ -38,8 +40,12 @@ VERILATOR ?= verilator
 VLT_WAIVERS := rtl/lint/verilator.vlt
 VERILATOR_FLAGS := -Wall --assert --x-assign unique --x-initial unique $(VLT_WAIVERS)
 # Simulator builds compile their C++ at -O1, because the builds take most of
-# the test time and -O2 made the runs only a few percent faster
-VERILATOR_OPT := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+# the test time and -O2 made the runs only a few percent faster. They leave
+# out the precompiled header, whose file holds the path of its build folder,
+# so that a planted-fault copy can take its unchanged objects from the
+# compiler cache.
+VERILATOR_NO_PCH := VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-E
+VERILATOR_OPT := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 $(VERILATOR_NO_PCH)"
 VERILATOR_SIM_FLAGS := $(VERILATOR_FLAGS) --binary --timing $(VERILATOR_OPT)
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -51,8 +57,26 @@ SLANG_FLAGS := -q -Wextra -Werror --error-limit 0 -F $(SLANG_WAIVERS)
 COMMON_MODULES := sp_fifo sp_rr_arb sp_prio_pick sp_onehot_enc sp_ram_1rw
 COMMON_F := build/infra/common.f
 
-.PHONY: all lint test elab tools-check
+.PHONY: all ci ci-pool lint test elab tools-check
 all: lint test elab
+
+# CI: lint, tests, elaboration, proofs and planted faults in one job pool.
+# Make starts jobs in the order of the prerequisites, so the shared test
+# builds go first, then the longer single jobs (elaboration, proofs and the
+# planted-fault rows), and the many short test runs fill the pool behind
+# them. Coverage follows, because it merges the data that the test runs leave.
+ci:
+	@rc=0; $(MAKE) --no-print-directory -k ci-pool || rc=1; \
+	  mkdir -p $(CI_STAGE_RESULTS); start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
+	  { time $(MAKE) --no-print-directory coverage || rc=1; } 2> $(CI_STAGE_RESULTS)/coverage.cpu; \
+	  echo "$$start $$(date +%s) $$(< $(CI_STAGE_RESULTS)/coverage.cpu)" \
+	    > $(CI_STAGE_RESULTS)/coverage.time; \
+	  rm -f $(CI_STAGE_RESULTS)/coverage.cpu; \
+	  for stage in $(CI_STAGES); do \
+	    [[ $$(cat $(CI_STAGE_RESULTS)/$$stage.rc 2> /dev/null) == 0 ]] || \
+	      { echo "ci: $$stage failed, see $(CI_STAGE_RESULTS)/$$stage.log"; rc=1; }; \
+	  done; \
+	  .ci/times $(RESULTS) $(MUTANT_OUT); exit $$rc
 
 # Tools the checks need, with more added by tools.mk
 REQUIRED_TOOLS := $(VERILATOR) $(SLANG) timeout
@@ -87,8 +111,10 @@ lint-common: $(RTL_SOURCES) $(VLT_WAIVERS) $(SLANG_WAIVERS)
 
 # Tests: fragments append names to TESTS and give a rule run-<name> that
 # builds and runs one test and exits non-zero on failure. A build that several
-# tests share must be listed in TEST_PREREQS, because it is made once up front
-# and then frozen while the tests run in parallel.
+# tests share is listed in TEST_PREREQS. It is made once, by a make of its own,
+# and is then frozen while its tests run in parallel. A test names the shared
+# builds it runs on in TEST_NEEDS_<name> and starts as soon as they are made.
+# A test that does not set it waits for every shared build.
 TESTS :=
 TEST_PREREQS :=
 RESULTS := build/results
@@ -96,23 +122,81 @@ RESULTS := build/results
 
 JOBS := $(if $(findstring -j,$(MAKEFLAGS)),,-j$(NPROC))
 
-test:
+# Simulator builds go through the compiler cache when it is installed. The
+# cache lives in the build folder, so that every clean clone starts empty.
+# The planted-fault copies under build/mutants share it with the test builds,
+# because a copy differs from the tree in one line and the objects of every
+# generated file that does not change can be reused.
+ifeq ($(origin CCACHE),undefined)
+CCACHE := $(shell command -v ccache)
+endif
+COMPILER_CACHE_DIR ?= $(CURDIR)/build/ccache
+COMPILER_CACHE_BASE ?= $(CURDIR)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR := $(COMPILER_CACHE_DIR)
+export CCACHE_BASEDIR := $(COMPILER_CACHE_BASE)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE := 20G
+endif
+
+.PHONY: test-start test-builds FORCE
+FORCE:
+
+# Result file of a shared build, and those a test waits for
+test_build_rc = $(RESULTS)/builds/$(subst /,+,$(1)).rc
+test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))),$(TEST_PREREQS),$(TEST_NEEDS_$(1)))
+test_ready = $(foreach build,$(call test_needs,$(1)),$(call test_build_rc,$(build)))
+
+# Make starts jobs in the order of the prerequisites, so the shared builds
+# come first, those that most tests wait for ahead of the others
+TEST_BUILD_ORDER = $(shell printf '%s\n' $(foreach test,$(TESTS),$(call test_needs,$(test))) \
+                     | sort | uniq -c | sort -k1,1nr -k2,2 | awk '{ print $$2 }')
+
+
+test-start:
 	@rm -rf $(RESULTS)
-	@mkdir -p $(RESULTS)
-ifneq ($(strip $(TEST_PREREQS)),)
-	@timeout --kill-after=30 $(TEST_BUILD_TIMEOUT) $(MAKE) --no-print-directory $(JOBS) -k \
-	  $(TEST_PREREQS) > $(RESULTS)/prereqs.log 2>&1 \
-	  || echo "test: some test builds failed, see $(RESULTS)/prereqs.log"
-endif
-ifneq ($(strip $(TESTS)),)
-	@$(MAKE) --no-print-directory $(JOBS) -k $(TESTS:%=$(RESULTS)/%.rc) || true
-endif
-	@dv/run_tests.sh $(RESULTS) dv/known_failures.txt $(TESTS)
+	@mkdir -p $(RESULTS)/builds
+
+# Each result file holds the exit code, or "build" when a shared build that the
+# test needs failed. The .time file beside it holds the start and end times
+# (seconds since the epoch) and the wall, user and system seconds.
+$(RESULTS)/builds/%.rc: FORCE | test-start
+	@rc=0; start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
+	  { time timeout --kill-after=30 $(TEST_BUILD_TIMEOUT) $(MAKE) --no-print-directory $(subst +,/,$*) \
+	    > $(@:.rc=.log) 2>&1 || rc=$$?; } 2> $(@:.rc=.cpu); \
+	  echo "$$start $$(date +%s) $$(< $(@:.rc=.cpu))" > $(@:.rc=.time); rm -f $(@:.rc=.cpu); \
+	  [[ $$rc -eq 0 ]] || echo "test: build $(subst +,/,$*) failed, see $(@:.rc=.log)"; \
+	  echo $$rc > $@
 
 # One make per test, for a log and an exit code of its own
-$(RESULTS)/%.rc:
-	@rc=0; timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory \
-	  $(addprefix -o ,$(TEST_PREREQS)) run-$* > $(RESULTS)/$*.log 2>&1 || rc=$$?; \
+$(RESULTS)/%.rc: FORCE | test-start
+	@rc=0; start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
+	  for build in $(filter $(RESULTS)/builds/%,$^); do \
+	    [[ $$(< $$build) == 0 ]] || { rc=build; echo "build failed, see $${build%.rc}.log"; }; \
+	  done > $(@:.rc=.log); \
+	  if [[ $$rc != build ]]; then \
+	    { time timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory \
+	      $(addprefix -o ,$(TEST_PREREQS)) run-$* > $(@:.rc=.log) 2>&1 || rc=$$?; } 2> $(@:.rc=.cpu); \
+	    echo "$$start $$(date +%s) $$(< $(@:.rc=.cpu))" > $(@:.rc=.time); rm -f $(@:.rc=.cpu); \
+	  fi; \
+	  echo $$rc > $@
+
+# CI stages
+# The CI pool runs with -k and lint, elaboration and the proofs leave an exit
+# code each, so that one failed stage still lets every other stage run and
+# report before CI fails.
+CI_STAGES := lint elab formal
+CI_STAGE_RESULTS := $(RESULTS)/stages
+
+ci-pool: test-builds $(CI_STAGES:%=$(CI_STAGE_RESULTS)/%.rc) mutant-rows test mutants
+
+# One CI stage as a make of its own, with a log, an exit code and a .time file
+$(CI_STAGE_RESULTS)/%.rc: FORCE | test-start
+	@mkdir -p $(@D); rc=0; start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
+	  { time $(MAKE) --no-print-directory $* > $(@:.rc=.log) 2>&1 || rc=$$?; } 2> $(@:.rc=.cpu); \
+	  echo "$$start $$(date +%s) $$(< $(@:.rc=.cpu))" > $(@:.rc=.time); rm -f $(@:.rc=.cpu); \
+	  [[ $$rc -eq 0 ]] || { echo "ci: $* failed, see $(@:.rc=.log)"; tail -20 $(@:.rc=.log); }; \
 	  echo $$rc > $@
 
 # Protocol models, outside CI
@@ -127,3 +211,18 @@ include tools/tools.mk
 
 # Line and branch coverage
 -include dv/coverage/coverage.mk
+
+# Each test waits for its shared builds
+$(foreach test,$(TESTS),$(eval $(RESULTS)/$(test).rc: $(call test_ready,$(test))))
+
+# The whole test run. It stands after the includes, because make expands a
+# rule's prerequisites where the rule is read, and the includes add tests.
+test-builds: $(foreach build,$(TEST_BUILD_ORDER),$(call test_build_rc,$(build)))
+
+ifeq ($(JOBS),)
+test: test-builds $(TESTS:%=$(RESULTS)/%.rc)
+	@dv/run_tests.sh $(RESULTS) dv/known_failures.txt $(TESTS)
+else
+test:
+	@$(MAKE) --no-print-directory $(JOBS) test
+endif

@@ -1,11 +1,16 @@
 # Saltpan-LSU
 
 An out-of-order load-store unit for a weakly ordered multi-core application
-processor, in synthesizable SystemVerilog. It takes memory micro-ops from the
-core's dispatch port, executes loads out of order with per-byte forwarding from
-older stores, and keeps a 64 KiB non-blocking L1 data cache coherent with the
-L2 as a MESI request node. One RTL gives a large build for the big core and a
-small build for the efficiency cores.
+processor, in synthesizable SystemVerilog. This is a candidate for release
+1.0, not the release: hold at the fast corner, the CI time, one failing test
+and two surviving planted faults are still open (Known issues). It takes memory
+micro-ops from the core's dispatch port, executes loads out of order with
+per-byte forwarding from older stores, and keeps a 64 KiB non-blocking L1 data
+cache coherent with the L2 as a MESI request node. One RTL gives a large build
+for the big core and a small build for the efficiency cores. The repository holds
+the RTL with its file lists (`rtl/`), the testbenches, models and test inputs
+(`dv/`, `model/`), the documents (`doc/`), the timing constraints and layout
+settings (`syn/`) and the tool scripts (`tools/`).
 
 ```
  core: dispatch, issue, store data, retire pointer, flush
@@ -34,9 +39,10 @@ small build for the efficiency cores.
    +---------------------------------------------------------------->|            |
                                                                      +------------+
                                                                            |
-                                                                     +-----------+
-                                       L2 request, response, snoop <-->| miss unit |
-                                       and acknowledge channels      +-----------+
+                                                                     +-------------+
+                                     L2 request, response, snoop <-->| miss unit   |
+                                         and acknowledge channels    | snoop queue |
+                                                                     +-------------+
 ```
 
 ## Features
@@ -50,7 +56,10 @@ small build for the efficiency cores.
 - Store addresses that miss the DTLB park in four slots, one per walk in
   flight, while the store-address pipe keeps taking addresses. A parked store
   goes through the pipe again when its walk ends, and a flush or an
-  invalidation that discards its walk is followed.
+  invalidation that discards its walk is followed. Stores that find no walk
+  slot wait in line, and walk slots that free are kept for them ahead of the
+  load pipes, so each gets its walk within a bound that the interface
+  document gives.
 - A 48-entry fully associative DTLB with 4 KiB, 2 MiB and 1 GiB pages, ASIDs,
   global pages, four walks in flight, fault entries, and invalidation by
   address, ASID, both or all that also discards walks in flight.
@@ -66,63 +75,82 @@ small build for the efficiency cores.
   queues and parked partial reads, and a five-stage line pipe.
 - 4 to 16 fill buffers with secondary-miss merge, a write-back buffer, GetS,
   GetM, Upgrade and PutM towards the L2, and CompAck after each install.
+- A snoop queue of 2 to 8 entries. Snoops to different lines go down the line
+  pipe back to back, a snoop to a held line waits in its entry while the
+  others pass it, and the L2 matches answers by snoop id. Snoops are answered
+  from the cache or from the write-back buffer, with stale-PutM handling and
+  Upgrades that accept Data after losing their copy. Snoop answers and
+  CompAcks take turns on the acknowledge channel.
 - A store drain that coalesces committed stores into write-combine entries,
   two stores a cycle, keeping same-address order. A release store drains
   after every older store, and younger stores wait behind it. A line fetched
   for a drain holds snoops from its install until the drain has written it,
   for at most `HOLD_CYCLES`, and the held drain goes ahead of snoops, so a
-  contended store drains within the bound that the interface document gives
-  under Forward progress.
-- Snoops (SnpShared, SnpUnique) answered from the cache through the line pipe
-  or from the write-back buffer, with stale-PutM handling and Upgrades that
-  accept Data after losing their copy.
+  contended store drains within the bound of the interface document's
+  section "Forward progress".
 - Marks on loads whose line a snoop or an eviction takes away, and
   re-execution of marked loads for same-address order, acquire loads and
   fences with R in their successor set, all through the violation port.
 - A barrier table of 2 to 8 fences with a registered credit, counters of
-  older unperformed loads, uncommitted and undrained stores, and RCsc acquire
-  loads held behind undrained RCsc release stores.
-- A store-set dependence predictor: a 1,024-entry table with four read ports,
-  last-store table, training on violations and clearing every 65,536 cycles.
+  older unperformed loads and LR and AMO ops, uncommitted and undrained
+  stores, and RCsc acquire loads held behind undrained RCsc release stores.
+- A store-set dependence predictor with a 1,024-entry table, a last-store
+  table, training on violations and clearing every 65,536 cycles.
 - LR, SC and AMO (swap, add, xor, and, or, min, max, minu, maxu on words and
   doublewords) performed at the retire pointer in the line pipe under unique
-  ownership, with a reservation monitor, a hold window of `HOLD_CYCLES`
-  (64 by default) that keeps snoops to the reserved line waiting, a
-  commit point that a flush can still cancel, and `o_amo_busy` after it.
+  ownership, with a reservation monitor, a hold window of `HOLD_CYCLES` that
+  keeps snoops to the reserved line waiting, a commit point that a flush can
+  still cancel, and `o_amo_busy` after it.
+- Every output is known from the first cycle after reset, payloads included.
+
+Software sees no register of the LSU, so no register header is shipped (see
+the interface document, section "Software view"). The later work of the
+requirements (a stride prefetcher, vector loads, a walk cache and in-LSU
+walker, SECDED on the data arrays and a total-store-order mode) is not in this
+release.
 
 ## Builds
 
-| Build | Load pipes | LQ | SQ | Fill buffers | L1 | Ways | WC | WB |
-|---|---|---|---|---|---|---|---|---|
-| large | 2 | 72 | 56 | 16 | 64 KiB | 4 | 8 | 4 |
-| small | 1 | 24 | 16 | 8 | 32 KiB | 4 | 4 | 2 |
-| min | 1 | 16 | 12 | 4 | 16 KiB | 2 | 2 | 2 |
-| max | 2 | 96 | 64 | 16 | 64 KiB | 8 | 8 | 4 |
+| Build | Load pipes | LQ | SQ | Fill buffers | L1 | Ways | WC | WB | Snoop queue |
+|---|---|---|---|---|---|---|---|---|---|
+| large | 2 | 72 | 56 | 16 | 64 KiB | 4 | 8 | 4 | 4 |
+| small | 1 | 24 | 16 | 8 | 32 KiB | 4 | 4 | 2 | 4 |
+| min | 1 | 16 | 12 | 4 | 16 KiB | 2 | 2 | 2 | 2 |
+| max | 2 | 96 | 64 | 16 | 64 KiB | 8 | 8 | 4 | 8 |
 
-`make lint`, `make test` and `make elab` run every build. `BUILD=` selects one
-where a target takes a single build.
+Every build has four barrier entries and a `HOLD_CYCLES` of 64. `make lint`,
+`make test` and `make elab` run every build, and `BUILD=` selects one where a
+target takes a single build.
 
 ## Running
 
 The test command, which CI runs after installing what it needs:
 
 ```
-make -j$(nproc) lint test elab formal
-make -j$(nproc) coverage
-make mutants
+make -j$(nproc) ci
 ```
 
+`make ci` runs lint, the tests, elaboration, the formal proofs and the planted
+faults in one make, so that they share its job pool, and then merges the
+coverage data of the test runs. Each stage is a target of its own as well.
 `make formal` runs the SymbiYosys proofs, `make coverage` measures line and
-branch coverage and the cover points (`dv/coverage/README.rst`), and
+branch coverage, the cover points and the covergroup bins
+(`dv/coverage/README.rst`) from the runs of the last `make test`, and
 `make mutants` runs the planted faults of every unit against the test named
-in its row of `dv/mutants/table.tsv`.
+in its row of `dv/mutants/table.tsv`. `make run-<test>` runs one test.
+
+Simulator builds go through ccache when it is installed (the CI script
+installs it), with its cache in `build/ccache`, so a planted-fault copy
+compiles again only the generated files that its fault changes. A test starts
+as soon as its own build is made, and `build/results` keeps a log, an exit
+code and a `.time` file (start, end, wall, user and system seconds) for every
+test and shared build.
 
 The program replays need the Debian packages `gcc-riscv64-unknown-elf` and
-`qemu-user`, which the CI script installs. The requirements name Spike with
-its commit log as the source of independent load values; Spike is not
-packaged for Debian here, so the nearest served ISA simulator, the user-mode
-emulator `qemu-riscv64`, stands in for it with a per-instruction register log
-(`dv/replay/README.rst`).
+`qemu-user`, which the CI script installs. Spike, the usual source of
+independent load values, is not packaged for Debian, so the nearest packaged
+ISA simulator, the user-mode emulator `qemu-riscv64`, stands in for it with a
+per-instruction register log (`dv/replay/README.rst`).
 
 Outside CI: `make synth` synthesizes the large build and prints its timing by
 unit, `make pnr` lays it out and prints the layout figures, `make pnr-equiv`
@@ -134,8 +162,9 @@ package). Which tool runs each step, and the tool versions, are in
 
 ## Measured results
 
-Each figure is printed by the named test on a `TARGET` line; `make test` runs
-them all.
+Each target figure is printed by the named test on a `TARGET` line, and
+`make test` runs them all. The target figures were measured on the RTL before
+the snoop queue and the predictor's shared training ports.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -155,295 +184,340 @@ Other checks, as run by CI:
 
 | Check | Result | Target |
 |---|---|---|
-| Lint, Verilator `-Wall` and slang, four builds | clean | `make lint` |
-| Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 440 tests; in the last whole run 429 passed, the 10 known failures above failed, and `unit_load_mark` failed to build because its source list lacked two files of the split load pipe (fixed, then built and passed alone) | `make test` |
+| Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean on this revision | `make lint` |
+| Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net on this revision, with the warnings under Known issues | `make elab` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 476 tests in the last whole run (before the last fixes): 475 passed and `top_held_line_victim_min` failed (Known issues) | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.4% of lines and 97.3% of branches, small 99.3% and 96.9%, min 99.3% and 97.1%, max 99.4% and 97.0%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests, on this candidate's RTL before its last fixes | large 99.3% of lines and 97.2% of branches, small 99.1% and 96.6%, min 99.2% and 96.9%, max 99.3% and 96.9%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
-| Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 167 of 179 hit, one listed as unreachable with its reason, 11 without a test (known issues) | `make coverage` (`coverage_bins`) |
+| Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 178 of 179 hit on the four builds together; the one left (`lr_x_refused`) is listed with its reason in `dv/coverage/README.rst` | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 30 rows. In the last whole run 28 were caught and the two waived rows survived (reasons in `dv/mutants/waived.txt`). Rows m004 and m006 were retired because their text moved into the shared address generator and the load pipe's result stage, and m032 (parking) and m033 drawn in their place; rows whose lines moved were re-pointed to the same text | `make mutants` |
+| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 33 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 and m041 survived and are listed as known survivors (`dv/mutants/survivors.txt`, Known issues). Rows m034 to m041 were drawn in the logic added since the first draw | `make mutants` |
 
 Outside CI:
 
 | Check | Result | Target |
 |---|---|---|
-| Protocol model checks | nine runs with no error, 21 counterexamples with their rule switched off (10 of them new, for the holds, the snoop queue and resets). Each run and case was run on its own with the constants of `make model`; two runs and four cases also through make, and `make model` as a whole was not run | `make model` |
-| Four-state runs of the top-level testbench, large and min builds, on the RTL before the store-address parking and the drain hold | 73 of 91 passed; the failures are under Known issues | `make sim4` |
-| Gate-level runs of the large build's synthesized netlist, from unknown values | `top_target_lat4` and `top_random_s1` passed; the strict reset test failed (Known issues) | `make gls` |
+| Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 255 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
+| Four-state runs of the top-level testbench, large and min builds, RTL of this candidate before the last change to the miss unit's ownership answers | 116 of 116 passed, the strict check of known outputs after reset on every port included | `make sim4` |
+| Gate-level runs of the large build's synthesized netlist, from unknown values, on the same RTL as the four-state runs | all three passed (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset) | `make gls` |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
-with the SRAM macros as black boxes, run on the RTL before the store-address
-parking and the drain hold were added:
+with the SRAM macros as black boxes, on the RTL with the snoop queue and the
+outputs known after reset, before four later changes (the fences' count of
+LR and AMO, the walk slots kept for waiting stores, the flushed LR's dropped
+writeback and the drain's reset line register). The synthesis step of
+`make pnr` gave the same figures.
 
 | Figure | Result | Target |
 |---|---|---|
-| Cells | 479,146, of which 78,716 registers (92,918 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 54 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -317 ps (store drain), -287 ps (load queue), -283 ps (store queue), -247 ps (load pipe 0), -169 ps (load pipe 1), -89 ps (data cache), -58 ps (predictor), -52 ps (DTLB), +20 ps (store-address pipe), +44 ps (miss unit), +49 ps (atomics), +58 ps (dispatch), +347 ps (ordering unit) | `make synth` |
+| Cells | 483,309, of which 81,805 registers (93,574 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 41 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -348 ps (store queue), -340 ps (load queue), -259 ps (store-address pipe), -250 ps (load pipe 1), -225 ps (load pipe 0), -204 ps (predictor), -149 ps (DTLB), -122 ps (store drain), 0.0 ps (miss unit), +12 ps (data cache), +43 ps (atomics), +93 ps (dispatch), +361 ps (ordering unit) | `make synth` |
 
-Layout of the large build (outside CI), on the same RTL as the synthesis
-above, at 2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data tiles of 128x64, 12 tag
-arrays of 256x32) placed by the flow's macro placer with a 2 um halo. Setup
-is timed at the slow corner (WC) and hold at the fast one (BC), after routing
-and extraction. Setup is met; hold is missed at output ports (see the known
-issues).
+The predictor's training now reads the store-set table through the ports of
+the last two dispatch slots, in the cycle after the violation, instead of
+through two read ports of its own. Its cells before and after, with the
+predictor kept as a module of its own (`make synth SYNTH_UNITS=sp_mdp`, large
+build, same RTL otherwise):
+
+| RTL | Predictor cells | Whole design | Layout estimate | Predictor's worst endpoint before repair |
+|---|---|---|---|---|
+| Six read ports (four for dispatch, two for training) | 64,513 | 476,732 | met with 79 ps to spare | -14.7 ps |
+| Four read ports, training through slots 2 and 3 | 63,868 | 473,709 | met with 48 ps to spare | -83.9 ps |
+
+The predictor lost 645 cells (1.0%). That is less than the synthesis tool's
+own spread between runs of slightly different text (about 2%), and far from
+the 7,000 or so that two of six ports would save if the ports were a third of
+the predictor. The slack figures move by as much between such runs (the flat
+netlist above puts the predictor at -100 ps), so the change of the worst
+predictor endpoint from -14.7 to -83.9 ps is not measured as the cost of the
+port multiplexer alone.
+
+Layout of the large build (outside CI), on the RTL of the synthesis above,
+at 2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data
+tiles of 128x64, 12 tag arrays of 256x32) placed by the flow's macro placer
+with a 2 um halo. Hold repair works to a margin of 50 ps (`syn/config.mk`).
+Setup is timed at the slow corner (WC) and hold at the fast one (BC), after
+routing and extraction. The port delays are taken from a virtual clock with
+300 ps of source latency, which stands for the clock tree of the registers
+beyond the ports (`syn/boundary.tcl`). Setup is met, and hold at BC is missed
+by up to 2.2 ps at five output ports (`o_wb_tval[6]`, `[48]`, `[8]`, `[10]`
+and `[45]`). The run finished only because it was resumed by hand at the
+stage where the system had stopped the router for lack of memory (twice in
+global placement and once in detailed routing, at 8.0 GB).
 
 | Figure | Result | Target |
 |---|---|---|
-| Setup at WC, after route | worst slack +141.0 ps, no failing endpoint | `make pnr` |
-| Hold at BC, after route | worst slack -28.3 ps, total -2,831 ps over 402 endpoints, all output ports | `make pnr` |
-| Core | 208,999 um2 (457 um square, from 45% utilization asked) | `make pnr` |
-| Cells and macros | 100,752 um2, 48% of the core | `make pnr` |
-| Standard cells, macros | 568,571 cells, 76 macros (27,327 um2) | `make pnr` |
+| Setup at WC, after route | worst slack +60.4 ps, no failing endpoint | `make pnr` |
+| Hold at BC, after route | worst slack -2.2 ps, total -3.9 ps over 5 endpoints, all output ports | `make pnr` |
+| Hold buffers | 18,303 after clock-tree synthesis and 10,989 after global routing, each repair ending at +50.0 ps on estimated wires | `make pnr` |
+| Core | 210,334 um2 (die 214,260 um2) | `make pnr` |
+| Cells and macros | 102,801 um2, 49% of the core | `make pnr` |
+| Standard cells, macros | 595,509 cells, 76 macros (27,327 um2) | `make pnr` |
 | Router DRC violations | 0 | `make pnr` |
 | Power, the flow's default activity | 147.0 mW at WC, 183.0 mW at BC | `make pnr` |
-| Clock tree | insertion delay 467 to 500 ps at WC, skew 33 ps | `make pnr` |
-| Worst setup slack after placement, before repair | -307 ps (`i_disp_op` into the load queue's dependence wait register) | `make pnr` |
+| Clock tree at WC | insertion delay 483 to 515 ps, skew 31 ps | `make pnr` |
 
-In layout the port delays are taken from a virtual clock with 300 ps of
-source latency, which stands for the clock tree of the registers beyond the
-ports (`syn/boundary.tcl`). Synthesis times the ports against the bare
-clock edge. The worst setup paths after route run from `i_disp_op` into the
-load queue's dependence positions (`u_load_queue.u_wait.dep_pos_r`) and from
-`i_ld_lq_idx` into load pipe 1's split-half register.
+### CI run time
+
+One whole `bash .ci/run` was made in a clean clone of this candidate, before
+its last fixes, on this eight-core machine while the four-state and
+gate-level runs took two more cores for its first half. It took 54 minutes
+(3,236 s for `make ci`, 20,252 s of CPU). Its stage table, as `make ci`
+prints it from the `.time` files of every build, test, stage and row:
+
+| Stage | Jobs | Wall clock (s) | CPU (s) |
+|---|---|---|---|
+| Lint | 1 | 25 | 42 |
+| Elaboration | 1 | 3 | 3 |
+| Proofs | 1 | 222 | 353 |
+| Simulator builds | 36 | 2,169 | 11,396 |
+| Test runs | 477 | 1,064 | 6,432 |
+| Planted-fault rows | 37 | 1,342 | 1,997 |
+| Coverage | 1 | 4 | 15 |
+| All jobs | 554 | 3,236 | 20,241 |
+
+The stages overlap in one job pool. The aim of 45 minutes is not met: the
+tests and rows wait for the four top-level testbench builds (1,187 to 1,268 s
+each), each bound by one compiler process for one 25 MB C++ file that holds
+the testbench's whole test program as a single coroutine, so more cores do
+not shorten it. The run reported one failing test (Known issues) and eight
+four-state RAM tests without a result, because the whole test run's rule was
+read before the include that adds them; that rule now stands after the
+includes, and all eight passed when run alone through `make test`.
 
 ## Known issues
 
-Each line is a feature not yet built, a target not yet met or measured, a
-test that fails, or a weakness found by a test, a probe, a review or by
-reading the design.
+Each line is a test that fails, a target not met, a check not built or not
+run, or a weakness found by a test, a probe, a review or by reading the
+design.
 
-Tests that fail, listed in `dv/known_failures.txt` so that they run in every
-CI run without failing it:
-- `top_multi_snoop_burst_<build>` (all builds, two and four nodes): answers
-  to a burst of snoops to different lines leave about 8.5 cycles apart,
-  because the node takes one snoop at a time. The snoop queue that would send
-  them down the line pipe back to back is not built.
-- `top_multi_held_snoop_pass_<build>` (large and min, two and four nodes): a
-  snoop held by an LR's window blocks the snoops to other lines behind it,
-  which are answered after the held one (large) or 55 cycles after they are
-  offered against the 38 the bound allows (min). This also needs the snoop
-  queue.
-- `coverage_bins`: 11 of the 179 covergroup bins have no test yet (every fill
-  buffer or every write-back entry busy when a request arrives, a SnpShared to
-  a line in I or S, a SnpShared meeting a fill, a hold window or a write-back
-  entry, a SnpUnique meeting a write-back entry, and a split load that
-  forwards after a TLB miss on its second or both halves).
-- `coverage_<build>_runs`: each build's coverage leaves out the data of its
-  known failing runs above.
-
-Not built yet:
-- The snoop queue. A node takes one snoop at a time, and a snoop that waits
-  for a hold keeps snoop ready low, so it blocks snoops to other lines for up
-  to `HOLD_CYCLES` (twice that after an LR that fetched its line). The
-  progress bound of the interface document is stated for this one-snoop node.
-- A bound of its own on an atomic's ownership request that is refused while
-  a fill of its line has installed but not sent CompAck. The interface bounds
-  that wait only through the CompAck's turn on the acknowledge channel.
-- The AMO ALU in a line-pipe stage of its own and a register on the atomic
-  kill before the cache's write enables. Both remain among the worst paths
-  before repair.
-- The restructuring of the long paths for the clock by design. In synthesis,
-  the per-endpoint slacks before repair are negative in eight units, and only
-  repair in layout closes them.
-- The four-state runs of the formal properties.
-- A verdict of the equivalence check of the routed netlist (`make pnr-equiv`),
-  which was started and stopped after two minutes without one.
+Tests that fail, listed in `dv/known_failures.txt` so that CI runs them
+without failing:
+- `top_held_line_victim_min`: at offset 0 the node sends a second GetM for
+  the line that its drain holds, so the line was taken from the hold (as a
+  victim or by a snoop) before the drain's write. The test passed when it was
+  added and failed in the last whole run, after the snoop queue's split, the
+  acknowledge turns and the fence and walk-slot changes were merged. The
+  change that broke it has not been found. The store is not lost (the drain
+  fetches the line again), but the hold's progress bound does not hold for
+  this case.
 
 Targets not met:
-- Hold at BC after route (`make pnr`): -28.3 ps worst, 402 endpoints, every
-  one an output port captured by the ports' virtual clock, so no
-  register-to-register path fails. Most are `o_l2_ack_data` (147),
-  `o_l2_req_data` (115) and `o_wb_data` (67), with the rest of the
-  writeback outputs (worst `o_wb_tval[59]` from load pipe 1's writeback
-  register). The virtual clock's 300 ps applies at both corners, while our own
-  tree is faster at BC, so these outputs change before the assumed capture
-  plus the 50 ps hold of the budget. The hold repair after global routing had
-  closed them (+10 ps); the extracted wires after route moved them back.
-- Four-state runs (`make sim4`): 18 of 91 tests fail. Sixteen see one to five
-  unknown bytes in load writeback data or in PutM data (`backpressure`,
-  `cold_miss`, `corner_split3`, `corner_split_tlb`, `merge_miss`, `random`,
-  `random_ord` and `reset_mid`, on the large and min builds). The large
-  build's netlist runs five of them to the end without an unknown value, so
-  the unknowns may come from how the RTL is evaluated in four states, but the
-  cause has not been found.
-- The LSU leaves reset with unknown payload outputs (writeback, completion,
-  walker VPN, L2 request opcode and line) while their valids are low, and
-  cause and tval are unknown on completions without a fault. The interface
-  allows this, but `top_reset_mid_strict_<build>` of `make sim4` and
-  `make gls`, which asks for every output known, fails on it in the RTL and
-  the netlist.
+- Hold at BC after route (`make pnr`) misses by up to 2.2 ps (total 3.9 ps)
+  at five output ports (`o_wb_tval[6]`, `[48]`, `[8]`, `[10]` and `[45]`),
+  captured by the ports' virtual clock, so no register-to-register path
+  fails. The 300 ps source latency of that clock is too late at BC
+  (`syn/boundary.tcl`), which makes the capture edge pessimistic.
+- The whole CI run does not keep to its aim of 45 minutes on eight cores
+  (see CI run time).
 
-Weaknesses:
-- Layout: the 300 ps source latency of the ports' virtual clock is an
-  assumption about the registers beyond the ports, a little below our own
-  tree's insertion delay at WC, not a figure of the requirements. A first run that
-  timed the ports against the bare clock edge met setup after repair but left
-  hold at -546 ps on 27,851 endpoints (inputs and the synchronous reset,
-  captured 400 to 650 ps late by a tree with 253 ps of skew), and was stopped
-  during hold repair.
-- Layout: the macro placer warned that about 44 more wires must pass between
-  macros than fit, and that 5 pieces of rows between macros may be out of
-  reach of the power straps. Global routing started with 241,126 tracks of
-  overflow on 101,513 gcell edges and ended with 833 on 832.
-- Layout: at BC the fast library's non-unate arcs of four XOR and XNOR cells
-  are not timed, because the slow library that the cells are linked to has
-  no such arcs (their positive and negative unate arcs are timed).
+Not built or not run:
+- Synthesis and layout were run on the RTL before four later changes (the
+  fences' count of LR and AMO, the walk slots kept for waiting stores, the
+  flushed LR's dropped writeback and the drain's reset line register), and
+  the small changes to the miss unit's ownership answers since. `make pnr`
+  finished only when resumed by hand after the system stopped the router for
+  lack of memory.
+- The equivalence check (`make pnr-equiv`) has given no verdict. Two runs of
+  the synthesized netlist against the RTL were stopped by the system for lack
+  of memory, after 620 s and after 1,315 s at 3.4 GB, and the routed netlist
+  was never checked.
+- The GDS merge is not run. `make pnr` stops at the final report of the
+  routed design.
+- The concurrent forms of the formal properties run in the two-state
+  simulator only (`make formal-sim-<name>`), not in the four-state one.
+
+Weaknesses of the layout and timing:
+- The 300 ps source latency of the ports' virtual clock is our assumption
+  about the registers beyond the ports, a little below our own tree's
+  insertion delay at WC, and not a figure of the requirements.
+- The macro placer warned that about 44 more wires must pass between macros
+  than fit, and that 5 pieces of rows between macros may be out of reach of
+  the power straps. Global routing started with 241,126 tracks of overflow on
+  101,513 gcell edges and ended with 833 on 832.
+- At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
+  timed, because the slow library that the cells are linked to has no such
+  arcs.
+- In synthesis the per-endpoint slacks before repair are negative in eight
+  units, and only repair in layout closes them. The AMO ALU shares line-pipe
+  stage P3 and the atomic kill reaches the cache's write enables without a
+  register, and both are among the worst paths before repair.
+
+Weaknesses of the design:
 - The snoop path reads the whole line of every way even for a line it does
   not hold, and refuses a snoop while any install of its set is in the line
   pipe.
 - There is one atomic hold register, so an op that fetches ownership while an
-  LR's window is open on another line takes the hold over and ends that
-  window early (the reservation stays). When the cache cannot tell the held
-  line's way from the last atomic or install, the whole set is closed to
-  victims for the hold.
+  LR's window is open on another line ends that window early (the reservation
+  stays). When the cache cannot tell the held line's way, the whole set is
+  closed to victims for the hold.
 - An atomic reads the whole line of every way, takes every bank in its P1 and
   P4 cycles and leaves P0 idle in its P3 cycle, although it writes one word.
-  Installs go ahead of atomics in the line pipe, so a stream of installs into
-  one set can delay an atomic to that set.
+  Installs go ahead of atomics, so a stream of installs into one set can delay
+  an atomic to that set.
 - An atomic's store queue entry is freed only after the retire pointer has
-  left the op, so loads waiting on it, fences and release counters see it
-  drained a few cycles after it performs. While the atomics unit offers a
-  result, load pipe 0 takes no replay and its issue ready is low the next
-  cycle. A flushed atomic request that the line pipe has not yet taken stays
-  up and is killed in flight.
-- The barrier counters count an LR, SC or AMO only as a store, so a fence with
-  R alone in its predecessor set can complete before an older LR or AMO
-  performs. The memory model document gives the argument that this keeps the
-  fence's order (the op re-executes every younger marked load when it
-  performs); it has not been proved, and the core model checks fences by the
-  interface's rule.
-- The same-address search treats a line-crossing load as touching both lines
-  on either side of the compare, which costs only extra flushes.
+  left the op, so loads, fences and release counters see it drained a few
+  cycles after it performs. While the atomics unit offers a result, load pipe
+  0 takes no replay and its issue ready is low the next cycle.
+- The core model's fence check in random programs still treats an older LR
+  or AMO as a store only. That a fence with R in its predecessor set waits
+  for an older LR or AMO is checked by the directed tests
+  `top_fence_after_atomic_<build>` (large and min) and by the ordering unit's
+  own testbench.
+- The barrier counters rely on every commit and drain event belonging to a
+  store older than every pending fence, on dispatch and the store totals
+  moving on the same edge, and on no dispatch in a flush cycle. Assertions
+  check these in simulation, but they are not proved.
+- A fence with R in its successor set has one cycle of margin to the 6-cycle
+  completion bound of the interface.
 - Fences complete only from the head of the barrier table, and a release
   closes every open write-combine entry, so less coalescing happens around
-  releases. The barrier counters rely on every commit and drain event
-  belonging to a store older than every pending fence; an assertion checks
-  that they never underflow, but it is not proved. The ordering unit's own
-  testbench and its model were written with the unit, so they are not
-  independent of it.
-- The predictor's table has six read ports (four for dispatch, two for
-  training), about a third of its cells.
-- Fences complete one or two cycles later than before the counters were
-  retimed, so a fence with R in its successor set now has one cycle of margin
-  to the 6-cycle bound of the interface. The counters assume that dispatch
-  and the store totals move on the same edge and that nothing is dispatched
-  in a flush cycle, which assertions check in simulation only. A walk
-  installs in the DTLB one cycle after its response, and its slot frees a
-  cycle later. Set ids come from a 7-bit counter,
-  so after 128 new sets unrelated sets can merge until the next clearing.
-- `sp_dcache_line_pipe.sv`, `sp_miss_unit.sv`, `sp_load_pipe.sv`,
-  `sp_store_queue.sv` and `sp_atomic.sv` are past the 600-line guide (826,
-  770, 645, 636 and 618 lines with comments and assertions). The load pipe
-  and the store queue were split once and hold about 490 lines of logic
-  each; the line pipe, the miss unit and the atomics unit have not been split.
-- The single-node tests take an SC or AMO's commit point from a calibration
-  run and assume the same timing in each trial of the flush sweeps, and the
-  core model allows `o_amo_busy` from the cycle after the op is ready at the
-  retire pointer, because it cannot see the commit point. In random programs
-  the model allows any SC to fail, since it cannot see evictions; only the
-  directed tests require an SC after its LR to succeed.
-- The multi-node contention tests bound each node's progress only with the L2
-  model serving requests in arrival order and its readies always high, with
-  one snoop held at a time and 40 cycles for the core model to bring the next
-  op to the retire pointer, which is the testbench's own figure.
-  `top_multi_store_line_four_min` came within 53 cycles of its bound.
-  The litmus format has AMO swap and add only, litmus SCs store constants, and
-  AMO min, max, and, or and xor are not judged by the checker, which needs
-  unique written values.
-- The atomics unit's testbench models of the hold, the reservation and busy
-  were written with the unit. Only its ALU reference is independent.
-- Coverage leaves out the four-node runs and the litmus runs. The coverage
-  tool never counts an `if` or `case` arm inside a function that ends in
-  `return`, so such arms show as missed however often they run. The count of
-  stores merged into one load counts committed but undrained stores as cache
-  bytes.
-- The AMO ALU sits in one line-pipe stage (P3), which is the data cache's
-  worst pre-repair path.
-- The axiomatic checker models no dependencies, so it is more permissive than
-  RVWMO for code with them, and judges only aligned doublewords with unique
-  store values. The checker, its brute-force model and the litmus labels come
-  from one reading of the model.
-- The multi-node L2 model reports to the checker only dirty words that differ
-  from its copy. The multi-node reset test uses a weaker check on shared
-  words (initial value or a value the reset node stored), and the litmus
-  runner's initial cache states are only absent, shared, or owned through a
-  store to another word of the line.
-- In the litmus runs on the min build with two nodes (100 runs a case), the
-  relaxed outcomes of plain message passing, store buffering and 2+2W are
-  seen, but that of plain load buffering (each load reading the other node's
-  store) never is, because a store drains only after it retires, which is
-  after every older load has performed.
-- The program replays use the core model's PCs and issue timing, not the
-  program's, and only the linked-list program misses and evicts much.
+  releases.
+- The predictor's training takes the lookups of dispatch slots 2 and 3 in the
+  cycle after each violation, so an op dispatched there gets no prediction or
+  last-store entry. A violation that recurs at one point of a loop could cost
+  the same op its prediction each time.
+- Store-set ids come from a 7-bit counter, so after 128 new sets unrelated
+  sets can merge until the next clearing.
+- The violation searches are conservative, which costs only extra flushes. The
+  same-address search treats a line-crossing load as touching both lines, and
+  the store-address search treats a load between its stage 2 and its report
+  as having read the cache.
 - Back-to-back hits behind a forwarded load each slip by one cycle at the
   writeback register until a gap in the issue stream.
 - A load whose bytes all come from stores still asks for a fill buffer when it
   misses, and pipe 1 can lose a bank to a load that then misses the TLB.
-- Each parked store that goes back through the store-address pipe costs the
+- Each parked store that returns through the store-address pipe costs the
   core one issue cycle, and with three slots taken and an unparked store in
-  stage 0 the port closes one store early. A store that found no free walk
-  slot wakes when any slot frees, and loads can take that slot first; nothing
-  shows that it cannot park again and again.
-- The store-address violation search is conservative: a load between its
-  stage 2 and its report is treated as having read the cache.
+  stage 0 the port closes one store early.
+- While a walk slot is kept for a waiting store half, a load that missed on a
+  full table wakes on the free slot and replays until the store takes it,
+  a few cycles per kept slot. The store's bound is checked by `unit_walk_keep`
+  and by `top_sta_park_starve_<build>` (large and min), whose last 12 cycles
+  from the walk's answer to the store's completion are the testbench's
+  allowance, not a figure of the specification.
 - Credits run one cycle behind the queue heads, and replay candidates are
-  dropped for one cycle after a flush.
+  dropped for one cycle after a flush. A walk installs in the DTLB one cycle
+  after its response, and its slot frees a cycle later.
 - The DTLB ORs multiple hits together, which gives a wrong translation only if
-  software changes a mapping without an invalidation. A load that merged into
-  a walk that finished before it slept can wait for a later walk on the same
-  slot (latency only). Address-and-ASID invalidations also remove global
-  entries.
-- A drain's fetched line is held for its write, at most two lines at a time.
-  A third drain fetch installed while both holds are open gets no hold and
-  falls outside the progress bound. Installs count every install in flight
-  against the free write-back entries, which serializes installs when entries
-  are few.
-- The cache refuses installs on a whole busy set, serializes drains to one
-  line, and updates pseudo-LRU on a hit one cycle late.
-- The protocol model checks leave out load marks, two banks, the second load
-  pipe and silent evictions at any time (runs with them passed two million
-  states without finishing). The cases of the snoop queue passing a parked
-  snoop and of the hold limit rest on their counterexample traces, because
-  the size at which they appear did not finish its liveness proof with the
-  rule on. The no-Get-while-in-write-back rule showed no error when switched
-  off. Liveness is checked as "every part can become idle", and the progress
-  bound only in its safety form. The models describe the snoop queue of the
-  plan, which the RTL does not have yet.
+  software changes a mapping without an invalidation. Address-and-ASID
+  invalidations also remove global entries. A load that merged into a walk
+  that finished before it slept can wait for a later walk on the same slot.
+- At most two drain holds are open at a time. A third drain fetch that
+  installs while both are open gets no hold and falls outside the progress
+  bound.
+- Installs count every install in flight against the free write-back entries,
+  which serializes installs when entries are few. The cache refuses installs
+  on a whole busy set, serializes drains to one line, and updates pseudo-LRU
+  on a hit one cycle late.
+- `o_bar_free`, `o_std_ready`, `o_tlbi_ready` and `o_ptw_rsp_ready` are
+  ANDed with `i_rst_n` after their registers, while the other readies and
+  credits come straight from registers. The four are not purely registered as
+  the interface states, and each is a combinational path from an input to an
+  output that the port timing must cover.
+- Elaboration warns, at 19 places on each of the large and min builds, that
+  a read of a store-queue array (or of the predictor's copy of it) can pass
+  the end of its 56 or 12 entries, where a netlist gives any value. The
+  places read so far (the drain head, the completion pick, the store-data
+  offset and the predictor's training) take their index from a queue
+  position, a pick among the entries or a range-checked input. The rest have
+  not been read, and the warnings are not waived with a reason.
+- `sp_dcache_line_pipe.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv`,
+  `sp_miss_unit.sv` and `sp_sta_pipe.sv` are past 600 lines with comments and
+  assertions (718, 655, 656, 623 and 621). The first four have been split once
+  and hold 470 to 570 lines without blank lines, comments and assertions. The
+  line pipe keeps its P0 choice, P1 entry and P4 writes, and splits further
+  only with a stage type shared across modules.
+- The single-node tests take an SC or AMO's commit point from a calibration
+  run and assume the same timing in each trial of the flush sweeps. The core
+  model allows `o_amo_busy` from the cycle after the op is ready at the retire
+  pointer, because it cannot see the commit point.
+- In random programs the core model lets any SC fail, since it cannot see
+  evictions. Only the directed tests require an SC after its LR to succeed.
+- The multi-node contention tests bound each node's progress only with the L2
+  model serving requests in arrival order and its readies high, and with 40
+  cycles for the core model to bring the next op to the retire pointer, which
+  is the testbench's own figure.
+- The litmus format has AMO swap and add only, and litmus SCs store
+  constants. AMO min, max, and, or and xor are not judged by the checker,
+  which needs unique written values.
+- The testbench models of the ordering unit, and of the atomics unit's hold,
+  reservation and busy, were written with those units, so they are not
+  independent of them. Only the AMO ALU's reference is.
+- Coverage leaves out the four-node runs and the litmus runs. The coverage
+  tool never counts an `if` or `case` arm inside a function that ends in
+  `return`, so such arms show as missed however often they run.
+- The merged-stores bins count committed but undrained stores as cache bytes,
+  and the `cg_commit` bins carry large counts in two-node runs that never
+  sample them, for a reason not found.
+- The axiomatic checker models no dependencies, so it is more permissive than
+  RVWMO for code with them, and it judges only aligned doublewords with
+  unique store values. The checker, its brute-force model and the litmus
+  labels come from one reading of the model.
+- The multi-node L2 model reports to the checker only dirty words that differ
+  from its copy. The multi-node reset test uses a weaker check on shared words
+  (initial value or a value the reset node stored).
+- The litmus runner's initial cache states are only absent, shared, or owned
+  through a store to another word of the line.
+- In the two-node litmus runs on the min build the relaxed outcome of plain
+  load buffering is never seen, because a store drains only after it retires,
+  which is after every older load has performed.
+- The program replays use the core model's PCs and issue timing, not the
+  program's, and only the linked-list program misses and evicts much.
+- The protocol models leave out load marks, two banks, the second load pipe
+  and silent evictions at any time, because runs with them passed two million
+  states without finishing.
+- The protocol cases of a snoop passing a parked snoop and of the hold limit
+  rest on their counterexample traces, because the size at which they appear
+  did not finish its liveness proof with the rule on. The rule of no Get while
+  a line is in the write-back buffer showed no error when switched off.
+- The protocol models check liveness as "every part can become idle", and the
+  progress bound only in its safety form.
 - Registered outputs are checked against the reset rules from the cycle after
   the first reset edge, not in that first cycle, and stores never modify
   page-table entries in the testbench.
-- The whole CI run is over its 45-minute aim on eight cores. In the last run
-  here, lint, tests, elaboration and proofs took about 41 minutes (the test
-  builds now carry coverage, and the 440 tests take most of it), the
-  coverage stage under a minute, because it merges the data the test runs
-  left, and the planted faults about 33 minutes.
+- The four-state checker looks at the top's ports only, not at internal
+  control registers. The gate-level runs use the cell models without timing,
+  on the large build only.
 - Two planted faults survive and are waived by argument (a reset value that
   only lasts while every ready is low, and a default index that the miss unit
   never uses). An equivalence check of each against its unit alone did not
-  prove it: one ended undecided, the other found a difference only under
+  prove it. One ended undecided, and the other found a difference only under
   inputs that the cache never sends.
+- The drain hold's own module (`sp_dcache_lp_hold.sv`) has no planted-fault
+  row. Rows m034 to m041 cover the snoop queue, the held-op selection, the
+  acknowledge turns, the reservation, the parking and the predictor's
+  clearing.
+- Planted faults m035 (the snoop request's default while no snoop is offered)
+  and m041 (the predictor's clearing counter frozen) survive their tests and
+  are listed in `dv/mutants/survivors.txt`. The equivalence proof of m035 on
+  the min build is finished for the line pipe's part and its invariants but
+  not for the miss unit's part, and `unit_mdp_random` ends before the first
+  clearing that m041 would stop.
+- The fix of a flushed LR's writeback (load pipe 0 now drops an atomic result
+  whose op the flush of that cycle removes) is shown only by the directed
+  test `top_lr_flush_sweep_<build>`. The four-node random run that had shown
+  the fault passed both before and after the fix when run again.
 - The formal harnesses' induction invariants read the units' internal
-  registers, so renaming them breaks the proofs (they then fail, never pass).
-  The store-queue proof has one load pipe and no liveness, and the drain proof
+  registers, so renaming them breaks the proofs, which then fail. The
+  store-queue proof has one load pipe and no liveness, and the drain proof
   follows one watched byte per line with 2 write-combine entries.
 - `miss_sleep` allows at most 4 of 300 cycles of lost issue slots while a
-  load waits for its fill; that bound is the testbench's, not a requirement.
-- The four-state checker looks at the top's ports only, not at internal
-  control registers, and the gate-level runs use the cell models without
-  timing, on the large build only.
-- The planted-fault table has no rows yet in the drain hold or the held-op
-  selection, and one row (m032) in the parking logic.
-
-## Documents
-
+  load waits for its fill. That bound is the testbench's, not a requirement.
+- The whole CI run takes longer than its aim of 45 minutes (see CI run
+  time), because every test waits for the top-level testbench builds, each
+  bound by one compiler process for its test program.
 - [doc/interface.rst](doc/interface.rst): ports, rules and outcomes where requests meet
 - [doc/protocol.rst](doc/protocol.rst): the L2 protocol and its model checks
 - [doc/design.rst](doc/design.rst): the design, unit by unit
 - [doc/memory_model.rst](doc/memory_model.rst): the memory model and the axiomatic checker
 - [doc/design_review.rst](doc/design_review.rst): faults found in review and what covers them
 - [doc/verification.rst](doc/verification.rst): testbench, tests and targets
+- [dv/coverage/README.rst](dv/coverage/README.rst): coverage runs, covergroups and their checks
+- [dv/formal/README.rst](dv/formal/README.rst): the formal proofs
+- [dv/mutants/README.rst](dv/mutants/README.rst): the planted faults
 - [dv/replay/README.rst](dv/replay/README.rst): the RV64 program replays and their emulator
+- [tools/README.rst](tools/README.rst): the tools that run each step

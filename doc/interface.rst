@@ -12,8 +12,21 @@ are in ``sp_lsu_pkg``.
 Clock, reset and parameters
 ---------------------------
 
-The block has one clock, ``i_clk``, and one synchronous active-low reset,
-``i_rst_n``. All ports are sampled and driven on the rising edge.
+The block has one clock and one synchronous active-low reset. All ports are
+sampled and driven on the rising edge of the clock.
+
+.. list-table:: Clock and reset
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - 1
+     - Core clock
+   * - ``i_rst_n``
+     - 1
+     - Synchronous reset, active low
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -300,7 +313,7 @@ Loads and stores carry their ordering class, fences their predecessor and
 successor sets. A load's class is none or an acquire class, a store's is none
 or a release class, and a fence's is none. LR, SC and AMO take any class,
 including the one that is both acquire and release, which is reserved for
-them. The memory model document gives what each class and set orders, and the
+them. *Saltpan-LSU memory model* gives what each class and set orders, and the
 sections below give how the LSU keeps it.
 
 .. list-table:: Queue credits (all registered)
@@ -918,8 +931,8 @@ L2 channels
 -----------
 
 The L2 side is a MESI request node with four channels. The messages, the
-per-line rules and every race with its answer are in the L2 protocol
-document. The field widths are listed here.
+per-line rules and every race with its answer are in *L2 protocol*. The
+field widths are listed here.
 
 .. list-table::
    :header-rows: 1
@@ -984,6 +997,8 @@ Where requests meet
      - As above: the load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
      - Pipe 1 replays, unless both read the same 8-byte word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
+   * - A store's address is written into the store queue in the cycle a younger load to the same bytes looks up the store queue
+     - The load either sees the address and forwards from the store or waits for its data, or is found by the store's search one cycle later and reported as below. It is never missed by both.
    * - A store's address resolves after a younger load to the same bytes has executed
      - The load is reported on the violation port if it took any overlapping byte from the cache or from a store older than the resolving one. A load that forwarded every overlapping byte from a store younger than the resolving one is left alone.
    * - Two older stores and the cache supply different bytes of one load
@@ -1013,7 +1028,7 @@ Where requests meet
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
-     - As the race table of the L2 protocol document gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
+     - As the table "Races and their answers" of *L2 protocol* gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
    * - Two snoops to one line meet in the node
      - The later one waits until the earlier one has left the cache pipeline, and their answers leave in arrival order.
    * - Snoops to different lines meet in the node, one of them to a held line

@@ -7,8 +7,8 @@ store queue or from the L1, and are re-executed when a later discovery shows
 that they read a value they were not allowed to read. Stores wait in the store
 queue until they retire, then drain through write-combine entries into the L1
 under M or E ownership. The whole block runs on one core clock with a target of
-384 MHz (2.6 ns) in ASAP7. The port rules are in the interface document and
-the L2 messages in the protocol document.
+384 MHz (2.6 ns) in ASAP7. The port rules are in *Saltpan-LSU interface* and
+the L2 messages in *L2 protocol*.
 
 Units
 -----
@@ -55,6 +55,10 @@ Units
    * - Exclusives and atomics
      - ``sp_atomic``
      - Reservation monitor, SC, AMOs in L1
+
+Larger units are split into modules that carry the unit's name as a prefix
+(for example ``sp_load_queue_pick`` and ``sp_dcache_line_pipe``), and the
+address generator that the pipes share is ``sp_agen``.
 
 Shared code sits in ``sp_lsu_pkg`` (types sized for the largest legal
 parameters, so no type depends on a top-level parameter), ``sp_ram_1rw`` (the
@@ -141,7 +145,8 @@ Stage 0 of both pipes uses one address generator. It adds base and offset,
 and next to that full add it forms the address of the second 8-byte word and
 the byte masks of both words from the low three bits alone. The second half of
 a split access then starts from a register, not from another adder, because
-the path from the issue operands into that register limited the clock.
+a second adder between the issue operands and that register does not fit in
+the clock period.
 
 A store whose lookup misses the DTLB parks instead of blocking the port. There
 are four parking slots, as many as walks can be in flight. A slot keeps the
@@ -159,8 +164,8 @@ cycles later.
 
 Issue ready is registered, so it has to cover the two stores that can still
 reach stage 1 without a slot: the one in stage 0 and the one the core may
-issue next. Ready stays high while two slots are free, or one when the op in
-stage 0 already holds a slot. A flush frees slots by age, like the stages.
+issue next. Ready stays high while one slot is free, or two while stage 0
+holds a store that has no slot yet. A flush frees slots by age, like the stages.
 An invalidation needs nothing of its own, because a discarded walk frees its
 walk slot like any other, and the parked store misses again and opens a new
 walk.
@@ -361,8 +366,8 @@ Memory ordering
 A load performs when its value is written back. A store performs when its bytes
 are written into the L1 under M or E. Loads may execute speculatively past
 anything, and the load queue makes that safe by re-executing a load whose value
-could have been wrong. The memory model document gives the rules, and the
-interface document the outcome at the ports.
+could have been wrong. *Saltpan-LSU memory model* gives the rules, and
+*Saltpan-LSU interface* the outcome at the ports.
 
 Marks. In the P4 cycle in which a snoop takes away or downgrades a line, or an
 install evicts it, the cache sends the line's address to the load queue and

@@ -47,8 +47,8 @@ are zero.
      - LSU to L2
      - valid, ready, opcode (CompAck, SnoopAck, SnoopAckData), id, 256-bit data
        beat, last
-     - The L2 takes every beat within ``L_A`` cycles (interface document,
-       Forward progress) and never makes it wait on a request it has not
+     - The L2 takes every beat within ``L_A`` cycles (*Saltpan-LSU
+       interface*, section Forward progress) and never makes it wait on a request it has not
        accepted.
 
 The transaction id of a GetS, GetM or Upgrade is the fill buffer number (0 to
@@ -292,7 +292,7 @@ from another node may carry the only copy of its data.
 
 Dirty data held by the reset node (a line in M, a write-back entry whose PutM
 has not been taken, a SnoopAckData on the way) is lost, and later reads of
-that line see the L2 copy. The interface specification asks software to clean
+that line see the L2 copy. *Saltpan-LSU interface* asks software to clean
 the L1 first where that data must survive. The first request from the node
 after reset is served like any other.
 
@@ -451,8 +451,9 @@ the last store to that byte, and a store that passes P4 clears the bit of
 every other copy. This checks the same thing as values would, at a fraction of
 the states.
 
-The model keeps only the stalls and bypasses the architecture gives, plus the
-decisions and fixes listed below.
+The model keeps only the stalls and bypasses of the design (*Saltpan-LSU
+design*, section Data cache and the line pipe), plus the decisions and fixes
+listed below.
 
 * P0 takes a held drain that is ready first, then a fill install, then a
   snoop, then a drain. A snoop to a held line is not offered. P0 refuses an op
@@ -470,7 +471,7 @@ decisions and fixes listed below.
   pushed, a pushed read slot, the load, a partial read in P1 (the loser
   parks), an idle write queue, an idle read slot.
 
-We had to decide these points, which the architecture leaves open:
+The model settles these points of its own:
 
 * Write queue and read slot are one entry deep. The queue writes when its
   bank is free, and is pushed when a drain in P4 brings a new word or a
@@ -486,8 +487,9 @@ We had to decide these points, which the architecture leaves open:
 * A snoop for a line that is not in the cache is answered in P4 from the
   write-back buffer, or with SnoopAck.
 
-The model found two faults in the rules as the architecture states them, and
-we fixed both. They are the last two rows of the counterexample table below.
+Two more rules close faults of the line pipe that the rules above leave open.
+Their counterexamples are ``line_pipe_install_same_way.txt`` and
+``line_pipe_write_queue_full.txt`` in the table below.
 
 * Two installs to one set can choose the same invalid way. The second is
   selected in P0 while the first is in P4 and the way still reads invalid,
@@ -536,8 +538,8 @@ we fixed both. They are the last two rows of the counterexample table below.
 Decisions on the holds, the snoop queue and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The architecture leaves these points open. We settled them in the models, and
-the RTL and the L2 model of the testbench must keep them:
+These points are settled in the models, and the RTL and the L2 model of the
+testbench must keep them:
 
 #. The install-to-write hold opens when the install of a GetM or Upgrade
    answer (Data in M or UpgradeAck) reaches P4 while the drain, SC or AMO that
@@ -578,8 +580,8 @@ Results
 ~~~~~~~
 
 The figures below come from separate runs of each model at the sizes in
-``model/model.mk``, two threads each, on a shared eight-core machine under
-heavy load from other jobs. The ``coherence_holds`` and ``line_pipe_storm``
+``model/model.mk``, two threads each, on an eight-core machine under
+heavy load. The ``coherence_holds`` and ``line_pipe_storm``
 figures come from their own targets of ``make model``. The whole target was
 not timed end to end. Times include the liveness proofs. On a quieter machine
 every run is well inside its five minutes, but ``coherence`` and
@@ -767,9 +769,9 @@ Message model:
 * A write waits for at most one older load. Release order, fences and the
   reservation of an LR/SC pair (an SC here always writes) are left out.
 * Silent drops of clean lines at any time, in every run but the lone-hold
-  run. Evictions come from installs that need a way. A run that also allowed
-  silent drops at any time had passed 2,000,000 states after about three
-  minutes and was stopped. For the same reason no run has a cache of two
+  run. Evictions come from installs that need a way. A run that also allows
+  silent drops at any time was stopped after about three minutes and
+  2,000,000 states. For the same reason no run has a cache of two
   lines with silent drops and resets together.
 * Resets in ``coherence_holds`` and ``coherence_atomics``. Resets beside
   holds and parked snoops are covered by ``coherence_resets`` and

@@ -29,7 +29,7 @@ The testbench in ``dv/tb`` has five parts.
    * - Reference model (``dv/model``, C over DPI-C)
      - Gives each load's legal value per byte in program order for one core, and the expected fault for each access. It logs every event with its kind, ordering class and fence sets.
    * - Axiomatic checker (``dv/model/sp_axiom.c``, C over DPI-C)
-     - Decides whether a multi-node execution is allowed by the memory model document. It takes each node's retired operations in program order and, from the L2 model, the order in which the L2 received each word's data, which fixes the coherence order. It judges aligned doublewords with unique store values and reports the cycle of a forbidden execution.
+     - Decides whether a multi-node execution is allowed by *Saltpan-LSU memory model*. It takes each node's retired operations in program order and, from the L2 model, the order in which the L2 received each word's data, which fixes the coherence order. It judges aligned doublewords with unique store values and reports the cycle of a forbidden execution.
 
 The core model also dispatches fences against ``o_bar_free``, gives loads and
 stores ordering classes and repeatable PCs, and checks every fence completion
@@ -85,13 +85,23 @@ carry their seed in the name.
      - Write-combine coalescing, and stores draining under continuous loads to the same bank
    * - ``tlbi_walk``
      - A TLB invalidation accepted while a walk is in flight, then accesses to the page
+   * - ``sta_park_pass``
+     - A store that misses the TLB, then stores to pages in the TLB whose addresses resolve and forward to younger loads while the walk is held
+   * - ``sta_park_full``
+     - Every parking slot taken and one more store that misses. The fifth store waits at the issue port until a walk ends, and a store behind it too.
+   * - ``sta_park_flush``
+     - A flush that removes parked stores, older and younger ones, with the walk held and after it ends
+   * - ``sta_park_tlbi``
+     - An invalidation that discards the walk of a parked store. The store walks again and writes the page the new mapping gives.
+   * - ``sta_park_split``
+     - A split store whose second half misses, with its first half resolved and younger stores and loads passing it during the walk
    * - ``sta_park_starve`` (min and large builds)
-     - A store address misses the TLB while twice as many younger loads as the load queue holds, each on a page of its own, keep every walk slot busy, at 8 issue offsets. The walker takes every request at once and answers after its longest latency. The store must complete within the bound of the interface's section on store-address issue for a half with no other half waiting (one walk slot to free, its own walk), plus 12 cycles from its walk's response, and at least one store must have found every slot busy.
+     - A store address misses the TLB while twice as many younger loads as the load queue holds, each on a page of its own, keep every walk slot busy, at 8 issue offsets. The walker takes every request at once and answers after its longest latency. The store must complete within the bound of *Saltpan-LSU interface*, section Store-address issue and store data, for a half with no other half waiting (one walk slot to free, its own walk), plus 12 cycles from its walk's response, and at least one store must have found every slot busy.
    * - ``late_sta_head`` (min and small builds)
      - A store at the store queue head resolving its address after a younger load to the same bytes read the cache, at every queue position with both wrap values
    * - ``miss_sleep`` (min and large builds)
      - Hits on one pipe while a load waits 400 cycles for its fill. The pipe's issue ready may be low in at most 4 of 300 cycles, because a missing load sleeps until its fill instead of replaying.
-   * - ``target_lat4``, ``target_lat5``, ``target_throughput``, ``target_mdp``
+   * - ``target_lat4``, ``target_lat5``, ``target_throughput`` (large build), ``target_mdp``
      - The measured targets (below, and Predictor stream)
    * - ``random_ord``
      - Random programs with ordering classes on a fifth of the accesses
@@ -121,6 +131,10 @@ carry their seed in the name.
      - One core running LR, SC and AMO with the checker hook on, judged by the axiomatic checker
    * - ``random_atomic``
      - Random programs with LR, SC and AMO mixed in, a fifth of them with an ordering class
+   * - ``coh_hold_store``, ``coh_hold_amo``, ``coh_hold_lrsc``
+     - A store, an AMO add or an LR/SC pair fetches its line while the L2 starts taking the line back 0 to 16 cycles after the fill's last data beat, one trial per offset. The op must write under its one GetM, and the line must be snooped after the write.
+   * - ``coh_upgrade_flush`` (min build)
+     - A flush of an AMO swept over 25 cycles, from the op reaching the retire pointer to well past its Upgrade's install. Once the node is idle no way may be left pinned.
    * - ``hold_counter_own_install`` (min build)
      - An LR/SC pair with a load of another line of the set between LR and SC, whose install has only the reserved line as its victim while a store's Upgrade pins the other way, at 6 load offsets. The install must wait until the window can have ended and follow within ``D_fill`` of its latest end, the line must leave by PutM, the SC must fail, and a second pair must fetch the line again and succeed.
    * - ``held_line_victim`` (min build)
@@ -130,19 +144,24 @@ carry their seed in the name.
    * - ``atomic_refused`` (min and large builds)
      - A load's fill granted S and then an AMO or LR to the line, with the fill's CompAck held back until 0 to 69 cycles after the refusal. The op's Upgrade must be refused, and its ownership request taken within the CompAck's acknowledge term plus 6 cycles and its P0 waits.
    * - ``replay_<program>``
-     - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (``dv/replay/README.rst``)
+     - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (see *RV64 program replays*)
 
 Multi-node testbench
 --------------------
 
 ``dv/multi`` puts two or four ``sp_lsu`` nodes, each with its own core and
 walker model, over one L2 model that keeps a directory per line and snoops
-the other nodes as the L2 protocol document gives it, with random latency and
+the other nodes as *L2 protocol* gives it, with random latency and
 back-pressure on every channel. Every message is checked against the
 protocol. Shared words are judged by the axiomatic checker and private
 addresses by the reference model. Tests are named ``top_multi_<test>_<build>``
-for two nodes on every build and ``top_multi_<test>_four_<build>`` for four
-nodes on the large and min builds.
+for two nodes, on every build unless the table names the builds. Four-node
+runs are named ``top_multi_<test>_four_<build>`` and run on the large and min
+builds. They exist for ``random``, ``random_mixed``, ``hot_word``, ``litmus``,
+``litmus_atomic``, ``amo_contend``, ``lr_sc_contend``, ``held_snoop_pass``,
+``reset_holder_parked``, ``snoop_burst``, ``snoop_queue_full`` and
+``store_line``, and ``amo_storm`` and ``reset_requester_parked`` run with four
+nodes only.
 
 The L2 model accepts snoop answers by snoop id, so a node may answer snoops to
 different lines in any order. The testbench logs every snoop a node takes and
@@ -151,8 +170,8 @@ same line, or answers an id it has no open snoop for. A snoop that is open when
 its node resets counts as answered without data, and a transaction of the
 reset node stays open until every snoop it sent is answered.
 
-Tests that bound a node's progress take their bound from the section "Forward
-progress" of the interface specification. The L2 model's largest latencies are
+Tests that bound a node's progress take their bound from *Saltpan-LSU
+interface*, section Forward progress. The L2 model's largest latencies are
 put in for the L2's terms (``L_S`` is its snoop latency plus two cycles,
 ``L_R`` its response latency plus four), and these tests keep the model's
 acknowledge and request readies high and its response beats back to back, so
@@ -236,7 +255,7 @@ every litmus file, and against a brute-force model on random small programs.
      - Page sizes, ASIDs and global pages, permissions with SUM and MXR, miss merging, every invalidation kind including one against a walk in flight, fault entries
    * - ``dcache_<build>``
      - Data cache
-     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of the review, reset in mid-traffic
+     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic
    * - ``unit_load_queue``, ``unit_load_queue_min``, ``unit_load_mark``
      - Load queue
      - Violation reports of the store search, same-address, acquire and fence searches against a model, perform counts, waits, and mark timing through a real load pipe
@@ -254,11 +273,11 @@ every litmus file, and against a brute-force model on random small programs.
      - Permissions, alignment faults and causes of LR, SC and AMO against those of stores
    * - ``unit_walk_keep``
      - Store-address pipe and DTLB
-     - Store halves that find every walk slot busy while two load ports miss on a new page in 95% of cycles. Each half must get its walk within the bound of the interface specification (store-address TLB misses), taking ``T`` as the longest walk seen from its opening lookup to its answer, and every store must write its translated address
+     - Store halves that find every walk slot busy while two load ports miss on a new page in 95% of cycles. Each half must get its walk within the bound of *Saltpan-LSU interface* (section Store-address issue and store data), taking ``T`` as the longest walk seen from its opening lookup to its answer, and every store must write its translated address
    * - ``unit_mdp_<test>``, ``unit_mdp_short_<test>``
      - Dependence predictor
      - Training, dispatch groups, address resolve, flushes, reset and clearing against a store-set model
-   * - ``miss_unit_<build>``
+   * - ``miss_unit_large``, ``miss_unit_min``
      - Miss unit
      - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before CompAck and reset during a snoop
    * - ``ram_<shape>``, ``ram_<shape>_4state``
@@ -332,21 +351,21 @@ Planted faults
 
 ``dv/mutants`` holds the one-line faults of the mutation check, each applied
 to a copy of the RTL and run against the test named in its row. The table,
-the draw and the run are described in ``dv/mutants/README.rst``.
+the draw and the run are described in *Mutants*.
 
 Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL on the four
 builds, from most of the directed and random top-level tests and the
-directed two-node tests (``dv/coverage/README.rst`` names the runs). The test
+directed two-node tests (*Coverage* names the runs). The test
 builds carry the coverage, so the data comes from the runs of ``make test``
 and only missing or failed runs are repeated. The target is 90% of lines and of branches in each build, after the
 exclusions in ``dv/coverage/exclusions.txt``, each with its reason. Every
 cover point below must be hit at least once, and so must every bin of the
-testbench's covergroups (``dv/tb/tb_cover.sv``) unless the coverage README
-lists it with its reason (``dv/coverage/README.rst`` has the covergroups and
-the checks).
+testbench's covergroups (``dv/tb/tb_cover.sv``) unless *Coverage* lists it
+with its reason in its section Bins never hit. *Coverage* also describes the
+covergroups and the checks.
 
 The covergroups follow the rules of the interface and the memory model: the
 ordering class of a load against hit, miss and forwarding, the number of
@@ -398,16 +417,20 @@ In two states an unknown bit becomes a random value, so a register that is
 read before it is ever written can go unnoticed as long as the value happens
 not to matter. ``make sim4`` runs the top-level testbench in a four-state
 simulator instead, where every register and RAM word starts unknown and stays
-so until it is written. It runs every directed test of the top-level list on
-the large and min builds, with ``late_sta_head`` and ``miss_sleep`` where they
-apply, ``random`` with seed 1 on each build, and ``reset_mid`` once more on
-each build under the strict check below (``top_reset_mid_strict_<build>_4state``).
+so until it is written. It runs the directed tests of the top-level list on
+the large and min builds, with ``late_sta_head``, ``miss_sleep`` and
+``coh_upgrade_flush`` where they apply, ``random`` with seed 1 on both builds,
+and ``reset_mid`` once more on both builds under the strict check below
+(``top_reset_mid_strict_<build>_4state``). The replays and ``sta_park_starve``,
+``fence_after_atomic``, ``hold_counter_own_install``, ``held_line_victim``,
+``compack_wait`` and ``atomic_refused`` are not among them.
 The tests are named ``top_<test>_<build>_4state``. Two run at a time
 (``SIM4_JOBS``), and each compiles from source in a few seconds. Neither
 ``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
-``make synth``, writes the netlist to ``build/gls/large/`` (485,109 cells for the RTL of the last gate-level run), and
+``make synth``, writes the netlist to ``build/gls/large/`` (485,109 cells in the run of the
+results below), and
 runs ``target_lat4``, ``random`` with seed 1 and ``reset_mid`` under the strict
 check on it from unknown values, with the PDK's cell models at the typical
 corner and without timing, and with the SRAM macros' behavioural models. The

@@ -48,7 +48,11 @@ Tests
 
 Each top-level test runs on the large, small, min and max builds, as
 ``top_<test>_<build>``, except where the table names the builds. Random tests
-carry their seed in the name.
+carry their seed in the name. ``dv/known_failures.txt`` lists every test that
+fails, each with its reason. ``make test`` reports a listed test that fails
+on its own checks without failing on it, but a build failure, a missing
+result, a time-out or a crash fails the run whether the test is listed or
+not.
 
 .. list-table::
    :header-rows: 1

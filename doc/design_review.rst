@@ -6,7 +6,7 @@ case, with its severity, the fix that the design carries or the reason for
 none, and the test or run that covers it. A test name with ``<build>`` runs on
 the large, small, min and max builds, and a row names the builds where a test
 runs on fewer. The protocol model runs and cases are those of ``make model``,
-which runs outside CI, and are described in the L2 protocol document.
+which runs outside CI, and are described in *L2 protocol*.
 
 .. list-table::
    :header-rows: 1
@@ -111,14 +111,14 @@ which runs outside CI, and are described in the L2 protocol document.
    * - A drain that had to fetch ownership loses the line to a snoop from another node before it writes, asks again, and loses it again, so under steady snoops a store never drains.
      - livelock
      - A fill fetched for a drain holds snoops to its line from its install in E or M until the drain's first write of the line performs, for at most ``HOLD_CYCLES``. The counter ends the hold, so holds in two nodes never wait on each other. The held drain goes ahead of snoops at P0, and the held line is never a victim.
-     - ``top_coh_hold_store_<build>`` (the L2 starts taking the line back 0 to 16 cycles after the fill's last data beat, one trial per offset, and the store must write under its one GetM); ``top_multi_store_line_<build>``, ``top_multi_store_line_four_large`` and ``top_multi_store_line_four_min`` (every node storing to every word of one line, each store checked against the bound of the interface specification, section Forward progress); the ``install_hold``, ``hold_counter_own_install`` and ``hold_counter_cross_nodes`` model cases
+     - ``top_coh_hold_store_<build>`` (the L2 starts taking the line back 0 to 16 cycles after the fill's last data beat, one trial per offset, and the store must write under its one GetM); ``top_multi_store_line_<build>``, ``top_multi_store_line_four_large`` and ``top_multi_store_line_four_min`` (every node storing to every word of one line, each store checked against the bound of *Saltpan-LSU interface*, section Forward progress); the ``install_hold``, ``hold_counter_own_install`` and ``hold_counter_cross_nodes`` model cases
    * - Four nodes contend for one word with AMOs or LR/SC pairs, and one node waits longer than the progress bound between two of its ops.
      - hang
-     - None in the design. The bound of the interface specification (section Forward progress) defines every term and assumes an L2 that serves the ownership requests for one line in the order it accepted them. The L2 model keeps that order.
+     - None in the design. The bound of *Saltpan-LSU interface* (section Forward progress) defines every term and assumes an L2 that serves the ownership requests for one line in the order it accepted them. The L2 model keeps that order.
      - ``top_multi_amo_contend_<n>`` and ``top_multi_lr_sc_contend_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min``
    * - Node Y resets while its snoop waits at node X under a hold. The L2 drops Y's transaction, and X's late answer carries the only copy of the line, or a later snoop finds a stale line.
      - lost store, hang
-     - A snoop outstanding at a node that resets counts as answered with SnoopAck and no data. A transaction of a node that resets stays open at the L2 until its snoops are answered, and data they return is written into the L2. The L2 protocol document states both rules, and the L2 model keeps them.
+     - A snoop outstanding at a node that resets counts as answered with SnoopAck and no data. A transaction of a node that resets stays open at the L2 until its snoops are answered, and data they return is written into the L2. *L2 protocol* states both rules, and the L2 model keeps them.
      - ``top_multi_reset_requester_parked_four_large`` and ``top_multi_reset_requester_parked_four_min`` (a third node must then read the holder's value); ``top_multi_reset_holder_parked_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min``; the ``coherence_resets`` model run and its ``reset_holder_during_snoop``, ``reset_requester_during_snoop`` and ``reset_requester_keeps_snoop_data`` cases
    * - A steady stream of snoops to other lines keeps a held op out of P0, because snoops go first, until its hold expires and the waiting snoop takes the line.
      - livelock
@@ -146,5 +146,5 @@ which runs outside CI, and are described in the L2 protocol document.
      - ``dcache_<build>`` (every drain and atomic answer checked against the cache model); ``make coverage`` (an answer that is never sent shows as a missed branch)
    * - A snoop to a held line parks while snoops to other lines pass it, so answers leave in a different order from their snoops. An L2 that matched answers to transactions by arrival order would give one line's data to another's transaction.
      - data corruption
-     - Answers to different lines can leave in any order, and the L2 protocol document and the interface specification say that the L2 matches every answer by its snoop id. The L2 model does so.
+     - Answers to different lines can leave in any order, and *L2 protocol* and *Saltpan-LSU interface* say that the L2 matches every answer by its snoop id. The L2 model does so.
      - ``top_multi_held_snoop_pass_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min`` (two snoops answered past a held one); the ``snoop_passes_parked`` model case

@@ -775,14 +775,14 @@ snoops could hold a CompAck back for as long as the stream lasts. With the
 turns, at most one answer goes ahead of each CompAck however many snoops
 arrive.
 
-A bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e`` with fixed
-``c`` and ``e`` is right only in part. It counts one hold per transaction,
-which is short by a whole ``HOLD_CYCLES`` wherever LR/SC loops run, because
-an LR that fetched its line holds it twice. Its constant ``c`` must cover the
-fill-buffer and acknowledge terms of ``D_snoop`` and ``D_fill``, which grow
-with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only for an L2 that serves
-one line's requests in acceptance order; an L2 that lets a later request go
-first gives no bound at all.
+Note that a simpler bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e``
+with fixed ``c`` and ``e`` falls short in three ways. It counts one hold per
+transaction, which is short by a whole ``HOLD_CYCLES`` wherever LR/SC loops
+run, because an LR that fetched its line holds it twice. Its constant ``c``
+would have to cover the fill-buffer and acknowledge terms of ``D_snoop`` and
+``D_fill``, which grow with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only
+for an L2 that serves one line's requests in acceptance order. An L2 that lets
+a later request go first gives no bound at all.
 
 For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
 ``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that

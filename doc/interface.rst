@@ -1001,6 +1001,8 @@ Where requests meet
      - The load either sees the address and forwards from the store or waits for its data, or is found by the store's search one cycle later and reported as below. It is never missed by both.
    * - A store's address resolves after a younger load to the same bytes has executed
      - The load is reported on the violation port if it took any overlapping byte from the cache or from a store older than the resolving one. A load that forwarded every overlapping byte from a store younger than the resolving one is left alone.
+   * - The address issue and the data transfer of one store meet in one cycle, or the data arrives while the address is in the store-address pipe
+     - Order free. Both are kept, and the store completes once both are known and its violation search is done.
    * - Two older stores and the cache supply different bytes of one load
      - The load gets, per byte, the youngest older store with that byte, else the cache. It waits only for a store whose byte it needs and whose data is missing.
    * - A committed store is still in the store queue while the retire pointer passes 256 or more younger micro-ops

@@ -176,7 +176,7 @@ walker must drop this node's transactions and directory state while they see
 L1 before it resets the LSU.
 
 Software view
-~~~~~~~~~~~~~
+-------------
 
 The LSU has no register that software can read or write, and no address
 space of its own, so no register header is shipped with it. Software reaches

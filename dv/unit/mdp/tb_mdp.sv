@@ -766,6 +766,8 @@ module tb_mdp;
 
   // The core dispatches nothing in a flush cycle or in the cycle after it
   bit flushed_last;
+  int flush_one_in = 50;
+  bit flush_youngest;
 
   task automatic random_cycle(bit allow_flush);
     bit dispatch_ok;
@@ -778,8 +780,9 @@ module tb_mdp;
     flush_serial = -1;
     flush_at     = -1;
 
-    if (allow_flush && live.size() > 0 && $urandom_range(0, 49) == 0) begin
+    if (allow_flush && live.size() > 0 && $urandom_range(0, flush_one_in - 1) == 0) begin
       flush_at = $urandom_range(0, live.size() - 1);
+      if (flush_youngest && $urandom_range(0, 1) == 0) flush_at = live.size() - 1;
       flush_serial = live[flush_at].serial;
       flush_valid = 1'b1;
       sq_flush_hit = 1'b1;
@@ -918,6 +921,63 @@ module tb_mdp;
     random_run(2000, 1);
   endtask
 
+  // A trained store dispatched one cycle before a flush that removes it, or
+  // an older store with it, and then a load of its set beside an untrained
+  // store that takes the freed queue position. The load must not wait on
+  // that store, which is younger than the load.
+  task automatic test_flush_reuse();
+    int older;
+    int trained;
+    sq_pos_t freed;
+    group('{'{"S", PC_STORE_B}}, seen);
+    do_train(PC_LOAD_A, next_serial - 1);
+    drain_all();
+
+    // The flush names the trained store itself
+    group('{'{"S", PC_STORE_B}}, seen);
+    trained = next_serial - 1;
+    freed = pos_of(trained);
+    flush_from(trained);
+    group('{'{"L", PC_LOAD_A}, '{"S", PC_STORE_E}}, seen);
+    if (pos_of(next_serial - 1) !== freed) $fatal(1, "flush_reuse: the queue position was not reused");
+    expect_slot("load beside the store at the freed position", seen, 0, 0);
+    group('{'{"L", PC_LOAD_A}}, seen);
+    expect_slot("load after the store at the freed position", seen, 0, 0);
+    drain_all();
+
+    // The flush names an older untrained store, dispatched in the cycle before
+    group('{'{"S", PC_STORE_E}}, seen);
+    older = next_serial - 1;
+    group('{'{"S", PC_STORE_B}}, seen);
+    trained = next_serial - 1;
+    freed = pos_of(trained);
+    flush_from(older);
+    group('{'{"S", PC_STORE_E}}, seen);
+    group('{'{"L", PC_LOAD_A}, '{"S", PC_STORE_E}}, seen);
+    if (pos_of(next_serial - 1) !== freed) $fatal(1, "flush_reuse: the queue position was not reused");
+    expect_slot("load beside the store at the freed position, older flush", seen, 0, 0);
+    group('{'{"L", PC_LOAD_A}}, seen);
+    expect_slot("load after the store at the freed position, older flush", seen, 0, 0);
+
+    // The trained store again, so that the set still predicts
+    group('{'{"S", PC_STORE_B}, '{"L", PC_LOAD_A}}, seen);
+    expect_slot("trained store dispatched again", seen, 1, 1, pos_of(next_serial - 1));
+    drain_all();
+  endtask
+
+  // Random traffic with a trained table and a flush in about every other
+  // cycle, half of them naming the youngest store
+  task automatic test_flush_storm();
+    group('{'{"S", PC_STORE_B}}, seen);
+    do_train(PC_LOAD_A, next_serial - 1);
+    drain_all();
+    flush_one_in = 2;
+    flush_youngest = 1;
+    random_run(RANDOM_CYCLES, 1);
+    if (flushes_sent < int'(RANDOM_CYCLES) / 8)
+      $fatal(1, "flush_storm: only %0d flushes in %0d cycles", flushes_sent, RANDOM_CYCLES);
+  endtask
+
   //--------------------------------------------------------------------
   // Main
   //--------------------------------------------------------------------
@@ -952,6 +1012,8 @@ module tb_mdp;
       "atomic": test_atomic();
       "train_ports": test_train_ports();
       "random": random_run(RANDOM_CYCLES, 1);
+      "flush_reuse": test_flush_reuse();
+      "flush_storm": test_flush_storm();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(2);
@@ -959,7 +1021,7 @@ module tb_mdp;
     $display("tb_mdp %s: %0d checks, %0d predicted, %0d from the group, %0d trains, %0d flushes",
              test_name, checks, deps_seen, group_deps_seen, trains_sent, flushes_sent);
     if (deps_seen == 0) $fatal(1, "tb_mdp: no dependence was predicted");
-    if (test_name == "random" && (group_deps_seen == 0 || flushes_sent == 0 || trains_sent == 0))
+    if (test_name inside {"random", "flush_storm"} && (group_deps_seen == 0 || flushes_sent == 0 || trains_sent == 0))
       $fatal(1, "tb_mdp: random traffic missed the group, flush or training cases");
     if (errors != 0) $fatal(1, "tb_mdp: %0d errors", errors);
     $display("PASS %s", test_name);

@@ -2,7 +2,7 @@
 # specified clearing period, and the smallest queue with a short period so that
 # clearing happens several times in a run
 MDP_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/sp_mdp.sv dv/unit/mdp/tb_mdp.sv
-MDP_UNIT_TESTS := train group merge resolve flush reset atomic train_ports random
+MDP_UNIT_TESTS := train group merge resolve flush flush_reuse flush_storm reset atomic train_ports random
 MDP_SHORT_TESTS := clear random
 
 TESTS += $(MDP_UNIT_TESTS:%=unit_mdp_%) $(MDP_SHORT_TESTS:%=unit_mdp_short_%)

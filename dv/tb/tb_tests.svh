@@ -1550,6 +1550,56 @@ endfunction
 
 // Violation flushes per 1,000 loads after 4,000 loads of warm-up, over a
 // window of more than two clearing periods of the predictor's table
+// The violation stream with a trained predictor, then random flushes in about
+// a quarter of the cycles, under the retirement watchdog. Loads that wait on
+// predicted stores see those stores flushed at every point of their wait.
+task automatic test_mdp_flush_storm();
+  localparam int TRAIN_LOADS = 2000;
+  localparam longint unsigned STORM_CYCLES = 20000;
+  int iteration[MDP_LOOPS];
+  int block = 0;
+  int loads0, flushes0, reports0;
+  longint unsigned start;
+  calm_core();
+  for (int l = 0; l < MDP_LOOPS; l++) iteration[l] = 0;
+  warm(MDP_STORE_BASE, MDP_LOOPS * MDP_STORES * 8);
+  warm(MDP_READ_BASE, 64);
+  drain();
+  loads0 = u_core.retired_loads;
+  reports0 = u_core.violations;
+  run_program_start();
+  while (u_core.retired_loads < loads0 + TRAIN_LOADS) begin
+    if (u_core.prog.size() - u_core.disp_idx < 200) begin
+      int l = block % MDP_LOOPS;
+      for (int i = 0; i < MDP_BLOCK; i++) void'(push_mdp_iteration(l, iteration[l]++));
+      block++;
+    end
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+  if (u_core.violations == reports0) tb_error("mdp_flush_storm: no violation trained the predictor");
+
+  flushes0 = u_core.flushes_random;
+  u_core.flush_per_mille = 250;
+  start = now;
+  while (now < start + STORM_CYCLES) begin
+    if (u_core.prog.size() - u_core.disp_idx < 200) begin
+      int l = block % MDP_LOOPS;
+      for (int i = 0; i < MDP_BLOCK; i++) void'(push_mdp_iteration(l, iteration[l]++));
+      block++;
+    end
+    cycles(1);
+    if (errors != 0) finish(0);
+  end
+  u_core.flush_per_mille = 0;
+  run_program();
+  $display("mdp_flush_storm: %0d random flushes in %0d cycles, %0d loads retired, %0d violation reports",
+           u_core.flushes_random - flushes0, STORM_CYCLES, u_core.retired_loads - loads0,
+           u_core.violations - reports0);
+  if (u_core.flushes_random - flushes0 < int'(STORM_CYCLES / 20))
+    tb_error($sformatf("mdp_flush_storm: only %0d random flushes", u_core.flushes_random - flushes0));
+endtask
+
 task automatic test_target_mdp();
   localparam int WARM_LOADS = 4000;
   localparam longint unsigned CLEAR_PERIOD = 65536;
@@ -2460,6 +2510,7 @@ task automatic run_test(string name);
     "mdp_flush": test_mdp_flush();
     "mdp_pair": test_mdp_pair();
     "mdp_clear": test_mdp_clear();
+    "mdp_flush_storm": test_mdp_flush_storm();
     "ax_single": test_ax_single();
     "amo_ops": test_amo_ops();
     "amo_load": test_amo_load();

@@ -50,7 +50,7 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 dr6_fill_race dr6_walk_race reset_mid backpressure split_fault cold_miss \
                 merge_miss evict_wb upgrade fb_exhaust wc_coalesce bank_drain tlbi_walk \
                 target_lat4 target_lat5 target_mdp random_ord fence_latency fence_table \
-                fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear ax_single \
+                fence_drain fence_flush rcsc mdp_flush mdp_pair mdp_clear mdp_flush_storm ax_single \
                 amo_ops amo_load sc_fail_load sc_no_lr lr_replace resv_keep lrsc_pair \
                 sc_flush_sweep amo_flush_sweep lr_flush_sweep atomic_fault ax_atomic \
                 coh_hold_amo coh_hold_store coh_hold_lrsc \

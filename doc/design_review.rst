@@ -127,7 +127,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - A store's LFST write, if delayed by a cycle, lands after a flush that removed the store. A later load of the set then waits on whatever younger store takes the same queue position, which can depend on the load, and the core hangs.
      - hang
      - The store-set table is read, and the LFST written, in the dispatch cycle, so no predictor stage is delayed. A flush drops the LFST entries of removed stores one cycle later, and nothing is dispatched in that cycle, so no load reads a dropped entry. Assertions ``a_no_dispatch_after_flush`` and ``a_flush_drops_younger`` of ``sp_mdp`` check both.
-     - ``unit_mdp_flush`` (a waiting load and its store flushed, and flushes between two sets' stores); ``top_mdp_flush_<build>``; the two assertions, on in every test
+     - ``unit_mdp_flush`` (a waiting load and its store flushed, and flushes between two sets' stores); ``unit_mdp_flush_reuse`` (a trained store flushed in the cycle after its dispatch, by its own flush or an older one, then a load of its set beside an untrained store at the freed queue position); ``unit_mdp_flush_storm`` (random traffic with a trained table and a flush in about every other cycle, checked against the model every cycle); ``top_mdp_flush_<build>``; ``top_mdp_flush_storm_<build>`` (random flushes in a quarter of the cycles on the violation stream after training, under the retirement watchdog); the two assertions, on in every test
    * - A younger marked load reports done in the same cycle as an older load's writeback, and the re-execution that the older load's performing should start is lost.
      - ordering violation
      - None needed in the design. The load queue's unit tests do not reach the case, so a top-level test with two load pipes covers it.

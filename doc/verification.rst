@@ -117,6 +117,8 @@ not.
      - An RCsc acquire load behind an RCsc release store that misses writes back only after the store's ownership answer
    * - ``mdp_flush``, ``mdp_pair``, ``mdp_clear``
      - A load waiting on a predicted store that is then flushed, two stores of one set in one dispatch group, and a run past the predictor's periodic clearing
+   * - ``mdp_flush_storm``
+     - The violation stream trains the predictor for 2,000 loads, then runs 20,000 cycles with a random flush in a quarter of them, so that loads see their predicted stores flushed at every point of their wait. The retirement watchdog catches a load left waiting on a store that is gone.
    * - ``ax_single``
      - One core with the checker hook on, judged by the axiomatic checker
    * - ``amo_ops``
@@ -280,7 +282,7 @@ every litmus file, and against a brute-force model on random small programs.
      - Store halves that find every walk slot busy while two load ports miss on a new page in 95% of cycles. Each half must get its walk within the bound of *Saltpan-LSU interface* (section Store-address issue and store data), taking ``T`` as the longest walk seen from its opening lookup to its answer, and every store must write its translated address
    * - ``unit_mdp_<test>``, ``unit_mdp_short_<test>``
      - Dependence predictor
-     - Training, dispatch groups, address resolve, flushes, reset and clearing against a store-set model
+     - Training, dispatch groups, address resolve, flushes (a trained store's queue position reused after its flush, and a flush in about every other cycle), reset and clearing against a store-set model
    * - ``miss_unit_large``, ``miss_unit_min``
      - Miss unit
      - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before CompAck and reset during a snoop

@@ -25,7 +25,8 @@ endef
 
 $(foreach b,$(SIM4_BUILDS),$(foreach t,$(TOP_DIRECTED),\
   $(eval $(call sim4_test,top_$(t)_$(b)_4state,$(b),$(t),1))))
-$(foreach t,$(TOP_DIRECTED_SOME),$(if $(filter $(lastword $(subst :, ,$(t))),$(SIM4_BUILDS)),\
+$(foreach t,$(TOP_DIRECTED_SOME) $(TOP_DIRECTED_CEX) $(TOP_DIRECTED_ACK) $(TOP_DIRECTED_ORDER),\
+  $(if $(filter $(lastword $(subst :, ,$(t))),$(SIM4_BUILDS)),\
   $(eval $(call sim4_test,top_$(subst :,_,$(t))_4state,$(lastword $(subst :, ,$(t))),$(firstword $(subst :, ,$(t))),1))))
 $(foreach b,$(SIM4_BUILDS),$(eval $(call sim4_test,top_random_$(b)_s1_4state,$(b),random,1)))
 $(foreach b,$(SIM4_BUILDS),\

@@ -320,4 +320,65 @@ module tb_xcheck
     report($sformatf("idle o_l2_ack_*: op %b id %b last %b data %h", $sampled(i_l2_ack_op),
                      $sampled(i_l2_ack_id), $sampled(i_l2_ack_last), $sampled(i_l2_ack_data)));
 
+  // Fixed values, under +x_strict only. A result without a fault carries zero
+  // cause and tval and a faulted writeback zero data, and an idle payload shows
+  // the value the interface gives it, flushed results included.
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_wb_value
+    assert property (@(posedge i_clk)
+        reset_seen && strict && i_wb_valid[p] && i_wb_fault[p] === 1'b0 |->
+        i_wb_cause[p] === '0 && i_wb_tval[p] === '0)
+    else
+      tb_error($sformatf("writeback %0d without a fault: cause %b tval %h, both must be zero (age %0d)", p,
+                         $sampled(i_wb_cause[p]), $sampled(i_wb_tval[p]), $sampled(i_wb_age[p])));
+    assert property (@(posedge i_clk)
+        reset_seen && strict && i_wb_valid[p] && i_wb_fault[p] === 1'b1 |-> i_wb_data[p] === '0)
+    else
+      tb_error($sformatf("writeback %0d with a fault: data %h, must be zero (age %0d)", p,
+                         $sampled(i_wb_data[p]), $sampled(i_wb_age[p])));
+    assert property (@(posedge i_clk)
+        reset_seen && strict && i_rst_n && !i_wb_valid[p] |->
+        {i_wb_lq_idx[p], i_wb_age[p], i_wb_rd[p], i_wb_fault[p], i_wb_cause[p], i_wb_tval[p],
+         i_wb_data[p]} === '0)
+    else
+      tb_error($sformatf("idle writeback %0d not zero: lq_idx %b age %b rd %b fault %b cause %b tval %h data %h",
+                         p, $sampled(i_wb_lq_idx[p]), $sampled(i_wb_age[p]), $sampled(i_wb_rd[p]),
+                         $sampled(i_wb_fault[p]), $sampled(i_wb_cause[p]), $sampled(i_wb_tval[p]),
+                         $sampled(i_wb_data[p])));
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_cmpl_value
+    assert property (@(posedge i_clk)
+        reset_seen && strict && i_cmpl[j].valid && i_cmpl[j].fault === 1'b0 |->
+        i_cmpl[j].cause === '0 && i_cmpl[j].tval === '0)
+    else
+      tb_error($sformatf("o_cmpl[%0d] without a fault: cause %b tval %h, both must be zero (age %0d)", j,
+                         $sampled(i_cmpl[j].cause), $sampled(i_cmpl[j].tval), $sampled(i_cmpl[j].age)));
+    assert property (@(posedge i_clk) reset_seen && strict && i_rst_n && !i_cmpl[j].valid |-> i_cmpl[j] === '0)
+    else tb_error($sformatf("idle o_cmpl[%0d] not zero: %h", j, $sampled(i_cmpl[j])));
+  end
+
+  assert property (@(posedge i_clk) reset_seen && strict && i_rst_n && !i_viol_valid |-> i_viol_age === '0)
+  else tb_error($sformatf("idle o_viol_age not zero: %b", $sampled(i_viol_age)));
+  assert property (@(posedge i_clk)
+      reset_seen && strict && i_rst_n && !i_ptw_req_valid |-> {i_ptw_req_id, i_ptw_req_vpn} === '0)
+  else
+    tb_error($sformatf("idle o_ptw_req_* not zero: id %b vpn %h", $sampled(i_ptw_req_id),
+                       $sampled(i_ptw_req_vpn)));
+
+  // An idle acknowledge is a CompAck with zero data and last set, and keeps
+  // the id of the last CompAck, zero after reset
+  logic [L2_ID_W-1:0] comp_ack_id = '0;
+  always @(posedge i_clk)
+    if (i_rst_n === 1'b0) comp_ack_id <= '0;
+    else if (i_l2_ack_valid === 1'b1 && i_l2_ack_op === L2_COMP_ACK) comp_ack_id <= i_l2_ack_id;
+
+  assert property (@(posedge i_clk)
+      reset_seen && strict && i_rst_n && !i_l2_ack_valid |->
+      i_l2_ack_op === L2_COMP_ACK && i_l2_ack_id === comp_ack_id && i_l2_ack_data === '0 &&
+      i_l2_ack_last === 1'b1)
+  else
+    tb_error($sformatf("idle o_l2_ack_*: op %b id %0d (last CompAck %0d) last %b data %h",
+                       $sampled(i_l2_ack_op), $sampled(i_l2_ack_id), $sampled(comp_ack_id),
+                       $sampled(i_l2_ack_last), $sampled(i_l2_ack_data)));
+
 endmodule

@@ -427,9 +427,11 @@ so until it is written. It runs the directed tests of the top-level list on
 the large and min builds, with ``late_sta_head``, ``miss_sleep`` and
 ``coh_upgrade_flush`` where they apply, ``random`` with seed 1 on both builds,
 and ``reset_mid`` once more on both builds under the strict check below
-(``top_reset_mid_strict_<build>_4state``). The replays and ``sta_park_starve``,
-``fence_after_atomic``, ``hold_counter_own_install``, ``held_line_victim``,
-``compack_wait`` and ``atomic_refused`` are not among them.
+(``top_reset_mid_strict_<build>_4state``). The directed tests that run on
+some builds only (``sta_park_starve``, ``fence_after_atomic``,
+``hold_counter_own_install``, ``held_line_victim``, ``compack_wait`` and
+``atomic_refused``) run where their build is large or min. The replays are not
+among them.
 The tests are named ``top_<test>_<build>_4state``. Two run at a time
 (``SIM4_JOBS``), and each compiles from source in a few seconds. Neither
 ``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
@@ -478,9 +480,14 @@ A writeback or completion at or younger than a flush in the same cycle is
 dropped by the core, so its data and fault report are not checked. By
 default cause and tval are checked only on a result that faulted and data
 only on one that did not. ``+x_strict`` checks all three on every writeback
-and completion, and every payload while its valid is low, against the
-interface's rule that every output is known from the first cycle after
-reset.
+and completion that the core keeps, and every payload while its valid is low,
+against the interface's rule that every output is known from the first cycle
+after reset. It also checks the values that the interface gives: zero cause
+and tval on a result without a fault, zero data on a writeback with a fault,
+zero writeback, completion, violation and walker-request payloads while their
+valid is low, and an idle acknowledge that reads as a CompAck with zero data,
+last set and the id of the last CompAck (zero after reset). The idle L2
+request is checked as known but not for its value.
 
 The valids, readies and credits are the registers that the checks reach from
 the ports. Internal state is not checked by name. A register that holds an
@@ -496,7 +503,7 @@ Results
      - Result
      - Target
    * - Four-state RTL, large and min builds
-     - 116 of 116 passed, both strict runs included
+     - 125 of 126 passed, both strict runs included. ``top_held_line_victim_min_4state`` failed, as its two-state run does (a held line taken as a victim)
      - ``make sim4``
    * - Gate-level, large build
      - All three passed (``target_lat4``, ``random`` with seed 1 and the strict

@@ -91,8 +91,8 @@ module sp_dtlb
     end
   end
 
-  assign o_tlbi_ready = ready_r && i_rst_n;
-  assign o_ptw_rsp_ready = ready_r && i_rst_n;
+  assign o_tlbi_ready = ready_r;
+  assign o_ptw_rsp_ready = ready_r;
   assign tlbi_take = i_tlbi_valid && o_tlbi_ready;
   assign rsp_take = i_ptw_rsp_valid && o_ptw_rsp_ready;
   assign translate = i_xlate.en && i_xlate.priv != PRIV_M;

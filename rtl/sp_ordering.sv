@@ -412,7 +412,7 @@ module sp_ordering
     cnt_r  <= cnt_nxt;
   end
 
-  assign o_bar_free = i_rst_n ? free_r : '0;
+  assign o_bar_free = free_r;
 
   //--------------------------------------------------------------------
   // Assertions

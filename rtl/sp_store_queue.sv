@@ -160,7 +160,7 @@ module sp_store_queue
     end
   end
 
-  assign o_std_ready = std_ready_r && i_rst_n;
+  assign o_std_ready = std_ready_r;
 
   //--------------------------------------------------------------------
   // Entry events

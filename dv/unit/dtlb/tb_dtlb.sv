@@ -737,6 +737,24 @@ module tb_dtlb;
     settle();
   endtask
 
+  // The readies come from a register, so a reset holds them up until the
+  // edge that samples it, and a one-cycle reset still keeps them low in the
+  // cycle after it
+  task automatic readies_registered();
+    rst_n = 1'b0;
+    #1;
+    if (!tlbi_ready || !ptw_rsp_ready) fail("ready fell before the edge that samples reset");
+    @(posedge clk);
+    #1;
+    if (tlbi_ready || ptw_rsp_ready) fail("ready after the edge that samples reset");
+    rst_n = 1'b1;
+    #1;
+    if (tlbi_ready || ptw_rsp_ready) fail("ready in the first cycle after a one-cycle reset");
+    @(posedge clk);
+    #1;
+    if (!tlbi_ready || !ptw_rsp_ready) fail("not ready in the second cycle after a one-cycle reset");
+  endtask
+
   int seed;
 
   initial begin
@@ -784,6 +802,7 @@ module tb_dtlb;
     @(posedge clk);
     #1;
     if (!tlbi_ready || !ptw_rsp_ready) fail("not ready in the second cycle after reset");
+    readies_registered();
     checker_on = 1;
 
     directed_sizes_and_spaces();

@@ -940,6 +940,16 @@ module tb_ordering;
     end
   endtask
 
+  // The credit comes from a register, so a reset asserted in mid-cycle
+  // leaves it standing until the edge that samples the reset
+  task automatic credit_registered();
+    if (int'(bar_free) != int'(BAR_ENTRIES)) fail("credit not full with the table idle");
+    rst_n = 1'b0;
+    #1;
+    if (int'(bar_free) != int'(BAR_ENTRIES)) fail("credit fell before the edge that samples reset");
+    do_reset(1);
+  endtask
+
   //--------------------------------------------------------------------
   // Test sequence
   //--------------------------------------------------------------------
@@ -968,6 +978,7 @@ module tb_ordering;
     if (!add_op(OP_FENCE, 2'b11, 2'b11)) fail("no credit in the second cycle after reset");
     tick();
     quiet(6);
+    credit_registered();
 
     measure(2'b00, 2'b00, "empty sets");
     measure(2'b00, 2'b11, "empty predecessors");

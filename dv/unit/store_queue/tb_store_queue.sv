@@ -1396,6 +1396,24 @@ module tb_store_queue;
     if (std_ready !== 1'b1) fail("data port not ready in the second cycle after a reset");
   endtask
 
+  // The data port's ready comes from a register, so a reset holds it up
+  // until the edge that samples it, and a one-cycle reset still keeps it low
+  // in the cycle after it
+  task automatic ready_registered();
+    rst_n = 1'b0;
+    #1;
+    if (std_ready !== 1'b1) fail("data port ready fell before the edge that samples reset");
+    @(posedge clk);
+    #1;
+    if (std_ready !== 1'b0) fail("data port ready after the edge that samples reset");
+    rst_n = 1'b1;
+    #1;
+    if (std_ready !== 1'b0) fail("data port ready in the first cycle after a one-cycle reset");
+    @(posedge clk);
+    #1;
+    if (std_ready !== 1'b1) fail("data port not ready in the second cycle after a one-cycle reset");
+  endtask
+
   //--------------------------------------------------------------------
   // Test sequence
   //--------------------------------------------------------------------
@@ -1436,6 +1454,7 @@ module tb_store_queue;
     @(posedge clk);
     #1;
     if (std_ready !== 1'b1) fail("data port not ready in the second cycle after reset");
+    ready_registered();
     checker_on = 1'b1;
 
     directed_atomic_head();

@@ -651,6 +651,14 @@ module sp_store_queue
   a_read_done_at_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_atomic_read.valid |-> read_done_hit[head_entry]);
+
+  // Drain and head reads stay inside a queue that is not a power of two long
+  a_drain_entry_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(drain_entry[0]) < SQ_ENTRIES && 32'(drain_entry[1]) < SQ_ENTRIES);
+
+  a_head_entry_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head.idx) < SQ_ENTRIES);
 `endif
 
 endmodule

@@ -116,6 +116,12 @@ module sp_store_queue_cmpl
   a_cmpl_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cmpl[1].valid |-> o_cmpl[0].valid && o_cmpl[0].age != o_cmpl[1].age);
+
+  // The picked entries are read unconditionally, so they must stay inside
+  // the queue also when no entry is ready
+  a_pick_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(entry0) < SQ_ENTRIES && 32'(entry1) < SQ_ENTRIES);
 `endif
 
 endmodule

@@ -188,6 +188,23 @@ module sp_store_queue_head
 
   a_atomic_never_handed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hand_now & i_atomic) == '0);
+
+  // Entry reads stay inside a queue that is not a power of two long
+  a_drain_pos_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(drain_pos_r.idx) < SQ_ENTRIES && 32'(drain_pos1.idx) < SQ_ENTRIES);
+
+  a_head_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_r.idx) < SQ_ENTRIES);
+
+  for (genvar k = 0; k < FREE_PER_CYCLE; k++) begin : g_free_range
+    a_free_entry_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(step(entry_index(head_r.idx), k)) < SQ_ENTRIES);
+  end
+
+  a_flush_tail_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(kill_entry) < SQ_ENTRIES);
 `endif
 
 endmodule

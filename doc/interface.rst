@@ -141,9 +141,9 @@ reset values at the first clock edge that samples ``i_rst_n`` low. From the
 cycle after that edge until ``o_rst_status`` falls, every ready output is low,
 every credit output reads zero, and no valid output is asserted. The first transfer on any inbound
 channel can therefore happen in the second cycle after ``i_rst_n`` rises.
-Four outputs are also gated by ``i_rst_n`` itself, so they fall in the cycle
-that reset is asserted, before the first edge: ``o_std_ready``,
-``o_tlbi_ready``, ``o_ptw_rsp_ready`` and ``o_bar_free``.
+Two valids are also gated by ``i_rst_n`` itself, so they fall in the cycle
+that reset is asserted, before the first edge: ``o_cmpl[j].valid`` and
+``o_ptw_req_valid``. ``o_rst_status`` rises in that cycle too.
 
 Payload outputs are known from the same cycle on and stay known. While its
 valid is low, a payload shows the value in the table below. A writeback or

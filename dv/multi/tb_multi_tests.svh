@@ -2402,40 +2402,43 @@ endtask
 
 //--------------------------------------------------------------------
 
+// Each test runs in a process of its own. The simulator then gives it a
+// C++ function of its own, where the inlined tests would otherwise make one
+// coroutine that a single compile takes twenty minutes on.
 task automatic run_test(string name);
   case (name)
-    "random": test_random(3000, 35);
-    "random_private": test_random(3000, 0);
-    "hot_word": test_hot_word(1500);
-    "snoop_before_compack": test_snoop_before_compack();
-    "snoop_hits_writeback": test_snoop_hits_writeback();
-    "stale_putm": test_stale_putm();
-    "upgrade_after_losing_copy": test_upgrade_after_losing_copy();
-    "evict_during_upgrade": test_evict_during_upgrade();
-    "reset_requester_during_snoop": test_reset_requester_during_snoop();
-    "reset_mid": test_reset_mid();
-    "litmus": test_litmus(litmus_runs);
-    "acquire_snoop": test_acquire_snoop(40);
-    "release_drain": test_release_drain(12);
-    "sc_after_snoop": test_sc_after_snoop();
-    "sc_after_evict": test_sc_after_evict();
-    "hold_expiry": test_hold_expiry();
-    "sc_in_window": test_sc_in_window();
-    "amo_contend": test_amo_contend(40);
-    "lr_sc_contend": test_lr_sc_contend(25);
-    "store_line": test_store_line(4);
-    "snoop_burst": test_snoop_burst(3);
-    "held_snoop_pass": test_held_snoop_pass();
-    "snoop_queue_full": test_snoop_queue_full(12);
-    "amo_storm": test_amo_storm(24);
-    "reset_requester_parked": test_reset_requester_parked();
-    "reset_holder_parked": test_reset_holder_parked();
-    "mark_same_cycle": test_mark_same_cycle(-8, 8);
-    "hold_counter_cross_nodes": test_hold_counter_cross_nodes();
-    "install_snoop": test_install_snoop(16);
-    "snoop_shared_states": test_snoop_shared_states();
-    "snoop_shared_fill": test_snoop_shared_fill();
-    "snoop_shared_hold": test_snoop_shared_hold();
+    "random": fork test_random(3000, 35); join
+    "random_private": fork test_random(3000, 0); join
+    "hot_word": fork test_hot_word(1500); join
+    "snoop_before_compack": fork test_snoop_before_compack(); join
+    "snoop_hits_writeback": fork test_snoop_hits_writeback(); join
+    "stale_putm": fork test_stale_putm(); join
+    "upgrade_after_losing_copy": fork test_upgrade_after_losing_copy(); join
+    "evict_during_upgrade": fork test_evict_during_upgrade(); join
+    "reset_requester_during_snoop": fork test_reset_requester_during_snoop(); join
+    "reset_mid": fork test_reset_mid(); join
+    "litmus": fork test_litmus(litmus_runs); join
+    "acquire_snoop": fork test_acquire_snoop(40); join
+    "release_drain": fork test_release_drain(12); join
+    "sc_after_snoop": fork test_sc_after_snoop(); join
+    "sc_after_evict": fork test_sc_after_evict(); join
+    "hold_expiry": fork test_hold_expiry(); join
+    "sc_in_window": fork test_sc_in_window(); join
+    "amo_contend": fork test_amo_contend(40); join
+    "lr_sc_contend": fork test_lr_sc_contend(25); join
+    "store_line": fork test_store_line(4); join
+    "snoop_burst": fork test_snoop_burst(3); join
+    "held_snoop_pass": fork test_held_snoop_pass(); join
+    "snoop_queue_full": fork test_snoop_queue_full(12); join
+    "amo_storm": fork test_amo_storm(24); join
+    "reset_requester_parked": fork test_reset_requester_parked(); join
+    "reset_holder_parked": fork test_reset_holder_parked(); join
+    "mark_same_cycle": fork test_mark_same_cycle(-8, 8); join
+    "hold_counter_cross_nodes": fork test_hold_counter_cross_nodes(); join
+    "install_snoop": fork test_install_snoop(16); join
+    "snoop_shared_states": fork test_snoop_shared_states(); join
+    "snoop_shared_fill": fork test_snoop_shared_fill(); join
+    "snoop_shared_hold": fork test_snoop_shared_hold(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

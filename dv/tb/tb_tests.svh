@@ -2422,79 +2422,82 @@ task automatic run_program_start();
   cycles(1);
 endtask
 
+// Each test runs in a process of its own. The simulator then gives it a
+// C++ function of its own, where the inlined tests would otherwise make one
+// coroutine that a single compile takes twenty minutes on.
 task automatic run_test(string name);
   case (name)
-    "random": test_random(0);
-    "random_xlate": test_random(1);
-    "random_hot": test_random(2);
-    "corner_split3": test_corner_split3();
-    "corner_late_sta": test_corner_late_sta();
-    "corner_split_tlb": test_corner_split_tlb();
-    "dr2_drain_wrap": test_dr2_drain_wrap();
-    "dr6_std_race": test_dr6_std_race();
-    "dr6_fill_race": test_dr6_fill_race();
-    "dr6_walk_race": test_dr6_walk_race();
-    "reset_mid": test_reset_mid();
-    "backpressure": test_backpressure();
-    "split_fault": test_split_fault();
-    "cold_miss": test_cold_miss();
-    "merge_miss": test_merge_miss();
-    "evict_wb": test_evict_wb();
-    "upgrade": test_upgrade();
-    "fb_exhaust": test_fb_exhaust();
-    "wc_coalesce": test_wc_coalesce();
-    "bank_drain": test_bank_drain();
-    "tlbi_walk": test_tlbi_walk();
-    "late_sta_head": test_late_sta_head();
-    "miss_sleep": test_miss_sleep();
-    "target_lat4": test_target_lat4();
-    "target_lat5": test_target_lat5();
-    "target_throughput": test_target_throughput();
-    "target_mdp": test_target_mdp();
-    "random_ord": test_random_ord();
-    "fence_latency": test_fence_latency();
-    "fence_table": test_fence_table();
-    "fence_drain": test_fence_drain();
-    "fence_flush": test_fence_flush();
-    "rcsc": test_rcsc();
-    "mdp_flush": test_mdp_flush();
-    "mdp_pair": test_mdp_pair();
-    "mdp_clear": test_mdp_clear();
-    "ax_single": test_ax_single();
-    "amo_ops": test_amo_ops();
-    "amo_load": test_amo_load();
-    "sc_fail_load": test_sc_fail_load();
-    "sc_no_lr": test_sc_no_lr();
-    "lr_replace": test_lr_replace();
-    "resv_keep": test_resv_keep();
-    "lrsc_pair": test_lrsc_pair();
-    "sc_flush_sweep": test_sc_flush_sweep();
-    "amo_flush_sweep": test_amo_flush_sweep();
-    "lr_flush_sweep": test_lr_flush_sweep();
-    "atomic_fault": test_atomic_fault();
-    "random_atomic": test_random_atomic();
-    "ax_atomic": test_ax_atomic();
-    "sta_park_pass": test_sta_park_pass();
-    "sta_park_full": test_sta_park_full();
-    "sta_park_flush": test_sta_park_flush();
-    "sta_park_tlbi": test_sta_park_tlbi();
-    "sta_park_split": test_sta_park_split();
-    "sta_park_starve": test_sta_park_starve();
-    "fence_after_atomic": test_fence_after_atomic();
-    "replay": test_replay();
-    "coh_hold_amo": test_coh_hold_amo();
-    "coh_hold_store": test_coh_hold_store();
-    "coh_hold_lrsc": test_coh_hold_lrsc();
-    "hold_counter_own_install": test_hold_counter_own_install();
-    "held_line_victim": test_held_line_victim();
+    "random": fork test_random(0); join
+    "random_xlate": fork test_random(1); join
+    "random_hot": fork test_random(2); join
+    "corner_split3": fork test_corner_split3(); join
+    "corner_late_sta": fork test_corner_late_sta(); join
+    "corner_split_tlb": fork test_corner_split_tlb(); join
+    "dr2_drain_wrap": fork test_dr2_drain_wrap(); join
+    "dr6_std_race": fork test_dr6_std_race(); join
+    "dr6_fill_race": fork test_dr6_fill_race(); join
+    "dr6_walk_race": fork test_dr6_walk_race(); join
+    "reset_mid": fork test_reset_mid(); join
+    "backpressure": fork test_backpressure(); join
+    "split_fault": fork test_split_fault(); join
+    "cold_miss": fork test_cold_miss(); join
+    "merge_miss": fork test_merge_miss(); join
+    "evict_wb": fork test_evict_wb(); join
+    "upgrade": fork test_upgrade(); join
+    "fb_exhaust": fork test_fb_exhaust(); join
+    "wc_coalesce": fork test_wc_coalesce(); join
+    "bank_drain": fork test_bank_drain(); join
+    "tlbi_walk": fork test_tlbi_walk(); join
+    "late_sta_head": fork test_late_sta_head(); join
+    "miss_sleep": fork test_miss_sleep(); join
+    "target_lat4": fork test_target_lat4(); join
+    "target_lat5": fork test_target_lat5(); join
+    "target_throughput": fork test_target_throughput(); join
+    "target_mdp": fork test_target_mdp(); join
+    "random_ord": fork test_random_ord(); join
+    "fence_latency": fork test_fence_latency(); join
+    "fence_table": fork test_fence_table(); join
+    "fence_drain": fork test_fence_drain(); join
+    "fence_flush": fork test_fence_flush(); join
+    "rcsc": fork test_rcsc(); join
+    "mdp_flush": fork test_mdp_flush(); join
+    "mdp_pair": fork test_mdp_pair(); join
+    "mdp_clear": fork test_mdp_clear(); join
+    "ax_single": fork test_ax_single(); join
+    "amo_ops": fork test_amo_ops(); join
+    "amo_load": fork test_amo_load(); join
+    "sc_fail_load": fork test_sc_fail_load(); join
+    "sc_no_lr": fork test_sc_no_lr(); join
+    "lr_replace": fork test_lr_replace(); join
+    "resv_keep": fork test_resv_keep(); join
+    "lrsc_pair": fork test_lrsc_pair(); join
+    "sc_flush_sweep": fork test_sc_flush_sweep(); join
+    "amo_flush_sweep": fork test_amo_flush_sweep(); join
+    "lr_flush_sweep": fork test_lr_flush_sweep(); join
+    "atomic_fault": fork test_atomic_fault(); join
+    "random_atomic": fork test_random_atomic(); join
+    "ax_atomic": fork test_ax_atomic(); join
+    "sta_park_pass": fork test_sta_park_pass(); join
+    "sta_park_full": fork test_sta_park_full(); join
+    "sta_park_flush": fork test_sta_park_flush(); join
+    "sta_park_tlbi": fork test_sta_park_tlbi(); join
+    "sta_park_split": fork test_sta_park_split(); join
+    "sta_park_starve": fork test_sta_park_starve(); join
+    "fence_after_atomic": fork test_fence_after_atomic(); join
+    "replay": fork test_replay(); join
+    "coh_hold_amo": fork test_coh_hold_amo(); join
+    "coh_hold_store": fork test_coh_hold_store(); join
+    "coh_hold_lrsc": fork test_coh_hold_lrsc(); join
+    "hold_counter_own_install": fork test_hold_counter_own_install(); join
+    "held_line_victim": fork test_held_line_victim(); join
 `ifndef TB_NETLIST
-    "coh_upgrade_flush": test_coh_upgrade_flush();
-    "compack_wait": test_compack_wait();
-    "atomic_refused": test_atomic_refused();
+    "coh_upgrade_flush": fork test_coh_upgrade_flush(); join
+    "compack_wait": fork test_compack_wait(); join
+    "atomic_refused": fork test_atomic_refused(); join
 `endif
-    "fb_full_issue": test_fb_full_issue();
-    "wb_full_fill": test_wb_full_fill();
-    "split_tlb_forward": test_split_tlb_forward();
+    "fb_full_issue": fork test_fb_full_issue(); join
+    "wb_full_fill": fork test_wb_full_fill(); join
+    "split_tlb_forward": fork test_split_tlb_forward(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -35,6 +35,7 @@ build/multi_%/Vtb_multi: $(MULTI_DEPS)
 	  -GNODES=$(word 2,$(subst _n, ,$*)) -F $(RTL_F) -F $(MACROS_F) $(MULTI_SOURCES) \
 	  $(abspath $(@D))/sp_ref_model.o $(abspath $(@D))/sp_axiom.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call tb_compile,Vtb_multi)
 
 # Litmus cases, as one comma-separated plusarg
 LITMUS_FILES := $(sort $(wildcard dv/tests/cases/litmus/*.lit))
@@ -94,6 +95,7 @@ build/multi_l2_n%/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c \
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_l2_nodes --top-module tb_l2_nodes \
 	  -GNODES=$* $(L2_NODES_SOURCES) $(abspath $(@D))/sp_ref_model.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call tb_compile,Vtb_l2_nodes)
 
 define l2_nodes_test
 TESTS += $(1)

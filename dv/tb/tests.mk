@@ -31,18 +31,24 @@ TB_DEPS += dv/coverage/coverage.vlt
 # the start-up code holds one call per coverage point, and -O1 on it made the
 # build with coverage much slower. The precompiled header is left out as for
 # every simulator build; here the build took the same CPU time without it.
-TB_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(VERILATOR_NO_PCH)"
-# With -j the simulator concatenates its C++ files into as many groups as it
-# has compile jobs, which put the whole test program into one of two large
-# compiles. Eight groups each of fast and of start-up code keep every compile
-# short, and let a planted-fault copy take the groups that its fault leaves
-# unchanged from the compiler cache. Note that the simulator does not group
-# at all when a group would get fewer than about four files, and every file
-# compiled on its own costs about 3 s of header parsing.
+TB_MAKE_VARS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(VERILATOR_NO_PCH)
+# Eight groups each of fast and of start-up code keep every compile short, and
+# let a planted-fault copy take the groups that its fault leaves unchanged
+# from the compiler cache. Note that the simulator does not group at all when
+# a group would get fewer than about four files, and every file compiled on
+# its own costs about 3 s of header parsing.
 TB_OUTPUT_GROUPS ?= 8
-TB_VERILATOR_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-assign unique \
+TB_VERILATOR_FLAGS := --cc --exe --main --timing --timescale 1ns/1ps --assert --x-assign unique \
                       --x-initial unique $(VLT_WAIVERS) -Wno-fatal -Wno-lint -Wno-style \
-                      $(TB_OPT) -j 2 --output-groups $(TB_OUTPUT_GROUPS)
+                      -j 2 --output-groups $(TB_OUTPUT_GROUPS)
+
+# The simulator writes the C++ and its makefile, and the compile runs in a make
+# of our own. Under a parallel make it takes its slots from the caller's job
+# pool, so that the compiles of all builds in CI share the pool's cores and
+# memory. A build made alone, or in a planted-fault copy, runs two compiles.
+TB_BUILD_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j2)
+tb_compile = $(MAKE) --no-print-directory -C $(@D) -f $(1).mk $(TB_BUILD_JOBS) $(TB_MAKE_VARS) \
+               >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to sp_lsu
 
@@ -78,6 +84,7 @@ build/tb_%/Vtb_top: $(TB_DEPS)
 	  $(TB_AXIOM_DEFINE) $(PARAMS_$*) -F $(RTL_F) -F $(MACROS_F) $(TB_SOURCES) \
 	  $(abspath $(@D))/sp_ref_model.o $(if $(AXIOM_C),$(abspath $(@D))/sp_axiom.o) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call tb_compile,Vtb_top)
 
 # One test: name, build, test plusarg, seed
 define top_test

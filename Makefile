@@ -117,6 +117,9 @@ lint-common: $(RTL_SOURCES) $(VLT_WAIVERS) $(SLANG_WAIVERS)
 # A test that does not set it waits for every shared build.
 TESTS :=
 TEST_PREREQS :=
+# Patterns of the longest test runs, which the pool starts ahead of the others
+# as soon as their builds are made, so that they do not end the run alone
+TESTS_FIRST :=
 RESULTS := build/results
 -include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
 
@@ -220,7 +223,8 @@ $(foreach test,$(TESTS),$(eval $(RESULTS)/$(test).rc: $(call test_ready,$(test))
 test-builds: $(foreach build,$(TEST_BUILD_ORDER),$(call test_build_rc,$(build)))
 
 ifeq ($(JOBS),)
-test: test-builds $(TESTS:%=$(RESULTS)/%.rc)
+test: test-builds $(patsubst %,$(RESULTS)/%.rc,$(filter $(TESTS_FIRST),$(TESTS)) \
+                    $(filter-out $(TESTS_FIRST),$(TESTS)))
 	@dv/run_tests.sh $(RESULTS) dv/known_failures.txt $(TESTS)
 else
 test:

@@ -80,6 +80,8 @@ MULTI_CEX_TESTS := hold_counter_cross_nodes
 $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
+# The litmus runs are the longest of all tests
+TESTS_FIRST += top_multi_litmus_%
 # Four nodes run each case fewer times, because every run costs twice the cycles
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences +litmus_runs=40)))
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_atomic_$(b),$(b)_n2,litmus,1,$(LITMUS_ATOMIC_ARG) +fences +atomics)))

@@ -2422,9 +2422,9 @@ task automatic run_program_start();
   cycles(1);
 endtask
 
-// Each test runs in a process of its own. The simulator then gives it a
-// C++ function of its own, where the inlined tests would otherwise make one
-// coroutine that a single compile takes twenty minutes on.
+// Each test runs in a process of its own, so that the simulator gives it a
+// C++ function of its own. Called directly, every test is inlined into one
+// coroutine, and the whole test program becomes a single long compile.
 task automatic run_test(string name);
   case (name)
     "random": fork test_random(0); join

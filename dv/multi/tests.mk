@@ -35,6 +35,7 @@ build/multi_%/Vtb_multi: $(MULTI_DEPS)
 	  -GNODES=$(word 2,$(subst _n, ,$*)) -F $(RTL_F) -F $(MACROS_F) $(MULTI_SOURCES) \
 	  $(abspath $(@D))/sp_ref_model.o $(abspath $(@D))/sp_axiom.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call tb_compile,Vtb_multi)
 
 # Litmus cases, as one comma-separated plusarg
 LITMUS_FILES := $(sort $(wildcard dv/tests/cases/litmus/*.lit))
@@ -79,6 +80,8 @@ MULTI_CEX_TESTS := hold_counter_cross_nodes
 $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
+# The litmus runs are the longest of all tests
+TESTS_FIRST += top_multi_litmus_%
 # Four nodes run each case fewer times, because every run costs twice the cycles
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_four_$(b),$(b)_n4,litmus,1,$(LITMUS_ARG) +fences +litmus_runs=40)))
 $(foreach b,large min,$(eval $(call multi_test,top_multi_litmus_atomic_$(b),$(b)_n2,litmus,1,$(LITMUS_ATOMIC_ARG) +fences +atomics)))
@@ -94,6 +97,7 @@ build/multi_l2_n%/Vtb_l2_nodes: $(L2_NODES_SOURCES) dv/model/sp_ref_model.c \
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_l2_nodes --top-module tb_l2_nodes \
 	  -GNODES=$* $(L2_NODES_SOURCES) $(abspath $(@D))/sp_ref_model.o \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call tb_compile,Vtb_l2_nodes)
 
 define l2_nodes_test
 TESTS += $(1)

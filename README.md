@@ -406,28 +406,34 @@ Weaknesses of the design:
   software changes a mapping without an invalidation. Address-and-ASID
   invalidations also remove global entries. A load that merged into a walk
   that finished before it slept can wait for a later walk on the same slot.
-- At most two drain holds are open at a time. A third drain fetch that
-  installs while both are open gets no hold and falls outside the progress
-  bound.
+- At most two drain holds are open at a time, and a third drain fetch that
+  installs while both are open gets no hold. In the min build an LR window or
+  atomic hold takes the only hold that parks snoops. A drain fill installed
+  meanwhile keeps its line out of victim choice, but a snoop to the line is
+  answered at once, so another node can take the line before the drain
+  writes. That drain falls outside the progress bound, and its entry leaves
+  no drain hold for another drain fill until it ends.
 - Installs count every install in flight against the free write-back entries,
   which serializes installs when entries are few. The cache refuses installs
   on a whole busy set, serializes drains to one line, and updates pseudo-LRU
   on a hit one cycle late.
-- `o_bar_free`, `o_std_ready`, `o_tlbi_ready` and `o_ptw_rsp_ready` are
-  ANDed with `i_rst_n` after their registers, while the other readies and
-  credits come straight from registers. The four are not purely registered as
-  the interface states, and each is a combinational path from an input to an
-  output that the port timing must cover.
+- `o_cmpl[j].valid` and `o_ptw_req_valid` are ANDed with `i_rst_n` after
+  their registers, so each is a combinational path from an input to an output
+  that the port timing must cover. Every ready and credit comes straight from
+  a register.
 - Elaboration warns, at 19 places on each of the large and min builds, that
   a read of a store-queue array (or of the predictor's copy of it) can pass
-  the end of its 56 or 12 entries, where a netlist gives any value. The
-  places read so far (the drain head, the completion pick, the store-data
-  offset and the predictor's training) take their index from a queue
-  position, a pick among the entries or a range-checked input. The rest have
-  not been read, and the warnings are not waived with a reason.
+  the end of its 56 or 12 entries, where a netlist gives any value. The tool
+  names only the first read of each array in a module, and every read was
+  gone through. Each index is a queue position kept in range by the pointer
+  wrap, a one-hot pick, or a port index whose value is used only while its
+  valid is high, and assertions check this in simulation. The store queue's
+  read of the entry size, kind and age for the store-address pipe is checked
+  only when the op reaches the queue. The warnings are not waived in the
+  tool.
 - `sp_dcache_line_pipe.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv`,
   `sp_miss_unit.sv` and `sp_sta_pipe.sv` are past 600 lines with comments and
-  assertions (718, 655, 656, 623 and 621). The first four have been split once
+  assertions (718, 655, 664, 623 and 621). The first four have been split once
   and hold 470 to 570 lines without blank lines, comments and assertions. The
   line pipe keeps its P0 choice, P1 entry and P4 writes, and splits further
   only with a stage type shared across modules.

@@ -290,7 +290,18 @@ if [[ $report_only == 0 ]]; then
   xargs -P "$jobs" -L 1 bash "$here/run.sh" --job < "$out/jobs.txt" || true
 fi
 
+# A row with a script equiv/ID.sh is proved when the script's last run ended
+# in a proof of the same sources, as its fingerprint says
+proof_holds() {
+  local id=$1 result fingerprint
+  result=$(head -n 1 "$root/build/equiv/$id/result" 2> /dev/null) || return 1
+  fingerprint=$("$here/equiv/fingerprint.sh" "$id") || return 1
+  [[ $result == "proved $fingerprint" ]]
+}
+
 # Summary
+waived_count=0
+proved_count=0
 declare -A count=([killed]=0 [survived]=0 [no-build]=0 [line-gone]=0 [timeout]=0 [crash]=0 [no-baseline]=0 [no-result]=0)
 bad=0
 echo
@@ -317,9 +328,15 @@ for id in "${ids[@]}"; do
   count[$status]=$((count[$status] + 1))
   if [[ $status == survived && -n ${waived[$id]:-} ]]; then
     note="waived: ${waived[$id]}"
+    waived_count=$((waived_count + 1))
+  elif [[ $status == survived && -f $here/equiv/$id.sh ]] && proof_holds "$id"; then
+    note="proved equal (make mutant-proof-$id)"
+    proved_count=$((proved_count + 1))
   elif [[ $status == survived && -n ${known_survivor[$id]:-} ]]; then
     note="known survivor: ${known_survivor[$id]}"
   elif [[ $status != killed ]]; then
+    [[ $status == survived && -f $here/equiv/$id.sh ]] &&
+      note="no proof for these sources (make mutant-proof-$id)"
     bad=1
   fi
   printf '%-6s %-14s %-8s %-26s %-20s %s\n' "$id" "${row_unit[$id]}" "${row_kind[$id]}" "$test" "$status" "$note"
@@ -333,5 +350,7 @@ for id in "${!known_survivor[@]}"; do
   status=$(cat "$out/row-$id/status" 2> /dev/null || true)
   [[ $status == killed ]] && echo "mutants: $id is listed in $survivors but was killed, take it off"
 done
+[[ ${count[survived]} -eq 0 ]] ||
+  echo "mutants: of the survivors, $waived_count waived and $proved_count proved equal"
 echo "mutants: ${count[killed]} killed, ${count[survived]} survived, ${count[no-build]} no-build"
 exit $bad

@@ -7,9 +7,10 @@ root=$(cd "$here/../../.." && pwd)
 cd "$root"
 export LC_ALL=C
 
-out=build/mutants/equiv/m035
+out=build/equiv/m035
 rm -rf "$out"
 mkdir -p "$out/gold" "$out/gate"
+fingerprint=$("$here/fingerprint.sh" m035)
 
 # Min build: 16 KiB in 2 ways of 64-byte lines, 4 fill buffers, 2 write-back
 # entries, 2 snoop entries, so one drain hold and two holds in all
@@ -36,7 +37,9 @@ done
 
 sources=$(grep -v -e '^//' -e 'sp_lsu.sv' rtl/sp_lsu.f)
 
-# Two copies of one module, every register matched by name, proved by induction
+# Two copies of one module, every register matched by name, proved by induction.
+# The structural merge first shares the logic that the two copies have alike,
+# so the induction only sees the cone of the fault.
 equiv_script() {
   local top=$1 params=$2 blacklist=$3 options=$4
   for side in gold gate; do
@@ -51,6 +54,7 @@ design -copy-from gate -as gate gate
 equiv_make -blacklist $blacklist gold gate equiv
 hierarchy -top equiv
 async2sync
+equiv_struct
 equiv_induct -seq 1 $options
 equiv_status -assert
 YS
@@ -102,5 +106,12 @@ if [[ $answer_status -eq 0 ]]; then
 else
   echo "m035: answer timing not proved, see $out/answer.log"
   status=1
+fi
+
+# The summary of the mutant run takes the row as proved only for the same sources
+if [[ $status -eq 0 ]]; then
+  echo "proved $fingerprint" > "$out/result"
+else
+  echo "failed $fingerprint" > "$out/result"
 fi
 exit $status

@@ -166,7 +166,6 @@ fi
 # Options
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waived.txt
-survivors=dv/mutants/survivors.txt
 out=build/mutants
 jobs=1
 limit=1800
@@ -220,22 +219,6 @@ fi
 if [[ ${#waived[@]} -gt 2 ]]; then
   echo "mutants: ${#waived[@]} waivers in $waivers, two are allowed" >&2
   exit 1
-fi
-
-# Known survivors: "id # reason". A listed row that survives is reported with
-# its reason and does not fail the run, as a known failing test does not; it
-# is still counted as a survivor, never as caught or waived.
-declare -A known_survivor=()
-if [[ -f $survivors ]]; then
-  while IFS= read -r entry || [[ -n $entry ]]; do
-    [[ $entry =~ ^[[:space:]]*(\#.*)?$ ]] && continue
-    if [[ $entry =~ ^[[:space:]]*(m[0-9]+)[[:space:]]+#[[:space:]]*([^[:space:]].*)$ ]]; then
-      known_survivor[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
-    else
-      echo "mutants: $survivors: expected 'id # reason': $entry" >&2
-      exit 1
-    fi
-  done < "$survivors"
 fi
 
 # Rows
@@ -332,8 +315,6 @@ for id in "${ids[@]}"; do
   elif [[ $status == survived && -f $here/equiv/$id.sh ]] && proof_holds "$id"; then
     note="proved equal (make mutant-proof-$id)"
     proved_count=$((proved_count + 1))
-  elif [[ $status == survived && -n ${known_survivor[$id]:-} ]]; then
-    note="known survivor: ${known_survivor[$id]}"
   elif [[ $status != killed ]]; then
     [[ $status == survived && -f $here/equiv/$id.sh ]] &&
       note="no proof for these sources (make mutant-proof-$id)"
@@ -346,10 +327,6 @@ for status in line-gone timeout crash no-baseline no-result; do
   [[ ${count[$status]} -gt 0 ]] && others+=", ${count[$status]} $status"
 done
 [[ -z $others ]] || echo "mutants: also ${others#, }"
-for id in "${!known_survivor[@]}"; do
-  status=$(cat "$out/row-$id/status" 2> /dev/null || true)
-  [[ $status == killed ]] && echo "mutants: $id is listed in $survivors but was killed, take it off"
-done
 [[ ${count[survived]} -eq 0 ]] ||
   echo "mutants: of the survivors, $waived_count waived and $proved_count proved equal"
 echo "mutants: ${count[killed]} killed, ${count[survived]} survived, ${count[no-build]} no-build"

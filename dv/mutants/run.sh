@@ -273,13 +273,14 @@ if [[ $report_only == 0 ]]; then
   xargs -P "$jobs" -L 1 bash "$here/run.sh" --job < "$out/jobs.txt" || true
 fi
 
-# A row with a script equiv/ID.sh is proved when the script's last run ended
-# in a proof of the same sources, as its fingerprint says
+# A row with a script equiv/ID.sh is proved when proved.tsv records a proof
+# of the same sources, as its fingerprint says
 proof_holds() {
-  local id=$1 result fingerprint
-  result=$(head -n 1 "$root/build/equiv/$id/result" 2> /dev/null) || return 1
+  local id=$1 recorded fingerprint
+  recorded=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$here/proved.tsv" 2> /dev/null)
+  [[ -n $recorded ]] || return 1
   fingerprint=$("$here/equiv/fingerprint.sh" "$id") || return 1
-  [[ $result == "proved $fingerprint" ]]
+  [[ $recorded == "$fingerprint" ]]
 }
 
 # Summary

@@ -108,9 +108,11 @@ else
   status=1
 fi
 
-# The summary of the mutant run takes the row as proved only for the same sources
+# The summary of the mutant run takes the row as proved only for the same
+# sources, from the record in dv/mutants/proved.tsv
 if [[ $status -eq 0 ]]; then
   echo "proved $fingerprint" > "$out/result"
+  "$here/record.sh" m035 "$fingerprint"
 else
   echo "failed $fingerprint" > "$out/result"
 fi

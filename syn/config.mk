@@ -27,9 +27,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold repair aims 50 ps past zero (the SDC's unit). Hold met on estimated
-# wires and then missed by 28 ps at BC on the output ports after extraction.
-export HOLD_SLACK_MARGIN = 50
+# Hold repair aims 100 ps past zero (the SDC's unit). Extraction took up to
+# 52 ps off hold at BC on the output ports that were repaired on estimated
+# wires, so a 50 ps margin left five of them short after route.
+export HOLD_SLACK_MARGIN = 100
 
 # Before clock-tree synthesis the port delays move to a clock that stands for
 # the tree beyond the ports (boundary.tcl). The final report adds setup at WC

@@ -32,6 +32,11 @@ export PLACE_DENSITY = 0.60
 # wires, so a 50 ps margin left five of them short after route.
 export HOLD_SLACK_MARGIN = 100
 
+# Hold repair keeps setup slack above this margin. Without it the hold buffers
+# that went onto the store-address pipe's input paths missed setup at WC by
+# 14 ps after route.
+export SETUP_SLACK_MARGIN = 30
+
 # Before clock-tree synthesis the port delays move to a clock that stands for
 # the tree beyond the ports (boundary.tcl). The final report adds setup at WC
 # and hold at BC.

@@ -11,3 +11,10 @@ foreach {scene delay name} {WC max setup BC min hold} {
     -group_path_count 10 -endpoint_path_count 1 -digits 1 -fields {fanout} \
     > $report_dir/6_${name}_${scene}_paths.rpt
 }
+
+# Clock tree of the core clock at each corner
+foreach {scene check} {WC -setup BC -hold} {
+  set clock_report $report_dir/6_clock_${scene}.rpt
+  report_clock_latency -clocks [get_clocks i_clk] -scenes $scene -digits 1 > $clock_report
+  report_clock_skew $check -clocks [get_clocks i_clk] -scenes $scene -digits 1 >> $clock_report
+}

@@ -22,6 +22,8 @@ ENDPOINT_HEADERS = (
 AREA_LINE = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
 TOTAL_POWER_LINE = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%$")
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+LATENCY_LINE = re.compile(r"^(-?\d+\.\d+)\s+(-?\d+\.\d+) latency$")
+SKEW_LINE = re.compile(r"^(-?\d+\.\d+) (setup|hold) skew$")
 
 
 class ReportError(Exception):
@@ -99,6 +101,23 @@ def route_violations(log_path, metrics_path):
     return from_metrics
 
 
+def clock_tree(path):
+    """Rising-edge latency range and the skew, in ps, from the clock report."""
+    latencies = []
+    skews = []
+    for line in read(path).splitlines():
+        line = line.strip()
+        match = LATENCY_LINE.match(line)
+        if match:
+            latencies.append((float(match[1]), float(match[2])))
+        match = SKEW_LINE.match(line)
+        if match:
+            skews.append(float(match[1]))
+    if not latencies or len(skews) != 1:
+        raise ReportError(f"{path}: expected latency lines and one skew line")
+    return latencies[0], skews[0]
+
+
 def metric(metrics, path, key):
     if key not in metrics:
         raise ReportError(f"{path}: no {key}")
@@ -132,6 +151,17 @@ def main():
     macro_area = float(metric(metrics, metrics_path, "finish__design__instance__area__macros"))
     violations = route_violations(logs / "5_2_route.log", logs / "5_2_route.json")
     power = {corner: corner_power(reports / "6_finish.rpt", corner) for corner in ("WC", "BC")}
+    clock = {corner: clock_tree(reports / f"6_clock_{corner}.rpt") for corner in ("WC", "BC")}
+    clock_buffers = int(metric(metrics, metrics_path,
+                               "finish__design__instance__count__class:clock_buffer"))
+    hold_buffers = []
+    for stage, prefix in (("4_1_cts", "cts"), ("5_1_grt", "globalroute")):
+        stage_path = logs / f"{stage}.json"
+        stage_metrics = json.loads(read(stage_path))
+        key = f"{prefix}__design__instance__count__hold_buffer"
+        hold_buffers.append(int(metric(stage_metrics, stage_path, key)))
+    route_path = logs / "5_2_route.json"
+    routed_nets = int(metric(json.loads(read(route_path)), route_path, "detailedroute__route__net"))
 
     rows = [
         ("Setup WNS at WC, after route", f"{setup_wns:.1f} ps"),
@@ -142,10 +172,17 @@ def main():
         ("Cell and macro area, utilization", f"{cell_area:,.0f} um2, {utilization:.0f}%"),
         ("Standard cells", f"{cells:,}"),
         ("Macros", f"{macros} ({macro_area:,.0f} um2)"),
+        ("Nets routed", f"{routed_nets:,}"),
         ("Router DRC violations", f"{violations}"),
+        ("Hold buffers after CTS, after GRT", f"{hold_buffers[0]:,}, {hold_buffers[1]:,}"),
         ("Power at WC", f"{power['WC'] * 1e3:.1f} mW"),
         ("Power at BC", f"{power['BC'] * 1e3:.1f} mW"),
     ]
+    for corner, check in (("WC", "setup"), ("BC", "hold")):
+        (early, late), skew = clock[corner]
+        rows.append((f"Clock tree at {corner}",
+                     f"latency {early:.1f} to {late:.1f} ps, {check} skew {skew:.1f} ps"))
+    rows.append(("Clock buffers", f"{clock_buffers:,}"))
     width = max(len(name) for name, _ in rows)
     for name, value in rows:
         print(f"{name:<{width}}  {value}")

@@ -113,3 +113,22 @@ pnr-equiv: $(PNR_EQ_INPUT) $(PNR_NETLIST)
 	  case $$rc in 0) echo "pnr-equiv: equivalent";; 1) echo "pnr-equiv: NOT equivalent";; \
 	    2) echo "pnr-equiv: undecided";; *) echo "pnr-equiv: could not run (exit $$rc)";; esac; \
 	  exit $$rc
+
+# GDS merge of a finished layout, by KLayout in the flow's own merge stage. The
+# SRAM macros have no GDS in the platform, so their cells stay empty.
+.PHONY: pnr-gds
+pnr-gds: pnr-flow
+	@command -v klayout > /dev/null || { echo "pnr-gds: klayout not found"; exit 1; }
+	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) $(PNR_RESULTS)/6_final.gds
+	@test -s $(PNR_RESULTS)/6_final.gds || { echo "pnr-gds: no 6_final.gds"; exit 1; }
+	@! grep -n 'ERROR' $(PNR_LOGS)/6_1_merge.log
+	@echo "pnr-gds: $(PNR_RESULTS)/6_final.gds"
+
+# Each unit against its own netlist, for when the whole design is too large
+# for one proof (tools/unit_equiv.sh; the glue of the top is not compared)
+UNIT_EQ_WALL ?= 1800
+UNIT_EQ_RSS ?=
+.PHONY: unit-equiv
+unit-equiv:
+	tools/unit_equiv.sh -b $(BUILD) -w $(UNIT_EQ_WALL) -t $(PNR_THREADS) \
+	  $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) $(UNITS)

@@ -1,0 +1,200 @@
+#!/usr/bin/env bash
+# Equivalence of each unit of the top with its own gatesyn netlist, by eqcheck
+set -euo pipefail
+
+usage() {
+  cat >&2 << 'EOF'
+usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [UNIT..]
+  Synthesizes each unit that the top instantiates (default: all of them) on
+  its own, with the parameters that the top gives it in BUILD (default
+  large), and proves the netlist equal to the unit's RTL with eqcheck, as
+  make pnr-equiv does for the whole design (mode replace, golden_x
+  dont_care). The glue logic of the top is in no unit and is not compared,
+  and the netlists are not those of make pnr, which synthesizes the design
+  flat. -w and -m are each proof's wall and memory budgets (default 1800 s,
+  no memory budget). A load pipe is named load_pipe0, load_pipe1 and so on.
+Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
+  step could not run for one, else 2 (one or more undecided).
+EOF
+  exit 3
+}
+
+build=large
+out=build/unit_equiv
+wall=1800
+rss=
+threads=3
+while getopts "b:o:w:m:t:h" opt; do
+  case $opt in
+    b) build=$OPTARG ;;
+    o) out=$OPTARG ;;
+    w) wall=$OPTARG ;;
+    m) rss=$OPTARG ;;
+    t) threads=$OPTARG ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+
+root=$(git rev-parse --show-toplevel)
+cd "$root"
+export LC_ALL=C TMPDIR=/tmp
+
+for tool in gatesyn eqcheck; do
+  command -v "$tool" > /dev/null || { echo "unit_equiv: $tool not found" >&2; exit 4; }
+done
+lib_dir=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
+[[ -d $lib_dir ]] || { echo "unit_equiv: no ASAP7 libraries under $lib_dir" >&2; exit 4; }
+
+# Slow-corner cells first, since they set the time unit, then the macros
+libs=()
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libs+=("$lib_dir/asap7sc7p5t_$group")
+done
+macros=$(sed -n 's|^macros/\(.*\)\.sv$|\1|p' rtl/macros.f)
+for macro in $macros; do
+  libs+=("$lib_dir/$macro.lib")
+done
+for lib in "${libs[@]}"; do
+  [[ -f $lib ]] || { echo "unit_equiv: missing library $lib" >&2; exit 4; }
+done
+
+# Parameters of the build, as NAME=VALUE
+declare -A build_params
+build_line=$(make --no-print-directory -pn -f Makefile 2> /dev/null |
+  sed -n "s/^PARAMS_$build := //p" | head -n 1 || true)
+[[ -n $build_line ]] || { echo "unit_equiv: no build $build" >&2; exit 4; }
+for param in $build_line; do
+  param=${param#-G}
+  build_params[${param%%=*}]=${param#*=}
+done
+top_default() {
+  sed -n "s/^ *parameter int unsigned $1 *= *\([0-9]*\).*/\1/p" rtl/sp_lsu.sv | head -n 1
+}
+for name in LD_PIPES SNOOP_ENTRIES; do
+  [[ -n ${build_params[$name]:-} ]] || build_params[$name]=$(top_default "$name")
+done
+
+# Units and the parameters that the top derives for them. The module's own
+# declarations say which of the build's parameters it takes.
+declare -A unit_module unit_extra
+units_all=(dispatch ordering mdp load_queue store_queue sta_pipe dtlb dcache miss_unit
+  store_drain atomic)
+for unit in "${units_all[@]}"; do
+  unit_module[$unit]=sp_$unit
+done
+unit_extra[dtlb]="PORTS=$((build_params[LD_PIPES] + 1))"
+drain_holds=$((build_params[SNOOP_ENTRIES] > 2 ? 2 : 1))
+unit_extra[miss_unit]="HOLDS=$((drain_holds + 1))"
+for ((pipe = 0; pipe < build_params[LD_PIPES]; pipe++)); do
+  units_all+=("load_pipe$pipe")
+  unit_module[load_pipe$pipe]=sp_load_pipe
+  unit_extra[load_pipe$pipe]="PIPE_ID=$pipe"
+done
+units=("$@")
+[[ ${#units[@]} -gt 0 ]] || units=("${units_all[@]}")
+for unit in "${units[@]}"; do
+  [[ -n ${unit_module[$unit]:-} ]] || { echo "unit_equiv: no unit $unit" >&2; exit 4; }
+done
+
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+box_args=()
+for macro in $macros; do
+  box_args+=(--blackbox "$macro")
+done
+quoted_libs=$(printf "'%s', " "${libs[@]}")
+rtl_dir=$root/rtl
+
+verdict() {
+  case $1 in
+    0) echo proved ;;
+    1) echo differs ;;
+    2) echo undecided ;;
+    *) echo "could not run (exit $1)" ;;
+  esac
+}
+
+mkdir -p "$out"
+summary=$out/summary.txt
+printf '%-12s %-14s %-60s %8s %9s %10s\n' unit module parameters cells seconds peak_MB \
+  > "$summary"
+worst=0
+for unit in "${units[@]}"; do
+  module=${unit_module[$unit]}
+  work=$out/$unit
+  rm -rf "$work"
+  mkdir -p "$work/in"
+
+  # Build parameters that the module declares, then the derived ones
+  params=()
+  for name in "${!build_params[@]}"; do
+    if grep -Eq "^ *parameter int unsigned $name\b" "rtl/$module.sv"; then
+      params+=("-G$name=${build_params[$name]}")
+    fi
+  done
+  for extra in ${unit_extra[$unit]:-}; do
+    params+=("-G$extra")
+  done
+  shown=$(printf '%s\n' "${params[@]#-G}" | sort | paste -sd, -)
+
+  # Reference as written, netlist as in the layout's synthesis
+  rc=0
+  (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${box_args[@]}" \
+    "${lib_args[@]}" -o in/ref.v --findings ref.findings \
+    -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
+  if [[ $rc -eq 0 ]]; then
+    (cd "$work" && gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" "${box_args[@]}" \
+      --sdc "$root/syn/constraints.sdc" --threads "$threads" --same-polarity \
+      --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+      --stages in/stages -o in/net.v -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") \
+      > "$work/synth.log" 2>&1 || rc=5
+  fi
+  cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$work/synth.log" 2> /dev/null | head -n 1)
+
+  seconds=0
+  peak=-
+  if [[ $rc -eq 0 ]]; then
+    boxes=
+    [[ -f $work/in/ref.v.boxes ]] && boxes=", 'in/ref.v.boxes'"
+    {
+      echo "input_paths:"
+      echo "  - ['in/ref.v'$boxes]"
+      echo "  - ['in/net.v'$boxes]"
+      echo "verilog_design1_top: '$module'"
+      echo "verilog_design2_top: '$module'"
+      echo "liberty_files: [${quoted_libs%, }]"
+      echo "mode: replace"
+      echo "golden_x: dont_care"
+      echo "coarse_cells: true"
+      echo "clock: ['i_clk']"
+      echo "hints: ['in/stages']"
+      echo "budget_wall_s: $wall"
+      [[ -z $rss ]] || echo "budget_rss_gb: $rss"
+      echo "threads: $threads"
+      echo "report_json: report.json"
+      echo "log_file: eqcheck.log"
+      echo "trace_vcd: difference.vcd"
+    } > "$work/job.yaml"
+    start=$(date +%s)
+    (cd "$work" && /usr/bin/time -f '%M' -o peak_kb eqcheck --config job.yaml > run.log 2>&1) ||
+      rc=$?
+    seconds=$(($(date +%s) - start))
+    peak=$(($(tail -n 1 "$work/peak_kb") / 1024))
+  fi
+
+  printf '%-12s %-14s %-60s %8s %9s %10s  %s\n' "$unit" "$module" "$shown" "${cells:--}" \
+    "$seconds" "$peak" "$(verdict $rc)" | tee -a "$summary"
+
+  # A difference outranks a failed step, which outranks no answer
+  case $rc in
+    0) ;;
+    1) worst=1 ;;
+    2) [[ $worst -ne 0 ]] || worst=2 ;;
+    *) [[ $worst -eq 1 ]] || worst=3 ;;
+  esac
+done
+exit $worst

@@ -32,10 +32,12 @@ export PLACE_DENSITY = 0.60
 # wires, so a 50 ps margin left five of them short after route.
 export HOLD_SLACK_MARGIN = 100
 
-# Hold repair keeps setup slack above this margin. Without it the hold buffers
-# that went onto the store-address pipe's input paths missed setup at WC by
-# 14 ps after route.
-export SETUP_SLACK_MARGIN = 30
+# Setup repair aims 100 ps past zero, and hold repair keeps that much. The
+# clock tree times some 80 ps faster after extraction than on estimated wires,
+# which the port paths feel in full because the virtual clock stays put. With
+# no margin, an input path to the store-address pipe that was at +79 ps after
+# global routing missed setup at WC by 14 ps after route.
+export SETUP_SLACK_MARGIN = 100
 
 # Before clock-tree synthesis the port delays move to a clock that stands for
 # the tree beyond the ports (boundary.tcl). The final report adds setup at WC

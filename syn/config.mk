@@ -27,16 +27,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold repair aims 100 ps past zero (the SDC's unit). Extraction took up to
-# 52 ps off hold at BC on the output ports that were repaired on estimated
-# wires, so a 50 ps margin left five of them short after route.
+# Hold and setup repair aim 100 ps past zero (the SDC's unit), and hold repair
+# keeps that much setup slack. The clock tree times some 80 ps faster after
+# extraction than on estimated wires, and the port paths feel it in full
+# because the virtual clock stays put. With a 50 ps hold margin five output
+# ports missed hold at BC after route, and with no setup margin an input path
+# to the store-address pipe went from +79 ps after global routing to -14 ps.
 export HOLD_SLACK_MARGIN = 100
-
-# Setup repair aims 100 ps past zero, and hold repair keeps that much. The
-# clock tree times some 80 ps faster after extraction than on estimated wires,
-# which the port paths feel in full because the virtual clock stays put. With
-# no margin, an input path to the store-address pipe that was at +79 ps after
-# global routing missed setup at WC by 14 ps after route.
 export SETUP_SLACK_MARGIN = 100
 
 # Before clock-tree synthesis the port delays move to a clock that stands for

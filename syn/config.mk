@@ -27,9 +27,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold repair aims 50 ps past zero (the SDC's unit). Hold met on estimated
-# wires and then missed by 28 ps at BC on the output ports after extraction.
-export HOLD_SLACK_MARGIN = 50
+# Hold and setup repair aim 100 ps past zero (the SDC's unit), and hold repair
+# keeps that much setup slack. The clock tree times some 80 ps faster after
+# extraction than on estimated wires, and the port paths feel it in full
+# because the virtual clock stays put. With a 50 ps hold margin five output
+# ports missed hold at BC after route, and with no setup margin an input path
+# to the store-address pipe went from +79 ps after global routing to -14 ps.
+export HOLD_SLACK_MARGIN = 100
+export SETUP_SLACK_MARGIN = 100
 
 # Before clock-tree synthesis the port delays move to a clock that stands for
 # the tree beyond the ports (boundary.tcl). The final report adds setup at WC

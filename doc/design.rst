@@ -327,12 +327,10 @@ register (see Exclusives and atomics).
 A node keeps at most ``SNOOP_ENTRIES - 1`` holds, the atomic hold included,
 so a snoop to a line without a hold always finds a free queue entry. There
 are two drain-hold entries, or one in a build with two snoop-queue entries.
-An install that finds the limit reached still opens a drain-hold entry if one
-is free, but the entry parks no snoops and only keeps the line's way out of
-victim choice until the drain's write or the counter's end. The atomic hold
-does not wait for room, so when it opens on top of a full set of drain holds,
-which only builds with two or three snoop-queue entries allow, one drain hold
-stops parking snoops in the next cycle and keeps only its victim pin. The miss unit compares every queue entry with the lines of
+An install opens no hold when the limit is reached. The atomic hold does not
+wait for room, so when it opens on top of a full set of drain holds, which
+only builds with two or three snoop-queue entries allow, one drain hold ends
+in the next cycle. The miss unit compares every queue entry with the lines of
 the drain holds and the atomic hold to find the parked ones.
 
 While a hold is open and its op waits at P0, the op goes first, ahead of

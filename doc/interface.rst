@@ -614,9 +614,7 @@ line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
 line wait the same way, so that a node that obtains a contended line always
 performs its op before losing it. A drain that fetched ownership holds its
 line the same way until its first write of the line. A held line, and the
-reserved line while the window is open, is never chosen as a victim. This
-includes the line of a drain whose hold parks no snoops (see Forward
-progress).
+reserved line while the window is open, is never chosen as a victim.
 
 The commit point of an op is the cycle in which it performs: the write into
 the L1 for a successful SC or an AMO, and the read for an LR or a failed SC. A
@@ -662,16 +660,12 @@ The guarantee rests on three holds, each with a counter of its own:
 - While a line is held, a snoop to it waits at the node and is answered when
   the hold ends.
 
-A node parks snoops for at most ``SNOOP_ENTRIES - 1`` holds, the LR window or
-atomic hold included, and keeps at most two drain holds (one in a build with
-two snoop-queue entries). A drain's fill that installs while no hold is free
-still takes a free drain hold, but that hold only keeps its line from being
-chosen as a victim, and a snoop to the line is answered at once. With two or
-three snoop-queue entries an atomic hold can open while the drain holds
-already use every free hold, and one drain hold then stops parking snoops in
-the next cycle while its line stays out of victim choice. The bound below
-does not cover a drain whose hold parks no snoops, nor a drain fill that
-installs while every drain hold is taken. While a
+A node keeps at most ``SNOOP_ENTRIES - 1`` holds open, the LR window or atomic
+hold included, and at most two of them for drains. A drain's fill that
+installs while no hold is free gets no hold, and the bound below does not
+cover that drain. With two or three snoop-queue entries an atomic hold can
+open while the drain holds already use every free hold, and one drain hold
+then ends in the next cycle, which the bound does not cover either. While a
 hold is open and the op it waits for is ready, that op goes ahead of snoops in
 the line pipe, so a hold normally ends a few cycles after the install. The
 counters bound it when the op is late, for example behind a flush or older

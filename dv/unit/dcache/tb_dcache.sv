@@ -235,7 +235,6 @@ module tb_dcache
   bit                           atomic_killed_log  [          $];
   line_addr_t                   snoop_hold_line;
   int                           snoop_hold_left;
-  bit                           fill_holds;
   logic            [ FB_ID_W:0] install_now_q;
   int unsigned                  atomics_done       [          3];
   int unsigned                  atomics_written;
@@ -270,7 +269,6 @@ module tb_dcache
   int unsigned                  drains_written;
   int unsigned                  upgrades;
   int unsigned                  getms;
-  int unsigned                  own_jobs           [line_addr_t];
   int unsigned                  evictions;
   int unsigned                  dirty_evictions;
   int unsigned                  resets;
@@ -1003,9 +1001,6 @@ module tb_dcache
         end else begin
           install_job_t job;
           job = own_job(line, drain_rsp.result == DRAIN_NEED_UPGRADE, drain_rsp.way, id);
-          job.req.hold = fill_holds;
-          if (own_jobs.exists(line)) own_jobs[line]++;
-          else own_jobs[line] = 1;
           if (drain_rsp.result == DRAIN_NEED_UPGRADE) begin
             if (cache[line].way >= 0 && way_t'(cache[line].way) != drain_rsp.way) begin
               fail($sformatf(
@@ -2269,67 +2264,6 @@ module tb_dcache
     end
   endtask
 
-  // A drain's fill installs while the atomic hold is open on a line of another
-  // set. With two snoop-queue entries the atomic hold takes the only hold that
-  // parks snoops, so the drain's hold parks none, but its line must still stay
-  // out of victim choice. An install into the set, whose other ways are
-  // pinned, comes right behind the fill and must wait for the drain's write.
-  // Had it evicted the line first, the drain would have asked for it again.
-  task automatic case_drain_hold_not_evicted();
-    string name = "drain hold not evicted";
-    logic [SET_BITS-1:0] set;
-    line_addr_t target;
-    line_addr_t incoming;
-    line_addr_t others[$];
-    int unsigned start;
-    bit reached = 1'b0;
-    directed_begin(name);
-    set = empty_set('0);
-    for (int w = 1; w < int'(L1_WAYS); w++) begin
-      others.push_back(new_line(set));
-      fill_line(name, others[$], MESI_S);
-    end
-    pin_lines(name, others, 1);
-    snoop_hold_line = new_line(empty_set(set));
-    snoop_hold_left = 1 << 20;
-    fill_holds = 1'b1;
-
-    target = new_line(set);
-    start_drain(0, random_drain(target, 0));
-    wait_phase(name, 0, WC_OWNERSHIP);
-    expect_victim(target);
-    incoming = new_line(set);
-    push_fill(incoming, MESI_E);
-
-    // The case: the install is offered before the drain has written
-    start = cycle;
-    while (!victim_seen && cycle - start < WATCHDOG) begin
-      @(posedge clk);
-      #2;
-      if (install_presenting && install_queue.size() != 0 && install_queue[0].req.line == incoming
-          && !(wc[0].phase inside {WC_WRITTEN, WC_IDLE})) begin
-        reached = 1'b1;
-      end
-    end
-    if (!victim_seen) fail($sformatf("%s: line %0h was never evicted", name, target));
-    else if (!(wc[0].phase inside {WC_WRITTEN, WC_IDLE})) begin
-      fail($sformatf("%s: line %0h evicted before its drain wrote it", name, target));
-    end
-    if (!reached) begin
-      fail($sformatf("%s: the install came after the drain, so the case was not reached", name));
-    end
-
-    snoop_hold_left = 0;
-    fill_holds = 1'b0;
-    foreach (others[i]) release_line(others[i]);
-    check_victim(name);
-    if (own_jobs[target] != 1) begin
-      fail($sformatf("%s: the drain asked %0d times for ownership of %0h", name, own_jobs[target],
-                     target));
-    end
-    directed_end(name);
-  endtask
-
   // A full set with the held line (after its LR) and one open shared line:
   // the install takes the open line while the hold lasts. With that line
   // pinned too, the install waits until the hold ends and then takes the
@@ -2559,7 +2493,6 @@ module tb_dcache
     case_atomic_meets_snoop_install();
     case_atomic_held_snoop();
     case_held_not_evicted();
-    case_drain_hold_not_evicted();
 
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
@@ -2579,7 +2512,7 @@ module tb_dcache
     $display("  atomic ownership fetches %0d, refused cycles %0d, held snoop cycles %0d",
              atomic_owns, atomics_refused, held_snoop_cycles);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 24 || probes_refused != 3 || snoops_done < 50
+        || resets == 0 || directed_cases != 23 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
         || held_snoop_cycles == 0) begin

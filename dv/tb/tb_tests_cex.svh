@@ -177,10 +177,7 @@ endtask
 // hold, while an LR keeps W, the other way of the set, reserved. Y's Data
 // is kept back by the L2 until the given number of cycles after X's, so Y's
 // install finds X held at some of the offsets and W reserved at all of them.
-// X may leave only after the store has written it, and W not at all. With
-// two snoop-queue entries the LR window already takes the one hold that may
-// park snoops, so X's hold parks none, but it still keeps X from being a
-// victim, and that is all this case needs.
+// X may leave only after the store has written it, and W not at all.
 task automatic cex_victim_trial(int trial, int offset, output bit judged);
   longint unsigned x = CEX_BASE + 64'h1_0000 + 64'h40 * longint'(trial);
   longint unsigned w = x + SET_STRIDE;

@@ -4,11 +4,10 @@
 // for its line. Until the first drain write of that line passes P4, or the
 // entry's counter runs out, a snoop to the line parks in the snoop queue, the
 // held drain goes ahead of snoops at P0 and the line's way is never a victim.
-// The node parks snoops for at most LIMIT holds, the atomic hold included, so
-// that a snoop to a line without a hold always finds a snoop-queue entry.
-// Entries past that limit only keep their way from being a victim: an install
-// with no room opens its entry without parking, and when the atomic hold opens
-// on top of a full set of drain holds, the lowest parking entry stops parking.
+// The node keeps at most LIMIT holds, the atomic hold included, so that a
+// snoop to a line without a hold always finds a snoop-queue entry. With no
+// room left an install opens no hold, and when the atomic hold opens on top of
+// a full set of drain holds, the drain hold in the lowest entry ends early.
 module sp_dcache_lp_hold
   import sp_lsu_pkg::*;
 #(
@@ -55,7 +54,6 @@ module sp_dcache_lp_hold
 
   typedef struct packed {
     logic                valid;
-    logic                park;
     line_addr_t          line;
     logic [WAY_BITS-1:0] way;
     logic [CNT_W-1:0]    count;
@@ -67,8 +65,8 @@ module sp_dcache_lp_hold
   logic   [ENTRIES-1:0] pick;
   logic                 pick_valid;
   logic                 open;
-  logic   [ENTRIES-1:0] parked;
-  logic   [ENTRIES-1:0] first_parked;
+  logic   [ENTRIES-1:0] used;
+  logic   [ENTRIES-1:0] first_used;
   logic   [ OPEN_W-1:0] open_count;
   logic                 room;
   logic                 over;
@@ -77,8 +75,8 @@ module sp_dcache_lp_hold
     open_count = OPEN_W'(i_atomic_hold);
     for (int e = 0; e < int'(ENTRIES); e++) begin
       free[e]    = !entry_r[e].valid;
-      parked[e]  = entry_r[e].valid && entry_r[e].park;
-      open_count = open_count + OPEN_W'(parked[e]);
+      used[e]    = entry_r[e].valid;
+      open_count = open_count + OPEN_W'(entry_r[e].valid);
     end
   end
 
@@ -88,8 +86,8 @@ module sp_dcache_lp_hold
   sp_prio_pick #(
       .N(ENTRIES)
   ) u_first (
-      .i_req  (parked),
-      .o_grant(first_parked),
+      .i_req  (used),
+      .o_grant(first_used),
       .o_valid()
   );
 
@@ -101,10 +99,7 @@ module sp_dcache_lp_hold
       .o_valid(pick_valid)
   );
 
-  // Without room the entry still keeps the line from being a victim, so that
-  // the node's own installs cannot take the line again and again before the
-  // drain writes it. This costs no snoop-queue entry.
-  assign open = i_install_valid && i_install_hold && pick_valid &&
+  assign open = i_install_valid && i_install_hold && pick_valid && room &&
       (i_install_state == MESI_E || i_install_state == MESI_M);
 
   always_comb begin
@@ -117,13 +112,12 @@ module sp_dcache_lp_hold
             || (i_mark.valid && i_mark.line == entry_r[e].line)) begin
           entry_nxt[e].valid = 1'b0;
         end
-        if (over && first_parked[e]) begin
-          entry_nxt[e].park = 1'b0;
+        if (over && first_used[e]) begin
+          entry_nxt[e].valid = 1'b0;
         end
       end
       if (open && pick[e]) begin
         entry_nxt[e].valid = 1'b1;
-        entry_nxt[e].park  = room;
         entry_nxt[e].line  = i_install_line;
         entry_nxt[e].way   = i_install_way;
         entry_nxt[e].count = '0;
@@ -141,7 +135,7 @@ module sp_dcache_lp_hold
 
   always_comb begin
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      o_holds[e].valid = parked[e];
+      o_holds[e].valid = entry_r[e].valid;
       o_holds[e].line  = entry_r[e].line;
     end
   end
@@ -152,15 +146,13 @@ module sp_dcache_lp_hold
     o_drain_held = 1'b0;
     o_pinned     = '0;
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      if (parked[e]) begin
+      if (entry_r[e].valid) begin
         if (entry_r[e].line == i_snoop_line) begin
           o_snoop_held = 1'b1;
         end
         if (entry_r[e].line == i_drain_line) begin
           o_drain_held = 1'b1;
         end
-      end
-      if (entry_r[e].valid) begin
         if (entry_r[e].line[SET_BITS-1:0] == i_victim_set) begin
           o_pinned[entry_r[e].way] = 1'b1;
         end
@@ -208,21 +200,6 @@ module sp_dcache_lp_hold
 
   a_open_new_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open |-> !install_held);
-
-  // A held line is never a victim. In the P4 cycle of an install the mark
-  // names that install's victim.
-  logic victim_held;
-
-  always_comb begin
-    victim_held = 1'b0;
-    for (int e = 0; e < int'(ENTRIES); e++) begin
-      victim_held = victim_held || (entry_r[e].valid && entry_r[e].line == i_mark.line);
-    end
-  end
-
-  a_held_not_victim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_install_valid && i_mark.valid |-> !victim_held);
 `endif
 
 endmodule

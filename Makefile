@@ -68,7 +68,7 @@ all: lint test elab
 ci:
 	@rc=0; $(MAKE) --no-print-directory -k ci-pool || rc=1; \
 	  mkdir -p $(CI_STAGE_RESULTS); start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
-	  { time $(MAKE) --no-print-directory coverage || rc=1; } 2> $(CI_STAGE_RESULTS)/coverage.cpu; \
+	  { time $(MAKE) --no-print-directory coverage 2>&1 || rc=1; } 2> $(CI_STAGE_RESULTS)/coverage.cpu; \
 	  echo "$$start $$(date +%s) $$(< $(CI_STAGE_RESULTS)/coverage.cpu)" \
 	    > $(CI_STAGE_RESULTS)/coverage.time; \
 	  rm -f $(CI_STAGE_RESULTS)/coverage.cpu; \

@@ -296,14 +296,13 @@ design.
 
 Tests that fail, listed in `dv/known_failures.txt` so that CI runs them
 without failing:
-- `top_held_line_victim_min`: at offset 0 the node sends a second GetM for
-  the line that its drain holds, so the line was taken from the hold (as a
-  victim or by a snoop) before the drain's write. The test passed when it was
-  added and failed in the last whole run, after the snoop queue's split, the
-  acknowledge turns and the fence and walk-slot changes were merged. The
-  change that broke it has not been found. The store is not lost (the drain
-  fetches the line again), but the hold's progress bound does not hold for
-  this case.
+- `top_held_line_victim_min`: at offset 0 the LR window on line W takes the
+  only hold that the min build's two snoop-queue entries allow, so the drain
+  fill of line X opens no hold, the install of Y takes X as its victim, and
+  the drain sends a second GetM for X. The interface specification allows
+  this when `SNOOP_ENTRIES` is 2 (section "Forward progress"), so the test
+  asks for more than the specification gives on that build. The store is not
+  lost. The test passed when the hold limit counted only drain holds.
 
 Targets not met:
 - Hold at BC after route (`make pnr`) misses by up to 2.2 ps (total 3.9 ps)
@@ -406,13 +405,20 @@ Weaknesses of the design:
   software changes a mapping without an invalidation. Address-and-ASID
   invalidations also remove global entries. A load that merged into a walk
   that finished before it slept can wait for a later walk on the same slot.
-- At most two drain holds are open at a time, and a third drain fetch that
-  installs while both are open gets no hold. In the min build an LR window or
-  atomic hold takes the only hold that parks snoops. A drain fill installed
-  meanwhile keeps its line out of victim choice, but a snoop to the line is
-  answered at once, so another node can take the line before the drain
-  writes. That drain falls outside the progress bound, and its entry leaves
-  no drain hold for another drain fill until it ends.
+- At most two drain holds are open at a time (one in a build with two
+  snoop-queue entries), and the node keeps at most `SNOOP_ENTRIES - 1` holds
+  in all. A drain fetch that installs while no hold is free gets no hold, so
+  the node's own installs or another node's snoop can take the line before
+  the drain writes it, and that drain falls outside the progress bound. In the
+  min build an open LR window takes the only hold. The store is not lost, and
+  the LR window ends within `HOLD_CYCLES`, after which the drain's next fetch
+  gets a hold.
+- A variant of the drain hold that kept such a line out of victim choice
+  without parking snoops made `top_random_atomic_min_s2` hang: a fill's
+  install waited for good on a busy set while the drain of another line of
+  that set waited behind the install. The variant was withdrawn, and the
+  released RTL passes that test, but the cause (which entry kept the set busy)
+  was not found, so the same wait is not shown to be impossible.
 - Installs count every install in flight against the free write-back entries,
   which serializes installs when entries are few. The cache refuses installs
   on a whole busy set, serializes drains to one line, and updates pseudo-LRU

@@ -302,7 +302,8 @@ without failing:
   the drain sends a second GetM for X. The interface specification allows
   this when `SNOOP_ENTRIES` is 2 (section "Forward progress"), so the test
   asks for more than the specification gives on that build. The store is not
-  lost. The test passed when the hold limit counted only drain holds.
+  lost. The test passed before the limit of `SNOOP_ENTRIES - 1` holds was
+  built into the hold logic.
 
 Targets not met:
 - Hold at BC after route (`make pnr`) misses by up to 2.2 ps (total 3.9 ps)

@@ -199,22 +199,20 @@ Outside CI:
 
 | Check | Result | Target |
 |---|---|---|
-| Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 255 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
+| Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 249 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
 | Four-state runs of the top-level testbench, large and min builds, RTL of this candidate before the last change to the miss unit's ownership answers | 116 of 116 passed, the strict check of known outputs after reset on every port included | `make sim4` |
 | Gate-level runs of the large build's synthesized netlist, from unknown values, on the same RTL as the four-state runs | all three passed (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset) | `make gls` |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
-with the SRAM macros as black boxes, on the RTL with the snoop queue and the
-outputs known after reset, before four later changes (the fences' count of
-LR and AMO, the walk slots kept for waiting stores, the flushed LR's dropped
-writeback and the drain's reset line register). The synthesis step of
-`make pnr` gave the same figures.
+with the SRAM macros as black boxes, on the RTL of this revision. The figures
+are those of the synthesis step of `make pnr`, which runs the script of
+`make synth` and prints the same summary.
 
 | Figure | Result | Target |
 |---|---|---|
-| Cells | 483,309, of which 81,805 registers (93,574 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 41 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -348 ps (store queue), -340 ps (load queue), -259 ps (store-address pipe), -250 ps (load pipe 1), -225 ps (load pipe 0), -204 ps (predictor), -149 ps (DTLB), -122 ps (store drain), 0.0 ps (miss unit), +12 ps (data cache), +43 ps (atomics), +93 ps (dispatch), +361 ps (ordering unit) | `make synth` |
+| Cells | 487,238, of which 81,915 registers (93,855 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 97 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -379 ps (store queue), -362 ps (load queue), -245 ps (store drain), -234 ps (data cache), -222 ps (load pipe 0), -221 ps (store-address pipe), -203 ps (predictor), -194 ps (load pipe 1), -172 ps (DTLB), -132 ps (miss unit), -93 ps (dispatch), +32 ps (atomics), +279 ps (ordering unit) | `make synth` |
 
 The predictor's training now reads the store-set table through the ports of
 the last two dispatch slots, in the cycle after the violation, instead of

@@ -200,8 +200,8 @@ Outside CI:
 | Check | Result | Target |
 |---|---|---|
 | Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 249 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
-| Four-state runs of the top-level testbench, large and min builds, RTL of this candidate before the last change to the miss unit's ownership answers | 116 of 116 passed, the strict check of known outputs after reset on every port included | `make sim4` |
-| Gate-level runs of the large build's synthesized netlist, from unknown values, on the same RTL as the four-state runs | all three passed (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset) | `make gls` |
+| Four-state runs of the top-level testbench, large and min builds, on the RTL of this revision | 127 of 128 passed; `top_held_line_victim_min_4state` failed as its two-state run does (Known issues). Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
+| Gate-level runs of the large build's synthesized netlist, from unknown values | all three passed on the RTL of this revision (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | `make gls` |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
 with the SRAM macros as black boxes, on the RTL of this revision. The figures

@@ -437,8 +437,7 @@ The tests are named ``top_<test>_<build>_4state``. Two run at a time
 ``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
-``make synth``, writes the netlist to ``build/gls/large/`` (485,109 cells in the run of the
-results below), and
+``make synth``, writes the netlist to ``build/gls/large/`` (the netlist of the results below was written from the RTL of this revision), and
 runs ``target_lat4``, ``random`` with seed 1 and ``reset_mid`` under the strict
 check on it from unknown values, with the PDK's cell models at the typical
 corner and without timing, and with the SRAM macros' behavioural models. The
@@ -503,7 +502,7 @@ Results
      - Result
      - Target
    * - Four-state RTL, large and min builds
-     - 125 of 126 passed, both strict runs included. ``top_held_line_victim_min_4state`` failed, as its two-state run does (a held line taken as a victim)
+     - 127 of 128 passed, both strict runs included. ``top_held_line_victim_min_4state`` failed, as its two-state run does (a drain line with no hold taken as a victim, which the min build's hold limit allows)
      - ``make sim4``
    * - Gate-level, large build
      - All three passed (``target_lat4``, ``random`` with seed 1 and the strict

@@ -313,18 +313,21 @@ Targets not met:
   (see CI run time).
 
 Not built or not run:
-- Synthesis and layout were run on the RTL before four later changes (the
-  fences' count of LR and AMO, the walk slots kept for waiting stores, the
-  flushed LR's dropped writeback and the drain's reset line register), and
-  the small changes to the miss unit's ownership answers since. `make pnr`
-  finished only when resumed by hand after the system stopped the router for
-  lack of memory.
-- The equivalence check (`make pnr-equiv`) has given no verdict. Two runs of
-  the synthesized netlist against the RTL were stopped by the system for lack
-  of memory, after 620 s and after 1,315 s at 3.4 GB, and the routed netlist
-  was never checked.
-- The GDS merge is not run. `make pnr` stops at the final report of the
-  routed design.
+- The equivalence of the layout's netlists with the RTL has no verdict.
+  `make pnr-equiv PNR_EQ_NETLIST=synth` (the synthesized netlist against the
+  RTL) ended undecided when its wall budget of 3,000 s ran out, at a peak of
+  5.8 GB, so the routed netlist was not tried. Unit by unit, with each unit
+  synthesized on its own (`make unit-equiv`), 12 of the 13 units were proved
+  and the store queue stayed undecided in three runs (stopped at a 3 GB memory
+  budget after 90 s, at a 900 s wall budget with 5 GB, and after 840 s at
+  4.2 GB with the reset named). That check compares netlists other than the
+  layout's flat one and leaves the top's glue logic out. These runs were made
+  on the RTL before the registered readies and the store-queue index
+  assertions (`tools/README.rst`).
+- The merged GDS (`make pnr-gds`) was written for the layouts of the earlier
+  RTL named above, with the SRAM macro cells empty because the platform has
+  no GDS of them. No DRC or LVS was run on it, and it was not made for the
+  layout of this revision.
 - The concurrent forms of the formal properties run in the two-state
   simulator only (`make formal-sim-<name>`), not in the four-state one.
 
@@ -332,10 +335,13 @@ Weaknesses of the layout and timing:
 - The 300 ps source latency of the ports' virtual clock is our assumption
   about the registers beyond the ports, a little below our own tree's
   insertion delay at WC, and not a figure of the requirements.
-- The macro placer warned that about 44 more wires must pass between macros
-  than fit, and that 5 pieces of rows between macros may be out of reach of
-  the power straps. Global routing started with 241,126 tracks of overflow on
-  101,513 gcell edges and ended with 833 on 832.
+- Hold and setup repair both work to a margin of 100 ps, because the clock
+  tree times about 80 ps faster after extraction than on estimated wires and
+  the port paths take that in full against the fixed virtual clock. The
+  margins cover the gap rather than remove it. They put over a hundred
+  thousand hold buffers into the layout, both hold repairs stop at the
+  router's buffer cap short of their margin, and the router peaks at about
+  10.5 GB.
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.

@@ -233,30 +233,28 @@ netlist above puts the predictor at -100 ps), so the change of the worst
 predictor endpoint from -14.7 to -83.9 ps is not measured as the cost of the
 port multiplexer alone.
 
-Layout of the large build (outside CI), on the RTL of the synthesis above,
-at 2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data
+Layout of the large build (outside CI), on the RTL of this revision, at
+2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data
 tiles of 128x64, 12 tag arrays of 256x32) placed by the flow's macro placer
-with a 2 um halo. Hold repair works to a margin of 50 ps (`syn/config.mk`).
-Setup is timed at the slow corner (WC) and hold at the fast one (BC), after
-routing and extraction. The port delays are taken from a virtual clock with
-300 ps of source latency, which stands for the clock tree of the registers
-beyond the ports (`syn/boundary.tcl`). Setup is met, and hold at BC is missed
-by up to 2.2 ps at five output ports (`o_wb_tval[6]`, `[48]`, `[8]`, `[10]`
-and `[45]`). The run finished only because it was resumed by hand at the
-stage where the system had stopped the router for lack of memory (twice in
-global placement and once in detailed routing, at 8.0 GB).
+with a 2 um halo. Hold and setup repair both work to a margin of 100 ps
+(`syn/config.mk`). Setup is timed at the slow corner (WC) and hold at the fast
+one (BC), after routing and extraction. The port delays are taken from a
+virtual clock with 300 ps of source latency, which stands for the clock tree
+of the registers beyond the ports (`syn/boundary.tcl`). Setup and hold are
+both met. The run took 46 minutes (4 for synthesis, 42 for the flow) with
+three threads beside a CI run, and the router peaked at 9.4 GB.
 
 | Figure | Result | Target |
 |---|---|---|
-| Setup at WC, after route | worst slack +60.4 ps, no failing endpoint | `make pnr` |
-| Hold at BC, after route | worst slack -2.2 ps, total -3.9 ps over 5 endpoints, all output ports | `make pnr` |
-| Hold buffers | 18,303 after clock-tree synthesis and 10,989 after global routing, each repair ending at +50.0 ps on estimated wires | `make pnr` |
-| Core | 210,334 um2 (die 214,260 um2) | `make pnr` |
-| Cells and macros | 102,801 um2, 49% of the core | `make pnr` |
-| Standard cells, macros | 595,509 cells, 76 macros (27,327 um2) | `make pnr` |
-| Router DRC violations | 0 | `make pnr` |
-| Power, the flow's default activity | 147.0 mW at WC, 183.0 mW at BC | `make pnr` |
-| Clock tree at WC | insertion delay 483 to 515 ps, skew 31 ps | `make pnr` |
+| Setup at WC, after route | worst slack +37.8 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold at BC, after route | worst slack +11.4 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold buffers | 114,740 after clock-tree synthesis and 137,706 after global routing | `make pnr` |
+| Core | 211,028 um2 (die 214,891 um2) | `make pnr` |
+| Cells and macros | 122,380 um2, 58% of the core | `make pnr` |
+| Standard cells, macros | 826,140 cells, 76 macros (27,327 um2) | `make pnr` |
+| Nets routed, router DRC violations | 815,593 nets, 0 violations | `make pnr` |
+| Power, the flow's default activity | 150.0 mW at WC, 187.0 mW at BC | `make pnr` |
+| Clock tree | latency 402.3 to 507.3 ps, setup skew 94.1 ps at WC, latency 252.9 to 314.5 ps, hold skew -50.1 ps at BC, 2,117 clock buffers | `make pnr` |
 
 ### CI run time
 

@@ -2,8 +2,10 @@
 
 An out-of-order load-store unit for a weakly ordered multi-core application
 processor, in synthesizable SystemVerilog. This is a candidate for release
-1.0, not the release: hold at the fast corner, the CI time, one failing test
-and two surviving planted faults are still open (Known issues). It takes memory
+1.0, not the release: the equivalence of the layout's netlist with the RTL
+has no verdict, one directed test fails on the min build, and a whole CI run
+has not been shown under 45 minutes on an idle eight-core machine (Known
+issues). It takes memory
 micro-ops from the core's dispatch port, executes loads out of order with
 per-byte forwarding from older stores, and keeps a 64 KiB non-blocking L1 data
 cache coherent with the L2 as a MESI request node. One RTL gives a large build
@@ -163,8 +165,8 @@ package). Which tool runs each step, and the tool versions, are in
 ## Measured results
 
 Each target figure is printed by the named test on a `TARGET` line, and
-`make test` runs them all. The target figures were measured on the RTL before
-the snoop queue and the predictor's shared training ports.
+`make test` runs them all. The figures below are those of the last whole run,
+on the RTL of this revision.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -186,14 +188,14 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean on this revision | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net on this revision, with the warnings under Known issues | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 476 tests in the last whole run (before the last fixes): 475 passed and `top_held_line_victim_min` failed (Known issues) | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 491 tests in the last whole run: 490 passed and `top_held_line_victim_min` failed (Known issues) | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests, on this candidate's RTL before its last fixes | large 99.3% of lines and 97.2% of branches, small 99.1% and 96.6%, min 99.2% and 96.9%, max 99.3% and 96.9%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.2% of lines and 97.1% of branches, small 99.2% and 96.7%, min 99.3% and 97.0%, max 99.2% and 97.0%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 178 of 179 hit on the four builds together; the one left (`lr_x_refused`) is listed with its reason in `dv/coverage/README.rst` | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 33 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 and m041 survived and are listed as known survivors (`dv/mutants/survivors.txt`, Known issues). Rows m034 to m041 were drawn in the logic added since the first draw | `make mutants` |
+| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
 
 Outside CI:
 
@@ -258,31 +260,33 @@ three threads beside a CI run, and the router peaked at 9.4 GB.
 
 ### CI run time
 
-One whole `bash .ci/run` was made in a clean clone of this candidate, before
-its last fixes, on this eight-core machine while the four-state and
-gate-level runs took two more cores for its first half. It took 54 minutes
-(3,236 s for `make ci`, 20,252 s of CPU). Its stage table, as `make ci`
+The last whole `bash .ci/run` was made in a clean clone of this revision, on
+this eight-core machine, while a layout (three threads), the m035 proof, the
+four-state runs and the gate-level runs took cores beside it. It took 48
+minutes (2,896 s for `make ci`, 14,347 s of CPU in its jobs), and the job
+pool peaked at 6.4 GB of resident memory. Its stage table, as `make ci`
 prints it from the `.time` files of every build, test, stage and row:
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 25 | 42 |
-| Elaboration | 1 | 3 | 3 |
-| Proofs | 1 | 222 | 353 |
-| Simulator builds | 36 | 2,169 | 11,396 |
-| Test runs | 477 | 1,064 | 6,432 |
-| Planted-fault rows | 37 | 1,342 | 1,997 |
-| Coverage | 1 | 4 | 15 |
-| All jobs | 554 | 3,236 | 20,241 |
+| Lint | 1 | 18 | 39 |
+| Elaboration | 1 | 4 | 2 |
+| Proofs | 1 | 179 | 275 |
+| Simulator builds | 36 | 1,945 | 7,957 |
+| Test runs | 491 | 928 | 4,319 |
+| Planted-fault rows | 37 | 1,449 | 1,736 |
+| Coverage | 1 | 4 | 16 |
+| All jobs | 568 | 2,896 | 14,347 |
 
-The stages overlap in one job pool. The aim of 45 minutes is not met: the
-tests and rows wait for the four top-level testbench builds (1,187 to 1,268 s
-each), each bound by one compiler process for one 25 MB C++ file that holds
-the testbench's whole test program as a single coroutine, so more cores do
-not shorten it. The run reported one failing test (Known issues) and eight
-four-state RAM tests without a result, because the whole test run's rule was
-read before the include that adds them; that rule now stands after the
-includes, and all eight passed when run alone through `make test`.
+The stages overlap in one job pool. Each top-level and multi-node test is
+forked from the testbench's dispatch task, so that the simulator gives it a
+C++ function of its own, and the testbench compiles take their slots from
+make's job pool. Before that, each top-level build was bound by one compile of
+a 25 MB file that held the whole test program, and a whole run took 20,241 s
+of CPU. That run's clone held the m035 proof record of the RTL before the last
+change to the drain hold, so its planted-fault stage failed on m035 alone.
+With the record of this RTL, `make mutants` on the same results reports 34
+caught, two waived and m035 proved equal, and passes.
 
 ## Known issues
 
@@ -302,13 +306,10 @@ without failing:
   built into the hold logic.
 
 Targets not met:
-- Hold at BC after route (`make pnr`) misses by up to 2.2 ps (total 3.9 ps)
-  at five output ports (`o_wb_tval[6]`, `[48]`, `[8]`, `[10]` and `[45]`),
-  captured by the ports' virtual clock, so no register-to-register path
-  fails. The 300 ps source latency of that clock is too late at BC
-  (`syn/boundary.tcl`), which makes the capture edge pessimistic.
-- The whole CI run does not keep to its aim of 45 minutes on eight cores
-  (see CI run time).
+- A whole CI run has not been timed on an idle machine. The last one took 48
+  minutes with a layout and an equivalence proof beside it, against the aim of
+  45 on eight cores. Its jobs took 14,347 s of CPU, which is 30 minutes of the
+  eight cores, so the aim is expected to be met but is not shown.
 
 Not built or not run:
 - The equivalence of the layout's netlists with the RTL has no verdict.

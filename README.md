@@ -155,11 +155,13 @@ ISA simulator, the user-mode emulator `qemu-riscv64`, stands in for it with a
 per-instruction register log (`dv/replay/README.rst`).
 
 Outside CI: `make synth` synthesizes the large build and prints its timing by
-unit, `make pnr` lays it out and prints the layout figures, `make pnr-equiv`
-compares the routed netlist with the RTL, `make sim4` runs the top-level
-testbench in the four-state simulator, `make gls` runs it on the synthesized
-netlist, and `make model` runs the protocol model checks (they need the rumur
-package). Which tool runs each step, and the tool versions, are in
+unit, `make pnr` lays it out and prints the layout figures, `make pnr-gds`
+merges the layout's GDS, `make pnr-equiv` compares the routed netlist with
+the RTL and `make unit-equiv` each unit's own netlist with its RTL,
+`make sim4` runs the top-level testbench in the four-state simulator,
+`make gls` runs it on the synthesized netlist, `make mutant-proofs` runs the
+equivalence proofs of surviving planted faults, and `make model` runs the
+protocol model checks (they need the rumur package). Which tool runs each step, and the tool versions, are in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -507,12 +509,14 @@ Weaknesses of the design:
   row. Rows m034 to m041 cover the snoop queue, the held-op selection, the
   acknowledge turns, the reservation, the parking and the predictor's
   clearing.
-- Planted faults m035 (the snoop request's default while no snoop is offered)
-  and m041 (the predictor's clearing counter frozen) survive their tests and
-  are listed in `dv/mutants/survivors.txt`. The equivalence proof of m035 on
-  the min build is finished for the line pipe's part and its invariants but
-  not for the miss unit's part, and `unit_mdp_random` ends before the first
-  clearing that m041 would stop.
+- The equivalence proof of planted fault m035 covers the min build only,
+  and its line-pipe and miss-unit parts are joined by an argument, not by a
+  proof. It takes about half an hour of CPU, so it runs outside CI
+  (`make mutant-proof-m035`), and CI checks only that its record matches the
+  sources. Any change to the RTL calls for running it again.
+- Each planted-fault copy of a top-level build now compiles larger groups of
+  generated code, because a fault falls into groups that also hold forked
+  tests, so a row costs a little more than before the tests were forked.
 - The fix of a flushed LR's writeback (load pipe 0 now drops an atomic result
   whose op the flush of that cycle removes) is shown only by the directed
   test `top_lr_flush_sweep_<build>`. The four-node random run that had shown
@@ -523,9 +527,6 @@ Weaknesses of the design:
   follows one watched byte per line with 2 write-combine entries.
 - `miss_sleep` allows at most 4 of 300 cycles of lost issue slots while a
   load waits for its fill. That bound is the testbench's, not a requirement.
-- The whole CI run takes longer than its aim of 45 minutes (see CI run
-  time), because every test waits for the top-level testbench builds, each
-  bound by one compiler process for its test program.
 - [doc/interface.rst](doc/interface.rst): ports, rules and outcomes where requests meet
 - [doc/protocol.rst](doc/protocol.rst): the L2 protocol and its model checks
 - [doc/design.rst](doc/design.rst): the design, unit by unit

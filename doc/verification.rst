@@ -184,10 +184,12 @@ acknowledge and request readies high and its response beats back to back, so
 ``L_A`` and ``L_Q`` are zero. ``Q`` is the testbench parameter
 ``SNOOP_QUEUE``, which takes the build's ``SNOOP_ENTRIES``. The core model's
 time to bring the next op to the retire pointer is not in the specification,
-and the testbench allows 40 cycles for it. For example, the min build with
-four nodes running AMOs on one word gets a bound of 844 cycles between two ops
-of one node, and the large build 1,432, as ``top_multi_amo_contend_four_min``
-and ``top_multi_amo_contend_four_large`` print them.
+and the testbench allows 40 cycles for it. For example, with the L2 model's
+largest latencies of 20 cycles for a snoop and 30 for a response, the bound
+between two ops of one node works out at 944 cycles for four min-build nodes
+running AMOs on one word, and at 1,684 for four large-build nodes. Each test
+prints the bound it applies on its ``progress`` lines (``make
+run-top_multi_amo_contend_four_min``).
 
 .. list-table::
    :header-rows: 1
@@ -346,11 +348,12 @@ only sometimes. The program grows while it runs.
 
 After 4,000 loads of warm-up the test prints the violation flushes and
 reports seen so far, and fails if there was none, since the stream would then
-not alias. The measured window then runs for 135,168 cycles (two clearing
-periods of 65,536 cycles and 4,096 more), so it holds at least two clearings
-of the predictor's table, and the ``TARGET``
-line gives the violation flushes per 1,000 loads retired in it, with the
-cycles, the loads and the aliasing loads of the window.
+not alias. The measured window follows. Iterations are pushed for 135,168
+cycles (two clearing periods of 65,536 cycles and 4,096 more), so the window
+holds at least two clearings of the predictor's table, and the program then
+runs to its end. The ``TARGET`` line gives the violation flushes per 1,000
+loads retired in the window, with its cycles (the drain at the end included),
+its loads and its aliasing loads.
 
 Planted faults
 --------------
@@ -414,7 +417,7 @@ around.
      - ``top_sc_flush_sweep_<build>``
    * - ``c_hold_window_ends``
      - The hold window of an LR runs out before its SC
-     - ``top_multi_hold_expiry_<build>``
+     - ``top_multi_hold_expiry_large``, ``top_multi_hold_expiry_min``
 
 Four-state and gate-level runs
 ------------------------------
@@ -437,8 +440,8 @@ The tests are named ``top_<test>_<build>_4state``. Two run at a time
 ``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
-``make synth``, writes the netlist to ``build/gls/large/`` (the netlist of the results below was written from the RTL of this revision), and
-runs ``target_lat4``, ``random`` with seed 1 and ``reset_mid`` under the strict
+``make synth``, writes the netlist to ``build/gls/large/``, and runs
+``target_lat4``, ``random`` with seed 1 and ``reset_mid`` under the strict
 check on it from unknown values, with the PDK's cell models at the typical
 corner and without timing, and with the SRAM macros' behavioural models. The
 testbench is the same, with ``TB_NETLIST`` defined because the netlist has its

@@ -30,7 +30,7 @@ Units
      - Address, translation, store-queue address write, violation search
    * - Data TLB
      - ``sp_dtlb``
-     - 48 entries, three lookup ports, four walks in flight, invalidation
+     - 48 entries, a lookup port per pipe, four walks in flight, invalidation
    * - Load queue
      - ``sp_load_queue``
      - Load state, replay select, sleep and wake-up, violation search, frees at retire

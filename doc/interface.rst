@@ -63,7 +63,7 @@ sampled and driven on the rising edge of the clock.
      - Barrier table entries, one per fence in flight (4 in every build)
    * - ``HOLD_CYCLES``
      - 16 to 256
-     - Length of the hold window of a reserved line (64 in every build)
+     - Length of the hold window of a reserved line, and the longest hold of a line fetched for a drain or an atomic (64 in every build)
    * - ``SNOOP_ENTRIES``
      - 2 to 8
      - Snoop-queue entries, for snoops taken but not yet in the cache pipeline
@@ -1029,6 +1029,8 @@ Where requests meet
      - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
+   * - Two misses to one line in one node (loads, a drain or an atomic)
+     - The first takes a fill buffer and sends its request. The others wait on that buffer and go again once its line is installed, and a drain or atomic that then finds the line in S asks for ownership with Upgrade. The node sends no second GetS, GetM or Upgrade for a line before the response to the first.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
      - As the table "Races and their answers" of *L2 protocol* gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
    * - Two snoops to one line meet in the node

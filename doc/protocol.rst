@@ -215,6 +215,9 @@ Per-line rules
 #. GetS is never granted M, and GetM and Upgrade are only ever granted M.
 #. Responses are always accepted. Acknowledges are accepted within ``L_A``
    cycles.
+#. A node sends no GetS, GetM or Upgrade for a line while an earlier one of
+   its own for that line waits for its response. A later miss to the line
+   waits on the fill buffer that is open for it.
 
 Races and their answers
 -----------------------

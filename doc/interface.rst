@@ -1011,6 +1011,8 @@ Where requests meet
      - Each half stops forwarding once its own bytes are readable from the cache. A younger store to the same bytes that has drained is seen through the cache, not hidden by the older half.
    * - A TLB invalidation is accepted while a walk is in flight
      - The walk's response is discarded, and the accesses that waited for it walk again. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
+   * - Accesses miss the DTLB on a page whose walk is in flight, or several pipes miss one page in one cycle
+     - They wait on that one walk, so the walker sees one request for the page. A walk that an invalidation has discarded does not count, and a miss after the invalidation opens a new walk for the page.
    * - Younger stores resolve while an older store waits for its walk
      - Each store is written, searched and completed as its own address resolves. The parked store searches the load queue when its address is written, like any other.
    * - Dispatch and flush in one cycle

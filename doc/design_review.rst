@@ -139,7 +139,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - An LR at the retire pointer has performed and offers its result to load pipe 0 when the core flushes it. The writeback register takes the result in the flush cycle and reports it in the next, so the core sees a writeback for an op it has removed.
      - ordering violation
      - Load pipe 0 drops an atomic result whose op the flush of that cycle removes, as it drops the writebacks of its own stages. The atomics unit cancels the op in the same cycle.
-     - ``top_lr_flush_sweep_<build>`` (the flush swept from the cycle the LR is at the retire pointer to one past its writeback); ``top_multi_random_mixed_four_large``
+     - ``top_lr_flush_sweep_<build>`` (the flush swept from the cycle the LR is at the retire pointer to one past its writeback). The four-node random run ``top_multi_random_mixed_four_large`` can reach the case but passes without the fix as well, so it does not cover it.
    * - The line pipe's answer types carry retry outcomes for drains and atomics that no path sends, so the drain and the atomics unit keep handling for an answer that never comes, which no test can reach.
      - none (untestable logic)
      - The answer types hold only the outcomes the line pipe sends (written, or GetM or Upgrade needed, for a drain; done, SC failed, or GetM or Upgrade needed, for an atomic).

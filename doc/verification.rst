@@ -3,8 +3,9 @@ Verification
 
 The LSU is checked at the top by one testbench that drives every port of
 ``sp_lsu``, and the hardest units have testbenches of their own. Expected
-values always come from a model written from the interface specification,
-never from the design. Everything runs in Verilator with assertions on, from a
+values come from models written from the interface specification, never from
+the design. The unit models of the ordering unit, and of the atomics unit's
+hold, reservation and busy, are the exception (see Limits). Everything runs in Verilator with assertions on, from a
 random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``).
 ``make test`` runs the whole suite on all four builds. The top-level testbench
 also runs in a four-state simulator, on the RTL and on the synthesized netlist
@@ -529,3 +530,9 @@ uncommitted at the load's writeback, so merges from committed stores that
 have not drained count as cache bytes. The L2 can only snoop a node after the
 CompAck of its fill, so ``install_snoop`` reaches the cycles from the CompAck
 to the write, and not those between the install and the CompAck.
+
+The models in the testbenches of the ordering unit, and of the atomics unit's
+hold, reservation and busy, were written together with those units, so they
+are not independent of them. Only the AMO ALU's reference is. The flush
+sweeps of SC and AMO take the commit point from a calibration run and assume
+the same timing in every trial.

@@ -571,7 +571,7 @@ Exclusives and atomics
 LR, SC and AMO are sized word or doubleword (``size`` 2 or 3) and must be
 aligned to their size. Each gets exactly one address issue on the
 store-address port. SC and AMO also get exactly one transfer on the store data
-port, with the value in the low 4 or 8 bytes; LR gets none. ``amo_op`` is used
+port, with the value in the low 4 or 8 bytes, and LR gets none. ``amo_op`` is used
 by AMO only and ``sign`` is ignored.
 
 The LSU performs such an op only when ``i_retire_age`` equals its age, every

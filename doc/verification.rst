@@ -224,7 +224,7 @@ run-top_multi_amo_contend_four_min``).
    * - ``held_snoop_pass`` (large and min, two and four nodes)
      - A snoop waits for an LR's hold window while two snoops to other lines come behind it. Those must be answered within ``D_snoop`` of the progress bound from the L2 presenting them, before the held one, which is answered no earlier than ``HOLD_CYCLES`` after the LR's fill.
    * - ``snoop_queue_full``
-     - Snoops to twice as many other dirty lines as the node has snoop-queue entries, and two more (at least five, and at most 13 so that the L2's 16 snoop ids a node also cover the lines of the ops), arrive one a cycle while an install, a drain and an AMO to one set are in flight, at 12 swept offsets. Every op must finish within the progress bound and every snoop within a hold and ``D_snoop`` for itself and each snoop the node can hold, and a snoop must have waited at the port while ``SNOOP_QUEUE`` snoops were open.
+     - Snoops to twice as many other dirty lines as the node has snoop-queue entries, and two more (at least five, and at most 13, which leaves three of the L2's 16 snoop ids for the lines of the ops), arrive one a cycle while an install, a drain and an AMO to one set are in flight, at 12 swept offsets. Every op must finish within the progress bound and every snoop within a hold and ``D_snoop`` for itself and each snoop the node can hold, and a snoop must have waited at the port while ``SNOOP_QUEUE`` snoops were open.
    * - ``amo_storm`` (large and min, four nodes)
      - One node's AMO adds (and a fourth node's) under a stream of snoops to other lines caused by two streaming nodes. Each AMO node performs each op within the progress bound, the count is exact, and every snoop to the streamed lines is answered within ``D_snoop`` of its acceptance.
    * - ``install_snoop``

@@ -279,7 +279,7 @@ every litmus file, and against a brute-force model on random small programs.
      - The AMO ALU against the RISC-V definitions, and the unit against models of the store queue head, the line pipe, the miss unit and load pipe 0: faults, ownership fetches, reservation and hold window at the shortest and longest legal windows, flushes at every step
    * - ``unit_sta_pipe``
      - Store-address pipe
-     - Permissions, alignment faults and causes of LR, SC and AMO against those of stores
+     - Permissions, alignment faults and causes of LR, SC and AMO against those of stores, and parking: stores passing a parked store, every slot parked and one more miss, no walk slot free, flushes of parked stores, a discarded walk, split stores with either or both halves missing, and a random stream
    * - ``unit_walk_keep``
      - Store-address pipe and DTLB
      - Store halves that find every walk slot busy while two load ports miss on a new page in 95% of cycles. Each half must get its walk within the bound of *Saltpan-LSU interface* (section Store-address issue and store data), taking ``T`` as the longest walk seen from its opening lookup to its answer, and every store must write its translated address

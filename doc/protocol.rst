@@ -421,9 +421,9 @@ The lone-hold run checks that a hold that no other hold waits on never needs
 its counter to make progress. The counter is only there for holds that wait
 on each other, or on an install whose only way is held. The cases for snoops
 passing a parked one and for the hold limit need silent drops at any time
-as well, and the lone-hold size with them explored about 1,800,000 states without error in
-five minutes on one thread but did not finish its liveness proof, so it is
-not one of the runs.
+as well. A run of the lone-hold size with them, made by hand outside ``make
+model``, found no error in five minutes on one thread but did not finish its
+liveness proof, so it is not one of the runs.
 
 Line-pipe model
 ~~~~~~~~~~~~~~~
@@ -731,21 +731,21 @@ every run is well inside its five minutes, but ``coherence`` and
        reaches P4 only after its hold has run out.
      - ``line_pipe_held_first.txt``
 
-Some rules show no error when switched off, and we keep them for the reasons
-given:
+Some rules show no error when switched off, in runs made by hand outside
+``make model``, and we keep them for the reasons given:
 
 * No Get for a line in the write-back buffer (rule 7). The request channel
   is in order, so a node's PutM always reaches the L2 before its later Get
-  for the same line. With the rule off, the ``coherence`` size explored all
-  of its 1,540,000 or so states without an invariant or deadlock error, but
-  did not finish its liveness proof within five minutes. The rule makes the snoop answer unambiguous (a line is
-  never in a fill buffer and the write-back buffer at once), and an L2 that
-  served one node's requests out of order would need it.
+  for the same line. With the rule off, the ``coherence`` size explored every
+  state without an invariant or deadlock error, but did not finish its
+  liveness proof within five minutes. The rule makes the snoop answer
+  unambiguous (a line is never in a fill buffer and the write-back buffer at
+  once), and an L2 that served one node's requests out of order would need it.
 * Snoops to one line stay in order. The L2 runs one transaction per line and
   waits for every answer, so a node never has two snoops to one line
   outstanding. A reset requester's transaction keeps its line busy until its
   snoops are answered, which keeps this true across resets. With the rule
-  off, ``coherence_resets`` reaches the same 402,211 states.
+  off, ``coherence_resets`` reaches the same number of states as with it on.
 * A held line is never a victim, in the line-pipe model. The held drain is
   ready in the cycle after its install and goes first at P0, so no install
   can choose its line before the hold ends. The message model, where the
@@ -773,9 +773,9 @@ Message model:
   reservation of an LR/SC pair (an SC here always writes) are left out.
 * Silent drops of clean lines at any time, in every run but the lone-hold
   run. Evictions come from installs that need a way. A run that also allows
-  silent drops at any time was stopped after about three minutes and
-  2,000,000 states. For the same reason no run has a cache of two
-  lines with silent drops and resets together.
+  silent drops at any time was stopped unfinished after about three minutes.
+  For the same reason no run has a cache of two lines with silent drops and
+  resets together.
 * Resets in ``coherence_holds`` and ``coherence_atomics``. Resets beside
   holds and parked snoops are covered by ``coherence_resets`` and
   ``coherence_lone_hold``, at a cache of two lines.
@@ -792,8 +792,8 @@ Line-pipe model:
   outside the pipe while its line is held, and in the storm run snoops to a
   line outside the model that need no state.
 * Liveness at three ways, which went past five minutes, and in the storm
-  run, which was stopped at 280 s still proving it. The storm run still
-  checks that every hold ends by its drain.
+  run, which was stopped unfinished short of five minutes. The storm run
+  still checks that every hold ends by its drain.
 * The marks that snoops and evictions set on loads, the load queue, the store
   queue and forwarding. A byte whose store is queued or parked counts as
   forwarded from the store queue and is not checked at stage 2.

@@ -1017,6 +1017,8 @@ Where requests meet
      - Each store is written, searched and completed as its own address resolves. The parked store searches the load queue when its address is written, like any other.
    * - Dispatch and flush in one cycle
      - Not allowed. The core does not dispatch in a flush cycle.
+   * - A load issue, store address or store data is accepted in the cycle of a flush that removes its op
+     - The transfer goes with the op. The load makes no access and writes nothing back, and no completion is reported for the store. A transfer for an op that an earlier flush removed is not allowed.
    * - A flush in the cycle of an SC or AMO commit point
      - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
    * - A release store or a fence meets undrained older stores

@@ -2541,6 +2541,7 @@ task automatic run_test(string name);
     "coh_hold_lrsc": fork test_coh_hold_lrsc(); join
     "hold_counter_own_install": fork test_hold_counter_own_install(); join
     "held_line_victim": fork test_held_line_victim(); join
+    "held_line_lru_victim": fork test_held_line_lru_victim(); join
 `ifndef TB_NETLIST
     "coh_upgrade_flush": fork test_coh_upgrade_flush(); join
     "compack_wait": fork test_compack_wait(); join

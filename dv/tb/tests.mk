@@ -66,7 +66,7 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large \
                      coh_upgrade_flush:min
 # Protocol-model counterexamples that need a set of two ways, as test:build
-TOP_DIRECTED_CEX := hold_counter_own_install:min held_line_victim:min
+TOP_DIRECTED_CEX := hold_counter_own_install:min held_line_victim:min held_line_lru_victim:min
 # Acknowledge-channel turns under snoops and a held-back CompAck, as test:build
 TOP_DIRECTED_ACK := compack_wait:min compack_wait:large atomic_refused:min atomic_refused:large
 # Walk slots for parked stores and fences behind LR and AMO, as test:build

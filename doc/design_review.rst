@@ -123,7 +123,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - A steady stream of snoops to other lines keeps a held op out of P0, because snoops go first, until its hold expires and the waiting snoop takes the line.
      - livelock
      - A held op that is ready goes ahead of snoops, and of installs to other sets, at P0. A held line is never chosen as a victim while its hold lasts.
-     - ``top_multi_amo_storm_four_large`` and ``top_multi_amo_storm_four_min`` (a held AMO under snoops caused by two streaming nodes, checked against the bound); the ``line_pipe_storm`` model run and the ``line_pipe_held_first`` and ``held_line_victim`` cases
+     - ``top_multi_amo_storm_four_large`` and ``top_multi_amo_storm_four_min`` (a held AMO under snoops caused by two streaming nodes, checked against the bound); ``top_held_line_lru_victim_min`` (a held drain line that the pseudo-LRU would evict, with a fill of its set arriving while it is held, must be written under one GetM); the ``line_pipe_storm`` model run and the ``line_pipe_held_first`` and ``held_line_victim`` cases
    * - A store's LFST write, if delayed by a cycle, lands after a flush that removed the store. A later load of the set then waits on whatever younger store takes the same queue position, which can depend on the load, and the core hangs.
      - hang
      - The store-set table is read, and the LFST written, in the dispatch cycle, so no predictor stage is delayed. A flush drops the LFST entries of removed stores one cycle later, and nothing is dispatched in that cycle, so no load reads a dropped entry. Assertions ``a_no_dispatch_after_flush`` and ``a_flush_drops_younger`` of ``sp_mdp`` check both.

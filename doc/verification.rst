@@ -144,7 +144,9 @@ not.
    * - ``hold_counter_own_install`` (min build)
      - An LR/SC pair with a load of another line of the set between LR and SC, whose install has only the reserved line as its victim while a store's Upgrade pins the other way, at 6 load offsets. The install must wait until the window can have ended and follow within ``D_fill`` of its latest end, the line must leave by PutM, the SC must fail, and a second pair must fetch the line again and succeed.
    * - ``held_line_victim`` (min build)
-     - A store fetches a line under its drain's hold while an LR keeps the other way of the set reserved, and a load's fill of a third line arrives 0 to 16 cycles after the store's. The store must write under its one GetM, the fill must then evict the stored line and never the reserved one, and the SC must succeed.
+     - A store fetches line X while an LR keeps W, the other way of the set, reserved, and a load's fill of a third line Y arrives 0 to 16 cycles after X's. While the LR window is open it takes the only hold that two snoop-queue entries allow, so X's fill opens none, and Y's install may then take X before the store's write. The test decides from the L2's events whether the window was open at X's install. The store must write under one GetM where a hold was free and under at most two where none was, reach the L2 and a later load, and write within one transaction ``T`` of the progress bound (``N`` = 1) per GetM from the first, which the SC's writeback bounds because the SC waits for the store. W must never leave while its window is open, and the SC must succeed where every install into the set came inside the window.
+   * - ``held_line_lru_victim`` (min build)
+     - A dirty line W sits in one way of the set, a store fetches X into the other, a load of W 0 to 7 cycles after X's Data makes X the line the pseudo-LRU would evict, and Y's fill arrives 0 to 16 cycles after X's. Each stimulus runs twice. With an LR window open on a line of another set X's fill opens no hold, and the run shows whether Y's install takes X before the store's write (a second GetM). Without the LR X is held, and the store must write under one GetM. A stimulus reaches the case when the run without a hold lost X and both runs saw the same cycles from X's Data, and the test fails unless one does. Both runs check every load and the store's value at the L2.
    * - ``compack_wait`` (min and large builds)
      - One miss per fill buffer while the L2 snoops back a dozen lines the node owns and takes every acknowledge beat 9 cycles after its valid, for six rounds. Every CompAck must be taken within the acknowledge term ``3 * F * (1 + L_A)`` of ``D_fill`` from its install.
    * - ``atomic_refused`` (min and large builds)
@@ -429,7 +431,7 @@ the large and min builds, with ``late_sta_head``, ``miss_sleep`` and
 and ``reset_mid`` once more on both builds under the strict check below
 (``top_reset_mid_strict_<build>_4state``). The directed tests that run on
 some builds only (``sta_park_starve``, ``fence_after_atomic``,
-``hold_counter_own_install``, ``held_line_victim``, ``compack_wait`` and
+``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``, ``compack_wait`` and
 ``atomic_refused``) run where their build is large or min. The replays are not
 among them.
 The tests are named ``top_<test>_<build>_4state``. Two run at a time
@@ -502,7 +504,7 @@ Results
      - Result
      - Target
    * - Four-state RTL, large and min builds
-     - 127 of 128 passed, both strict runs included. ``top_held_line_victim_min_4state`` failed, as its two-state run does (a drain line with no hold taken as a victim, which the min build's hold limit allows)
+     - 127 of 128 passed in the last whole run, both strict runs included. ``top_held_line_victim_min_4state`` failed there, as its two-state run did, because the test then asked for a hold that the min build's hold limit does not give. Since the test checks what the specification gives, it passes, and so does the new ``top_held_line_lru_victim_min_4state``. These two were run alone (``make run-top_held_line_victim_min_4state run-top_held_line_lru_victim_min_4state``), and the whole list was not run again.
      - ``make sim4``
    * - Gate-level, large build
      - All three passed (``target_lat4``, ``random`` with seed 1 and the strict

@@ -360,6 +360,14 @@ Asking later could find the buffer already freed and send a second Get for a
 line the node holds. A request the miss unit cannot take sends the drain back
 for a new lookup.
 
+A drain or an atomic that P3 or P4 sends off for an Upgrade pins its way
+until it comes back, because the miss unit pins the way only from the cycle
+after it takes the request. A refused request pins nothing, because no Upgrade
+is in flight. Otherwise the retries would keep the way pinned for good. For
+example, in a two-way set whose lines are both shared, two drains refused for
+want of a fill buffer would pin both ways, while every buffer waited to
+install a fill into that set.
+
 Memory ordering
 ---------------
 

@@ -31,12 +31,14 @@ module sp_dcache_line_pipe
     output evict_t                    o_evict,
     input  pin_t         [FB_MAX-1:0] i_pin,
 
-    // Drain writes from the write-combine buffer
+    // Drain writes from the write-combine buffer, and whether the miss unit
+    // took the ownership request of the drain's answer
     input  drain_req_t i_drain,
     output logic       o_drain_ready,
     output drain_rsp_t o_drain_rsp,
     output logic       o_drain_done_valid,
     output wc_id_t     o_drain_done_id,
+    input  logic       i_drain_own_ack,
 
     // Snoops from the miss unit, and the line under the atomic hold
     input  snoop_req_t                   i_snoop,
@@ -45,12 +47,14 @@ module sp_dcache_line_pipe
     input  snp_hold_t                    i_snp_hold,
     output snp_hold_t  [DRAIN_HOLDS-1:0] o_drain_holds,
 
-    // LR, SC and AMO from the atomics unit
+    // LR, SC and AMO from the atomics unit, and likewise its ownership
+    // request
     input  atomic_req_t i_atomic,
     output logic        o_atomic_ready,
     input  logic        i_atomic_resv,
     input  logic        i_atomic_kill,
     output atomic_rsp_t o_atomic_rsp,
+    input  logic        i_atomic_own_ack,
 
     // Line whose state a snoop or an eviction changes
     output line_mark_t o_mark,
@@ -529,6 +533,7 @@ module sp_dcache_line_pipe
       .o_write_banks (atomic_write_banks),
       .o_write_word  (atomic_write_word),
       .o_rsp         (o_atomic_rsp),
+      .i_own_ack     (i_atomic_own_ack),
       .i_install_done(p4_r.valid && p4_r.install),
       .i_install_line({p4_r.tag, p4_r.set}),
       .i_install_way (p4_r.way),
@@ -601,6 +606,7 @@ module sp_dcache_line_pipe
       .i_wrote_wc       (i_bq_wrote_wc),
       .i_rsp            (o_drain_rsp),
       .i_rsp_set        (p3_r.set),
+      .i_own_ack        (i_drain_own_ack),
       .o_done_valid     (o_drain_done_valid),
       .o_done_id        (o_drain_done_id),
       .o_upin_valid     (upin_valid),

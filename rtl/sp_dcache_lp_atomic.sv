@@ -42,6 +42,7 @@ module sp_dcache_lp_atomic
     output logic        [   BANKS-1:0] o_write_banks,
     output xdata_t                     o_write_word,
     output atomic_rsp_t                o_rsp,
+    input  logic                       i_own_ack,
 
     // Installs at P4, and the install at P0 that needs a victim
     input  logic                      i_install_done,
@@ -153,7 +154,8 @@ module sp_dcache_lp_atomic
 
   // Upgrade pin. The miss unit pins the way only once it has taken the
   // request, a few cycles after the answer, so we pin it from the answer
-  // until the Upgrade is installed or the op comes back.
+  // until the Upgrade is installed or the op comes back. A request the miss
+  // unit refuses sends no Upgrade and pins nothing, as for the drain.
   always_comb begin
     upin_valid_nxt = upin_valid_r;
     if (i_take) begin
@@ -163,7 +165,7 @@ module sp_dcache_lp_atomic
         && i_install_way == upin_way_r) begin
       upin_valid_nxt = 1'b0;
     end
-    if (i_p4_valid && !i_kill && result_r == ATOMIC_NEED_UPGRADE) begin
+    if (i_p4_valid && !i_kill && result_r == ATOMIC_NEED_UPGRADE && i_own_ack) begin
       upin_valid_nxt = 1'b1;
     end
   end

@@ -3,7 +3,8 @@
 // A drain is done once its P3 answer said written and every bank word it
 // queued at P0 has reached its bank. A drain that P3 sends off for an Upgrade
 // pins its way until the drain comes back, because the miss unit pins the
-// line only from a later cycle.
+// line only from a later cycle. When the miss unit refuses the request, no
+// Upgrade is sent and the way stays open.
 module sp_dcache_lp_drain_done
   import sp_lsu_pkg::*;
 #(
@@ -27,9 +28,10 @@ module sp_dcache_lp_drain_done
     input logic   [BANKS-1:0] i_wrote_valid,
     input wc_id_t [BANKS-1:0] i_wrote_wc,
 
-    // Answer at P3
+    // Answer at P3, and whether the miss unit took its ownership request
     input drain_rsp_t                i_rsp,
     input logic       [SET_BITS-1:0] i_rsp_set,
+    input logic                      i_own_ack,
 
     output logic   o_done_valid,
     output wc_id_t o_done_id,
@@ -57,7 +59,9 @@ module sp_dcache_lp_drain_done
   logic [WC_MAX-1:0]               done_ready;
   logic [WC_MAX-1:0]               done_pick;
 
-  // Upgrade pins
+  // Upgrade pins. A refused drain comes back for a new lookup, and a pin
+  // held over that retry could, with every way of a set pinned this way,
+  // keep out the installs that would free a fill buffer for it.
   always_comb begin
     upin_valid_nxt = upin_valid_r;
     upin_set_nxt   = upin_set_r;
@@ -65,7 +69,7 @@ module sp_dcache_lp_drain_done
     if (i_take_valid) begin
       upin_valid_nxt[i_take_wc] = 1'b0;
     end
-    if (i_rsp.valid && i_rsp.result == DRAIN_NEED_UPGRADE) begin
+    if (i_rsp.valid && i_rsp.result == DRAIN_NEED_UPGRADE && i_own_ack) begin
       upin_valid_nxt[i_rsp.wc_id] = 1'b1;
       upin_set_nxt[i_rsp.wc_id]   = i_rsp_set;
       upin_way_nxt[i_rsp.wc_id]   = i_rsp.way[WAY_BITS-1:0];

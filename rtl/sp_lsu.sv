@@ -601,6 +601,7 @@ module sp_lsu
       .o_drain_rsp         (dc_drain_rsp),
       .o_drain_done_valid  (dc_drain_done_valid),
       .o_drain_done_id     (dc_drain_done_id),
+      .i_drain_own_ack     (own_ack),
       .i_snoop             (dc_snoop),
       .o_snoop_ready       (dc_snoop_ready),
       .o_snoop_rsp         (dc_snoop_rsp),
@@ -611,6 +612,7 @@ module sp_lsu
       .i_atomic_resv       (dc_atomic_resv),
       .i_atomic_kill       (dc_atomic_kill),
       .o_atomic_rsp        (dc_atomic_rsp),
+      .i_atomic_own_ack    (atomic_own_ack),
       .o_mark              (dc_mark)
   );
 

@@ -141,6 +141,7 @@ module tb_dcache
   atomic_rsp_t                 atomic_rsp;
   logic         [   FB_ID_W:0] install_now;
 
+  // The model's miss unit takes every ownership request
   sp_dcache #(
       .L1_KIB  (L1_KIB),
       .L1_WAYS (L1_WAYS),
@@ -166,6 +167,7 @@ module tb_dcache
       .o_drain_rsp         (drain_rsp),
       .o_drain_done_valid  (drain_done_valid),
       .o_drain_done_id     (drain_done_id),
+      .i_drain_own_ack     (1'b1),
       .i_snoop             (snoop),
       .o_snoop_ready       (snoop_ready),
       .o_snoop_rsp         (snoop_rsp),
@@ -176,6 +178,7 @@ module tb_dcache
       .i_atomic_resv       (atomic_resv),
       .i_atomic_kill       (atomic_kill),
       .o_atomic_rsp        (atomic_rsp),
+      .i_atomic_own_ack    (1'b1),
       .o_mark              (mark)
   );
 

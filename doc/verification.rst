@@ -149,6 +149,8 @@ not.
      - One miss per fill buffer while the L2 snoops back a dozen lines the node owns and takes every acknowledge beat 9 cycles after its valid, for six rounds. Every CompAck must be taken within the acknowledge term ``3 * F * (1 + L_A)`` of ``D_fill`` from its install.
    * - ``atomic_refused`` (min and large builds)
      - A load's fill granted S and then an AMO or LR to the line, with the fill's CompAck held back until 0 to 69 cycles after the refusal. The op's Upgrade must be refused, and its ownership request taken within the CompAck's acknowledge term plus 6 cycles and its P0 waits.
+   * - ``drain_refused_fill`` (min and large builds)
+     - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
    * - ``replay_<program>``
      - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (see *RV64 program replays*)
 

@@ -2459,6 +2459,7 @@ endtask
 `include "tb_replay.svh"
 `include "tb_tests_coh.svh"
 `include "tb_tests_cex.svh"
+`include "tb_tests_hang.svh"
 // The acknowledge tests read the miss unit and the atomics unit inside the
 // LSU, which a netlist lacks
 `ifndef TB_NETLIST
@@ -2541,6 +2542,7 @@ task automatic run_test(string name);
     "coh_hold_lrsc": fork test_coh_hold_lrsc(); join
     "hold_counter_own_install": fork test_hold_counter_own_install(); join
     "held_line_victim": fork test_held_line_victim(); join
+    "drain_refused_fill": fork test_drain_refused_fill(); join
 `ifndef TB_NETLIST
     "coh_upgrade_flush": fork test_coh_upgrade_flush(); join
     "compack_wait": fork test_compack_wait(); join

@@ -64,7 +64,7 @@ TOP_DIRECTED := corner_split3 corner_late_sta corner_split_tlb dr2_drain_wrap dr
                 fb_full_issue wb_full_fill split_tlb_forward
 # Directed tests that need only some builds, as test:build
 TOP_DIRECTED_SOME := late_sta_head:min late_sta_head:small miss_sleep:min miss_sleep:large \
-                     coh_upgrade_flush:min
+                     coh_upgrade_flush:min drain_refused_fill:min drain_refused_fill:large
 # Protocol-model counterexamples that need a set of two ways, as test:build
 TOP_DIRECTED_CEX := hold_counter_own_install:min held_line_victim:min
 # Acknowledge-channel turns under snoops and a held-back CompAck, as test:build

@@ -13,6 +13,9 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [UNIT
   and the netlists are not those of make pnr, which synthesizes the design
   flat. -w and -m are each proof's wall and memory budgets (default 1800 s,
   no memory budget). A load pipe is named load_pipe0, load_pipe1 and so on.
+  The store queue's parts are run only when named: sq_data, sq_head,
+  sq_cmpl, sq_count and sq_fwd, each with the store queue's parameters, and
+  sq_rest, the store queue with those five as black boxes in both designs.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -92,6 +95,17 @@ for ((pipe = 0; pipe < build_params[LD_PIPES]; pipe++)); do
   unit_module[load_pipe$pipe]=sp_load_pipe
   unit_extra[load_pipe$pipe]="PIPE_ID=$pipe"
 done
+
+# Parts of the store queue, which take its SQ_ENTRIES alone
+declare -A unit_boxes
+sq_parts=
+for part in data head cmpl count fwd; do
+  unit_module[sq_$part]=sp_store_queue_$part
+  sq_parts+=" sp_store_queue_$part"
+done
+unit_module[sq_rest]=sp_store_queue
+unit_boxes[sq_rest]=$sq_parts
+
 units=("$@")
 [[ ${#units[@]} -gt 0 ]] || units=("${units_all[@]}")
 for unit in "${units[@]}"; do
@@ -140,14 +154,20 @@ for unit in "${units[@]}"; do
     params+=("-G$extra")
   done
   shown=$(printf '%s\n' "${params[@]#-G}" | sort | paste -sd, -)
+  unit_box_args=("${box_args[@]}")
+  for box in ${unit_boxes[$unit]:-}; do
+    unit_box_args+=(--blackbox "$box")
+  done
+  # eqcheck reads no parameters on an instance
+  [[ -z ${unit_boxes[$unit]:-} ]] || unit_box_args+=(--boxes-by-parameters)
 
   # Reference as written, netlist as in the layout's synthesis
   rc=0
-  (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${box_args[@]}" \
+  (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${unit_box_args[@]}" \
     "${lib_args[@]}" -o in/ref.v --findings ref.findings \
     -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
   if [[ $rc -eq 0 ]]; then
-    (cd "$work" && gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" "${box_args[@]}" \
+    (cd "$work" && gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" "${unit_box_args[@]}" \
       --sdc "$root/syn/constraints.sdc" --threads "$threads" --same-polarity \
       --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
       --stages in/stages -o in/net.v -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") \
@@ -170,7 +190,8 @@ for unit in "${units[@]}"; do
       echo "mode: replace"
       echo "golden_x: dont_care"
       echo "coarse_cells: true"
-      echo "clock: ['i_clk']"
+      # A part without registers has no clock
+      ! grep -Eq '^ *input +logic +i_clk\b' "rtl/$module.sv" || echo "clock: ['i_clk']"
       echo "hints: ['in/stages']"
       echo "budget_wall_s: $wall"
       [[ -z $rss ]] || echo "budget_rss_gb: $rss"

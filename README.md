@@ -214,13 +214,13 @@ are those of the synthesis step of `make pnr`, which runs the script of
 
 | Figure | Result | Target |
 |---|---|---|
-| Cells | 487,238, of which 81,915 registers (93,855 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 97 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -379 ps (store queue), -362 ps (load queue), -245 ps (store drain), -234 ps (data cache), -222 ps (load pipe 0), -221 ps (store-address pipe), -203 ps (predictor), -194 ps (load pipe 1), -172 ps (DTLB), -132 ps (miss unit), -93 ps (dispatch), +32 ps (atomics), +279 ps (ordering unit) | `make synth` |
+| Cells | 487,089, of which 81,915 registers (93,758 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 41 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -414 ps (load queue), -359 ps (load pipe 1), -359 ps (store drain), -332 ps (load pipe 0), -312 ps (store queue), -252 ps (store-address pipe), -189 ps (data cache), -120 ps (DTLB), -91 ps (predictor), -61 ps (miss unit), -57 ps (dispatch), +40 ps (atomics), +338 ps (ordering unit) | `make synth` |
 
-The predictor's training now reads the store-set table through the ports of
-the last two dispatch slots, in the cycle after the violation, instead of
-through two read ports of its own. Its cells before and after, with the
+The predictor's training reads the store-set table through the ports of the
+last two dispatch slots, in the cycle after the violation, rather than through
+two read ports of its own. Its cells before and after, with the
 predictor kept as a module of its own (`make synth SYNTH_UNITS=sp_mdp`, large
 build, same RTL otherwise):
 
@@ -245,20 +245,21 @@ with a 2 um halo. Hold and setup repair both work to a margin of 100 ps
 one (BC), after routing and extraction. The port delays are taken from a
 virtual clock with 300 ps of source latency, which stands for the clock tree
 of the registers beyond the ports (`syn/boundary.tcl`). Setup and hold are
-both met. The run took 46 minutes (4 for synthesis, 42 for the flow) with
-three threads beside a CI run, and the router peaked at 9.4 GB.
+both met. The run took 54 minutes (8 for synthesis, 46 for the flow) with
+three threads on a machine loaded about threefold by other work, and the
+router peaked at 9.4 GB.
 
 | Figure | Result | Target |
 |---|---|---|
-| Setup at WC, after route | worst slack +37.8 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold at BC, after route | worst slack +11.4 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold buffers | 114,740 after clock-tree synthesis and 137,706 after global routing | `make pnr` |
-| Core | 211,028 um2 (die 214,891 um2) | `make pnr` |
-| Cells and macros | 122,380 um2, 58% of the core | `make pnr` |
-| Standard cells, macros | 826,140 cells, 76 macros (27,327 um2) | `make pnr` |
-| Nets routed, router DRC violations | 815,593 nets, 0 violations | `make pnr` |
+| Setup at WC, after route | worst slack +70.8 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold at BC, after route | worst slack +16.6 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold buffers | 113,970 after clock-tree synthesis and 136,872 after global routing | `make pnr` |
+| Core | 210,805 um2 (die 214,674 um2) | `make pnr` |
+| Cells and macros | 122,095 um2, 58% of the core | `make pnr` |
+| Standard cells, macros | 821,158 cells, 76 macros (27,327 um2) | `make pnr` |
+| Nets routed, router DRC violations | 811,322 nets, 0 violations | `make pnr` |
 | Power, the flow's default activity | 150.0 mW at WC, 187.0 mW at BC | `make pnr` |
-| Clock tree | latency 402.3 to 507.3 ps, setup skew 94.1 ps at WC, latency 252.9 to 314.5 ps, hold skew -50.1 ps at BC, 2,117 clock buffers | `make pnr` |
+| Clock tree | latency 405.2 to 490.5 ps, setup skew 58.5 ps at WC, latency 237.4 to 294.7 ps, hold skew -47.2 ps at BC, 3,161 clock buffers | `make pnr` |
 
 ### CI run time
 
@@ -340,9 +341,9 @@ Weaknesses of the layout and timing:
   tree times about 80 ps faster after extraction than on estimated wires and
   the port paths take that in full against the fixed virtual clock. The
   margins cover the gap rather than remove it. They put over a hundred
-  thousand hold buffers into the layout, both hold repairs stop at the
-  router's buffer cap short of their margin, and the router peaks at about
-  10.5 GB.
+  thousand hold buffers into the layout, the hold repair after the clock
+  tree stops at the router's buffer cap short of its margin, and the router
+  peaks at about 9.4 GB.
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.
@@ -419,12 +420,11 @@ Weaknesses of the design:
   min build an open LR window takes the only hold. The store is not lost, and
   the LR window ends within `HOLD_CYCLES`, after which the drain's next fetch
   gets a hold.
-- A variant of the drain hold that kept such a line out of victim choice
-  without parking snoops made `top_random_atomic_min_s2` hang: a fill's
-  install waited for good on a busy set while the drain of another line of
-  that set waited behind the install. The variant was withdrawn, and the
-  released RTL passes that test, but the cause (which entry kept the set busy)
-  was not found, so the same wait is not shown to be impossible.
+- `top_held_line_lru_victim_min` reaches its case (a held drain line that
+  the pseudo-LRU would evict when the next install of its set arrives) in 4
+  of its 136 stimuli, because the window between the line's install and the
+  drain's write is about three cycles wide. A timing change in the line pipe
+  can leave the case unreached, and the test then fails.
 - Installs count every install in flight against the free write-back entries,
   which serializes installs when entries are few. The cache refuses installs
   on a whole busy set, serializes drains to one line, and updates pseudo-LRU

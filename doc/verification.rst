@@ -240,6 +240,8 @@ and ``top_multi_amo_contend_four_large`` print them.
      - An acquire load and a younger load write back in one cycle on the two pipes while a SnpUnique takes the younger load's line, swept over 17 offsets. Where the younger load wrote back the old value after the snoop had been answered, it must be re-executed.
    * - ``hold_counter_cross_nodes`` (large and min)
      - Each node reserves a line with an LR, then loads the line the other node reserves and puts its SC behind that load, at 9 offsets between the two LRs. Each SnpShared must wait in its holder's window and be answered with data within ``HOLD_CYCLES`` and ``D_snoop`` of the LR's writeback. At least one SC must fail, a failed SC's second pair must succeed, and both nodes and the L2 must end with the values of the SCs that succeeded. At least one trial must have both windows run out.
+   * - ``reset_seeds`` (large and min)
+     - ``held_snoop_pass`` under the simulator's reset seeds 1 to 200, because every other test starts from the random initial state of seed 1. Every run must pass, an assertion before the first reset edge included.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once.
 

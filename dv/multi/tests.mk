@@ -79,6 +79,27 @@ $(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
 MULTI_CEX_TESTS := hold_counter_cross_nodes
 $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+
+# Random initial states. Every other test starts from the simulator's reset
+# seed 1, so one short test runs here under 200 reset seeds.
+MULTI_RESET_SEEDS := $(shell seq 1 200)
+define multi_reset_seeds_test
+TESTS += $(1)
+TEST_NEEDS_$(1) := build/multi_$(2)/Vtb_multi
+run-$(1): build/multi_$(2)/Vtb_multi
+	@mkdir -p build/multi_$(2)/$(1)
+	@cd build/multi_$(2)/$(1) && rm -f run.log && failed=0 && \
+	  for seed in $(MULTI_RESET_SEEDS); do \
+	    if ! ../Vtb_multi +test=held_snoop_pass +seed=1 +verilator+rand+reset+2 \
+	           +verilator+seed+$$$$seed > seed.log 2>&1 || ! grep -q '^PASS held_snoop_pass:' seed.log; then \
+	      echo "reset seed $$$$seed: $$$$(grep -m1 -E 'Error|FAIL' seed.log)" | tee -a run.log; \
+	      failed=$$$$((failed + 1)); \
+	    fi; \
+	  done; \
+	  echo "reset seeds: $$$$failed of $(words $(MULTI_RESET_SEEDS)) runs failed" | tee -a run.log; \
+	  [[ $$$$failed -eq 0 ]]
+endef
+$(foreach b,large min,$(eval $(call multi_reset_seeds_test,top_multi_reset_seeds_$(b),$(b)_n2)))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_litmus_$(b),$(b)_n2,litmus,1,$(LITMUS_ARG) +fences)))
 # The litmus runs are the longest of all tests
 TESTS_FIRST += top_multi_litmus_%

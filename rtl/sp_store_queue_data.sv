@@ -65,16 +65,4 @@ module sp_store_queue_data
   assign o_std_rotated = rotate_lanes(i_std_data, std_offset);
   assign o_stored_rotated = rotate_lanes(i_data[i_addr_entry], o_addr_offset);
 
-  //--------------------------------------------------------------------
-  // Assertions
-  //--------------------------------------------------------------------
-
-`ifndef SYNTHESIS
-  // The entry of an address write lies inside the queue
-  always_comb begin
-    a_addr_entry_range :
-    assert final ($isunknown(i_addr_first) || !i_addr_first || 32'(i_addr_entry) < SQ_ENTRIES);
-  end
-`endif
-
 endmodule

@@ -73,6 +73,8 @@ not.
      - Store data, a fill install and a walker response arriving while a load that needs them is between stage 2 and its sleep, swept over timing
    * - ``reset_mid``
      - Reset of the LSU in mid-traffic beside a running L2, and an access in the first cycle after reset ends
+   * - ``reset_mid`` from initial states 5 (min build) and 52 (large build)
+     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1. Every other run uses seed 1, so each build otherwise starts from one initial state only.
    * - ``backpressure``
      - Back-pressure on every channel
    * - ``split_fault``
@@ -137,6 +139,8 @@ not.
      - One core running LR, SC and AMO with the checker hook on, judged by the axiomatic checker
    * - ``random_atomic``
      - Random programs with LR, SC and AMO mixed in, a fifth of them with an ordering class
+   * - ``random_xlate`` with seed 28 (large build)
+     - The program of ``random_xlate`` on a seed where a data-cache assertion fails in cycle 12,434
    * - ``coh_hold_store``, ``coh_hold_amo``, ``coh_hold_lrsc``
      - A store, an AMO add or an LR/SC pair fetches its line while the L2 starts taking the line back 0 to 16 cycles after the fill's last data beat, one trial per offset. The op must write under its one GetM, and the line must be snooped after the write.
    * - ``coh_upgrade_flush`` (min build)

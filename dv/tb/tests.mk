@@ -74,6 +74,10 @@ TOP_DIRECTED_ORDER := sta_park_starve:large sta_park_starve:min fence_after_atom
                       fence_after_atomic:min
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \
               random_atomic:1 random_atomic:2
+# Random seeds that need only one build, as test:build:seed
+TOP_RANDOM_SOME := random_xlate:large:28
+# Tests run from another random initial state, as test:build:simulator seed
+TOP_INIT := reset_mid:min:5 reset_mid:large:52
 
 build/tb_%/Vtb_top: $(TB_DEPS)
 	@mkdir -p $(@D)
@@ -97,6 +101,17 @@ run-$(1): build/tb_$(2)/Vtb_top
 	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
 endef
 
+# One test from another initial state: name, build, test plusarg, simulator seed
+define top_test_init
+TESTS += $(1)
+TEST_NEEDS_$(1) := build/tb_$(2)/Vtb_top
+run-$(1): build/tb_$(2)/Vtb_top
+	@mkdir -p build/tb_$(2)/$(1)
+	cd build/tb_$(2)/$(1) && rm -f coverage.dat && ../Vtb_top +test=$(3) +seed=1 $(TB_FENCE_ARG) \
+	  +verilator+rand+reset+2 +verilator+seed+$(4) +verilator+coverage+file+coverage.dat | tee run.log
+	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
+endef
+
 $(foreach b,$(BUILDS),$(eval TEST_PREREQS += build/tb_$(b)/Vtb_top))
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_DIRECTED),\
   $(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
@@ -106,4 +121,6 @@ $(foreach t,$(TOP_DIRECTED_ACK),$(eval $(call top_test,top_$(subst :,_,$(t)),$(w
 $(foreach t,$(TOP_DIRECTED_ORDER),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 $(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
   $(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(b)_s$(word 2,$(subst :, ,$(r))),$(b),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
+$(foreach r,$(TOP_RANDOM_SOME),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
 $(eval $(call top_test,top_target_throughput_large,large,target_throughput,1))
+$(foreach t,$(TOP_INIT),$(eval $(call top_test_init,top_$(word 1,$(subst :, ,$(t)))_$(word 2,$(subst :, ,$(t)))_init$(word 3,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))

@@ -75,7 +75,7 @@ TOP_DIRECTED_ORDER := sta_park_starve:large sta_park_starve:min fence_after_atom
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \
               random_atomic:1 random_atomic:2
 # Random seeds that need only one build, as test:build:seed
-TOP_RANDOM_SOME := random_xlate:large:28
+TOP_RANDOM_SOME := random_xlate:large:28 random_xlate:large:112
 # Tests run from another random initial state, as test:build:simulator seed
 TOP_INIT := reset_mid:min:5 reset_mid:large:52
 

@@ -163,13 +163,16 @@ module sp_dcache
     assign ld_bank[p] = i_ld_req[p].bank;
   end
 
-  // Pipe 1 shares pipe 0's read when both want the same word
+  // Pipe 1 shares pipe 0's read when both want the same word. The sets are
+  // compared as well as the virtual words, because a load that a flush
+  // removes in stage 1 skips its TLB lookup and still asks for its bank, so
+  // its set can differ from that of a live load to the same virtual word.
   always_comb begin
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       o_ld_grant[p] = i_ld_req[p].valid && !line_busy && !bq_forced[ld_bank[p]];
       if (p == 1) begin
         if (i_ld_req[0].valid && ld_bank[0] == ld_bank[p]
-            && i_ld_req[0].va_word != i_ld_req[p].va_word) begin
+            && (i_ld_req[0].va_word != i_ld_req[p].va_word || ld_set[0] != ld_set[p])) begin
           o_ld_grant[p] = 1'b0;
         end
       end

@@ -235,7 +235,11 @@ line to compare, so comparing lines alone would let both installs pick the
 same invalid way.
 
 Whole-line operations take all eight banks for one cycle and win over loads.
-Otherwise loads win. Drain writes go into a small write queue per bank, which
+Otherwise loads win. When both load pipes want one bank, pipe 1 shares pipe
+0's read only if both loads have the same virtual word and the same set, and
+replays otherwise. The set is compared too because a load that a flush removes
+in stage 1 makes no TLB lookup but still asks for its bank, so its set can be
+any value. Drain writes go into a small write queue per bank, which
 writes whenever no load uses that bank and is pushed ahead of loads when it is
 full. Because the macros have no write mask, a drain that writes part of a bank
 word reads that word in P1 and writes the merged word in P4. A partial read

@@ -26,11 +26,12 @@ $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/const
 .PHONY: pnr-netlist
 pnr-netlist: $(PNR_NETLIST)
 
-# The stock flow, stopped at its final report (the GDS merge is not run). Its
-# run folder is build/pnr/flow; the copied netlist and SDC are passed with -o
-# so that a second call resumes at the first stage that is out of date. A
-# change to the SDC's comments alone keeps the run.
-PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow)
+# The stock flow, stopped at its final report (the GDS merge is not run). Each
+# build has a run folder of its own, build/pnr/flow_$(BUILD), so that a layout
+# of one build does not clear another's. The copied netlist and SDC are passed
+# with -o so that a second call resumes at the first stage that is out of
+# date. A change to the SDC's comments alone keeps the run.
+PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow_$(BUILD))
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
 PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/sp_lsu/base
@@ -59,7 +60,8 @@ pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/
 
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in
 # its working folder, so they go one folder below it. Out-of-range reads of
-# the 56-entry store queue are x in the reference, hence golden_x: dont_care.
+# the store queue (56 entries on the large build, 12 on min) are x in the
+# reference, hence golden_x: dont_care.
 EQCHECK ?= eqcheck
 # PNR_EQ_NETLIST=synth takes the synthesized netlist instead, in a folder of
 # its own, as a smaller first step beside the routed one
@@ -67,7 +69,7 @@ PNR_EQ_NETLIST ?= routed
 PNR_EQ_INPUT_routed := $(PNR_RESULTS)/6_final.v
 PNR_EQ_INPUT_synth := $(PNR_NETLIST)
 PNR_EQ_INPUT := $(PNR_EQ_INPUT_$(PNR_EQ_NETLIST))
-PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)
+PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)_$(BUILD)
 PNR_EQ_WALL ?= 3600
 # Memory budget in GB, unset by default. On a shared machine it keeps eqcheck
 # from growing until the system stops it (or the layout beside it).

@@ -69,7 +69,11 @@ PNR_EQ_NETLIST ?= routed
 PNR_EQ_INPUT_routed := $(PNR_RESULTS)/6_final.v
 PNR_EQ_INPUT_synth := $(PNR_NETLIST)
 PNR_EQ_INPUT := $(PNR_EQ_INPUT_$(PNR_EQ_NETLIST))
-PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)_$(BUILD)
+# PNR_EQ_RESET names the reset input, which is then held low for one cycle
+# before the comparison, so that a pass holds from reset only. The run goes
+# to a folder of its own beside the one without.
+PNR_EQ_RESET ?=
+PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)$(if $(PNR_EQ_RESET),_reset)_$(BUILD)
 PNR_EQ_WALL ?= 3600
 # Memory budget in GB, unset by default. On a shared machine it keeps eqcheck
 # from growing until the system stops it (or the layout beside it).
@@ -105,6 +109,7 @@ pnr-equiv: $(PNR_EQ_INPUT) $(PNR_NETLIST)
 	  "coarse_cells: true" \
 	  "clock: ['i_clk']" \
 	  "hints: ['in/stages']" \
+	  $(if $(PNR_EQ_RESET),"reset: {$(PNR_EQ_RESET): 0}" "reset_cycles: 1") \
 	  "budget_wall_s: $(PNR_EQ_WALL)" \
 	  $(if $(PNR_EQ_RSS),"budget_rss_gb: $(PNR_EQ_RSS)") \
 	  "threads: $(PNR_THREADS)" \

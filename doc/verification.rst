@@ -141,7 +141,7 @@ not.
    * - ``random_atomic``
      - Random programs with LR, SC and AMO mixed in, a fifth of them with an ordering class
    * - ``random_xlate`` with seeds 28 and 112 (large build)
-     - The program of ``random_xlate`` on seeds where a data-cache assertion fails, in cycles 12,434 and 13,981
+     - The program of ``random_xlate`` on two seeds where a flush in stage 1 removes a load on pipe 0 while pipe 1 reads the same virtual word. The data cache's assertion ``a_shared_word`` must hold, so pipe 1 never shares a bank read whose set is not its own.
    * - ``coh_hold_store``, ``coh_hold_amo``, ``coh_hold_lrsc``
      - A store, an AMO add or an LR/SC pair fetches its line while the L2 starts taking the line back 0 to 16 cycles after the fill's last data beat, one trial per offset. The op must write under its one GetM, and the line must be snooped after the write.
    * - ``coh_upgrade_flush`` (min build)

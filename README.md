@@ -1,15 +1,14 @@
 # Saltpan-LSU
 
 An out-of-order load-store unit for a weakly ordered multi-core application
-processor, in synthesizable SystemVerilog. This is a candidate for release
-1.0, not the release: the equivalence of the layout's netlist with the RTL
-has no verdict, one directed test fails on the min build, and a whole CI run
-has not been shown under 45 minutes on an idle eight-core machine (Known
-issues). It takes memory
-micro-ops from the core's dispatch port, executes loads out of order with
-per-byte forwarding from older stores, and keeps a 64 KiB non-blocking L1 data
-cache coherent with the L2 as a MESI request node. One RTL gives a large build
-for the big core and a small build for the efficiency cores. The repository holds
+processor, in synthesizable SystemVerilog. This revision has every feature of
+release 1.0, passes all of its tests and meets timing after layout, but it is
+not yet the release, because the equivalence check of the layout's netlist
+against the RTL has no verdict (Known issues). It takes memory micro-ops
+from the core's dispatch port, executes loads out of order with per-byte
+forwarding from older stores, and keeps a 64 KiB non-blocking L1 data cache
+coherent with the L2 as a MESI request node. One RTL gives a large build for
+the big core and a small build for the efficiency cores. The repository holds
 the RTL with its file lists (`rtl/`), the testbenches, models and test inputs
 (`dv/`, `model/`), the documents (`doc/`), the timing constraints and layout
 settings (`syn/`) and the tool scripts (`tools/`).
@@ -190,22 +189,26 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean on this revision | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net on this revision, with the warnings under Known issues | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 491 tests in the last whole run: 490 passed and `top_held_line_victim_min` failed (Known issues) | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 500 tests in the last whole run, all passed, and `dv/known_failures.txt` is empty | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.2% of lines and 97.1% of branches, small 99.2% and 96.7%, min 99.3% and 97.0%, max 99.2% and 97.0%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.2% of lines and 97.1% of branches, small 99.2% and 96.7%, min 99.2% and 96.9%, max 99.2% and 97.0%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 178 of 179 hit on the four builds together; the one left (`lr_x_refused`) is listed with its reason in `dv/coverage/README.rst` | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
+| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
 
 Outside CI:
 
 | Check | Result | Target |
 |---|---|---|
 | Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 249 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
-| Four-state runs of the top-level testbench, large and min builds, on the RTL of this revision | 127 of 128 passed; `top_held_line_victim_min_4state` failed as its two-state run does (Known issues). Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
+| Four-state runs of the top-level testbench, large and min builds | on the RTL of this revision, eight runs passed: both strict reset runs (every output known after reset, zero cause and tval on results without a fault, zero payloads while their valid is low), `random` with seed 1 on both builds, `drain_refused_fill` on both, and the two held-line tests on min. The whole list was last run on the RTL before the Upgrade pin waited for the miss unit's acknowledge, where 127 of 128 passed and the held-line test failed as its two-state run did then | `make sim4`, `make run-<test>_4state` |
 | Gate-level runs of the large build's synthesized netlist, from unknown values | all three passed on the RTL of this revision (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | `make gls` |
+| Equivalence of each unit's own netlist with its RTL, large build | all 13 units proved on the RTL of this revision. The predictor needed a wall budget of 2,400 s and the store queue 7 GB, above the 1,200 s and 4 GB with which the other eleven were proved. The store queue was also proved in six parts. The top's glue logic between the units is not compared | `make unit-equiv` |
+| Equivalence of the layout's routed netlist with the RTL | undecided, see Known issues | `make pnr-equiv` |
+| Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the RTL before the last two data-cache changes, seeds 11 to 140 on the large and min builds and 11 to 60 on the small and max builds, each from the simulator seed equal to its test seed | 2,160 runs of 71.0 million cycles in all, 2,134 passed. The 26 failures were assertions: `a_shared_word` on two `random_xlate` seeds of the large build, a fault of the shared bank read that is fixed in this revision (both seeds are now tests), and the store-data block's index assertion before the first reset edge under four initial states, which is removed (two of them are now tests) | the simulator builds of `make test`, run by hand with other seeds |
+| Soak of the multi-node tests on the same RTL, seeds 11 to 45, large and min builds with two and four nodes (15 tests, the litmus files and the atomic litmus files) | 1,595 runs, all passed. 149 runs that stopped before the first reset edge on the index assertion above were run again from reset seed 1 | the simulator builds of `make test`, run by hand with other seeds |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
 with the SRAM macros as black boxes, on the RTL of this revision. The figures
@@ -214,9 +217,9 @@ are those of the synthesis step of `make pnr`, which runs the script of
 
 | Figure | Result | Target |
 |---|---|---|
-| Cells | 487,089, of which 81,915 registers (93,758 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 41 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -414 ps (load queue), -359 ps (load pipe 1), -359 ps (store drain), -332 ps (load pipe 0), -312 ps (store queue), -252 ps (store-address pipe), -189 ps (data cache), -120 ps (DTLB), -91 ps (predictor), -61 ps (miss unit), -57 ps (dispatch), +40 ps (atomics), +338 ps (ordering unit) | `make synth` |
+| Cells | 488,122, of which 81,915 registers (93,856 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 49 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -404 ps (store queue), -378 ps (load queue), -317 ps (store-address pipe), -244 ps (predictor), -219 ps (load pipe 0), -185 ps (load pipe 1), -143 ps (data cache), -96 ps (DTLB), -41 ps (store drain), +20 ps (dispatch), +63 ps (miss unit), +103 ps (atomics), +297 ps (ordering unit) | `make synth` |
 
 The predictor's training reads the store-set table through the ports of the
 last two dispatch slots, in the cycle after the violation, rather than through
@@ -245,51 +248,53 @@ with a 2 um halo. Hold and setup repair both work to a margin of 100 ps
 one (BC), after routing and extraction. The port delays are taken from a
 virtual clock with 300 ps of source latency, which stands for the clock tree
 of the registers beyond the ports (`syn/boundary.tcl`). Setup and hold are
-both met. The run took 54 minutes (8 for synthesis, 46 for the flow) with
-three threads on a machine loaded about threefold by other work, and the
-router peaked at 9.4 GB.
+both met. The run took 26 minutes with three threads beside a CI run, and
+the router peaked at 9.3 GB.
 
 | Figure | Result | Target |
 |---|---|---|
-| Setup at WC, after route | worst slack +70.8 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold at BC, after route | worst slack +16.6 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold buffers | 113,970 after clock-tree synthesis and 136,872 after global routing | `make pnr` |
-| Core | 210,805 um2 (die 214,674 um2) | `make pnr` |
-| Cells and macros | 122,095 um2, 58% of the core | `make pnr` |
-| Standard cells, macros | 821,158 cells, 76 macros (27,327 um2) | `make pnr` |
-| Nets routed, router DRC violations | 811,322 nets, 0 violations | `make pnr` |
-| Power, the flow's default activity | 150.0 mW at WC, 187.0 mW at BC | `make pnr` |
-| Clock tree | latency 405.2 to 490.5 ps, setup skew 58.5 ps at WC, latency 237.4 to 294.7 ps, hold skew -47.2 ps at BC, 3,161 clock buffers | `make pnr` |
+| Setup at WC, after route | worst slack +25.4 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold at BC, after route | worst slack +13.3 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold buffers | 115,235 after clock-tree synthesis and 128,223 after global routing | `make pnr` |
+| Core | 211,028 um2 (die 214,892 um2) | `make pnr` |
+| Cells and macros | 122,191 um2, 58% of the core | `make pnr` |
+| Standard cells, macros | 821,668 cells, 76 macros (27,327 um2) | `make pnr` |
+| Nets routed, router DRC violations | 811,687 nets, 0 violations | `make pnr` |
+| Power, the flow's default activity | 151.0 mW at WC, 189.0 mW at BC | `make pnr` |
+| Clock tree | latency 360.9 to 442.7 ps, setup skew 71.4 ps at WC, latency 226.2 to 273.1 ps, hold skew -42.6 ps at BC, 2,948 clock buffers | `make pnr` |
 
 ### CI run time
 
-The last whole `bash .ci/run` was made in a clean clone of this revision, on
-this eight-core machine, while a layout (three threads), the m035 proof, the
-four-state runs and the gate-level runs took cores beside it. It took 48
-minutes (2,896 s for `make ci`, 14,347 s of CPU in its jobs), and the job
-pool peaked at 6.4 GB of resident memory. Its stage table, as `make ci`
-prints it from the `.time` files of every build, test, stage and row:
+The last whole `bash .ci/run` was made in a clean clone of the RTL and tests
+of this revision, on this eight-core machine, while a layout (three threads)
+and the m035 proof ran beside it. It took 27 minutes from start to end, of
+which `make ci` took 1,588 s with 8,358 s of CPU in its jobs, and the job pool
+peaked at 6.0 GB of resident memory. Its stage table, as `make ci` prints it
+from the `.time` files of every build, test, stage and row:
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 18 | 39 |
-| Elaboration | 1 | 4 | 2 |
-| Proofs | 1 | 179 | 275 |
-| Simulator builds | 36 | 1,945 | 7,957 |
-| Test runs | 491 | 928 | 4,319 |
-| Planted-fault rows | 37 | 1,449 | 1,736 |
-| Coverage | 1 | 4 | 16 |
-| All jobs | 568 | 2,896 | 14,347 |
+| Lint | 1 | 14 | 23 |
+| Elaboration | 1 | 2 | 1 |
+| Proofs | 1 | 104 | 161 |
+| Simulator builds | 36 | 1,077 | 4,656 |
+| Test runs | 500 | 552 | 2,613 |
+| Planted-fault rows | 37 | 777 | 891 |
+| Coverage | 1 | 3 | 11 |
+| All jobs | 577 | 1,588 | 8,358 |
 
-The stages overlap in one job pool. Each top-level and multi-node test is
-forked from the testbench's dispatch task, so that the simulator gives it a
-C++ function of its own, and the testbench compiles take their slots from
-make's job pool. Before that, each top-level build was bound by one compile of
-a 25 MB file that held the whole test program, and a whole run took 20,241 s
-of CPU. That run's clone held the m035 proof record of the RTL before the last
-change to the drain hold, so its planted-fault stage failed on m035 alone.
-With the record of this RTL, `make mutants` on the same results reports 34
-caught, two waived and m035 proved equal, and passes.
+The stages overlap in one job pool, so their wall clocks add up to more than
+the whole. Simulator builds go through the compiler cache, which a clean clone
+starts empty. Each top-level and multi-node test is forked from the
+testbench's dispatch task, so that the simulator gives it a C++ function of
+its own, and the testbench compiles take their slots from make's job pool.
+
+That clone held the m035 proof record of the RTL before the last change to the
+data cache, because the proof of this RTL ended after the clone was made, so
+its planted-fault stage failed on m035 alone and `make ci` exited 2. With the
+record of this RTL (committed since), the planted-fault summary of
+`dv/mutants/run.sh` on the same results reports 34 caught, two waived and
+m035 proved equal, and passes.
 
 ## Known issues
 
@@ -297,35 +302,28 @@ Each line is a test that fails, a target not met, a check not built or not
 run, or a weakness found by a test, a probe, a review or by reading the
 design.
 
-Tests that fail, listed in `dv/known_failures.txt` so that CI runs them
-without failing:
-- `top_held_line_victim_min`: at offset 0 the LR window on line W takes the
-  only hold that the min build's two snoop-queue entries allow, so the drain
-  fill of line X opens no hold, the install of Y takes X as its victim, and
-  the drain sends a second GetM for X. The interface specification allows
-  this when `SNOOP_ENTRIES` is 2 (section "Forward progress"), so the test
-  asks for more than the specification gives on that build. The store is not
-  lost. The test passed before the limit of `SNOOP_ENTRIES - 1` holds was
-  built into the hold logic.
-
-Targets not met:
-- A whole CI run has not been timed on an idle machine. The last one took 48
-  minutes with a layout and an equivalence proof beside it, against the aim of
-  45 on eight cores. Its jobs took 14,347 s of CPU, which is 30 minutes of the
-  eight cores, so the aim is expected to be met but is not shown.
+No test fails in the last whole run, and no target is missed.
 
 Not built or not run:
-- The equivalence of the layout's netlists with the RTL has no verdict.
-  `make pnr-equiv PNR_EQ_NETLIST=synth` (the synthesized netlist against the
-  RTL) ended undecided when its wall budget of 3,000 s ran out, at a peak of
-  5.8 GB, so the routed netlist was not tried. Unit by unit, with each unit
-  synthesized on its own (`make unit-equiv`), 12 of the 13 units were proved
-  and the store queue stayed undecided in three runs (stopped at a 3 GB memory
-  budget after 90 s, at a 900 s wall budget with 5 GB, and after 840 s at
-  4.2 GB with the reset named). That check compares netlists other than the
-  layout's flat one and leaves the top's glue logic out. These runs were made
-  on the RTL before the registered readies and the store-queue index
-  assertions (`tools/README.rst`).
+- The equivalence of the layout's netlists with the RTL has no verdict, so
+  the sign-off that the requirements ask of `make pnr` is not complete. The
+  longest run, `make pnr-equiv PNR_EQ_WALL=5400 PNR_EQ_RSS=10` (the routed
+  netlist against the RTL), ended undecided when its 5,400 s wall budget ran
+  out, at 7.5 GB and with no compare point decided, because the tool ran short
+  while it read the synthesis hints. It was made on the layout of the RTL
+  before the two last changes to the data cache (the Upgrade pin and the shared
+  bank read). A second run, on the layout with the Upgrade pin, was stopped
+  after 1,680 s to free the machine. On the min build, laid out from the same
+  earlier RTL with the same settings, four runs of `make pnr-equiv BUILD=min`
+  (routed and synthesized netlists, with and without the reset named, up to
+  3,600 s each) ended undecided, because the tool found no relation between
+  the registers. Unit by unit, with each unit synthesized on its own
+  (`make unit-equiv`), all 13 units are proved on the RTL of this revision:
+  the data cache after the last change, the other twelve units on RTL that
+  is unchanged for them since (the store queue's only change since is an
+  assertion). The predictor needed a wall budget of 2,400 s and the store
+  queue 7 GB. That check compares netlists other than the layout's flat one
+  and leaves the top's glue logic out (`tools/README.rst`).
 - The merged GDS (`make pnr-gds`) was written for the layouts of the earlier
   RTL named above, with the SRAM macro cells empty because the platform has
   no GDS of them. No DRC or LVS was run on it, and it was not made for the
@@ -343,7 +341,7 @@ Weaknesses of the layout and timing:
   margins cover the gap rather than remove it. They put over a hundred
   thousand hold buffers into the layout, the hold repair after the clock
   tree stops at the router's buffer cap short of its margin, and the router
-  peaks at about 9.4 GB.
+  peaks at about 9.3 GB.
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.
@@ -480,9 +478,16 @@ Weaknesses of the design:
   (initial value or a value the reset node stored).
 - The litmus runner's initial cache states are only absent, shared, or owned
   through a store to another word of the line.
-- In the two-node litmus runs on the min build the relaxed outcome of plain
-  load buffering is never seen, because a store drains only after it retires,
-  which is after every older load has performed.
+- The relaxed outcome of plain load buffering is never seen in the litmus
+  runs of any build (up to 700 runs of the case in the multi-node soak),
+  because a store drains only after it retires, which is after every older
+  load has performed. Nor were MP with an ordered writer ("1 0"), S ("1 2"),
+  SB with AMOs ("0 0 0 0") or several LR/SC outcomes with a failed SC, which
+  the model allows. The litmus tests therefore show that forbidden outcomes
+  do not occur, not that every allowed one can.
+- Every test starts from the simulator's random initial state of one seed,
+  except `top_multi_reset_seeds_<build>` (large and min), which runs one
+  two-node test under 200 reset seeds.
 - The program replays use the core model's PCs and issue timing, not the
   program's, and only the linked-list program misses and evicts much.
 - The protocol models leave out load marks, two banks, the second load pipe

@@ -345,7 +345,7 @@ Weaknesses of the layout and timing:
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.
-- In synthesis the per-endpoint slacks before repair are negative in eight
+- In synthesis the per-endpoint slacks before repair are negative in nine
   units, and only repair in layout closes them. The AMO ALU shares line-pipe
   stage P3 and the atomic kill reaches the cache's write enables without a
   register, and both are among the worst paths before repair.
@@ -423,6 +423,15 @@ Weaknesses of the design:
   of its 136 stimuli, because the window between the line's install and the
   drain's write is about three cycles wide. A timing change in the line pipe
   can leave the case unreached, and the test then fails.
+- A drain or atomic pins its way for an Upgrade only once the miss unit has
+  taken the request. `top_drain_refused_fill_<build>` (large and min) checks
+  that refused drains do not keep a set closed to installs, but its bound (40
+  times the fill term of the interface) catches a hang, not a slow case. The
+  data cache's own testbench takes every ownership request, so the refusal
+  is reached only in top-level runs.
+- Pipe 1 shares pipe 0's bank read only when both loads have the same virtual
+  word and set, so a pair split by a flush in stage 1 costs pipe 1 a replay.
+  The set compare lies on the stage-1 path from the DTLB to the bank grant.
 - Installs count every install in flight against the free write-back entries,
   which serializes installs when entries are few. The cache refuses installs
   on a whole busy set, serializes drains to one line, and updates pseudo-LRU

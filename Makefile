@@ -64,7 +64,8 @@ all: lint test elab
 # Make starts jobs in the order of the prerequisites, so the shared test
 # builds go first, then the longer single jobs (elaboration, proofs and the
 # planted-fault rows), and the many short test runs fill the pool behind
-# them. Coverage follows, because it merges the data that the test runs leave.
+# them. Coverage follows, because it merges the data that the test runs leave,
+# and then the four-state runs, each on one core.
 ci:
 	@rc=0; $(MAKE) --no-print-directory -k ci-pool || rc=1; \
 	  mkdir -p $(CI_STAGE_RESULTS); start=$$(date +%s); TIMEFORMAT='%R %U %S'; \
@@ -72,6 +73,10 @@ ci:
 	  echo "$$start $$(date +%s) $$(< $(CI_STAGE_RESULTS)/coverage.cpu)" \
 	    > $(CI_STAGE_RESULTS)/coverage.time; \
 	  rm -f $(CI_STAGE_RESULTS)/coverage.cpu; \
+	  start=$$(date +%s); \
+	  { time $(MAKE) --no-print-directory sim4 SIM4_JOBS=$$(nproc) 2>&1 || rc=1; } 2> $(CI_STAGE_RESULTS)/sim4.cpu; \
+	  echo "$$start $$(date +%s) $$(< $(CI_STAGE_RESULTS)/sim4.cpu)" > $(CI_STAGE_RESULTS)/sim4.time; \
+	  rm -f $(CI_STAGE_RESULTS)/sim4.cpu; \
 	  for stage in $(CI_STAGES); do \
 	    [[ $$(cat $(CI_STAGE_RESULTS)/$$stage.rc 2> /dev/null) == 0 ]] || \
 	      { echo "ci: $$stage failed, see $(CI_STAGE_RESULTS)/$$stage.log"; rc=1; }; \

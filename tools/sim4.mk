@@ -1,5 +1,6 @@
 # Four-state runs of the top-level testbench, and gate-level runs, in Poppy.
-# Neither joins make test: make sim4 and make gls run them, two at a time.
+# Neither joins make test. make ci runs make sim4 on every core after coverage,
+# and make gls runs alone, two at a time.
 
 SIM4_BUILDS := large min
 SIM4_DIR := build/sim4

@@ -438,8 +438,8 @@ read before it is ever written can go unnoticed as long as the value happens
 not to matter. ``make sim4`` runs the top-level testbench in a four-state
 simulator instead, where every register and RAM word starts unknown and stays
 so until it is written. It runs the directed tests of the top-level list on
-the large and min builds, with ``late_sta_head``, ``miss_sleep`` and
-``coh_upgrade_flush`` where they apply, ``random`` with seed 1 on both builds,
+the large and min builds, with ``late_sta_head``, ``miss_sleep``,
+``coh_upgrade_flush`` and ``drain_refused_fill`` where they apply, ``random`` with seed 1 on both builds,
 and ``reset_mid`` once more on both builds under the strict check below
 (``top_reset_mid_strict_<build>_4state``). The directed tests that run on
 some builds only (``sta_park_starve``, ``fence_after_atomic``,
@@ -447,8 +447,9 @@ some builds only (``sta_park_starve``, ``fence_after_atomic``,
 ``atomic_refused``) run where their build is large or min. The replays are not
 among them.
 The tests are named ``top_<test>_<build>_4state``. Two run at a time
-(``SIM4_JOBS``), and each compiles from source in a few seconds. Neither
-``make sim4`` nor ``make gls`` is part of ``make test`` or CI.
+(``SIM4_JOBS``), and each compiles from source in a few seconds. ``make ci``
+runs ``make sim4`` after coverage with one test per core. ``make gls`` is not
+part of ``make test`` or CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
 ``make synth``, writes the netlist to ``build/gls/large/``, and runs
@@ -516,11 +517,11 @@ Results
      - Result
      - Target
    * - Four-state RTL, large and min builds
-     - 127 of 128 passed in the last whole run, both strict runs included. ``top_held_line_victim_min_4state`` failed there, as its two-state run did, because the test then asked for a hold that the min build's hold limit does not give. Since the test checks what the specification gives, it passes, and so does the new ``top_held_line_lru_victim_min_4state``. These two were run alone (``make run-top_held_line_victim_min_4state run-top_held_line_lru_victim_min_4state``), and the whole list was not run again.
+     - 131 of 131 passed on the RTL of this revision, both strict runs included (114 s of wall clock at ``SIM4_JOBS=6``).
      - ``make sim4``
    * - Gate-level, large build
-     - All three passed (``target_lat4``, ``random`` with seed 1 and the strict
-       ``reset_mid``). Netlist builds (``TB_NETLIST``) leave out the coverage
+     - All three passed on the RTL of this revision (``target_lat4``,
+       ``random`` with seed 1 and the strict ``reset_mid``). Netlist builds (``TB_NETLIST``) leave out the coverage
        module's reads of the top's parameters and the tests that read unit
        registers, which a flat netlist does not have
      - ``make gls``

@@ -132,8 +132,10 @@ make -j$(nproc) ci
 ```
 
 `make ci` runs lint, the tests, elaboration, the formal proofs and the planted
-faults in one make, so that they share its job pool, and then merges the
-coverage data of the test runs. Each stage is a target of its own as well.
+faults in one make, so that they share its job pool, then merges the
+coverage data of the test runs, and last runs the top-level testbench in the
+four-state simulator (`make sim4`, one test per core). Each stage is a target
+of its own as well.
 `make formal` runs the SymbiYosys proofs, `make coverage` measures line and
 branch coverage, the cover points and the covergroup bins
 (`dv/coverage/README.rst`) from the runs of the last `make test`, and
@@ -157,11 +159,11 @@ Outside CI: `make synth` synthesizes the large build and prints its timing by
 unit, `make pnr` lays it out and prints the layout figures, `make pnr-gds`
 merges the layout's GDS, `make pnr-equiv` compares the routed netlist with
 the RTL and `make unit-equiv` each unit's own netlist with its RTL,
-`make sim4` runs the top-level testbench in the four-state simulator,
-`make gls` runs it on the synthesized netlist, `make mutant-proofs` runs the
+`make gls` runs the top-level testbench on the synthesized netlist in the
+four-state simulator, `make mutant-proofs` runs the
 equivalence proofs of surviving planted faults, and `make model` runs the
-protocol model checks (they need the rumur package). Which tool runs each step, and the tool versions, are in
-[tools/README.rst](tools/README.rst).
+protocol model checks (they need the rumur package). Which tool runs each
+step, and the tool versions, are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -197,13 +199,13 @@ Other checks, as run by CI:
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
 | Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
+| Four-state runs of the top-level testbench, large and min builds | 131 of 131 passed on the RTL of this revision (114 s at `SIM4_JOBS=6` in a run of their own). Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
 Outside CI:
 
 | Check | Result | Target |
 |---|---|---|
 | Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 249 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
-| Four-state runs of the top-level testbench, large and min builds | on the RTL of this revision, eight runs passed: both strict reset runs (every output known after reset, zero cause and tval on results without a fault, zero payloads while their valid is low), `random` with seed 1 on both builds, `drain_refused_fill` on both, and the two held-line tests on min. The whole list was last run on the RTL before the Upgrade pin waited for the miss unit's acknowledge, where 127 of 128 passed and the held-line test failed as its two-state run did then | `make sim4`, `make run-<test>_4state` |
 | Gate-level runs of the large build's synthesized netlist, from unknown values | all three passed on the RTL of this revision (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | `make gls` |
 | Equivalence of each unit's own netlist with its RTL, large build | all 13 units proved on the RTL of this revision. The predictor needed a wall budget of 2,400 s and the store queue 7 GB, above the 1,200 s and 4 GB with which the other eleven were proved. The store queue was also proved in six parts. The top's glue logic between the units is not compared | `make unit-equiv` |
 | Equivalence of the layout's routed netlist with the RTL | undecided, see Known issues | `make pnr-equiv` |

@@ -199,7 +199,7 @@ Other checks, as run by CI:
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
 | Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
-| Four-state runs of the top-level testbench, large and min builds | 131 of 131 passed on the RTL of this revision (114 s at `SIM4_JOBS=6` in a run of their own). Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
+| Four-state runs of the top-level testbench, large and min builds | 131 of 131 passed in the last whole run. Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
 Outside CI:
 
@@ -267,36 +267,32 @@ the router peaked at 9.3 GB.
 
 ### CI run time
 
-The last whole `bash .ci/run` was made in a clean clone of the RTL and tests
-of this revision, on this eight-core machine, while a layout (three threads)
-and the m035 proof ran beside it. It took 27 minutes from start to end, of
-which `make ci` took 1,588 s with 8,358 s of CPU in its jobs, and the job pool
-peaked at 6.0 GB of resident memory. Its stage table, as `make ci` prints it
-from the `.time` files of every build, test, stage and row:
+The last whole `bash .ci/run` was made in a clean clone of this revision's
+RTL, tests and scripts, on this eight-core machine, while an equivalence run
+(four threads) took cores beside it. It passed, and took 23 minutes from
+start to end, of which `make ci` took 1,385 s with 9,054 s of CPU in its jobs.
+The job pool peaked at 6.1 GB of resident memory. Its stage table, as
+`make ci` prints it from the `.time` files of every build, test, stage and
+row:
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 14 | 23 |
-| Elaboration | 1 | 2 | 1 |
-| Proofs | 1 | 104 | 161 |
-| Simulator builds | 36 | 1,077 | 4,656 |
-| Test runs | 500 | 552 | 2,613 |
-| Planted-fault rows | 37 | 777 | 891 |
-| Coverage | 1 | 3 | 11 |
-| All jobs | 577 | 1,588 | 8,358 |
+| Lint | 1 | 32 | 30 |
+| Elaboration | 1 | 3 | 1 |
+| Proofs | 1 | 125 | 192 |
+| Simulator builds | 36 | 826 | 4,483 |
+| Test runs | 500 | 502 | 2,682 |
+| Planted-fault rows | 37 | 661 | 963 |
+| Coverage | 1 | 3 | 10 |
+| Four-state runs | 1 | 104 | 690 |
+| All jobs | 578 | 1,385 | 9,054 |
 
-The stages overlap in one job pool, so their wall clocks add up to more than
-the whole. Simulator builds go through the compiler cache, which a clean clone
+The stages before coverage overlap in one job pool, so their wall clocks add
+up to more than the whole. Coverage and then the four-state runs follow the
+pool. Simulator builds go through the compiler cache, which a clean clone
 starts empty. Each top-level and multi-node test is forked from the
 testbench's dispatch task, so that the simulator gives it a C++ function of
 its own, and the testbench compiles take their slots from make's job pool.
-
-That clone held the m035 proof record of the RTL before the last change to the
-data cache, because the proof of this RTL ended after the clone was made, so
-its planted-fault stage failed on m035 alone and `make ci` exited 2. With the
-record of this RTL (committed since), the planted-fault summary of
-`dv/mutants/run.sh` on the same results reports 34 caught, two waived and
-m035 proved equal, and passes.
 
 ## Known issues
 

@@ -304,18 +304,18 @@ No test fails in the last whole run, and no target is missed.
 
 Not built or not run:
 - The equivalence of the layout's netlists with the RTL has no verdict, so
-  the sign-off that the requirements ask of `make pnr` is not complete. The
-  longest run, `make pnr-equiv PNR_EQ_WALL=5400 PNR_EQ_RSS=10` (the routed
-  netlist against the RTL), ended undecided when its 5,400 s wall budget ran
-  out, at 7.5 GB and with no compare point decided, because the tool ran short
-  while it read the synthesis hints. It was made on the layout of the RTL
-  before the two last changes to the data cache (the Upgrade pin and the shared
-  bank read). A second run, on the layout with the Upgrade pin, was stopped
-  after 1,680 s to free the machine. On the min build, laid out from the same
-  earlier RTL with the same settings, four runs of `make pnr-equiv BUILD=min`
-  (routed and synthesized netlists, with and without the reset named, up to
-  3,600 s each) ended undecided, because the tool found no relation between
-  the registers. Unit by unit, with each unit synthesized on its own
+  the sign-off that the requirements ask of `make pnr` is not complete. On
+  the layout of this revision, `make pnr-equiv PNR_EQ_WALL=3700 PNR_EQ_RSS=10`
+  (the routed netlist against the RTL) ended undecided when its wall budget
+  ran out after 3,630 s, at 7.6 GB, with no relation found between the registers. On the layout of the RTL before the two
+  last changes to the data cache (the Upgrade pin and the shared bank read),
+  the same check with `PNR_EQ_WALL=5400` ended undecided after 5,400 s, at
+  7.5 GB and with no compare point decided, because the tool ran short while
+  it read the synthesis hints. On the min build, laid out from that earlier
+  RTL with the same settings, four runs of `make pnr-equiv BUILD=min` (routed
+  and synthesized netlists, with and without the reset named, up to 3,600 s
+  each) ended undecided, because the tool found no relation between the
+  registers. Unit by unit, with each unit synthesized on its own
   (`make unit-equiv`), all 13 units are proved on the RTL of this revision:
   the data cache after the last change, the other twelve units on RTL that
   is unchanged for them since (the store queue's only change since is an

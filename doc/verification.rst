@@ -298,7 +298,7 @@ every litmus file, and against a brute-force model on random small programs.
      - Training, dispatch groups, address resolve, flushes (a trained store's queue position reused after its flush, and a flush in about every other cycle), reset and clearing against a store-set model
    * - ``miss_unit_large``, ``miss_unit_min``
      - Miss unit
-     - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before CompAck and reset during a snoop
+     - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before and after CompAck and reset during a snoop, each also under acknowledge back-pressure, then snoop answers and CompAcks sharing the channel, the atomics unit's ownership requests with their merges, refusals and turns with the drain, a snoop burst, snoops passing a parked one, same-line order, a full snoop queue and reset with parked snoops
    * - ``ram_<shape>``, ``ram_<shape>_4state``
      - RAM wrapper
      - Random reads and writes at every shape the builds use and at the legal extremes, two-state and four-state
@@ -446,7 +446,8 @@ some builds only (``sta_park_starve``, ``fence_after_atomic``,
 ``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``, ``compack_wait`` and
 ``atomic_refused``) run where their build is large or min. The replays are not
 among them.
-The tests are named ``top_<test>_<build>_4state``. Two run at a time
+The tests are named ``top_<test>_<build>_4state``, and the random run
+``top_random_<build>_s1_4state``. Two run at a time
 (``SIM4_JOBS``), and each compiles from source in a few seconds. ``make ci``
 runs ``make sim4`` after coverage with one test per core. ``make gls`` is not
 part of ``make test`` or CI.
@@ -457,7 +458,8 @@ part of ``make test`` or CI.
 check on it from unknown values, with the PDK's cell models at the typical
 corner and without timing, and with the SRAM macros' behavioural models. The
 testbench is the same, with ``TB_NETLIST`` defined because the netlist has its
-parameters built in. The tests are named ``top_<test>_large_gls``.
+parameters built in. The tests are ``top_target_lat4_large_gls``,
+``top_random_large_s1_gls`` and ``top_reset_mid_strict_large_gls``.
 
 Unknown-value checks
 ~~~~~~~~~~~~~~~~~~~~

@@ -19,7 +19,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - A drain's merged word waits in a bank write queue while loads hold the bank. A second drain, a snoop or a dirty-victim read of the same line passes P0 and reads the old word, so a store is lost or a stale line goes to the L2.
      - data corruption
      - P0 refuses an op whose line or victim line matches a queued write or a parked read. A refused op pushes the queue ahead of loads.
-     - ``dcache_<build>`` (a queued word against a dirty-victim read, a drain refused behind a queued word, and a snoop behind a queued write and behind a parked read, under loads on that bank); the ``line_pipe`` model run and its ``line_pipe_snoop_behind_queued_write`` case
+     - ``dcache_<build>`` (a dirty-victim read behind a queued word, a snoop behind a queued write and behind a parked read, and an AMO behind a queued or parked drain word, each under loads on that bank); ``top_bank_drain_<build>`` (byte stores to one word of each of 32 lines, drained while loads of that word keep its bank busy); the ``line_pipe`` model run and its ``line_pipe_snoop_behind_queued_write`` case
    * - A committed store waits hundreds of cycles for ownership while the core retires past it. The 9-bit ages wrap, so a flush or a same-address load treats the committed store as younger.
      - data corruption
      - Loads and stores are ordered by queue position recorded at dispatch. Ages are compared only on uncommitted entries, and committed stores are never flushed.

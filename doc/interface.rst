@@ -1007,6 +1007,8 @@ Where requests meet
      - The load gets, per byte, the youngest older store with that byte, else the cache. It waits only for a store whose byte it needs and whose data is missing.
    * - A committed store is still in the store queue while the retire pointer passes 256 or more younger micro-ops
      - Order between it and later loads is by queue position, so it still forwards to younger loads and a flush never removes it.
+   * - A committed store drains into the L1 in the cycle a younger load of the same bytes reads them
+     - The load never sees the bytes as they were before the store. Each half of the store keeps forwarding until its bytes are readable from the cache by a load in stage 2.
    * - A line-crossing store has drained one half and not the other
      - Each half stops forwarding once its own bytes are readable from the cache. A younger store to the same bytes that has drained is seen through the cache, not hidden by the older half.
    * - A TLB invalidation is accepted while a walk is in flight
@@ -1025,10 +1027,14 @@ Where requests meet
      - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met.
    * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed
      - Every younger performed load that a snoop or an eviction has marked re-executes, so no access younger than the acquire keeps a value read before it. LR, SC and AMO do this whatever their class.
+   * - A snoop or an eviction takes a line in the cycle a load reads it
+     - The load is marked, also in load-pipe stages 2 to 4, and re-executes when a rule of Violations asks for it.
    * - A snoop reaches a line that is reserved by an LR, while the hold window is open
      - The snoop waits until an SC performs, the reservation is cleared or the window ends, and is then answered as usual. An SC inside the window is never blocked by it and succeeds.
    * - A younger load overlaps an older LR, SC or AMO
      - The load waits until the op performs, then reads the cache, and never takes the SC's data or the AMO's operand. A load that already executed when the op's address resolves is reported on the violation port.
+   * - An LR, SC or AMO result and loads of load pipe 0 are ready to write back
+     - They leave one at a time through pipe 0's port, in an order that is free. While the result is offered, pipe 0 takes no replay, and ``o_ld_ready[0]`` is low in the cycle after, so loads are delayed, never lost.
    * - Several nodes run LR/SC loops or AMOs, or drain stores, on one line
      - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
@@ -1043,6 +1049,10 @@ Where requests meet
      - Order free. The others pass the held one, and their answers can leave before it.
    * - A snoop answer and a CompAck are ready in one cycle
      - They take turns on the acknowledge channel, so a waiting CompAck goes after at most one snoop answer (see Forward progress).
+   * - Several fill buffers are ready to send CompAck
+     - They take turns, so each waits for at most ``FILL_BUFFERS - 1`` other CompAcks and one snoop answer before each of them (see Forward progress).
+   * - Requests of several fill buffers and write-back entries are ready in one cycle
+     - Order free. A PutM's two beats leave back to back, and the per-line rules of *L2 protocol* hold.
    * - Two committed stores to the same bytes
      - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
 

@@ -582,11 +582,12 @@ testbench must keep them:
 Results
 ~~~~~~~
 
-The figures below come from separate runs of each model at the sizes in
-``model/model.mk``, two threads each, on an eight-core machine under
-heavy load. The ``coherence_holds`` and ``line_pipe_storm``
-figures come from their own targets of ``make model``. The whole target was
-not timed end to end. Times include the liveness proofs. On a quieter machine
+The ``coherence_holds`` and ``line_pipe_storm`` figures were measured by
+their own targets of ``make model`` (``build/model/coherence_holds.pass`` and
+``build/model/line_pipe_storm.pass``). The other seven come from runs of the
+same model files with the constants of ``model/model.mk``, two threads each,
+made outside make. All ran on an eight-core machine under heavy load, and
+``make model`` as a whole was not timed end to end. Times include the liveness proofs. On a quieter machine
 every run is well inside its five minutes, but ``coherence`` and
 ``line_pipe_three_ways`` leave little margin on a loaded one, and
 ``MODEL_THREADS`` can be raised for them.

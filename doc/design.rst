@@ -274,7 +274,7 @@ still in P1 to P4.
 SnpShared leaves the line in S and SnpUnique in I, and both read the whole
 line so that dirty data can go back. The P4 answer says whether the cache held
 the line. When it did not, the miss unit looks in the write-back buffer in the
-same cycle: a hit there is answered with that entry's data and marks its PutM
+same cycle. A hit there is answered with that entry's data and marks its PutM
 stale, and a miss is answered with SnoopAck. A snoop for a line that only a
 fill buffer without data holds therefore gets SnoopAck too. The ids of the
 snoops in P1 to P4 follow them in a four-stage delay line, because the pipe
@@ -461,7 +461,7 @@ Exclusives and atomics
 
 LR, SC and AMO travel as store queue entries. Their address comes through the
 store-address pipe, so they fault like stores (LR with load permissions and
-causes) and start the same violation search, but they never forward: a
+causes) and start the same violation search, but they never forward. A
 younger load that needs one of their bytes sleeps until the entry leaves the
 queue. The atomics unit watches the head of the store queue. When the head is
 an LR, SC or AMO whose address and data are known and whose age is the retire

@@ -462,7 +462,7 @@ order. The address checks and faults are those of loads, with store access
 fault (7) and store page fault (15).
 
 The core can issue one store address a cycle. A store that misses the DTLB does
-not hold the port: it waits for its walk in one of four parking slots, and the
+not hold the port. It waits for its walk in one of four parking slots, and the
 stores issued after it translate, complete and forward to younger loads in the
 meantime. ``o_sta_ready`` falls for the following reasons only.
 

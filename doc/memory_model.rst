@@ -139,7 +139,7 @@ An execution is allowed exactly when all four axioms hold.
    * - Global memory order
      - ppo ∪ rfe ∪ co ∪ fr is acyclic
 
-The coherence axiom gives same-address order: two loads of one word on one
+The coherence axiom gives same-address order. Two loads of one word on one
 node never see its stores go backwards, and a load never reads an older value
 than its own node's last store. The global axiom uses rfe rather than rf,
 because a load may take a value from its own node's store queue before the

@@ -1,7 +1,7 @@
 L2 protocol
 ===========
 
-The LSU is a MESI request node of the L2. The L2 is the home of every line: it
+The LSU is a MESI request node of the L2. The L2 is the home of every line. It
 keeps a directory entry per line that lists, for each node, none, shared or
 owner, and it runs one transaction per line at a time. A node asks for a line
 on the request channel, gets its answer on the response channel, receives
@@ -286,7 +286,7 @@ the node's directory entries to none. A snoop answer it was waiting for from
 that node counts as a SnoopAck without data. This includes a snoop the node
 had accepted and not yet answered, for example one waiting for a hold on its
 line, because the reset forgets it and nothing is sent for it. A transaction
-the node had requested ends without a response: if the L2 was waiting for its CompAck the
+the node had requested ends without a response. If the L2 was waiting for its CompAck the
 line is simply closed, and if it was still snooping other nodes it waits for
 those answers, writes their data into its copy, and then closes the line
 without responding. It must not close the line before those answers arrive,

@@ -275,6 +275,9 @@ every litmus file, and against a brute-force model on random small programs.
    * - ``dcache_<build>``
      - Data cache
      - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic
+   * - ``dcache_refuse_<build>``
+     - Data cache
+     - The same run with 30% of the ownership requests of drains and atomics refused at random, each refused drain or atomic coming back for a new lookup
    * - ``unit_load_queue``, ``unit_load_queue_min``, ``unit_load_mark``
      - Load queue
      - Violation reports of the store search, same-address, acquire and fence searches against a model, perform counts, waits, and mark timing through a real load pipe

@@ -10,7 +10,9 @@
 // mark against the snoop state changes and victims the model expects. The
 // testbench also plays the atomics unit: LR, SC and AMO are checked at their
 // P4 answer against the model's line at their P0 and a reference of the AMO
-// arithmetic, and their ownership misses go through the same installs.
+// arithmetic, and their ownership misses go through the same installs. The
+// miss unit may refuse an ownership request (+refuse=<percent>), and the
+// drain or atomic then comes back for a new lookup.
 // Testbench integers index small arrays, so their upper bits go unused
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_dcache
@@ -140,8 +142,17 @@ module tb_dcache
   logic                        atomic_kill;
   atomic_rsp_t                 atomic_rsp;
   logic         [   FB_ID_W:0] install_now;
+  logic                        drain_own_ack;
+  logic                        atomic_own_ack;
+  bit                          drain_refuse;
+  bit                          atomic_refuse;
 
-  // The model's miss unit takes every ownership request
+  // The model's miss unit answers an ownership request in the cycle of the
+  // drain's P3 or the atomic's P4 answer, and may refuse it
+  assign drain_own_ack = drain_rsp.valid && drain_rsp.result != DRAIN_WRITTEN && !drain_refuse;
+  assign atomic_own_ack = atomic_rsp.valid && !atomic_rsp.killed
+      && atomic_rsp.result inside {ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE} && !atomic_refuse;
+
   sp_dcache #(
       .L1_KIB  (L1_KIB),
       .L1_WAYS (L1_WAYS),
@@ -167,7 +178,7 @@ module tb_dcache
       .o_drain_rsp         (drain_rsp),
       .o_drain_done_valid  (drain_done_valid),
       .o_drain_done_id     (drain_done_id),
-      .i_drain_own_ack     (1'b1),
+      .i_drain_own_ack     (drain_own_ack),
       .i_snoop             (snoop),
       .o_snoop_ready       (snoop_ready),
       .o_snoop_rsp         (snoop_rsp),
@@ -178,7 +189,7 @@ module tb_dcache
       .i_atomic_resv       (atomic_resv),
       .i_atomic_kill       (atomic_kill),
       .o_atomic_rsp        (atomic_rsp),
-      .i_atomic_own_ack    (1'b1),
+      .i_atomic_own_ack    (atomic_own_ack),
       .o_mark              (mark)
   );
 
@@ -246,6 +257,11 @@ module tb_dcache
   int unsigned                  atomic_owns;
   int unsigned                  sc_fails;
   int unsigned                  held_snoop_cycles;
+
+  // Refused ownership requests, a random share of them
+  int                           refuse_percent;
+  int unsigned                  drains_own_refused;
+  int unsigned                  atomics_own_refused;
 
   int unsigned                  cycle;
   int unsigned                  errors;
@@ -651,6 +667,10 @@ module tb_dcache
       atomic_kill = 1'($urandom_range(0, 1));
     end
 
+    // Ownership answers of this cycle
+    drain_refuse  = $urandom_range(0, 99) < refuse_percent;
+    atomic_refuse = $urandom_range(0, 99) < refuse_percent;
+
     // Snoop hold
     snp_hold = '0;
     if (snoop_hold_left > 0) begin
@@ -818,7 +838,10 @@ module tb_dcache
     atomic_flight.valid = 1'b0;
     atomic_results.push_back(atomic_rsp.result);
     atomic_killed_log.push_back(atomic_rsp.killed);
-    last_progress = cycle;
+    if (atomic_rsp.killed || atomic_own_ack
+        || !(flight.expected inside {ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE})) begin
+      last_progress = cycle;
+    end
     if (atomic_rsp.result != flight.expected || atomic_rsp.killed != flight.kill) begin
       fail($sformatf(
            "%s line %0h: %s killed %0b, model %s killed %0b",
@@ -862,7 +885,12 @@ module tb_dcache
       atomics_written++;
     end
     case (flight.expected)
-      ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE: begin
+      ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE: if (!atomic_own_ack) begin
+        // The atomics unit sends the op again
+        atomics_own_refused++;
+        atomic_presenting = 1'b1;
+        if (snoop_hold_line == line) snoop_hold_left = 0;
+      end else begin
         install_job_t job;
         job = own_job(line, flight.expected == ATOMIC_NEED_UPGRADE, atomic_rsp.way, -2);
         if (flight.expected == ATOMIC_NEED_UPGRADE && hold_line.exists(line)) begin
@@ -998,27 +1026,33 @@ module tb_dcache
              ));
       end else begin
         line_addr_t line = wc[id].req.line;
+        if (drain_rsp.result == DRAIN_NEED_UPGRADE) begin
+          if (cache[line].way >= 0 && way_t'(cache[line].way) != drain_rsp.way) begin
+            fail($sformatf(
+                 "line %0h reported in way %0d, loads saw way %0d",
+                 line,
+                 drain_rsp.way,
+                 cache[line].way
+                 ));
+          end
+        end
+        // A refused request is no progress, so that a drain that is refused
+        // for good trips the watchdog
         if (drain_rsp.result == DRAIN_WRITTEN) begin
           cache[line].state = MESI_M;
           wc[id].phase = WC_WRITTEN;
+          last_progress = cycle;
+        end else if (!drain_own_ack) begin
+          drains_own_refused++;
+          wc[id].phase = WC_READY;
         end else begin
           install_job_t job;
           job = own_job(line, drain_rsp.result == DRAIN_NEED_UPGRADE, drain_rsp.way, id);
-          if (drain_rsp.result == DRAIN_NEED_UPGRADE) begin
-            if (cache[line].way >= 0 && way_t'(cache[line].way) != drain_rsp.way) begin
-              fail($sformatf(
-                   "line %0h reported in way %0d, loads saw way %0d",
-                   line,
-                   drain_rsp.way,
-                   cache[line].way
-                   ));
-            end
-          end
           if (job.kind == JOB_UPGRADE && hold_line.exists(line)) held_jobs.push_back(job);
           else install_queue.push_back(job);
           wc[id].phase = WC_OWNERSHIP;
+          last_progress = cycle;
         end
-        last_progress = cycle;
       end
     end
 
@@ -2357,6 +2391,8 @@ module tb_dcache
     real load_rate;
     real drain_rate;
     real offered;
+    int unsigned random_drains_refused;
+    int unsigned random_atomics_refused;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -2417,6 +2453,11 @@ module tb_dcache
     atomic_owns = 0;
     sc_fails = 0;
     held_snoop_cycles = 0;
+    if (!$value$plusargs("refuse=%d", refuse_percent)) refuse_percent = 0;
+    drain_refuse = 1'b0;
+    atomic_refuse = 1'b0;
+    drains_own_refused = 0;
+    atomics_own_refused = 0;
     snoops_done = 0;
     snoops_dirty = 0;
     snoops_refused = 0;
@@ -2479,6 +2520,9 @@ module tb_dcache
       sweep();
     end
 
+    random_drains_refused  = drains_own_refused;
+    random_atomics_refused = atomics_own_refused;
+
     // Directed cases, each in fresh sets of the warm cache
     case_victim_behind_queued_write();
     case_evict_during_upgrade();
@@ -2514,11 +2558,14 @@ module tb_dcache
              atomics_killed);
     $display("  atomic ownership fetches %0d, refused cycles %0d, held snoop cycles %0d",
              atomic_owns, atomics_refused, held_snoop_cycles);
+    $display("  ownership requests refused at random (%0d%%): drains %0d, atomics %0d",
+             refuse_percent, random_drains_refused, random_atomics_refused);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
         || resets == 0 || directed_cases != 23 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
-        || held_snoop_cycles == 0) begin
+        || held_snoop_cycles == 0
+        || (refuse_percent > 0 && (random_drains_refused == 0 || random_atomics_refused == 0))) begin
       fail("the run missed a main case");
     end
     if (errors != 0) begin

@@ -12,7 +12,11 @@ DCACHE_PARAMS_small := -GLD_PIPES=1 -GL1_KIB=32 -GL1_WAYS=4 -GSNOOP_ENTRIES=4
 DCACHE_PARAMS_min   := -GLD_PIPES=1 -GL1_KIB=16 -GL1_WAYS=2 -GSNOOP_ENTRIES=2
 DCACHE_PARAMS_max   := -GLD_PIPES=2 -GL1_KIB=64 -GL1_WAYS=8 -GSNOOP_ENTRIES=8
 
-TESTS += $(addprefix dcache_,$(DCACHE_BUILDS))
+# The refuse runs have the miss unit's side refuse a share of the ownership
+# requests of drains and atomics
+DCACHE_REFUSE_PERCENT := 30
+
+TESTS += $(addprefix dcache_,$(DCACHE_BUILDS)) $(addprefix dcache_refuse_,$(DCACHE_BUILDS))
 TEST_PREREQS += $(foreach b,$(DCACHE_BUILDS),build/dcache_$(b)/Vtb_dcache)
 
 build/dcache_%/Vtb_dcache: $(DCACHE_SOURCES) $(VLT_WAIVERS)
@@ -20,5 +24,10 @@ build/dcache_%/Vtb_dcache: $(DCACHE_SOURCES) $(VLT_WAIVERS)
 	  $(DCACHE_PARAMS_$*) $(DCACHE_SOURCES)
 
 $(foreach build,$(DCACHE_BUILDS),$(eval TEST_NEEDS_dcache_$(build) := build/dcache_$(build)/Vtb_dcache))
+$(foreach build,$(DCACHE_BUILDS),\
+  $(eval TEST_NEEDS_dcache_refuse_$(build) := build/dcache_$(build)/Vtb_dcache))
+run-dcache_refuse_%: build/dcache_%/Vtb_dcache
+	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED) +refuse=$(DCACHE_REFUSE_PERCENT)
+
 run-dcache_%: build/dcache_%/Vtb_dcache
 	$< $(VERILATOR_RUN_FLAGS) +seed=$(SEED)

@@ -274,7 +274,7 @@ every litmus file, and against a brute-force model on random small programs.
      - Page sizes, ASIDs and global pages, permissions with SUM and MXR, miss merging, every invalidation kind including one against a walk in flight, fault entries
    * - ``dcache_<build>``
      - Data cache
-     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic
+     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * F + 2 * (Q - 1) + 9`` cycles, 31 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken
    * - ``dcache_refuse_<build>``
      - Data cache
      - The same run with 30% of the ownership requests of drains and atomics refused at random, each refused drain or atomic coming back for a new lookup
@@ -543,7 +543,11 @@ covergroup counts a load's bytes as forwarded only when their store was still
 uncommitted at the load's writeback, so merges from committed stores that
 have not drained count as cache bytes. The L2 can only snoop a node after the
 CompAck of its fill, so ``install_snoop`` reaches the cycles from the CompAck
-to the write, and not those between the install and the CompAck.
+to the write, and not those between the install and the CompAck. The data
+cache's testbench refuses ownership requests at random or for the length of a
+directed case, and not from a count of free fill buffers. Its install bound
+takes ``F`` as the build's fill buffers, although only two installs wait in
+those cases, so it is looser than their own wait by ``5 * (F - 2)`` cycles.
 
 The models in the testbenches of the ordering unit, and of the atomics unit's
 hold, reservation and busy, were written together with those units, so they

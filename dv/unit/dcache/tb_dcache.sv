@@ -21,7 +21,8 @@ module tb_dcache
     parameter int unsigned L1_KIB   = 64,
     parameter int unsigned L1_WAYS  = 4,
     parameter int unsigned LD_PIPES = 2,
-    parameter int unsigned SNOOP_ENTRIES = 4
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned FILL_BUFFERS = 16
 );
 
   localparam int unsigned SETS = L1_KIB * 1024 / LINE_BYTES / L1_WAYS;
@@ -258,10 +259,25 @@ module tb_dcache
   int unsigned                  sc_fails;
   int unsigned                  held_snoop_cycles;
 
-  // Refused ownership requests, a random share of them
+  // Refused ownership requests: a random share of them, or every one while
+  // a directed case keeps the miss unit out of fill buffers. The first
+  // ownership answer of each drain and of the atomic after a case clears
+  // its cycle is kept, with whether the request was taken.
   int                           refuse_percent;
+  bit                           refuse_all;
   int unsigned                  drains_own_refused;
   int unsigned                  atomics_own_refused;
+  int unsigned                  wc_refusals        [     WC_IDS];
+  int unsigned                  atomic_refusals;
+  int                           wc_answer_cycle    [     WC_IDS];
+  bit                           wc_answer_taken    [     WC_IDS];
+  int                           atomic_answer_cycle;
+  bit                           atomic_answer_taken;
+  line_addr_t                   watch_line;
+  bit                           installed          [line_addr_t];
+  int                           watch_presented;
+  int unsigned                  refusal_cases;
+  int unsigned                  refusal_longest_install;
 
   int unsigned                  cycle;
   int unsigned                  errors;
@@ -580,6 +596,7 @@ module tb_dcache
         install_job_t job = install_queue[0];
         if (job.kind != JOB_UPGRADE || job.pin_delay == 0) begin
           install_presenting = 1'b1;
+          if (job.req.line == watch_line && watch_presented == -1) watch_presented = int'(cycle);
           install_queue[0].req.fb_id = fb_id_t'(f);
           fb_used[f] = 1'b1;
           install_flight[f].job = install_queue[0];
@@ -668,8 +685,8 @@ module tb_dcache
     end
 
     // Ownership answers of this cycle
-    drain_refuse  = $urandom_range(0, 99) < refuse_percent;
-    atomic_refuse = $urandom_range(0, 99) < refuse_percent;
+    drain_refuse  = refuse_all || $urandom_range(0, 99) < refuse_percent;
+    atomic_refuse = refuse_all || $urandom_range(0, 99) < refuse_percent;
 
     // Snoop hold
     snp_hold = '0;
@@ -884,10 +901,16 @@ module tb_dcache
       cache[line].state = MESI_M;
       atomics_written++;
     end
+    if (flight.expected inside {ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE}
+        && atomic_answer_cycle < 0) begin
+      atomic_answer_cycle = int'(cycle);
+      atomic_answer_taken = atomic_own_ack;
+    end
     case (flight.expected)
       ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE: if (!atomic_own_ack) begin
         // The atomics unit sends the op again
         atomics_own_refused++;
+        atomic_refusals++;
         atomic_presenting = 1'b1;
         if (snoop_hold_line == line) snoop_hold_left = 0;
       end else begin
@@ -971,6 +994,7 @@ module tb_dcache
           if (flight.job.kind == JOB_GETM) getms++;
         end
         fb_used[f] = 1'b0;
+        installed[line] = 1'b1;
         if (flight.job.wc >= 0) begin
           wc[flight.job.wc].phase = WC_READY;
         end else if (flight.job.wc == -2) begin
@@ -1036,6 +1060,10 @@ module tb_dcache
                  ));
           end
         end
+        if (drain_rsp.result != DRAIN_WRITTEN && wc_answer_cycle[id] < 0) begin
+          wc_answer_cycle[id] = int'(cycle);
+          wc_answer_taken[id] = drain_own_ack;
+        end
         // A refused request is no progress, so that a drain that is refused
         // for good trips the watchdog
         if (drain_rsp.result == DRAIN_WRITTEN) begin
@@ -1044,6 +1072,7 @@ module tb_dcache
           last_progress = cycle;
         end else if (!drain_own_ack) begin
           drains_own_refused++;
+          wc_refusals[id]++;
           wc[id].phase = WC_READY;
         end else begin
           install_job_t job;
@@ -2366,6 +2395,210 @@ module tb_dcache
     directed_end(name);
   endtask
 
+  //--------------------------------------------------------------------
+  // Directed cases of refused ownership requests
+  //--------------------------------------------------------------------
+
+  // Longest wait of an install whose fill has its data, from the line-pipe
+  // terms of D_fill (the acknowledge term left out)
+  localparam int INSTALL_BOUND = 5 * FILL_BUFFERS + 2 * (SNOOP_ENTRIES - 1) + 9;
+
+  task automatic step_cycle();
+    @(posedge clk);
+    #2;
+  endtask
+
+  // Every way of a set holds a shared line. In round 0 a drain of each line
+  // (an atomic on the first line in the atomic variant) has its ownership
+  // request refused, and keeps retrying, while two fills of the set wait to
+  // install. In round 1 only the first line has a refused request and the
+  // others have their Upgrades in flight, so the first fill must take the
+  // first line. The miss unit refuses every request until both fills are in.
+  task automatic case_refused_beside_fills(bit atomic_op);
+    string name = atomic_op ? "atomic refused beside fills" : "drain refused beside fills";
+    int saved = refuse_percent;
+    for (int round = 0; round < 2; round++) begin
+      logic [SET_BITS-1:0] set;
+      line_addr_t lines[$];
+      line_addr_t pinned[$];
+      line_addr_t incoming[2];
+      int first_drain;
+      int unsigned start;
+      bit all_refused;
+      directed_begin($sformatf("%s, round %0d", name, round));
+      refuse_percent = 0;
+      set = empty_set('0);
+      for (int w = 0; w < int'(L1_WAYS); w++) begin
+        lines.push_back(new_line(set));
+        fill_line(name, lines[$], MESI_S);
+      end
+      if (round == 1) begin
+        for (int w = 1; w < int'(L1_WAYS); w++) pinned.push_back(lines[w]);
+        pin_lines(name, pinned, 1);
+      end
+
+      // Requests that the miss unit refuses
+      refuse_all = 1'b1;
+      atomic_refusals = 0;
+      foreach (wc_refusals[id]) wc_refusals[id] = 0;
+      first_drain = atomic_op ? 1 : 0;
+      if (atomic_op) begin
+        present_atomic(make_atomic(lines[0], KIND_AMO, AMO_ADD, SIZE_D, 0, 1'b0, 64'h1), 1'b1,
+                       1'b0);
+      end
+      for (int w = first_drain; w < ((round == 0) ? int'(L1_WAYS) : 1); w++) begin
+        start_drain(w, random_drain(lines[w], w));
+      end
+      start = cycle;
+      do begin
+        step_cycle();
+        all_refused = !atomic_op || atomic_refusals != 0;
+        for (int w = first_drain; w < ((round == 0) ? int'(L1_WAYS) : 1); w++) begin
+          if (wc_refusals[w] == 0) all_refused = 1'b0;
+        end
+      end while (!all_refused && cycle - start <= WATCHDOG);
+      if (!all_refused) fail($sformatf("%s: a request was never answered and refused", name));
+
+      // Both fills go in while the requests keep coming back refused
+      if (round == 1) expect_victim(lines[0]);
+      incoming[0] = new_line(set);
+      push_fill(incoming[0], MESI_E);
+      incoming[1] = new_line(set);
+      push_fill(incoming[1], MESI_S);
+      installed.delete();
+      start = cycle;
+      while (!installed.exists(incoming[0]) || !installed.exists(incoming[1])) begin
+        step_cycle();
+        if (cycle - start > INSTALL_BOUND) begin
+          fail($sformatf("%s, round %0d: fills not installed within %0d cycles", name, round,
+                         INSTALL_BOUND));
+          show_outstanding();
+          break;
+        end
+      end
+      if (cycle - start > refusal_longest_install) refusal_longest_install = cycle - start;
+      checks++;
+      if (round == 1 && !victim_seen) begin
+        fail($sformatf("%s: line %0h of the refused request was not the victim", name, lines[0]));
+      end
+
+      // Then the miss unit takes the requests again
+      refuse_all = 1'b0;
+      foreach (pinned[i]) release_line(pinned[i]);
+      if (round == 1) check_victim(name);
+      wait_idle(name);
+      refusal_cases++;
+      directed_end(name);
+    end
+    refuse_percent = saved;
+  endtask
+
+  // The ownership answer of a drain or an atomic comes in the cycle an
+  // install into its set is presented, or one cycle either side. The set
+  // holds the op's shared line, an open shared line, and from four ways up
+  // shared lines whose Upgrades are in flight. A taken request pins the op's
+  // way, so the install must take the open line. A refused one pins nothing,
+  // and with the open line's Upgrade in flight too, the install must take
+  // the op's line.
+  task automatic case_answer_beside_install();
+    string name = "ownership answer beside an install";
+    int saved = refuse_percent;
+    for (int round = 0; round < 12; round++) begin
+      bit atomic_op = round / 6 != 0;
+      bit taken = (round / 3) % 2 == 0;
+      int offset = round % 3 - 1;
+      logic [SET_BITS-1:0] set;
+      line_addr_t target;
+      line_addr_t open_line;
+      line_addr_t incoming;
+      line_addr_t others[$];
+      line_addr_t open_list[$];
+      int answer;
+      int unsigned start;
+      directed_begin($sformatf("%s, %s %s, install at %0d", name, atomic_op ? "atomic" : "drain",
+                               taken ? "taken" : "refused", offset));
+      refuse_percent = 0;
+      set = empty_set('0);
+      target = new_line(set);
+      fill_line(name, target, MESI_S);
+      open_line = new_line(set);
+      fill_line(name, open_line, MESI_S);
+      for (int w = 2; w < int'(L1_WAYS); w++) begin
+        others.push_back(new_line(set));
+        fill_line(name, others[$], MESI_S);
+      end
+      pin_lines(name, others, 2);
+      if (taken) begin
+        hold_line[target] = 1'b1;
+        expect_victim(open_line);
+      end else begin
+        open_list.push_back(open_line);
+        pin_lines(name, open_list, 1);
+        expect_victim(target);
+      end
+      refuse_all = !taken;
+      wc_answer_cycle[0] = -1;
+      atomic_answer_cycle = -1;
+
+      // The op, and the cycle of its answer: P3 for a drain, P4 for an atomic
+      if (atomic_op) begin
+        present_atomic(make_atomic(target, KIND_AMO, AMO_XOR, SIZE_W, 3, 1'b1, 64'hff), 1'b1,
+                       1'b0);
+        start = cycle;
+        while (!atomic_flight.valid && cycle - start <= WATCHDOG) step_cycle();
+        answer = atomic_flight.answer_cycle;
+      end else begin
+        start_drain(0, random_drain(target, 0));
+        wait_phase(name, 0, WC_SENT);
+        answer = wc[0].since + 3;
+      end
+      while (int'(cycle) < answer + offset) step_cycle();
+      incoming = new_line(set);
+      watch_line = incoming;
+      watch_presented = -1;
+      push_fill(incoming, MESI_E);
+      installed.delete();
+      start = cycle;
+      while (!installed.exists(incoming)) begin
+        step_cycle();
+        if (cycle - start > INSTALL_BOUND) begin
+          fail($sformatf("%s: install not done within %0d cycles", name, INSTALL_BOUND));
+          show_outstanding();
+          break;
+        end
+      end
+
+      if (cycle - start > refusal_longest_install) refusal_longest_install = cycle - start;
+
+      // The timing the round was meant to have
+      checks++;
+      if (watch_presented != answer + offset) begin
+        fail($sformatf("%s: install presented in cycle %0d, answer in %0d, offset %0d", name,
+                       watch_presented, answer, offset));
+      end
+      if ((atomic_op ? atomic_answer_cycle : wc_answer_cycle[0]) != answer) begin
+        fail($sformatf("%s: ownership answer in cycle %0d, expected in %0d", name,
+                       atomic_op ? atomic_answer_cycle : wc_answer_cycle[0], answer));
+      end
+      if ((atomic_op ? atomic_answer_taken : wc_answer_taken[0]) != taken) begin
+        fail($sformatf("%s: request taken %0b, meant %0b", name, !taken, taken));
+      end
+      if (!victim_seen) begin
+        fail($sformatf("%s: install did not take line %0h", name, victim_line));
+      end
+      watch_presented = -2;
+
+      refuse_all = 1'b0;
+      release_line(target);
+      foreach (open_list[i]) release_line(open_list[i]);
+      foreach (others[i]) release_line(others[i]);
+      check_victim(name);
+      refusal_cases++;
+      directed_end(name);
+    end
+    refuse_percent = saved;
+  endtask
+
   string phase_names[5] = '{"conflict", "hot banks", "reset", "spread", "throughput"};
 
   task automatic make_pool(int sets_used, int tags_per_set);
@@ -2454,10 +2687,19 @@ module tb_dcache
     sc_fails = 0;
     held_snoop_cycles = 0;
     if (!$value$plusargs("refuse=%d", refuse_percent)) refuse_percent = 0;
+    refuse_all = 1'b0;
     drain_refuse = 1'b0;
     atomic_refuse = 1'b0;
     drains_own_refused = 0;
     atomics_own_refused = 0;
+    atomic_refusals = 0;
+    foreach (wc_refusals[id]) wc_refusals[id] = 0;
+    foreach (wc_answer_cycle[id]) wc_answer_cycle[id] = -1;
+    atomic_answer_cycle = -1;
+    watch_line = '0;
+    watch_presented = -2;
+    refusal_cases = 0;
+    refusal_longest_install = 0;
     snoops_done = 0;
     snoops_dirty = 0;
     snoops_refused = 0;
@@ -2540,6 +2782,9 @@ module tb_dcache
     case_atomic_meets_snoop_install();
     case_atomic_held_snoop();
     case_held_not_evicted();
+    case_refused_beside_fills(1'b0);
+    case_refused_beside_fills(1'b1);
+    case_answer_beside_install();
 
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
@@ -2560,11 +2805,15 @@ module tb_dcache
              atomic_owns, atomics_refused, held_snoop_cycles);
     $display("  ownership requests refused at random (%0d%%): drains %0d, atomics %0d",
              refuse_percent, random_drains_refused, random_atomics_refused);
+    $display("  refused in all: drains %0d, atomics %0d, directed refusal runs %0d",
+             drains_own_refused, atomics_own_refused, refusal_cases);
+    $display("  installs beside refused or taken requests done within %0d cycles, bound %0d",
+             refusal_longest_install, INSTALL_BOUND);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 23 || probes_refused != 3 || snoops_done < 50
+        || resets == 0 || directed_cases != 39 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
-        || held_snoop_cycles == 0
+        || held_snoop_cycles == 0 || refusal_cases != 16
         || (refuse_percent > 0 && (random_drains_refused == 0 || random_atomics_refused == 0))) begin
       fail("the run missed a main case");
     end

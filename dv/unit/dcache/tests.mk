@@ -7,10 +7,10 @@ DCACHE_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_ram
                   rtl/sp_dcache_lp_lookup.sv \
                   rtl/sp_dcache_line_pipe.sv rtl/sp_dcache.sv dv/unit/dcache/tb_dcache.sv
 
-DCACHE_PARAMS_large := -GLD_PIPES=2 -GL1_KIB=64 -GL1_WAYS=4 -GSNOOP_ENTRIES=4
-DCACHE_PARAMS_small := -GLD_PIPES=1 -GL1_KIB=32 -GL1_WAYS=4 -GSNOOP_ENTRIES=4
-DCACHE_PARAMS_min   := -GLD_PIPES=1 -GL1_KIB=16 -GL1_WAYS=2 -GSNOOP_ENTRIES=2
-DCACHE_PARAMS_max   := -GLD_PIPES=2 -GL1_KIB=64 -GL1_WAYS=8 -GSNOOP_ENTRIES=8
+DCACHE_PARAMS_large := -GLD_PIPES=2 -GL1_KIB=64 -GL1_WAYS=4 -GSNOOP_ENTRIES=4 -GFILL_BUFFERS=16
+DCACHE_PARAMS_small := -GLD_PIPES=1 -GL1_KIB=32 -GL1_WAYS=4 -GSNOOP_ENTRIES=4 -GFILL_BUFFERS=8
+DCACHE_PARAMS_min   := -GLD_PIPES=1 -GL1_KIB=16 -GL1_WAYS=2 -GSNOOP_ENTRIES=2 -GFILL_BUFFERS=4
+DCACHE_PARAMS_max   := -GLD_PIPES=2 -GL1_KIB=64 -GL1_WAYS=8 -GSNOOP_ENTRIES=8 -GFILL_BUFFERS=16
 
 # The refuse runs have the miss unit's side refuse a share of the ownership
 # requests of drains and atomics

@@ -2513,10 +2513,11 @@ module tb_dcache
       line_addr_t incoming;
       line_addr_t others[$];
       line_addr_t open_list[$];
+      string op_name = atomic_op ? "atomic" : "drain";
+      string answer_name = taken ? "taken" : "refused";
       int answer;
       int unsigned start;
-      directed_begin($sformatf("%s, %s %s, install at %0d", name, atomic_op ? "atomic" : "drain",
-                               taken ? "taken" : "refused", offset));
+      directed_begin($sformatf("%s, %s %s, install at %0d", name, op_name, answer_name, offset));
       refuse_percent = 0;
       set = empty_set('0);
       target = new_line(set);

@@ -5,7 +5,22 @@ LAYPNR ?= laypnr
 PNR_THREADS ?= 4
 PNR_DIR := build/pnr
 PYTHON ?= python3
-PNR_NETLIST := $(PNR_DIR)/synth/$(BUILD).v
+
+# PNR_HIER=1 lays out a netlist in which every unit that the top instantiates
+# keeps its own module and the ports of its RTL, so that the routed netlist can
+# be proved unit by unit. Its netlist and run folder have a _hier suffix and
+# leave those of the flat layout alone.
+PNR_HIER ?=
+PNR_HIER_UNITS := sp_dispatch sp_ordering sp_mdp sp_load_queue sp_store_queue \
+                  sp_load_pipe sp_sta_pipe sp_dtlb sp_dcache sp_miss_unit \
+                  sp_store_drain sp_atomic
+PNR_SUFFIX := $(if $(filter 1,$(PNR_HIER)),_hier)
+PNR_NETLIST := $(PNR_DIR)/synth$(PNR_SUFFIX)/$(BUILD).v
+
+# Each unit instance must be a module of the netlist with the ports of its RTL
+# module, names and widths, checked against an elaboration by Yosys
+PNR_PORT_CHECK = $(PYTHON) syn/unit_ports.py --top $(TOP) --units "$(PNR_HIER_UNITS)" \
+  $(patsubst -G%,--param %,$(PARAMS_$(BUILD))) -F $(RTL_F) -F $(MACROS_F)
 
 # Netlist and eqcheck stages from the same script and libraries as make synth
 $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/constraints.sdc
@@ -18,9 +33,11 @@ $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/const
 	SYNTH_MACROS="$(SYNTH_MACRO_NAMES)" SYNTH_SDC=syn/constraints.sdc \
 	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PATHS="$(SYNTH_PATHS)" TMPDIR=/tmp \
 	SYNTH_NETLIST=$@.tmp SYNTH_STAGES=$(@D)/$(BUILD)_stages \
+	$(if $(PNR_SUFFIX),SYNTH_UNITS="$(PNR_HIER_UNITS)" SYNTH_UNIT_PORTS=1) \
 	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PARAMS_$(BUILD))) \
 	  > $(@D)/$(BUILD).log 2>&1 || { tail -20 $(@D)/$(BUILD).log; exit 1; }
 	awk -f tools/synth_summary.awk $(@D)/$(BUILD).log > $(@D)/$(BUILD).summary
+	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(@D)/$(BUILD).units $@.tmp)
 	mv $@.tmp $@
 
 .PHONY: pnr-netlist
@@ -31,20 +48,23 @@ pnr-netlist: $(PNR_NETLIST)
 # of one build does not clear another's. The copied netlist and SDC are passed
 # with -o so that a second call resumes at the first stage that is out of
 # date. A change to the SDC's comments alone keeps the run.
-PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow_$(BUILD))
+PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow$(PNR_SUFFIX)_$(BUILD))
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
 PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/sp_lsu/base
 PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(PNR_FLOW_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
-  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+  $(if $(PNR_SUFFIX),OPENROAD_HIERARCHICAL=1 POST_SYNTH_TCL=$(abspath tools/keep_modules.tcl))
 
 .PHONY: pnr pnr-flow
 pnr: pnr-flow
 	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR)
+	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(PNR_RESULTS)/6_final.units $(PNR_RESULTS)/6_final.v)
 
-pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl
+pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
+          tools/keep_modules.tcl
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)

@@ -33,8 +33,14 @@ set_design_rules -same_polarity
 
 # Modules named in SYNTH_UNITS, such as sp_mdp, keep their borders, so that the
 # cell usage also counts their own cells. The netlist runs leave it unset.
+# With SYNTH_UNIT_PORTS=1 they also keep the ports of their text, and each
+# instance is built in place against the timing of the whole design.
 if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) ne ""} {
-  set_keep_hierarchy {*}$::env(SYNTH_UNITS)
+  if {[info exists ::env(SYNTH_UNIT_PORTS)] && $::env(SYNTH_UNIT_PORTS)} {
+    set_keep_hierarchy -in_place {*}$::env(SYNTH_UNITS)
+  } else {
+    set_keep_hierarchy {*}$::env(SYNTH_UNITS)
+  }
 }
 set_thread_count $::env(SYNTH_THREADS)
 link_design sp_lsu

@@ -48,6 +48,9 @@ pnr-netlist: $(PNR_NETLIST)
 # of one build does not clear another's. The copied netlist and SDC are passed
 # with -o so that a second call resumes at the first stage that is out of
 # date. A change to the SDC's comments alone keeps the run.
+# PNR_ROUTED_REPAIR=1 adds a timing repair on the extracted routes after
+# detailed routing (tools/routed_repair.tcl).
+PNR_ROUTED_REPAIR ?=
 PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow$(PNR_SUFFIX)_$(BUILD))
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
@@ -56,7 +59,8 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
   WORK_HOME=$(PNR_FLOW_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-  $(if $(PNR_SUFFIX),OPENROAD_HIERARCHICAL=1 POST_SYNTH_TCL=$(abspath tools/keep_modules.tcl))
+  $(if $(PNR_SUFFIX),OPENROAD_HIERARCHICAL=1 POST_SYNTH_TCL=$(abspath tools/keep_modules.tcl)) \
+  $(if $(filter 1,$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(abspath tools/routed_repair.tcl))
 
 .PHONY: pnr pnr-flow
 pnr: pnr-flow
@@ -64,7 +68,7 @@ pnr: pnr-flow
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(PNR_RESULTS)/6_final.units $(PNR_RESULTS)/6_final.v)
 
 pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
-          tools/keep_modules.tcl
+          tools/keep_modules.tcl tools/routed_repair.tcl
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
@@ -93,7 +97,7 @@ PNR_EQ_INPUT := $(PNR_EQ_INPUT_$(PNR_EQ_NETLIST))
 # before the comparison, so that a pass holds from reset only. The run goes
 # to a folder of its own beside the one without.
 PNR_EQ_RESET ?=
-PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)$(if $(PNR_EQ_RESET),_reset)_$(BUILD)
+PNR_EQ_DIR := $(PNR_DIR)/eq$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)$(if $(PNR_EQ_RESET),_reset)$(PNR_SUFFIX)_$(BUILD)
 PNR_EQ_WALL ?= 3600
 # Memory budget in GB, unset by default. On a shared machine it keeps eqcheck
 # from growing until the system stops it (or the layout beside it).

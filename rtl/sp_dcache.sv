@@ -41,6 +41,7 @@ module sp_dcache
     output logic       o_drain_done_valid,
     output wc_id_t     o_drain_done_id,
     input  logic       i_drain_own_ack,
+    output logic       o_drain_own_refuse,
 
     // Snoops
     input  snoop_req_t                   i_snoop,
@@ -56,6 +57,7 @@ module sp_dcache
     input  logic        i_atomic_kill,
     output atomic_rsp_t o_atomic_rsp,
     input  logic        i_atomic_own_ack,
+    output logic        o_atomic_own_refuse,
 
     // Snoop and eviction marks
     output line_mark_t o_mark
@@ -406,6 +408,7 @@ module sp_dcache
       .o_drain_done_valid  (o_drain_done_valid),
       .o_drain_done_id     (o_drain_done_id),
       .i_drain_own_ack     (i_drain_own_ack),
+      .o_drain_own_refuse  (o_drain_own_refuse),
       .i_snoop             (i_snoop),
       .o_snoop_ready       (o_snoop_ready),
       .o_snoop_rsp         (o_snoop_rsp),
@@ -417,6 +420,7 @@ module sp_dcache
       .i_atomic_kill       (i_atomic_kill),
       .o_atomic_rsp        (o_atomic_rsp),
       .i_atomic_own_ack    (i_atomic_own_ack),
+      .o_atomic_own_refuse (o_atomic_own_refuse),
       .o_mark              (o_mark),
       .o_p0_set            (rd_set[RD_P0]),
       .i_p0_state          (rd_state[RD_P0]),

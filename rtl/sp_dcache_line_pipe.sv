@@ -39,6 +39,7 @@ module sp_dcache_line_pipe
     output logic       o_drain_done_valid,
     output wc_id_t     o_drain_done_id,
     input  logic       i_drain_own_ack,
+    output logic       o_drain_own_refuse,
 
     // Snoops from the miss unit, and the line under the atomic hold
     input  snoop_req_t                   i_snoop,
@@ -55,6 +56,7 @@ module sp_dcache_line_pipe
     input  logic        i_atomic_kill,
     output atomic_rsp_t o_atomic_rsp,
     input  logic        i_atomic_own_ack,
+    output logic        o_atomic_own_refuse,
 
     // Line whose state a snoop or an eviction changes
     output line_mark_t o_mark,
@@ -145,6 +147,7 @@ module sp_dcache_line_pipe
     logic                slot;
     wc_id_t              wc;
     drain_result_e       result;
+    logic                crowded;
   } stage_t;
 
   stage_t                                  p1_r;
@@ -199,6 +202,16 @@ module sp_dcache_line_pipe
   logic                                    atomic_in_pipe;
   logic                                    take_atomic;
   logic       [    WAYS-1:0]               atomic_pinned;
+  logic                                    atomic_upin_valid;
+  logic       [SET_BITS-1:0]               atomic_upin_set;
+  logic       [WAY_BITS-1:0]               atomic_upin_way;
+  logic                                    atomic_need_upgrade;
+  logic                                    atomic_own_ack;
+
+  // P2 ownership pins
+  logic       [    WAYS-1:0]               own_pins;
+  logic       [    WAYS-1:0]               own_open;
+  logic                                    drain_own_ack;
 
   // P0 drain holds
   logic                                    snoop_drain_held;
@@ -434,8 +447,49 @@ module sp_dcache_line_pipe
       .o_snoop_data  (snoop_data_p4)
   );
 
+  // Ownership pins of the set at P2. Every Upgrade pins its way until its
+  // install, and an install that finds every way of its set pinned by these
+  // would wait on Upgrades that can wait at the L2 behind our own missing
+  // CompAck. So a drain or atomic whose Upgrade would take the last open way
+  // of its set is refused here, and it comes back as if the miss unit had
+  // refused it. Pins are taken from the registers, and the answers due before
+  // or with this op's own count as pins whether or not they are taken: the
+  // drain in P3, and the atomic in P3 or P4. A drain counts the atomic ahead
+  // of it but not the other way round, so two answers in one cycle never
+  // refuse each other.
+  always_comb begin
+    own_pins = '0;
+    for (int c = 0; c < int'(WC_MAX); c++) begin
+      if (upin_valid[c] && upin_set[c] == p2_r.set) begin
+        own_pins[upin_way[c]] = 1'b1;
+      end
+    end
+    for (int f = 0; f < int'(FB_MAX); f++) begin
+      if (i_pin[f].valid && i_pin[f].set[SET_BITS-1:0] == p2_r.set) begin
+        own_pins[i_pin[f].way[WAY_BITS-1:0]] = 1'b1;
+      end
+    end
+    if (atomic_upin_valid && atomic_upin_set == p2_r.set) begin
+      own_pins[atomic_upin_way] = 1'b1;
+    end
+    if (p3_drain && p3_r.result == DRAIN_NEED_UPGRADE && p3_r.set == p2_r.set) begin
+      own_pins[p3_r.way] = 1'b1;
+    end
+    if (p2_drain && (p3_atomic || p4_atomic) && atomic_need_upgrade) begin
+      if (p3_atomic && p3_r.set == p2_r.set) begin
+        own_pins[p3_r.way] = 1'b1;
+      end
+      if (p4_atomic && p4_r.set == p2_r.set) begin
+        own_pins[p4_r.way] = 1'b1;
+      end
+    end
+  end
+
+  assign own_open = ~own_pins;
+
   always_comb begin
     p3_nxt            = p2_r;
+    p3_nxt.crowded    = (own_open & (own_open - 1'b1)) == '0;
     p3_nxt.victim_tag = p3_victim_tag;
     p3_nxt.way        = p3_way;
     p3_nxt.hit        = p3_hit;
@@ -503,6 +557,11 @@ module sp_dcache_line_pipe
   assign o_drain_rsp.result = p3_r.result;
   assign o_drain_rsp.way = way_t'(p3_r.way);
 
+  assign o_drain_own_refuse = p3_drain && p3_r.result == DRAIN_NEED_UPGRADE && p3_r.crowded;
+  assign o_atomic_own_refuse = p4_atomic && atomic_need_upgrade && p4_r.crowded;
+  assign drain_own_ack = i_drain_own_ack && !o_drain_own_refuse;
+  assign atomic_own_ack = i_atomic_own_ack && !o_atomic_own_refuse;
+
   assign o_install_done_valid = install_done_valid_r;
   assign o_install_done_id = install_done_id_r;
   assign o_install_now = {p4_r.valid && p4_r.install, p4_r.fb_id};
@@ -533,13 +592,17 @@ module sp_dcache_line_pipe
       .o_write_banks (atomic_write_banks),
       .o_write_word  (atomic_write_word),
       .o_rsp         (o_atomic_rsp),
-      .i_own_ack     (i_atomic_own_ack),
+      .i_own_ack     (atomic_own_ack),
       .i_install_done(p4_r.valid && p4_r.install),
       .i_install_line({p4_r.tag, p4_r.set}),
       .i_install_way (p4_r.way),
       .i_victim_set  (install_set),
       .i_hold        (i_snp_hold),
-      .o_pinned      (atomic_pinned)
+      .o_pinned      (atomic_pinned),
+      .o_upin_valid  (atomic_upin_valid),
+      .o_upin_set    (atomic_upin_set),
+      .o_upin_way    (atomic_upin_way),
+      .o_need_upgrade(atomic_need_upgrade)
   );
 
   // Drain holds, within one hold less than the snoop queue has entries
@@ -606,7 +669,7 @@ module sp_dcache_line_pipe
       .i_wrote_wc       (i_bq_wrote_wc),
       .i_rsp            (o_drain_rsp),
       .i_rsp_set        (p3_r.set),
-      .i_own_ack        (i_drain_own_ack),
+      .i_own_ack        (drain_own_ack),
       .o_done_valid     (o_drain_done_valid),
       .o_done_id        (o_drain_done_id),
       .o_upin_valid     (upin_valid),
@@ -714,6 +777,43 @@ module sp_dcache_line_pipe
   // nothing else on the banks
   a_atomic_not_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_atomic |-> i_bq_atomic_match == '0);
+
+  // No set has every way pinned by ownership requests
+  localparam int unsigned PIN_SOURCES = WC_MAX + FB_MAX + 1;
+
+  logic [PIN_SOURCES-1:0]               pin_source_valid;
+  logic [PIN_SOURCES-1:0][SET_BITS-1:0] pin_source_set;
+  logic [PIN_SOURCES-1:0][WAY_BITS-1:0] pin_source_way;
+  logic [PIN_SOURCES-1:0]               pin_set_full;
+
+  always_comb begin
+    for (int c = 0; c < int'(WC_MAX); c++) begin
+      pin_source_valid[c] = upin_valid[c];
+      pin_source_set[c]   = upin_set[c];
+      pin_source_way[c]   = upin_way[c];
+    end
+    for (int f = 0; f < int'(FB_MAX); f++) begin
+      pin_source_valid[WC_MAX+f] = i_pin[f].valid;
+      pin_source_set[WC_MAX+f]   = i_pin[f].set[SET_BITS-1:0];
+      pin_source_way[WC_MAX+f]   = i_pin[f].way[WAY_BITS-1:0];
+    end
+    pin_source_valid[PIN_SOURCES-1] = atomic_upin_valid;
+    pin_source_set[PIN_SOURCES-1]   = atomic_upin_set;
+    pin_source_way[PIN_SOURCES-1]   = atomic_upin_way;
+    for (int k = 0; k < int'(PIN_SOURCES); k++) begin
+      logic [WAYS-1:0] set_pins;
+      set_pins = '0;
+      for (int j = 0; j < int'(PIN_SOURCES); j++) begin
+        if (pin_source_valid[j] && pin_source_set[j] == pin_source_set[k]) begin
+          set_pins[pin_source_way[j]] = 1'b1;
+        end
+      end
+      pin_set_full[k] = pin_source_valid[k] && set_pins == '1;
+    end
+  end
+
+  a_set_never_pinned_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pin_set_full == '0);
 
   a_atomic_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -50,7 +50,14 @@ module sp_dcache_lp_atomic
     input  logic       [WAY_BITS-1:0] i_install_way,
     input  logic       [SET_BITS-1:0] i_victim_set,
     input  snp_hold_t                 i_hold,
-    output logic       [    WAYS-1:0] o_pinned
+    output logic       [    WAYS-1:0] o_pinned,
+
+    // Upgrade pin and the answer of the op in P3 and P4, for the count of
+    // ownership pins of a set
+    output logic                      o_upin_valid,
+    output logic       [SET_BITS-1:0] o_upin_set,
+    output logic       [WAY_BITS-1:0] o_upin_way,
+    output logic                      o_need_upgrade
 );
 
   typedef struct packed {
@@ -227,6 +234,11 @@ module sp_dcache_lp_atomic
   end
 
   assign o_pinned = hold_pins | upgrade_pins;
+
+  assign o_upin_valid   = upin_valid_r;
+  assign o_upin_set     = upin_set_r;
+  assign o_upin_way     = upin_way_r;
+  assign o_need_upgrade = result_r == ATOMIC_NEED_UPGRADE;
 
 `ifndef SYNTHESIS
   // A valid word or doubleword LR, SC or AMO

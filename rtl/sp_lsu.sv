@@ -245,6 +245,8 @@ module sp_lsu
   logic                                        dc_drain_done_valid;
   wc_id_t                                      dc_drain_done_id;
   own_req_t                                    own_req;
+  own_req_t                                    own_req_sent;
+  logic                                        own_refuse;
   logic                                        own_ack;
   fb_id_t                                      own_fb_id;
 
@@ -277,6 +279,8 @@ module sp_lsu
   logic         [     FB_ID_W:0]               install_now;
   snp_hold_t                                   snp_hold;
   own_req_t                                    atomic_own_req;
+  own_req_t                                    atomic_own_req_sent;
+  logic                                        atomic_own_refuse;
   logic                                        atomic_own_ack;
   fb_id_t                                      atomic_own_fb_id;
   reexec_req_t                                 atomic_reexec;
@@ -602,6 +606,7 @@ module sp_lsu
       .o_drain_done_valid  (dc_drain_done_valid),
       .o_drain_done_id     (dc_drain_done_id),
       .i_drain_own_ack     (own_ack),
+      .o_drain_own_refuse  (own_refuse),
       .i_snoop             (dc_snoop),
       .o_snoop_ready       (dc_snoop_ready),
       .o_snoop_rsp         (dc_snoop_rsp),
@@ -613,8 +618,18 @@ module sp_lsu
       .i_atomic_kill       (dc_atomic_kill),
       .o_atomic_rsp        (dc_atomic_rsp),
       .i_atomic_own_ack    (atomic_own_ack),
+      .o_atomic_own_refuse (atomic_own_refuse),
       .o_mark              (dc_mark)
   );
+
+  // An Upgrade that would leave its set with no open way is refused by the
+  // data cache and never reaches the miss unit
+  always_comb begin
+    own_req_sent              = own_req;
+    own_req_sent.valid        = own_req.valid && !own_refuse;
+    atomic_own_req_sent       = atomic_own_req;
+    atomic_own_req_sent.valid = atomic_own_req.valid && !atomic_own_refuse;
+  end
 
   sp_miss_unit #(
       .FILL_BUFFERS (FILL_BUFFERS),
@@ -627,10 +642,10 @@ module sp_lsu
       .i_rst_n             (i_rst_n),
       .i_ld_miss           (ld_miss_req),
       .o_ld_miss_rsp       (ld_miss_rsp),
-      .i_own_req           (own_req),
+      .i_own_req           (own_req_sent),
       .o_own_ack           (own_ack),
       .o_own_fb_id         (own_fb_id),
-      .i_atomic_own_req    (atomic_own_req),
+      .i_atomic_own_req    (atomic_own_req_sent),
       .o_atomic_own_ack    (atomic_own_ack),
       .o_atomic_own_fb_id  (atomic_own_fb_id),
       .o_install           (install_req),

@@ -147,12 +147,17 @@ module tb_dcache
   logic                        atomic_own_ack;
   bit                          drain_refuse;
   bit                          atomic_refuse;
+  logic                        drain_own_refuse;
+  logic                        atomic_own_refuse;
 
   // The model's miss unit answers an ownership request in the cycle of the
-  // drain's P3 or the atomic's P4 answer, and may refuse it
-  assign drain_own_ack = drain_rsp.valid && drain_rsp.result != DRAIN_WRITTEN && !drain_refuse;
+  // drain's P3 or the atomic's P4 answer, and may refuse it. A request that
+  // the cache refuses itself never reaches it.
+  assign drain_own_ack = drain_rsp.valid && drain_rsp.result != DRAIN_WRITTEN && !drain_refuse
+      && !drain_own_refuse;
   assign atomic_own_ack = atomic_rsp.valid && !atomic_rsp.killed
-      && atomic_rsp.result inside {ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE} && !atomic_refuse;
+      && atomic_rsp.result inside {ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE} && !atomic_refuse
+      && !atomic_own_refuse;
 
   sp_dcache #(
       .L1_KIB  (L1_KIB),
@@ -180,6 +185,7 @@ module tb_dcache
       .o_drain_done_valid  (drain_done_valid),
       .o_drain_done_id     (drain_done_id),
       .i_drain_own_ack     (drain_own_ack),
+      .o_drain_own_refuse  (drain_own_refuse),
       .i_snoop             (snoop),
       .o_snoop_ready       (snoop_ready),
       .o_snoop_rsp         (snoop_rsp),
@@ -191,6 +197,7 @@ module tb_dcache
       .i_atomic_kill       (atomic_kill),
       .o_atomic_rsp        (atomic_rsp),
       .i_atomic_own_ack    (atomic_own_ack),
+      .o_atomic_own_refuse (atomic_own_refuse),
       .o_mark              (mark)
   );
 

@@ -686,6 +686,7 @@ module tb_multi
 
   `include "tb_multi_tests.svh"
   `include "tb_multi_tests_cex.svh"
+  `include "tb_multi_tests_pins.svh"
 
   task automatic finish(bit normal);
     int verdict = -1;

@@ -2415,6 +2415,7 @@ task automatic run_test(string name);
     "stale_putm": fork test_stale_putm(); join
     "upgrade_after_losing_copy": fork test_upgrade_after_losing_copy(); join
     "evict_during_upgrade": fork test_evict_during_upgrade(); join
+    "upgrade_pins_cross": fork test_upgrade_pins_cross(); join
     "reset_requester_during_snoop": fork test_reset_requester_during_snoop(); join
     "reset_mid": fork test_reset_mid(); join
     "litmus": fork test_litmus(litmus_runs); join

@@ -8,6 +8,7 @@ MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model
               dv/model/sp_ref_model.h $(AXIOM_C) dv/model/sp_axiom.h dv/multi/tests.mk \
               $(RTL_SOURCES)
 MULTI_DEPS += dv/multi/tb_multi_tests_cex.svh
+MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
@@ -79,6 +80,9 @@ $(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
 MULTI_CEX_TESTS := hold_counter_cross_nodes
 $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+
+# Upgrades of both nodes that would fill one set, each behind the other's GetS
+$(foreach b,large min,$(eval $(call multi_test,top_multi_upgrade_pins_cross_$(b),$(b)_n2,upgrade_pins_cross,1)))
 
 # Random initial states. Every other test starts from the simulator's reset
 # seed 1, so one short test runs here under 200 reset seeds.

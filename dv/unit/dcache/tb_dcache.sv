@@ -275,6 +275,11 @@ module tb_dcache
   int unsigned                  drains_own_refused;
   int unsigned                  atomics_own_refused;
   int unsigned                  wc_refusals        [     WC_IDS];
+  // Requests that the cache refused itself, because their Upgrade would have
+  // pinned the last open way of the set
+  int unsigned                  cache_refused_drains;
+  int unsigned                  cache_refused_atomics;
+  int unsigned                  wc_owns            [     WC_IDS];
   int unsigned                  atomic_refusals;
   int                           wc_answer_cycle    [     WC_IDS];
   bit                           wc_answer_taken    [     WC_IDS];
@@ -917,6 +922,7 @@ module tb_dcache
       ATOMIC_NEED_GETM, ATOMIC_NEED_UPGRADE: if (!atomic_own_ack) begin
         // The atomics unit sends the op again
         atomics_own_refused++;
+        if (atomic_own_refuse && !atomic_rsp.killed) cache_refused_atomics++;
         atomic_refusals++;
         atomic_presenting = 1'b1;
         if (snoop_hold_line == line) snoop_hold_left = 0;
@@ -1081,8 +1087,10 @@ module tb_dcache
           drains_own_refused++;
           wc_refusals[id]++;
           wc[id].phase = WC_READY;
+          if (drain_own_refuse) cache_refused_drains++;
         end else begin
           install_job_t job;
+          wc_owns[id]++;
           job = own_job(line, drain_rsp.result == DRAIN_NEED_UPGRADE, drain_rsp.way, id);
           if (job.kind == JOB_UPGRADE && hold_line.exists(line)) held_jobs.push_back(job);
           else install_queue.push_back(job);
@@ -1663,12 +1671,15 @@ module tb_dcache
     directed_end(name);
   endtask
 
-  // An install into a set whose only free way holds a line with an Upgrade
-  // in flight waits until the Upgrade is installed and its store written
+  // An install into a set whose ways but one hold lines with Upgrades in
+  // flight takes the one open line and never the line of an Upgrade, which
+  // then goes in and has its store written. The cache never lets the
+  // Upgrades pin the last way, so the install does not wait for them.
   task automatic case_evict_during_upgrade();
     string name = "evict during upgrade";
     logic [SET_BITS-1:0] set;
     line_addr_t shared;
+    line_addr_t spare;
     line_addr_t incoming;
     line_addr_t others[$];
     line_addr_t target[$];
@@ -1677,11 +1688,13 @@ module tb_dcache
     set = empty_set('0);
     shared = new_line(set);
     fill_line(name, shared, MESI_S);
-    for (int w = 1; w < int'(L1_WAYS); w++) begin
+    spare = new_line(set);
+    fill_line(name, spare, MESI_S);
+    for (int w = 2; w < int'(L1_WAYS); w++) begin
       others.push_back(new_line(set));
       fill_line(name, others[$], MESI_S);
     end
-    pin_lines(name, others, 1);
+    pin_lines(name, others, 2);
     target.push_back(shared);
     pin_lines(name, target, 0);
 
@@ -1689,39 +1702,131 @@ module tb_dcache
     pool.push_back(shared);
     load_percent = 50;
 
-    // Every way is pinned: the install must wait outside the pipe
+    // The install must take the open line at once
+    expect_victim(spare);
     incoming = new_line(set);
     push_fill(incoming, MESI_E);
     start = cycle;
-    while (cycle - start < 40) begin
+    while (!settled(incoming)) begin
       @(posedge clk);
       #2;
-      if (install_queue.size() == 0 && !install_presenting) begin
-        fail($sformatf("%s: install accepted with every way pinned", name));
+      if (cycle - start > INSTALL_BOUND) begin
+        fail($sformatf("%s: install not done within %0d cycles", name, INSTALL_BOUND));
         break;
       end
     end
+    if (!victim_seen) fail($sformatf("%s: install did not take the open line %0h", name, spare));
+    victim_expected = 1'b0;
+    if (!cache.exists(shared)) fail($sformatf("%s: line %0h of the Upgrade was evicted", name, shared));
 
-    // UpgradeAck for the shared line: upgrade, store, then the eviction
-    expect_victim(shared);
+    // UpgradeAck for the shared line: upgrade, then the store
     release_line(shared);
     wait_phase(name, 0, WC_IDLE);
-    if (cache.exists(shared) && cache[shared].state != MESI_M) begin
+    if (!cache.exists(shared) || cache[shared].state != MESI_M) begin
       fail($sformatf("%s: line %0h not in M after its store", name, shared));
     end
-    start = cycle;
-    forever begin
-      if (settled(incoming) && !cache.exists(shared)) break;
-      @(posedge clk);
-      #2;
-      if (cycle - start > WATCHDOG) begin
-        fail($sformatf("%s: install never took the upgraded line", name));
-        break;
-      end
-    end
     foreach (others[i]) release_line(others[i]);
-    check_victim(name);
+    wait_idle(name);
     directed_end(name);
+  endtask
+
+  // Every way but one of a set is pinned by taken Upgrades, and a drain or an
+  // atomic to the shared line in the last way needs an Upgrade too. The cache
+  // must refuse that request itself, so the miss unit never sees it. In round
+  // 0 a pin then ends and the request must be taken, after which an install
+  // into the set takes the line whose pin ended. In round 1 an install comes
+  // while the request is being refused, and must take the shared line.
+  task automatic case_last_way_refused(bit atomic_op);
+    string name = atomic_op ? "atomic refused for the last way" : "drain refused for the last way";
+    int saved = refuse_percent;
+    for (int round = 0; round < 2; round++) begin
+      logic [SET_BITS-1:0] set;
+      line_addr_t target;
+      line_addr_t incoming;
+      line_addr_t others[$];
+      int unsigned start;
+      int unsigned refused0;
+      int unsigned owns0;
+      bit taken;
+      directed_begin($sformatf("%s, round %0d", name, round));
+      refuse_percent = 0;
+      set = empty_set('0);
+      target = new_line(set);
+      fill_line(name, target, MESI_S);
+      for (int w = 1; w < int'(L1_WAYS); w++) begin
+        others.push_back(new_line(set));
+        fill_line(name, others[$], MESI_S);
+      end
+      pin_lines(name, others, 1);
+      // A taken Upgrade of the op keeps its pin until the end
+      hold_line[target] = 1'b1;
+
+      // The op is refused by the cache, again and again
+      refused0 = atomic_op ? cache_refused_atomics : cache_refused_drains;
+      owns0 = atomic_op ? atomic_owns : wc_owns[0];
+      if (atomic_op) begin
+        present_atomic(make_atomic(target, KIND_AMO, AMO_ADD, SIZE_D, 1, 1'b0, 64'h5), 1'b1,
+                       1'b0);
+      end else begin
+        start_drain(0, random_drain(target, 0));
+      end
+      start = cycle;
+      while ((atomic_op ? cache_refused_atomics : cache_refused_drains) < refused0 + 4) begin
+        step_cycle();
+        if (cycle - start > WATCHDOG) begin
+          fail($sformatf("%s: the cache did not refuse the request", name));
+          break;
+        end
+      end
+      checks++;
+      if ((atomic_op ? atomic_owns : wc_owns[0]) != owns0) begin
+        fail($sformatf("%s: the miss unit took a request for the last open way", name));
+      end
+
+      if (round == 0) begin
+        // A pin ends, and the request must be taken
+        release_line(others[0]);
+        start = cycle;
+        taken = 1'b0;
+        while (!taken) begin
+          step_cycle();
+          taken = (atomic_op ? atomic_owns : wc_owns[0]) != owns0;
+          if (cycle - start > WATCHDOG) begin
+            fail($sformatf("%s: request not taken after a pin ended", name));
+            break;
+          end
+        end
+        wait_phase(name, 1, WC_IDLE);
+        expect_victim(others[0]);
+      end else begin
+        expect_victim(target);
+      end
+
+      // An install into the set finds the open way
+      incoming = new_line(set);
+      push_fill(incoming, MESI_E);
+      start = cycle;
+      while (!settled(incoming)) begin
+        step_cycle();
+        if (cycle - start > INSTALL_BOUND) begin
+          fail($sformatf("%s, round %0d: install not done within %0d cycles", name, round,
+                         INSTALL_BOUND));
+          show_outstanding();
+          break;
+        end
+      end
+      if (cycle - start > refusal_longest_install) refusal_longest_install = cycle - start;
+      checks++;
+      if (!victim_seen) fail($sformatf("%s: install did not take line %0h", name, victim_line));
+      victim_expected = 1'b0;
+
+      // Then everything finishes
+      release_line(target);
+      foreach (others[i]) release_line(others[i]);
+      wait_idle(name);
+      directed_end(name);
+    end
+    refuse_percent = saved;
   endtask
 
   // Two installs into a set with one free way, and a drain of the first
@@ -2708,6 +2813,9 @@ module tb_dcache
     watch_presented = -2;
     refusal_cases = 0;
     refusal_longest_install = 0;
+    cache_refused_drains = 0;
+    cache_refused_atomics = 0;
+    foreach (wc_owns[id]) wc_owns[id] = 0;
     snoops_done = 0;
     snoops_dirty = 0;
     snoops_refused = 0;
@@ -2793,6 +2901,8 @@ module tb_dcache
     case_refused_beside_fills(1'b0);
     case_refused_beside_fills(1'b1);
     case_answer_beside_install();
+    case_last_way_refused(1'b0);
+    case_last_way_refused(1'b1);
 
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
@@ -2815,10 +2925,12 @@ module tb_dcache
              refuse_percent, random_drains_refused, random_atomics_refused);
     $display("  refused in all: drains %0d, atomics %0d, directed refusal runs %0d",
              drains_own_refused, atomics_own_refused, refusal_cases);
+    $display("  refused by the cache for the last open way: drains %0d, atomics %0d",
+             cache_refused_drains, cache_refused_atomics);
     $display("  installs beside refused or taken requests done within %0d cycles, bound %0d",
              refusal_longest_install, INSTALL_BOUND);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 39 || probes_refused != 3 || snoops_done < 50
+        || resets == 0 || directed_cases != 43 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
         || held_snoop_cycles == 0 || refusal_cases != 16

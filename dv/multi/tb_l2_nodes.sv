@@ -340,7 +340,9 @@ module tb_l2_nodes
       end
       if (state[n][l] != MESI_I) count_evicts++;
       state[n][l] = MESI_I;
-    end else if (pick == 99 && chance(5) && count_resets < 40) begin
+    // Resets come more often while snoops are parked, which the run must meet
+    end else if (pick == 99 && chance(parked[n].size() != 0 ? 25 : 5) &&
+                 count_resets < 40 * (1 + int'(now / 20000))) begin
       reset_left[n] = rand_range(1, 4);
     end
   endfunction
@@ -445,6 +447,13 @@ module tb_l2_nodes
     end
   endfunction
 
+  function automatic bit all_races_met();
+    return u_l2.count_putm_stale != 0 && u_l2.count_upgrade_data != 0 &&
+        u_l2.count_snoop_data != 0 && u_l2.count_dropped_txn != 0 && count_out_of_order != 0 &&
+        count_reset_parked != 0 && count_dropped_open != 0 && u_l2.count_putm_open != 0 &&
+        u_l2.count_snoop_after_putm != 0;
+  endfunction
+
   initial begin
     int cycles_run = 20000;
     int seed = 1;
@@ -471,6 +480,9 @@ module tb_l2_nodes
     end
     u_l2.keep_events = 0;
     repeat (cycles_run) @(posedge clk);
+    // Rare races may need a longer run, up to four times the length
+    for (int extra = 0; extra < 3 * cycles_run && !all_races_met(); extra += 1000)
+      repeat (1000) @(posedge clk);
     quiesce = 1;
     repeat (3000) @(posedge clk);
     for (int n = 0; n < NODES; n++) begin
@@ -481,14 +493,13 @@ module tb_l2_nodes
     end
     if (!u_l2.idle()) tb_error("the L2 model did not become idle");
     $display(
-        "summary: %0d loads, %0d stores, %0d evictions, %0d resets (%0d beside parked snoops), %0d snoops taken (%0d answered out of order), %0d reset requesters' transactions left waiting for answers; L2 GetS %0d, GetM %0d, Upgrade %0d (with data %0d), PutM %0d (stale %0d), snoop answers with data %0d, dropped transactions %0d",
+        "summary: %0d loads, %0d stores, %0d evictions, %0d resets (%0d beside parked snoops), %0d snoops taken (%0d answered out of order), %0d reset requesters' transactions left waiting for answers; L2 GetS %0d, GetM %0d, Upgrade %0d (with data %0d), PutM %0d (stale %0d, with its line open %0d, snooped after it %0d), snoop answers with data %0d, dropped transactions %0d, requests taken ahead of an older one %0d, cycle %0d",
         count_loads, count_stores, count_evicts, count_resets, count_reset_parked, count_snoops,
         count_out_of_order, count_dropped_open, u_l2.count_gets,
         u_l2.count_getm, u_l2.count_upgrade, u_l2.count_upgrade_data, u_l2.count_putm,
-        u_l2.count_putm_stale, u_l2.count_snoop_data, u_l2.count_dropped_txn);
-    if (errors != 0 || u_l2.count_putm_stale == 0 || u_l2.count_upgrade_data == 0 ||
-        u_l2.count_snoop_data == 0 || u_l2.count_dropped_txn == 0 || count_out_of_order == 0 ||
-        count_reset_parked == 0 || count_dropped_open == 0) begin
+        u_l2.count_putm_stale, u_l2.count_putm_open, u_l2.count_snoop_after_putm,
+        u_l2.count_snoop_data, u_l2.count_dropped_txn, u_l2.count_passed, now);
+    if (errors != 0 || !all_races_met()) begin
       $display("FAIL l2_nodes: %0d errors (every race kind must also occur at least once)", errors);
       sp_tb_exit(1);
     end

@@ -86,13 +86,17 @@ module tb_l2
     longint unsigned due;
   } snoop_t;
 
-  // Snoop ids in use per node, from queueing until the answer is taken
+  // Snoop ids in use per node, from queueing until the answer is taken. A
+  // PutM taken while the snoop is out leaves its data here, because the node
+  // may still answer from its write-back entry.
   typedef struct {
     bit              busy;
     bit              sent;
     l2_snp_op_e      op;
     longint unsigned line;
     bit              owner;
+    bit              put_taken;
+    line_data_t      put_data;
   } snoop_slot_t;
 
   // Delivered fills waiting for CompAck, oldest first. An id can be reused
@@ -137,7 +141,8 @@ module tb_l2
   longint unsigned data_cycle[longint unsigned];
   bit keep_events = 0;
   bit log_coherence = 0;
-  // Serve the nodes' oldest requests in arrival order instead of a random order
+  // Serve the requests for one line in arrival order, and the nodes in the
+  // order of their oldest requests, instead of a random order
   bit fair = 0;
   // A GetS also snoops the nodes listed as sharers, and every request also
   // snoops the nodes not listed at all, as an L2 with a coarser directory
@@ -174,6 +179,11 @@ module tb_l2
   // A write-back entry that answered a snoop: its PutM is stale and must
   // carry the same data
   line_data_t stale_data[longint unsigned];  // key: line * 4 + node
+  // How a listed owner answered the snoop of a transaction that has not
+  // granted yet, when no PutM came first. After SnoopAckData its PutM is
+  // stale, and after SnoopAck it has no PutM to send.
+  bit answered_data[longint unsigned];  // key: line * 4 + node
+  bit released[longint unsigned];
 
   event_t events[$];
   coherence_t coherence[$];
@@ -190,6 +200,10 @@ module tb_l2
   int count_snoops = 0;
   int count_snoop_data = 0;
   int count_dropped_txn = 0;
+  int count_putm_open = 0;
+  int count_snoop_after_putm = 0;
+  int count_passed = 0;
+  int max_queued = 0;
   int max_fills = 0;
   bit collecting = 0;
   longint unsigned arrivals = 0;
@@ -369,6 +383,7 @@ module tb_l2
     snoop_slot[n][id].op = op;
     snoop_slot[n][id].line = line;
     snoop_slot[n][id].owner = owner(dir_of(line, n));
+    snoop_slot[n][id].put_taken = 0;
     snoops[n].push_back(s);
     txn[line].snoops_open++;
     count_snoops++;
@@ -380,6 +395,10 @@ module tb_l2
     txn_t t = txn[line];
     int n = t.node;
     dir_e held;
+    for (int m = 0; m < NODES; m++) begin
+      if (released.exists(dir_key(line, m))) released.delete(dir_key(line, m));
+      if (answered_data.exists(dir_key(line, m))) answered_data.delete(dir_key(line, m));
+    end
     // A dropped requester gets no response, but the snoops it caused have
     // changed the other copies all the same
     if (n == HOME || t.dropped) begin
@@ -456,6 +475,16 @@ module tb_l2
     end
     foreach (keys[i]) stale_data.delete(keys[i]);
     keys.delete();
+    if (released.first(key)) begin
+      do if (int'(key & 3) == n) keys.push_back(key); while (released.next(key));
+    end
+    foreach (keys[i]) released.delete(keys[i]);
+    keys.delete();
+    if (answered_data.first(key)) begin
+      do if (int'(key & 3) == n) keys.push_back(key); while (answered_data.next(key));
+    end
+    foreach (keys[i]) answered_data.delete(keys[i]);
+    keys.delete();
     if (dir.first(key)) begin
       do if (int'(key & 3) == n) keys.push_back(key); while (dir.next(key));
     end
@@ -526,6 +555,7 @@ module tb_l2
       putm_msg[n].data[BEAT_W+:BEAT_W] = s_req_data[n];
       note_event(n, "PutM received", line);
       requests[n].push_back(putm_msg[n]);
+      if (requests[n].size() > max_queued) max_queued = requests[n].size();
       putm_open[n] = 0;
       return;
     end
@@ -594,6 +624,7 @@ module tb_l2
     fb_line[n][id] = line;
     if (fills_in_flight(n) > max_fills) max_fills = fills_in_flight(n);
     requests[n].push_back(r);
+    if (requests[n].size() > max_queued) max_queued = requests[n].size();
   endfunction
 
   // Snoop answer, complete with its data
@@ -607,7 +638,24 @@ module tb_l2
     slot = snoop_slot[n][id];
     snoop_slot[n][id].busy = 0;
     note_event(n, what, slot.line);
-    if (has_data) begin
+    if (slot.put_taken) begin
+      // The PutM came first and wrote its data, so an answer from the
+      // write-back entry must carry the same
+      count_snoop_after_putm++;
+      note_event(n, has_data ? "SnoopAckData after PutM" : "SnoopAck after PutM", slot.line);
+      if (has_data && data != slot.put_data) begin
+        tb_error($sformatf(
+                 "L2 node %0d: SnoopAckData id %0d for %s differs from the PutM taken before it",
+                 n,
+                 id,
+                 line_text(
+                     slot.line
+                 )
+                 ));
+      end
+    end else if (!has_data && slot.owner) begin
+      released[dir_key(slot.line, n)] = 1;
+    end else if (has_data) begin
       count_snoop_data++;
       if (!slot.owner) begin
         tb_error($sformatf(
@@ -622,6 +670,7 @@ module tb_l2
         // Any PutM of this node for the line that the L2 has not yet served
         // is now stale and must carry the same data
         stale_data[dir_key(slot.line, n)] = data;
+        answered_data[dir_key(slot.line, n)] = 1;
         take_line_data(n, slot.line, data);
       end
     end
@@ -691,58 +740,112 @@ module tb_l2
     endcase
   endfunction
 
-  // Home: the oldest request of a node, once its line is free
+  // A PutM never waits for a transaction. If the node is still listed as
+  // owner, a snoop of the open transaction may still be out to it, and the
+  // node answers that snoop from its write-back entry or, after the PutAck,
+  // with SnoopAck.
+  function automatic void serve_putm(int n, request_t r);
+    dir_e held = dir_of(r.line, n);
+    longint unsigned key = dir_key(r.line, n);
+    if (owner(held) && !answered_data.exists(key)) begin
+      if (released.exists(key)) begin
+        tb_error($sformatf(
+                 "L2 node %0d: PutM for %s after answering its snoop with SnoopAck",
+                 n,
+                 line_text(
+                     r.line
+                 )
+                 ));
+      end
+      note_event(n, "PutM", r.line);
+      take_line_data(n, r.line, r.data);
+      set_dir(r.line, n, DIR_I);
+      if (stale_data.exists(key)) stale_data.delete(key);
+      if (txn.exists(r.line)) begin
+        count_putm_open++;
+        note_event(n, "PutM while open", r.line);
+        for (int i = 0; i < SNP_IDS; i++) begin
+          if (snoop_slot[n][i].busy && snoop_slot[n][i].line == r.line) begin
+            snoop_slot[n][i].put_taken = 1;
+            snoop_slot[n][i].put_data  = r.data;
+          end
+        end
+      end
+    end else if (stale_data.exists(key)) begin
+      note_event(n, "PutM stale", r.line);
+      count_putm_stale++;
+      if (stale_data[key] != r.data) begin
+        tb_error($sformatf(
+                 "L2 node %0d: stale PutM for %s differs from the data its snoop answer carried",
+                 n,
+                 line_text(
+                     r.line
+                 )
+                 ));
+      end
+      stale_data.delete(key);
+      // The snoop answer is in but its transaction has not granted yet
+      if (owner(held)) begin
+        set_dir(r.line, n, DIR_I);
+        answered_data.delete(key);
+      end
+    end else begin
+      tb_error($sformatf(
+               "L2 node %0d: PutM for %s that the node does not own (%s) and that answered no snoop",
+               n,
+               line_text(
+                   r.line
+               ),
+               held.name()
+               ));
+    end
+    queue_response(n, L2_PUT_ACK, r.id, MESI_I, r.line);
+  endfunction
+
+  // Whether a Get or Upgrade can open its transaction now
+  function automatic bit can_open(int n, request_t r);
+    if (txn.exists(r.line)) return 0;
+    for (int m = 0; m < NODES; m++) begin
+      if (((m != n && dir_of(r.line, m) != DIR_I) || snoops_node(r.op, r.line, n, m)) &&
+          free_snoop_id(m) < 0)
+        return 0;
+    end
+    if (fair) begin
+      for (int m = 0; m < NODES; m++) begin
+        if (m == n) continue;
+        foreach (requests[m][i]) begin
+          if (requests[m][i].op != L2_PUTM && requests[m][i].line == r.line &&
+              requests[m][i].arrival < r.arrival)
+            return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // Home: the oldest request of a node that can go. A Get or Upgrade waits
+  // only while its own line is busy, never for another request of its node,
+  // because the node's installs may wait on the PutAcks behind it.
   function automatic void serve_request(int n);
     request_t r;
     dir_e held;
     txn_t t;
-    if (requests[n].size() == 0) return;
-    r = requests[n][0];
-    if (txn.exists(r.line)) return;
-    held = dir_of(r.line, n);
-
-    if (r.op == L2_PUTM) begin
-      if (hold_putm[n]) return;
-      void'(requests[n].pop_front());
-      if (owner(held)) begin
-        note_event(n, "PutM", r.line);
-        take_line_data(n, r.line, r.data);
-        set_dir(r.line, n, DIR_I);
-        if (stale_data.exists(dir_key(r.line, n))) stale_data.delete(dir_key(r.line, n));
-      end else if (stale_data.exists(dir_key(r.line, n))) begin
-        note_event(n, "PutM stale", r.line);
-        count_putm_stale++;
-        if (stale_data[dir_key(r.line, n)] != r.data) begin
-          tb_error($sformatf(
-                   "L2 node %0d: stale PutM for %s differs from the data its snoop answer carried",
-                   n,
-                   line_text(
-                       r.line
-                   )
-                   ));
-        end
-        stale_data.delete(dir_key(r.line, n));
-      end else begin
-        tb_error($sformatf(
-                 "L2 node %0d: PutM for %s that the node does not own (%s) and that answered no snoop",
-                 n,
-                 line_text(
-                     r.line
-                 ),
-                 held.name()
-                 ));
+    int pick = -1;
+    foreach (requests[n][i]) begin
+      if (requests[n][i].op == L2_PUTM ? !hold_putm[n] : can_open(n, requests[n][i])) begin
+        pick = i;
+        break;
       end
-      queue_response(n, L2_PUT_ACK, r.id, MESI_I, r.line);
+    end
+    if (pick < 0) return;
+    r = requests[n][pick];
+    requests[n].delete(pick);
+    if (pick != 0) count_passed++;
+    if (r.op == L2_PUTM) begin
+      serve_putm(n, r);
       return;
     end
-
-    // Snoop ids for every node the request will snoop
-    for (int m = 0; m < NODES; m++) begin
-      if (((m != n && dir_of(r.line, m) != DIR_I) || snoops_node(r.op, r.line, n, m)) &&
-          free_snoop_id(m) < 0)
-        return;
-    end
-    void'(requests[n].pop_front());
+    held = dir_of(r.line, n);
 
     if (r.op == L2_UPGRADE && owner(held)) begin
       tb_error($sformatf("L2 node %0d: Upgrade for %s that it already owns", n, line_text(r.line)));

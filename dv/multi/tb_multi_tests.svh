@@ -644,6 +644,86 @@ task automatic test_stale_putm();
   run_all();
 endtask
 
+// A's write-back entries fill with PutMs while its oldest request, a GetS
+// for Y, waits for B's open transaction on Y. The L2 must serve the requests
+// behind that GetS, or A's installs wait for ever on a PutAck. Then a PutM
+// of A is taken while the transaction that snoops A for its line is open.
+task automatic test_writeback_passes();
+  longint unsigned base = DIRECTED_BASE + 64'h2_0000;
+  longint unsigned y = base + 64'h1000;
+  longint unsigned w = base + 64'h1080;
+  int sets = (int'(WB_ENTRIES) + int'(L1_WAYS)) / int'(L1_WAYS);
+  longint unsigned fresh[$];
+  int y_load, b_load, putms, passed, mark, answer;
+  directed_setup();
+  u_l2.share_percent = 0;
+
+  // More dirty lines in A than it has write-back entries
+  for (int s = 0; s < sets; s++) begin
+    for (int k = 0; k < int'(L1_WAYS); k++) begin
+      void'(push_store(NODE_A, SIZE_D, base + 64'h40 * longint'(s) + SET_STRIDE * longint'(k),
+                       random_data()));
+      fresh.push_back(base + 64'h40 * longint'(s) + SET_STRIDE * longint'(L1_WAYS + k));
+    end
+  end
+  wait_empty(NODE_A);
+
+  // B's transaction on Y stays open while its CompAck is held
+  u_l2.hold_ack[NODE_B] = 1;
+  void'(push_load(NODE_B, SIZE_D, y));
+  run_node[NODE_B] = 1;
+  wait_event(NODE_B, "Data", y >> 6);
+
+  // A's GetS for Y, then loads whose installs evict every dirty line
+  mark = u_l2.events.size();
+  passed = u_l2.count_passed;
+  y_load = push_load(NODE_A, SIZE_D, y);
+  foreach (fresh[i]) void'(push_load(NODE_A, SIZE_D, fresh[i]));
+  run_node[NODE_A] = 1;
+  wait_event(NODE_A, "CompAck", fresh[0] >> 6, 3000);
+  if (u_l2.requests[NODE_A].size() == 0 || u_l2.requests[NODE_A][0].line != y >> 6 ||
+      u_l2.count_passed == passed)
+    tb_error("A's GetS for Y was not at the head of its requests while later ones were served");
+  foreach (fresh[i]) wait_event(NODE_A, "CompAck", fresh[i] >> 6, 3000);
+  putms = 0;
+  for (int i = mark; i < u_l2.events.size(); i++) begin
+    if (u_l2.events[i].node == NODE_A && u_l2.events[i].what == "PutM") putms++;
+  end
+  $display("writeback_passes: %0d PutMs and %0d fills of A done behind its waiting GetS, %0d write-back entries",
+           putms, fresh.size(), WB_ENTRIES);
+  if (putms <= int'(WB_ENTRIES))
+    tb_error($sformatf("only %0d PutMs of A were taken behind its waiting GetS", putms));
+  expect_no_event(NODE_A, "GetS", y >> 6, mark);
+  expect_no_event(NODE_B, "CompAck", y >> 6, mark);
+  u_l2.hold_ack[NODE_B] = 0;
+  wait_result(NODE_A, y_load);
+  expect_before(expect_event(NODE_B, "CompAck", y >> 6, mark),
+                expect_event(NODE_A, "GetS", y >> 6, mark), "B's CompAck before A's GetS for Y");
+  wait_idle(NODE_A);
+
+  // A evicts W while B's GetS for W waits for A's snoop answer
+  void'(push_store(NODE_A, SIZE_D, w, random_data()));
+  wait_empty(NODE_A);
+  mark = u_l2.events.size();
+  u_l2.hold_snoops[NODE_A] = 1;
+  b_load = push_load(NODE_B, SIZE_D, w);
+  run_node[NODE_B] = 1;
+  wait_event(NODE_A, "queue SnpShared", w >> 6);
+  evict_line(NODE_A, w);
+  run_node[NODE_A] = 1;
+  wait_event(NODE_A, "PutM while open", w >> 6, 3000);
+  expect_no_event(NODE_B, "Data", w >> 6, mark);
+  u_l2.hold_snoops[NODE_A] = 0;
+  wait_result(NODE_B, b_load);
+  answer = u_l2.find_event(NODE_A, "SnoopAck after PutM", w >> 6, mark);
+  if (answer < 0) answer = u_l2.find_event(NODE_A, "SnoopAckData after PutM", w >> 6, mark);
+  if (answer < 0) tb_error("A's answer to the SnpShared for W did not follow the PutM it met");
+  drain_all();
+  expect_no_event(NODE_A, "PutM stale", w >> 6, mark);
+  void'(push_load(NODE_A, SIZE_D, w));
+  run_all();
+endtask
+
 task automatic test_upgrade_after_losing_copy();
   longint unsigned x = directed_line(3);
   directed_setup();
@@ -1568,6 +1648,7 @@ task automatic test_store_line(int rounds);
   int fence_of[NODES][$];
   atomic_setup();
   bounded_l2();
+  u_l2.fair = 1;
   clear_line(x);
   fences = 1;
   bound = progress_bound() + 6;
@@ -2413,6 +2494,7 @@ task automatic run_test(string name);
     "snoop_before_compack": fork test_snoop_before_compack(); join
     "snoop_hits_writeback": fork test_snoop_hits_writeback(); join
     "stale_putm": fork test_stale_putm(); join
+    "writeback_passes": fork test_writeback_passes(); join
     "upgrade_after_losing_copy": fork test_upgrade_after_losing_copy(); join
     "evict_during_upgrade": fork test_evict_during_upgrade(); join
     "reset_requester_during_snoop": fork test_reset_requester_during_snoop(); join

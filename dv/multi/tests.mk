@@ -75,6 +75,10 @@ $(foreach b,large min,$(foreach t,$(MULTI_ATOMIC_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 $(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+# Write-back entries full of PutMs behind a Get that waits for the other node
+$(foreach b,large min,$(eval $(call multi_test,top_multi_writeback_passes_$(b),$(b)_n2,writeback_passes,1)))
+# Seeds of the four-node random run that need only one build
+$(foreach s,202 215,$(eval $(call multi_test,top_multi_random_four_large_s$(s),large_n4,random,$(s),+plain)))
 # Protocol-model counterexamples on two nodes
 MULTI_CEX_TESTS := hold_counter_cross_nodes
 $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\

@@ -213,6 +213,10 @@ module tb_l2_nodes
     int l = id >= WB_BASE ? id - WB_BASE : id;
     if (s_rsp_op[n] == L2_PUT_ACK) begin
       if (id < WB_BASE || !wb_busy[n][l]) tb_error($sformatf("node %0d: PutAck id %0d", n, id));
+      foreach (parked[n][i]) begin
+        if (parked[n][i].line == l)
+          tb_error($sformatf("node %0d line %0d: PutAck while a snoop of the line is unanswered", n, l));
+      end
       wb_busy[n][l] = 0;
       return;
     end
@@ -451,7 +455,7 @@ module tb_l2_nodes
     return u_l2.count_putm_stale != 0 && u_l2.count_upgrade_data != 0 &&
         u_l2.count_snoop_data != 0 && u_l2.count_dropped_txn != 0 && count_out_of_order != 0 &&
         count_reset_parked != 0 && count_dropped_open != 0 && u_l2.count_putm_open != 0 &&
-        u_l2.count_snoop_after_putm != 0;
+        u_l2.count_putm_waited != 0 && u_l2.count_putm_own_open != 0;
   endfunction
 
   initial begin
@@ -493,11 +497,13 @@ module tb_l2_nodes
     end
     if (!u_l2.idle()) tb_error("the L2 model did not become idle");
     $display(
-        "summary: %0d loads, %0d stores, %0d evictions, %0d resets (%0d beside parked snoops), %0d snoops taken (%0d answered out of order), %0d reset requesters' transactions left waiting for answers; L2 GetS %0d, GetM %0d, Upgrade %0d (with data %0d), PutM %0d (stale %0d, with its line open %0d, snooped after it %0d), snoop answers with data %0d, dropped transactions %0d, requests taken ahead of an older one %0d, cycle %0d",
+        "summary: %0d loads, %0d stores, %0d evictions, %0d resets (%0d beside parked snoops), %0d snoops taken (%0d answered out of order), %0d reset requesters' transactions left waiting for answers; L2 GetS %0d, GetM %0d, Upgrade %0d (with data %0d), PutM %0d (stale %0d, written with its line open %0d, before its own CompAck %0d, stale with its line open %0d, waiting for a snoop answer %0d), PutAck waiting for a snoop answer %0d, snoop answers with data %0d, dropped transactions %0d, requests taken ahead of an older one %0d, cycle %0d",
         count_loads, count_stores, count_evicts, count_resets, count_reset_parked, count_snoops,
         count_out_of_order, count_dropped_open, u_l2.count_gets,
         u_l2.count_getm, u_l2.count_upgrade, u_l2.count_upgrade_data, u_l2.count_putm,
-        u_l2.count_putm_stale, u_l2.count_putm_open, u_l2.count_snoop_after_putm,
+        u_l2.count_putm_stale, u_l2.count_putm_open, u_l2.count_putm_own_open,
+        u_l2.count_putm_stale_open,
+        u_l2.count_putm_waited, u_l2.count_putack_waited,
         u_l2.count_snoop_data, u_l2.count_dropped_txn, u_l2.count_passed, now);
     if (errors != 0 || !all_races_met()) begin
       $display("FAIL l2_nodes: %0d errors (every race kind must also occur at least once)", errors);

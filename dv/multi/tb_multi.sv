@@ -701,8 +701,10 @@ module tb_multi
         u_l2.count_upgrade_data, u_l2.count_putm, u_l2.count_putm_stale, u_l2.count_snoops,
         u_l2.count_snoop_data, u_l2.count_dropped_txn, coherence_reports);
     $display(
-        "summary: L2 requests taken ahead of an older one %0d, PutM with its line open %0d (snoop answered after it %0d), most requests queued per node %0d",
-        u_l2.count_passed, u_l2.count_putm_open, u_l2.count_snoop_after_putm, u_l2.max_queued);
+        "summary: L2 requests taken ahead of an older one %0d, PutM written with its line open %0d (before its own CompAck %0d), stale PutM with its line open %0d, PutM waiting for a snoop answer %0d, PutAck waiting for a snoop answer %0d, most requests queued per node %0d",
+        u_l2.count_passed, u_l2.count_putm_open, u_l2.count_putm_own_open,
+        u_l2.count_putm_stale_open, u_l2.count_putm_waited,
+        u_l2.count_putack_waited, u_l2.max_queued);
     if (errors != 0 || verdict != 0) begin
       $display("FAIL %s: %0d errors, checker verdict %0d, cycle %0d", test_name, errors, verdict,
                now);

@@ -647,14 +647,14 @@ endtask
 // A's write-back entries fill with PutMs while its oldest request, a GetS
 // for Y, waits for B's open transaction on Y. The L2 must serve the requests
 // behind that GetS, or A's installs wait for ever on a PutAck. Then a PutM
-// of A is taken while the transaction that snoops A for its line is open.
+// of A meets a transaction on its line that has snooped A.
 task automatic test_writeback_passes();
   longint unsigned base = DIRECTED_BASE + 64'h2_0000;
   longint unsigned y = base + 64'h1000;
   longint unsigned w = base + 64'h1080;
   int sets = (int'(WB_ENTRIES) + int'(L1_WAYS)) / int'(L1_WAYS);
   longint unsigned fresh[$];
-  int y_load, b_load, putms, passed, mark, answer;
+  int y_load, b_load, putms, passed, mark, waited;
   directed_setup();
   u_l2.share_percent = 0;
 
@@ -701,25 +701,34 @@ task automatic test_writeback_passes();
                 expect_event(NODE_A, "GetS", y >> 6, mark), "B's CompAck before A's GetS for Y");
   wait_idle(NODE_A);
 
-  // A evicts W while B's GetS for W waits for A's snoop answer
+  // A evicts W while B's GetS for W has a snoop out to A. The PutM waits
+  // for A's answer, which comes from the write-back entry, and is then
+  // stale. It does not wait for B's CompAck.
   void'(push_store(NODE_A, SIZE_D, w, random_data()));
   wait_empty(NODE_A);
   mark = u_l2.events.size();
+  waited = u_l2.count_putm_waited;
   u_l2.hold_snoops[NODE_A] = 1;
+  u_l2.hold_ack[NODE_B] = 1;
   b_load = push_load(NODE_B, SIZE_D, w);
   run_node[NODE_B] = 1;
   wait_event(NODE_A, "queue SnpShared", w >> 6);
   evict_line(NODE_A, w);
   run_node[NODE_A] = 1;
-  wait_event(NODE_A, "PutM while open", w >> 6, 3000);
-  expect_no_event(NODE_B, "Data", w >> 6, mark);
-  u_l2.hold_snoops[NODE_A] = 0;
-  wait_result(NODE_B, b_load);
-  answer = u_l2.find_event(NODE_A, "SnoopAck after PutM", w >> 6, mark);
-  if (answer < 0) answer = u_l2.find_event(NODE_A, "SnoopAckData after PutM", w >> 6, mark);
-  if (answer < 0) tb_error("A's answer to the SnpShared for W did not follow the PutM it met");
-  drain_all();
+  wait_event(NODE_A, "PutM received", w >> 6, 3000);
+  repeat (100) @(negedge clk);
+  expect_no_event(NODE_A, "PutM", w >> 6, mark);
   expect_no_event(NODE_A, "PutM stale", w >> 6, mark);
+  if (u_l2.count_putm_waited == waited) tb_error("A's PutM for W was not held for its snoop");
+  u_l2.hold_snoops[NODE_A] = 0;
+  wait_event(NODE_A, "PutM stale", w >> 6, 3000);
+  expect_before(expect_event(NODE_A, "SnoopAckData", w >> 6, mark),
+                expect_event(NODE_A, "PutM stale", w >> 6, mark),
+                "A's snoop answer before its PutM for W");
+  expect_no_event(NODE_B, "CompAck", w >> 6, mark);
+  u_l2.hold_ack[NODE_B] = 0;
+  wait_result(NODE_B, b_load);
+  drain_all();
   void'(push_load(NODE_A, SIZE_D, w));
   run_all();
 endtask

@@ -57,6 +57,7 @@ module tb_l2
     int              id;
     line_data_t      data;
     longint unsigned arrival;
+    bit              waited;
   } request_t;
 
   typedef struct {
@@ -66,6 +67,7 @@ module tb_l2
     line_data_t      data;
     longint unsigned line;
     longint unsigned due;
+    bit              waited;
   } response_t;
 
   // One open transaction per line. The requester is a node, or HOME for the
@@ -86,17 +88,13 @@ module tb_l2
     longint unsigned due;
   } snoop_t;
 
-  // Snoop ids in use per node, from queueing until the answer is taken. A
-  // PutM taken while the snoop is out leaves its data here, because the node
-  // may still answer from its write-back entry.
+  // Snoop ids in use per node, from queueing until the answer is taken
   typedef struct {
     bit              busy;
     bit              sent;
     l2_snp_op_e      op;
     longint unsigned line;
     bit              owner;
-    bit              put_taken;
-    line_data_t      put_data;
   } snoop_slot_t;
 
   // Delivered fills waiting for CompAck, oldest first. An id can be reused
@@ -201,7 +199,10 @@ module tb_l2
   int count_snoop_data = 0;
   int count_dropped_txn = 0;
   int count_putm_open = 0;
-  int count_snoop_after_putm = 0;
+  int count_putm_own_open = 0;
+  int count_putm_stale_open = 0;
+  int count_putm_waited = 0;
+  int count_putack_waited = 0;
   int count_passed = 0;
   int max_queued = 0;
   int max_fills = 0;
@@ -367,6 +368,7 @@ module tb_l2
     r.data = line_data(line);
     r.due = now + longint'(rand_range(latency_min, latency_max));
     if (line_delay.exists(line)) r.due += longint'(line_delay[line]);
+    r.waited = 0;
     responses[n].push_back(r);
   endfunction
 
@@ -383,7 +385,6 @@ module tb_l2
     snoop_slot[n][id].op = op;
     snoop_slot[n][id].line = line;
     snoop_slot[n][id].owner = owner(dir_of(line, n));
-    snoop_slot[n][id].put_taken = 0;
     snoops[n].push_back(s);
     txn[line].snoops_open++;
     count_snoops++;
@@ -565,6 +566,7 @@ module tb_l2
     r.id   = id;
     r.data = '0;
     r.arrival = arrivals++;
+    r.waited = 0;
     if (r.op == L2_PUTM) begin
       int w = id - WB_BASE;
       if (w < 0 || w >= WB_ENTRIES) begin
@@ -638,22 +640,7 @@ module tb_l2
     slot = snoop_slot[n][id];
     snoop_slot[n][id].busy = 0;
     note_event(n, what, slot.line);
-    if (slot.put_taken) begin
-      // The PutM came first and wrote its data, so an answer from the
-      // write-back entry must carry the same
-      count_snoop_after_putm++;
-      note_event(n, has_data ? "SnoopAckData after PutM" : "SnoopAck after PutM", slot.line);
-      if (has_data && data != slot.put_data) begin
-        tb_error($sformatf(
-                 "L2 node %0d: SnoopAckData id %0d for %s differs from the PutM taken before it",
-                 n,
-                 id,
-                 line_text(
-                     slot.line
-                 )
-                 ));
-      end
-    end else if (!has_data && slot.owner) begin
+    if (!has_data && slot.owner) begin
       released[dir_key(slot.line, n)] = 1;
     end else if (has_data) begin
       count_snoop_data++;
@@ -740,10 +727,22 @@ module tb_l2
     endcase
   endfunction
 
-  // A PutM never waits for a transaction. If the node is still listed as
-  // owner, a snoop of the open transaction may still be out to it, and the
-  // node answers that snoop from its write-back entry or, after the PutAck,
-  // with SnoopAck.
+  // Whether a snoop of the line to node n is queued, sent or unanswered
+  function automatic bit snoop_out(int n, longint unsigned line);
+    for (int i = 0; i < SNP_IDS; i++) begin
+      if (snoop_slot[n][i].busy && snoop_slot[n][i].line == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Whether a PutAck for the line is on node n's response channel
+  function automatic bit putack_active(int n, longint unsigned line);
+    return rsp_active[n] && rsp_cur[n].op == L2_PUT_ACK && rsp_cur[n].line == line;
+  endfunction
+
+  // A PutM never waits for a transaction, only for the answer to a snoop of
+  // its line to its sender. The node must see no PutAck while it holds such
+  // a snoop, and the answer tells whether the PutM is stale.
   function automatic void serve_putm(int n, request_t r);
     dir_e held = dir_of(r.line, n);
     longint unsigned key = dir_key(r.line, n);
@@ -764,16 +763,15 @@ module tb_l2
       if (txn.exists(r.line)) begin
         count_putm_open++;
         note_event(n, "PutM while open", r.line);
-        for (int i = 0; i < SNP_IDS; i++) begin
-          if (snoop_slot[n][i].busy && snoop_slot[n][i].line == r.line) begin
-            snoop_slot[n][i].put_taken = 1;
-            snoop_slot[n][i].put_data  = r.data;
-          end
+        if (txn[r.line].node == n) begin
+          count_putm_own_open++;
+          note_event(n, "PutM before CompAck", r.line);
         end
       end
     end else if (stale_data.exists(key)) begin
       note_event(n, "PutM stale", r.line);
       count_putm_stale++;
+      if (txn.exists(r.line)) count_putm_stale_open++;
       if (stale_data[key] != r.data) begin
         tb_error($sformatf(
                  "L2 node %0d: stale PutM for %s differs from the data its snoop answer carried",
@@ -784,11 +782,10 @@ module tb_l2
                  ));
       end
       stale_data.delete(key);
-      // The snoop answer is in but its transaction has not granted yet
-      if (owner(held)) begin
-        set_dir(r.line, n, DIR_I);
-        answered_data.delete(key);
-      end
+      // The node keeps no copy of a line it writes back, so it is listed as
+      // none even if a GetS has listed it as sharer since its snoop answer
+      set_dir(r.line, n, DIR_I);
+      if (answered_data.exists(key)) answered_data.delete(key);
     end else begin
       tb_error($sformatf(
                "L2 node %0d: PutM for %s that the node does not own (%s) and that answered no snoop",
@@ -832,9 +829,18 @@ module tb_l2
     txn_t t;
     int pick = -1;
     foreach (requests[n][i]) begin
-      if (requests[n][i].op == L2_PUTM ? !hold_putm[n] : can_open(n, requests[n][i])) begin
-        pick = i;
-        break;
+      if (requests[n][i].op != L2_PUTM) begin
+        if (can_open(n, requests[n][i])) begin
+          pick = i;
+          break;
+        end
+      end else if (!hold_putm[n]) begin
+        if (!snoop_out(n, requests[n][i].line)) begin
+          pick = i;
+          break;
+        end
+        if (!requests[n][i].waited) count_putm_waited++;
+        requests[n][i].waited = 1;
       end
     end
     if (pick < 0) return;
@@ -937,8 +943,16 @@ module tb_l2
       o_rsp_valid[n] = 0;
     end
 
+    // A PutAck waits while a snoop of its line to the node is out, and such
+    // a snoop is not presented while the PutAck is on the channel
     if (!rsp_active[n] && !hold_all) begin
       for (int i = 0; i < responses[n].size(); i++) begin
+        if (responses[n][i].op == L2_PUT_ACK && responses[n][i].due <= now &&
+            snoop_out(n, responses[n][i].line)) begin
+          if (!responses[n][i].waited) count_putack_waited++;
+          responses[n][i].waited = 1;
+          continue;
+        end
         if (responses[n][i].due <= now && !hold_line.exists(responses[n][i].line)) begin
           rsp_cur[n] = responses[n][i];
           responses[n].delete(i);
@@ -969,7 +983,8 @@ module tb_l2
       snp_active[n] = 0;
       o_snp_valid[n] = 0;
     end
-    if (!snp_active[n] && !hold_snoops[n] && snoops[n].size() != 0 && snoops[n][0].due <= now) begin
+    if (!snp_active[n] && !hold_snoops[n] && snoops[n].size() != 0 && snoops[n][0].due <= now &&
+        !putack_active(n, snoops[n][0].line)) begin
       snp_cur[n] = snoops[n].pop_front();
       snp_active[n] = 1;
       note_event(n, snp_cur[n].op == L2_SNP_SHARED ? "present SnpShared" : "present SnpUnique",

@@ -40,6 +40,8 @@ const
   RULE_AWAIT_COMPACK : true;
   RULE_WRITEBACK_ANSWERS : true;
   RULE_STALE_PUTM : true;
+  RULE_PUTM_PASSES : true;
+  RULE_PUTM_AFTER_SNOOP : true;
   RULE_UPGRADE_DATA : true;
   RULE_NO_GET_IN_WRITEBACK : true;
   RULE_PIN_UPGRADE : true;
@@ -525,6 +527,11 @@ ruleset n : Node do
         if !WritebackHolds(n, message.line) then
           error "PutAck without a write-back entry";
         end;
+        if exists i : 0..SNOOP_ENTRIES-1 do
+             i < snoop_queue[n].count & snoop_queue[n].slot[i].line = message.line
+           end then
+          error "PutAck while a snoop of its line is unanswered";
+        end;
         undefine writeback[n];
         writeback[n].busy := false;
 
@@ -741,9 +748,15 @@ end;
 
 ruleset n : Node do
 
+  -- A PutM does not wait for the transaction on its line, only for the
+  -- answer to a snoop of that line to its sender.
   rule "home takes request"
     request[n].count > 0
-    & !transaction[request[n].slot[0].line].active
+    & (!transaction[request[n].slot[0].line].active
+       | (RULE_PUTM_PASSES & request[n].slot[0].opcode = PutM
+          & !(RULE_PUTM_AFTER_SNOOP
+              & transaction[request[n].slot[0].line].phase = Snooping
+              & transaction[request[n].slot[0].line].awaiting[n])))
   ==>
   var message : Message;
       l : Line;
@@ -753,13 +766,15 @@ ruleset n : Node do
     Pop(request[n]);
 
     switch message.opcode
+      -- The sender keeps no copy of a line it writes back, so it is listed
+      -- as none whether or not its PutM is stale.
       case PutM:
         if directory[l][n] = HolderOwner then
           memory[l] := message.data;
-          directory[l][n] := HolderNone;
         elsif !RULE_STALE_PUTM then
           memory[l] := message.data;
         end;
+        directory[l][n] := HolderNone;
         Send(response[n], RESPONSE_DEPTH, PutAck, l);
       case GetS, GetM, Upgrade:
         Open(n, message.opcode, l);

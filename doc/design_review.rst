@@ -148,3 +148,19 @@ which runs outside CI, and are described in *L2 protocol*.
      - data corruption
      - Answers to different lines can leave in any order, and *L2 protocol* and *Saltpan-LSU interface* say that the L2 matches every answer by its snoop id. The L2 model does so.
      - ``top_multi_held_snoop_pass_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min`` (two snoops answered past a held one); the ``snoop_passes_parked`` model case
+   * - Two of four nodes hold data for fills they cannot install, because every write-back entry of each waits for a PutAck. Each node's PutMs wait at the L2 behind its oldest Get, whose line has a transaction open for the other node, and that transaction waits for the other node's CompAck, which waits for its install (four-node random run, seeds 202 and 215). Serving requests per line leaves a second cycle: node 0's install waits for an entry whose PutM for W waits for node 2's transaction on W, while node 2's install waits for one whose PutM for V waits for node 0's transaction on V, which has node 2's snoop answer and waits only for node 0's CompAck.
+     - hang
+     - The LSU is unchanged. *L2 protocol* requires the L2 to serve each node's requests per line and to answer a PutM without waiting for a transaction, only for the answer to a snoop of its line to the sender, which waits for nothing but holds and the snoop queue. The L2 model does both. *L2 protocol* and *Saltpan-LSU interface* say that an L2 serving each node's requests in order, or holding a PutM until its line's transaction closes, can deadlock the LSU.
+     - ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215`` (both hung with the L2 model that served each node in order); ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min``; ``multi_l2_nodes`` and ``multi_l2_nodes_four``; the ``coherence`` model runs with the PutM rule. The message model has one fill buffer and one write-back entry per node and can form neither cycle.
+   * - An L2 that answers a PutM while a snoop of its line to the sender is outstanding sends the PutAck while the write-back entry still owes that snoop its answer. The LSU's write-back buffer asserts on this (four-node random run, seeds 1 and 215, with an L2 model that answered every PutM at once).
+     - protocol violation
+     - *L2 protocol* requires that no PutAck for a line reaches a node while a snoop of that line to the node is outstanding. The L2 serves such a PutM once the snoop's answer has arrived, and lists the sender as none, so no later snoop for the line reaches it. The L2 model keeps both and also holds such a PutAck back for the snoops it sends to unlisted nodes.
+     - ``top_multi_random_four_large`` and ``top_multi_random_four_large_s215``; ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min`` (a PutM held for its snoop, then stale); ``multi_l2_nodes`` and ``multi_l2_nodes_four`` (a scripted node fails the run on such a PutAck); the ``putm_after_snoop`` model case
+   * - A requester installs a line, drains a held store into it and evicts it while its CompAck still waits on the acknowledge channel, so its PutM reaches the L2 before the CompAck. An L2 that listed the requester only at the CompAck would take that PutM as stale and drop the store.
+     - data corruption
+     - *L2 protocol* requires the L2 to list the requester when it sends the response, and the CompAck only closes the line. The L2 model does so.
+     - ``multi_l2_nodes`` and ``multi_l2_nodes_four`` (each run fails unless a requester's PutM is served before its own CompAck, and every load checks the last store); the ``coherence`` model runs, where such a PutM can be taken while the line waits for its CompAck
+   * - Answers to different lines leave in any order, so the L2 tells them apart only by snoop id. An L2 that reused an id while its snoop is outstanding, or sent a node more snoops than it has ids, could match an answer to the wrong transaction.
+     - data corruption
+     - *L2 protocol* and *Saltpan-LSU interface* state that at most 16 snoops are outstanding to one node, that an id is not reused until the answer of its snoop has been taken, and that a transaction that must snoop a node with no free id waits before it opens. The L2 model keeps all three.
+     - Every multi-node test, whose L2 model checks each answer's id against its open snoops. No test runs a node out of snoop ids, so the wait for a free id is not exercised.

@@ -681,7 +681,9 @@ The bound assumes an L2 that keeps the protocol rules and also:
 - sends the last beat of a response within ``L_R`` cycles of the last snoop
   answer of its transaction (or of the request, when it snoops nobody),
 - takes every acknowledge beat within ``L_A`` cycles of its valid, and every
-  request within ``L_Q`` cycles.
+  request within ``L_Q`` cycles,
+- serves each node's requests per line and answers a PutM without waiting
+  for a transaction (*L2 protocol*, section Normal operation).
 
 Take ``N`` nodes that each have at most one ownership request for line X
 outstanding. A drain or atomic of one of them that needs ownership of X
@@ -745,6 +747,22 @@ answer waits for at most ``Q + A`` answers, its own included (those of the
 snoops in the queue and those that hold answer slots), and for one CompAck
 before each of them, which is ``3 * (Q + A)`` beats. Each beat is taken within
 ``1 + L_A`` cycles.
+
+The bound leaves out three waits:
+
+- An install whose dirty victim finds every write-back entry busy waits for
+  a free entry, that is for a PutM to pass the request arbiter and for its
+  PutAck. The L2's PutM rule keeps this wait finite, but ``D_fill`` has no
+  term for it.
+- An install whose victim is held by another hold of the node waits for that
+  hold to end.
+- ``N`` counts only the nodes with an ownership request for X. A GetS of
+  another node that the L2 takes ahead of the GetM adds one more transaction
+  on X.
+
+The contention tests run the L2 model with fair service, in which the
+requests for one line are served in arrival order, and check the bound as
+written above.
 
 The time between two ops of one node that both need X is at most
 ``E + B_own``, where ``E`` is the node's time from the first op performing to
@@ -958,13 +976,25 @@ responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
 PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
 responses must never wait behind requests.
 
+The LSU relies on the L2 to serve its requests per line and to answer a PutM
+without waiting for any transaction, only for the answer to a snoop of that
+line to the node (*L2 protocol*, section Normal operation).
+``i_l2_req_ready`` must not stay low while the L2 waits for a snoop answer
+or a CompAck. An install whose dirty victim finds every write-back entry
+busy waits for a PutAck, so an L2 that served each node's requests strictly
+in order could hold that PutAck behind a Get which waits for another node,
+and two nodes could deadlock. The LSU also requires that no PutAck for a
+line arrives while a snoop of that line to the node is outstanding.
+
 ``o_l2_snp_ready`` is low in reset and the cycle after it, and while every
 snoop-queue entry is taken. An entry frees when its snoop enters the cache
 pipeline, so the node can have more snoops outstanding than it has entries. A
 snoop to a line under a hold stays in its entry until the hold ends, and
 snoops to other lines pass it. Snoops to one line are answered in the order
 they arrived. Answers to different lines can leave in any order, so the L2
-matches each answer to its snoop by snoop id. At reset the node forgets every
+matches each answer to its snoop by snoop id. The L2 has at most 16 snoops
+outstanding to one node and does not reuse a snoop id until it has taken
+the answer of the snoop that used it. At reset the node forgets every
 snoop it has taken and not answered, parked or not.
 
 Reset status and atomic busy

@@ -30,8 +30,9 @@ are zero.
      - LSU to L2
      - valid, ready, opcode (GetS, GetM, Upgrade, PutM), 34-bit line address,
        5-bit transaction id, 256-bit data beat, last
-     - The L2 may hold ready low, for example while the line at the head has a
-       transaction open. Requests behind the head then wait.
+     - The L2 may hold ready low in reset, in the cycle after, and for a
+       bounded time of its own, but never to wait for a snoop answer or a
+       CompAck (see `Normal operation`_).
    * - Response
      - L2 to LSU
      - valid, ready, opcode (Data, UpgradeAck, PutAck), transaction id, granted
@@ -55,6 +56,11 @@ The transaction id of a GetS, GetM or Upgrade is the fill buffer number (0 to
 15). A PutM uses 16 plus the write-back entry number. A response carries the id
 of the request it answers, a CompAck carries the id of the fill it closes, and
 a snoop answer carries the snoop id of the snoop.
+
+A node has at most 16 snoops outstanding, one per snoop id. The L2 does not
+reuse a snoop id at a node until it has taken the answer to the snoop that
+used it, and a transaction that must snoop a node with no free id waits
+before it opens.
 
 .. list-table:: Messages
    :header-rows: 1
@@ -127,12 +133,68 @@ write-back buffer and leaves as PutM, and the entry frees on PutAck. No Get or
 Upgrade is sent for a line that sits in the write-back buffer until its PutAck
 has arrived.
 
-The L2 takes a request at the head of a node's request channel when no
-transaction is open on its line. For a Get or Upgrade it snoops the other
-nodes the directory lists, waits for every snoop answer, writes any snooped
-data into its own copy, responds, and then waits for the CompAck before it
-opens the next transaction on that line. A PutM is handled at once but also
-waits while its line has a transaction open.
+The L2 keeps the requests it has taken and serves them per line. A Get or
+Upgrade opens its transaction as soon as no transaction is open on its line
+and a snoop id is free at every node it must snoop, whatever the node's older
+requests for other lines are waiting for. The L2 snoops the other nodes the
+directory lists, waits for every snoop answer, writes any snooped data into
+its own copy, lists the requester and sends the response, and then waits for
+the CompAck before it opens the next transaction on that line. The CompAck
+only closes the line and changes no directory entry. A node has at most
+``FILL_BUFFERS + WB_ENTRIES`` requests outstanding and at most one per line
+(rules 7 and 10), which bounds the storage this needs.
+
+A PutM is not a transaction and never waits for one. The L2 answers it with
+PutAck at once, unless a snoop of the PutM's line to the PutM's sender is
+outstanding, and then as soon as that snoop's answer has arrived. If the
+sender is listed as owner, the L2 writes the PutM's data into its copy. If
+the sender's snoop answer already carried the data, the PutM is stale and
+its data is not used (rule 4). Either way the L2 lists the sender as none,
+because a node keeps no copy of a line it writes back, and sends it no
+further snoop for the line.
+
+The LSU needs both rules because of its write-back buffer. An install whose
+dirty victim finds every write-back entry busy waits for a PutAck, and its
+fill sends CompAck only after the install. If the L2 made a PutM wait for
+another node's CompAck, two nodes could wait on each other for ever. For
+example, take an L2 that serves each node's requests strictly in order.
+Node 0's oldest request is a GetS for X, which waits for node 2's CompAck on
+X, and node 0's PutMs are queued behind it. Node 2's oldest request is a GetS
+for V, which waits for node 0's CompAck on V, with node 2's PutMs behind it.
+Both CompAcks wait for installs, and the installs wait for those PutMs.
+Serving per line removes this cycle but not the next one, where a PutM waits
+for the transaction on its own line. Node 0's install waits for a write-back
+entry whose PutM for W waits for node 2's transaction on W, while node 2's
+install waits for an entry whose PutM for V waits for node 0's transaction on
+V. The transaction on V had snooped node 2, which answered from its
+write-back buffer, and now waits only for node 0's CompAck. Under the PutM
+rule above, node 2's PutM for V is answered at once, because its snoop has
+been answered, and the same holds for node 0's PutM for W. A snoop answer
+waits only for holds, which their counters end, and for the snoop queue,
+never for an install, so the wait of a PutM is bounded.
+
+.. note::
+
+   An L2 that serves each node's requests strictly in order, or that holds a
+   PutM until the transaction on its line has closed, can deadlock the LSU
+   as above.
+
+The PutM waits for an outstanding snoop of its line because the LSU must
+never receive a PutAck for a line while a snoop of that line to it is
+outstanding (taken and not yet answered). Such a snoop is answered from the
+write-back entry, and the entry frees on the PutAck, so the PutAck must not
+come first. The LSU's write-back buffer asserts this. Because the sender is
+listed as none once its PutM is served, no later snoop reaches it for that
+line either. An L2 that
+also snoops nodes it does not list must hold such a PutAck back until the
+snoop is answered.
+
+The L2 lists the requester when it sends the response, not at the CompAck.
+A requester can install its line, drain a held store into it and evict it
+while its CompAck still waits on the acknowledge channel, so its PutM can
+reach the L2 before the CompAck. The requester is then listed as owner and
+its PutM is written. An L2 that listed it only at the CompAck would take the
+PutM as stale and lose the stored data.
 
 .. list-table:: What the L2 does per request
    :header-rows: 1
@@ -155,7 +217,8 @@ waits while its line has a transaction open.
      - requester owner, the others none
    * - PutM
      - none
-     - PutAck. The data is written only if the requester is listed as owner.
+     - PutAck, once no snoop of the line to the requester is outstanding. The
+       data is written only if the requester is listed as owner.
      - requester none
 
 The directory may list a node that has dropped a clean copy. The snoop then
@@ -196,7 +259,8 @@ not hold is SnoopAck.
 Per-line rules
 --------------
 
-#. The L2 runs one transaction per line at a time, PutM included.
+#. The L2 runs one transaction per line at a time. A PutM is not a
+   transaction and does not wait for one.
 #. The L2 does not snoop a node for a line while that node's fill for the line
    has not sent its CompAck. A fill buffer that holds data for its line
    therefore never meets a snoop for that line.
@@ -218,6 +282,8 @@ Per-line rules
 #. A node sends no GetS, GetM or Upgrade for a line while an earlier one of
    its own for that line waits for its response. A later miss to the line
    waits on the fill buffer that is open for it.
+#. The L2 sends no PutAck for a line to a node while a snoop of that line to
+   that node is outstanding.
 
 Races and their answers
 -----------------------
@@ -238,6 +304,21 @@ Races and their answers
        write-back buffer, with its PutM not yet taken
      - SnoopAckData from the buffer. The PutM is stale when the L2 takes it,
        and PutAck frees the entry (rule 4).
+   * - A node's PutM for X reaches the L2 while another node's transaction on
+       X has snooped that node
+     - The L2 answers the PutM once the snoop answer has arrived, which comes
+       from the write-back buffer with the data. The PutM is then stale, and
+       the PutAck goes back while the transaction may still be open (rule
+       11).
+   * - A node evicts a line it has just installed while its CompAck still
+       waits
+     - Its PutM can reach the L2 first. The node was listed as owner when the
+       response was sent, so the PutM is written and answered at once, and
+       the CompAck then closes the line.
+   * - A node's oldest request waits for another node's transaction while
+       the node's installs wait for free write-back entries
+     - The L2 serves the node's later requests for other lines and its PutMs,
+       so the installs go on and send their CompAcks.
    * - Both sharers of X send Upgrade
      - The L2 takes one. Its SnpUnique invalidates the other copy, so the
        second Upgrade gets Data in M with the first node's data (rule 5).
@@ -281,7 +362,8 @@ Reset of one node
 
 While ``o_rst_status`` is high the L2 treats the node as gone. It discards
 every message to or from that node that it has not yet taken, including
-snoops it has queued for the node and acknowledges already on the way. It sets
+snoops it has queued for the node and acknowledges already on the way. It
+also drops the node's requests that it has taken but not yet served. It sets
 the node's directory entries to none. A snoop answer it was waiting for from
 that node counts as a SnoopAck without data. This includes a snoop the node
 had accepted and not yet answered, for example one waiting for a hold on its
@@ -350,7 +432,11 @@ counts cycles in the RTL. Here it may expire at any step, which covers every
 expiry time, so a counter of one step is enough.
 
 Every message a node or the L2 does not expect in its state is an explicit
-error, as is a full channel. The checks are:
+error, as is a full channel, and so is a PutAck that reaches a node while a
+snoop of the same line waits in its snoop queue (rule 11). The L2 of the
+model takes the head of each node's request channel. A Get or Upgrade waits
+while its line has a transaction open, and a PutM only while a snoop of its
+line to its sender is unanswered. The checks are:
 
 .. list-table::
    :header-rows: 1
@@ -582,15 +668,10 @@ testbench must keep them:
 Results
 ~~~~~~~
 
-The ``coherence_holds`` and ``line_pipe_storm`` figures were measured by
-their own targets of ``make model`` (``build/model/coherence_holds.pass`` and
-``build/model/line_pipe_storm.pass``). The other seven come from runs of the
-same model files with the constants of ``model/model.mk``, two threads each,
-made outside make. All ran on an eight-core machine under heavy load, and
-``make model`` as a whole was not timed end to end. Times include the liveness proofs. On a quieter machine
-every run is well inside its five minutes, but ``coherence`` and
-``line_pipe_three_ways`` leave little margin on a loaded one, and
-``MODEL_THREADS`` can be raised for them.
+Every figure below was measured by one run of ``make model``, two threads
+per run, on an eight-core machine that was also building and running
+simulations. Times include the liveness proofs, and every run finished inside
+its five minutes. ``make model`` was not timed end to end.
 
 .. list-table::
    :header-rows: 1
@@ -603,48 +684,48 @@ every run is well inside its five minutes, but ``coherence`` and
    * - coherence
      - 2 nodes, 2 lines, cache of 1 line per node, drains, 0 or 1 reset
      - no error
-     - 845,983
-     - 222 s
+     - 965,493
+     - 78 s
    * - coherence_holds
      - as above, drains behind an older load, no reset
      - no error
-     - 447,098
-     - 101 s
+     - 599,404
+     - 39 s
    * - coherence_atomics
      - as coherence_holds, with LR/SC or AMO
      - no error
-     - 499,340
-     - 79 s
+     - 667,644
+     - 52 s
    * - coherence_resets
      - cache of 2 lines, drains behind an older load, 0 or 1 reset
      - no error
      - 402,211
-     - 85 s
+     - 24 s
    * - coherence_lone_hold
      - cache of 2 lines, one writer at a time, counters stopped, 0 or 1 reset
      - no error
      - 61,919
-     - 10 s
+     - 4 s
    * - line_pipe
      - 2 ways, 2 lines, 1 bank, 2 fill buffers
      - no error
      - 39,473
-     - 12 s
+     - 4 s
    * - line_pipe_one_way
      - 1 way, 2 lines, 1 bank, 2 fill buffers
      - no error
      - 45,444
-     - 6 s
+     - 2 s
    * - line_pipe_three_ways
      - 3 ways, 3 lines, 1 bank, 1 fill buffer, without liveness
      - no error
      - 739,763
-     - 249 s
+     - 86 s
    * - line_pipe_storm
      - as line_pipe, a snoop to another line in any cycle, without liveness
      - no error
      - 303,128
-     - 97 s
+     - 26 s
 
 .. list-table:: Counterexamples, each found with one rule switched off
    :header-rows: 1
@@ -664,6 +745,10 @@ every run is well inside its five minutes, but ``coherence`` and
      - A stale PutM overwrites the L2 copy after a newer PutM from the other
        node.
      - ``stale_putm.txt``
+   * - A PutM waits for the answer to a snoop of its line to its sender
+       (rule 11)
+     - PutAck reaches a node whose snoop queue holds a snoop of the line.
+     - ``putm_after_snoop.txt``
    * - Upgrade of an unlisted node gets Data (rule 5)
      - UpgradeAck reaches a node whose shared copy a SnpUnique took.
      - ``upgrade_after_losing_copy.txt``
@@ -741,7 +826,15 @@ Some rules show no error when switched off, in runs made by hand outside
   state without an invariant or deadlock error, but did not finish its
   liveness proof within five minutes. The rule makes the snoop answer
   unambiguous (a line is never in a fill buffer and the write-back buffer at
-  once), and an L2 that served one node's requests out of order would need it.
+  once), and the L2 needs it, because it serves a node's requests per line
+  and a Get could otherwise pass the PutM of its own line.
+* A PutM does not wait for the transaction on its line
+  (``RULE_PUTM_PASSES``). With it off, the ``coherence`` size explored
+  829,439 states in 62 s with no error, liveness included. The cycle this
+  rule breaks, the second example of `Normal operation`_, needs more fill
+  buffers and write-back entries per node than the model has (see `What the
+  models leave out`_). It was found by reasoning, and no test has reached
+  it.
 * Snoops to one line stay in order. The L2 runs one transaction per line and
   waits for every answer, so a node never has two snoops to one line
   outstanding. A reset requester's transaction keeps its line busy until its
@@ -767,6 +860,11 @@ Message model:
 * More than one fill buffer and more than one write per node. A node
   therefore has at most one hold, and the hold limit is only checked between
   one snoop-queue entry (no hold) and two (one hold).
+* Service per line. With one fill buffer a node never has a Get queued
+  ahead of a PutM while an install waits for a write-back entry, so the L2
+  of the model takes the head of each request channel and only the PutM rule
+  is modelled. Both cycles of `Normal operation`_ need more fill buffers and
+  write-back entries than the model has.
 * The length of the hold counter and the progress bound in cycles. Expiry
   may happen at any step. The line-pipe model checks the part of the bound
   that P0 adds.

@@ -26,7 +26,7 @@ The testbench in ``dv/tb`` has five parts.
    * - Walker model (``tb_walker``)
      - Sv39 page tables with 4 KiB, 2 MiB and 1 GiB pages, invalid and permission-faulting PTEs and access faults, random latency and back-pressure.
    * - L2 model (``tb_l2``)
-     - A MESI home with memory, per-line serialization, CompAck, PutM and PutAck, random latency and back-pressure on every channel it drives or receives. It grants S at random, as if another node shared the line, so that upgrades happen. When a test asks for it, a GetS also sends SnpShared to the nodes listed as sharers, and every request also snoops the nodes not listed, as an L2 with a coarser directory may. It checks every message against the protocol.
+     - A MESI home with memory, per-line serialization, CompAck, PutM and PutAck, random latency and back-pressure on every channel it drives or receives. It serves each node's requests per line, so a request waits only for a transaction on its own line, and it answers a PutM without waiting for a transaction, only for the answer to a snoop of its line to the sender. It grants S at random, as if another node shared the line, so that upgrades happen. When a test asks for it, a GetS also sends SnpShared to the nodes listed as sharers, and every request also snoops the nodes not listed, as an L2 with a coarser directory may. It checks every message against the protocol.
    * - Reference model (``dv/model``, C over DPI-C)
      - Gives each load's legal value per byte in program order for one core, and the expected fault for each access. It logs every event with its kind, ordering class and fence sets.
    * - Axiomatic checker (``dv/model/sp_axiom.c``, C over DPI-C)
@@ -185,6 +185,15 @@ same line, or answers an id it has no open snoop for. A snoop that is open when
 its node resets counts as answered without data, and a transaction of the
 reset node stays open until every snoop it sent is answered.
 
+The L2 model holds a PutM while a snoop of its line to the sender is
+outstanding, lists the sender as none when it serves the PutM, and holds a
+PutAck while a snoop of its line to the node is outstanding (which only the
+knob that snoops unlisted nodes can cause). Each run prints how many requests
+were served ahead of an older one of their node, how many PutMs were written
+while their line was open (and how many of those came before the sender's
+own CompAck), how many stale PutMs were served while their line was open, and
+how many PutMs and PutAcks waited for a snoop answer.
+
 Tests that bound a node's progress take their bound from *Saltpan-LSU
 interface*, section Forward progress. The L2 model's largest latencies are
 put in for the L2's terms (``L_S`` is its snoop latency plus two cycles,
@@ -226,7 +235,7 @@ run-top_multi_amo_contend_four_min``).
    * - ``litmus``
      - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each on two nodes and 40 on four, with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
    * - ``store_line``
-     - Every node stores every word of one line in a random order, with a fence behind every one to three stores. Each store must have drained (its fence completed) within the progress bound of its retirement.
+     - Every node stores every word of one line in a random order, with a fence behind every one to three stores. Each store must have drained (its fence completed) within the progress bound of its retirement, with the L2 model serving one line's requests in arrival order.
    * - ``snoop_burst``
      - The L2 takes back eight lines of one node at once, half of them dirty. The answers must leave at one per line-pipe slot, the first within ``D_snoop`` of its snoop and each later one ending at most its own beats plus one cycle after the one before, with data exactly for the dirty lines.
    * - ``held_snoop_pass`` (large and min, two and four nodes)
@@ -253,8 +262,12 @@ run-top_multi_amo_contend_four_min``).
      - Each node reserves a line with an LR, then loads the line the other node reserves and puts its SC behind that load, at 9 offsets between the two LRs. Each SnpShared must wait in its holder's window and be answered with data within ``HOLD_CYCLES`` and ``D_snoop`` of the LR's writeback. At least one SC must fail, a failed SC's second pair must succeed, and both nodes and the L2 must end with the values of the SCs that succeeded. At least one trial must have both windows run out.
    * - ``reset_seeds`` (large and min)
      - ``held_snoop_pass`` under the simulator's reset seeds 1 to 200, because every other test starts from the random initial state of seed 1. Every run must pass, an assertion before the first reset edge included.
+   * - ``writeback_passes`` (large and min)
+     - Node A fills its write-back entries with PutMs, by loads that evict more dirty lines than it has entries, while its oldest request, a GetS for Y, waits because node B holds back its CompAck for Y. Every fill behind that GetS must install and send CompAck before B's CompAck, with more PutMs taken than A has entries. Then A evicts a dirty line W while B's GetS for W has a snoop out to A, held back by the L2 model, and B's CompAck is held. A's PutM must wait while the snoop is unanswered, and after the answer, which carries the data from the write-back entry, it must be served as stale before B's CompAck.
+   * - ``random`` with seeds 202 and 215 (large build, four nodes)
+     - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``. With an L2 model that served each node's requests in order, both hung: two nodes stopped sending CompAck while every write-back entry of each waited for a PutAck that sat behind the node's oldest Get, whose line waited for the other node's CompAck. With an L2 model that answered every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stopped on the LSU's write-back buffer assertion.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
-     - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once.
+     - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once, as well as a PutM that waits for the answer of a snoop of its line and a requester's PutM that is served before its own CompAck. A scripted node fails the run if a PutAck arrives while it holds an unanswered snoop of that line. A run that has not met each case after 20,000 cycles goes on for up to 60,000 more.
 
 ``axiom_selftest`` runs the checker against hand-written executions labelled
 allowed or forbidden (``dv/tests/cases/axiom``), against every outcome of

@@ -760,9 +760,9 @@ The bound leaves out three waits:
   another node that the L2 takes ahead of the GetM adds one more transaction
   on X.
 
-The contention tests run the L2 model with fair service, in which the
-requests for one line are served in arrival order, and check the bound as
-written above.
+The contention tests (``amo_contend``, ``lr_sc_contend``, ``amo_storm`` and
+``store_line``) run the L2 model with fair service, in which the requests for
+one line are served in arrival order, and check the bound as written above.
 
 The time between two ops of one node that both need X is at most
 ``E + B_own``, where ``E`` is the node's time from the first op performing to

@@ -151,7 +151,7 @@ sender is listed as owner, the L2 writes the PutM's data into its copy. If
 the sender's snoop answer already carried the data, the PutM is stale and
 its data is not used (rule 4). Either way the L2 lists the sender as none,
 because a node keeps no copy of a line it writes back, and sends it no
-further snoop for the line.
+further snoop for the line until the node asks for it again.
 
 The LSU needs both rules because of its write-back buffer. An install whose
 dirty victim finds every write-back entry busy waits for a PutAck, and its
@@ -162,8 +162,8 @@ Node 0's oldest request is a GetS for X, which waits for node 2's CompAck on
 X, and node 0's PutMs are queued behind it. Node 2's oldest request is a GetS
 for V, which waits for node 0's CompAck on V, with node 2's PutMs behind it.
 Both CompAcks wait for installs, and the installs wait for those PutMs.
-Serving per line removes this cycle but not the next one, where a PutM waits
-for the transaction on its own line. Node 0's install waits for a write-back
+Serving per line removes this cycle. A second one remains where the L2
+holds a PutM until the transaction on its own line closes. Node 0's install waits for a write-back
 entry whose PutM for W waits for node 2's transaction on W, while node 2's
 install waits for an entry whose PutM for V waits for node 0's transaction on
 V. The transaction on V had snooped node 2, which answered from its
@@ -185,9 +185,8 @@ outstanding (taken and not yet answered). Such a snoop is answered from the
 write-back entry, and the entry frees on the PutAck, so the PutAck must not
 come first. The LSU's write-back buffer asserts this. Because the sender is
 listed as none once its PutM is served, no later snoop reaches it for that
-line either. An L2 that
-also snoops nodes it does not list must hold such a PutAck back until the
-snoop is answered.
+line either. An L2 that also snoops nodes it does not list must hold such a
+PutAck back until the snoop is answered.
 
 The L2 lists the requester when it sends the response, not at the CompAck.
 A requester can install its line, drain a held store into it and evict it

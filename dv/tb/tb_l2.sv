@@ -57,6 +57,7 @@ module tb_l2
     int              id;
     line_data_t      data;
     longint unsigned arrival;
+    bit              waited;
   } request_t;
 
   typedef struct {
@@ -66,6 +67,7 @@ module tb_l2
     line_data_t      data;
     longint unsigned line;
     longint unsigned due;
+    bit              waited;
   } response_t;
 
   // One open transaction per line. The requester is a node, or HOME for the
@@ -137,7 +139,8 @@ module tb_l2
   longint unsigned data_cycle[longint unsigned];
   bit keep_events = 0;
   bit log_coherence = 0;
-  // Serve the nodes' oldest requests in arrival order instead of a random order
+  // Serve the requests for one line in arrival order, and the nodes in the
+  // order of their oldest requests, instead of a random order
   bit fair = 0;
   // A GetS also snoops the nodes listed as sharers, and every request also
   // snoops the nodes not listed at all, as an L2 with a coarser directory
@@ -174,6 +177,11 @@ module tb_l2
   // A write-back entry that answered a snoop: its PutM is stale and must
   // carry the same data
   line_data_t stale_data[longint unsigned];  // key: line * 4 + node
+  // How a listed owner answered the snoop of a transaction that has not
+  // granted yet, when no PutM came first. After SnoopAckData its PutM is
+  // stale, and after SnoopAck it has no PutM to send.
+  bit answered_data[longint unsigned];  // key: line * 4 + node
+  bit released[longint unsigned];
 
   event_t events[$];
   coherence_t coherence[$];
@@ -190,6 +198,13 @@ module tb_l2
   int count_snoops = 0;
   int count_snoop_data = 0;
   int count_dropped_txn = 0;
+  int count_putm_open = 0;
+  int count_putm_own_open = 0;
+  int count_putm_stale_open = 0;
+  int count_putm_waited = 0;
+  int count_putack_waited = 0;
+  int count_passed = 0;
+  int max_queued = 0;
   int max_fills = 0;
   bit collecting = 0;
   longint unsigned arrivals = 0;
@@ -353,6 +368,7 @@ module tb_l2
     r.data = line_data(line);
     r.due = now + longint'(rand_range(latency_min, latency_max));
     if (line_delay.exists(line)) r.due += longint'(line_delay[line]);
+    r.waited = 0;
     responses[n].push_back(r);
   endfunction
 
@@ -380,6 +396,10 @@ module tb_l2
     txn_t t = txn[line];
     int n = t.node;
     dir_e held;
+    for (int m = 0; m < NODES; m++) begin
+      if (released.exists(dir_key(line, m))) released.delete(dir_key(line, m));
+      if (answered_data.exists(dir_key(line, m))) answered_data.delete(dir_key(line, m));
+    end
     // A dropped requester gets no response, but the snoops it caused have
     // changed the other copies all the same
     if (n == HOME || t.dropped) begin
@@ -456,6 +476,16 @@ module tb_l2
     end
     foreach (keys[i]) stale_data.delete(keys[i]);
     keys.delete();
+    if (released.first(key)) begin
+      do if (int'(key & 3) == n) keys.push_back(key); while (released.next(key));
+    end
+    foreach (keys[i]) released.delete(keys[i]);
+    keys.delete();
+    if (answered_data.first(key)) begin
+      do if (int'(key & 3) == n) keys.push_back(key); while (answered_data.next(key));
+    end
+    foreach (keys[i]) answered_data.delete(keys[i]);
+    keys.delete();
     if (dir.first(key)) begin
       do if (int'(key & 3) == n) keys.push_back(key); while (dir.next(key));
     end
@@ -526,6 +556,7 @@ module tb_l2
       putm_msg[n].data[BEAT_W+:BEAT_W] = s_req_data[n];
       note_event(n, "PutM received", line);
       requests[n].push_back(putm_msg[n]);
+      if (requests[n].size() > max_queued) max_queued = requests[n].size();
       putm_open[n] = 0;
       return;
     end
@@ -535,6 +566,7 @@ module tb_l2
     r.id   = id;
     r.data = '0;
     r.arrival = arrivals++;
+    r.waited = 0;
     if (r.op == L2_PUTM) begin
       int w = id - WB_BASE;
       if (w < 0 || w >= WB_ENTRIES) begin
@@ -594,6 +626,7 @@ module tb_l2
     fb_line[n][id] = line;
     if (fills_in_flight(n) > max_fills) max_fills = fills_in_flight(n);
     requests[n].push_back(r);
+    if (requests[n].size() > max_queued) max_queued = requests[n].size();
   endfunction
 
   // Snoop answer, complete with its data
@@ -607,7 +640,9 @@ module tb_l2
     slot = snoop_slot[n][id];
     snoop_slot[n][id].busy = 0;
     note_event(n, what, slot.line);
-    if (has_data) begin
+    if (!has_data && slot.owner) begin
+      released[dir_key(slot.line, n)] = 1;
+    end else if (has_data) begin
       count_snoop_data++;
       if (!slot.owner) begin
         tb_error($sformatf(
@@ -622,6 +657,7 @@ module tb_l2
         // Any PutM of this node for the line that the L2 has not yet served
         // is now stale and must carry the same data
         stale_data[dir_key(slot.line, n)] = data;
+        answered_data[dir_key(slot.line, n)] = 1;
         take_line_data(n, slot.line, data);
       end
     end
@@ -691,58 +727,131 @@ module tb_l2
     endcase
   endfunction
 
-  // Home: the oldest request of a node, once its line is free
+  // Whether a snoop of the line to node n is queued, sent or unanswered
+  function automatic bit snoop_out(int n, longint unsigned line);
+    for (int i = 0; i < SNP_IDS; i++) begin
+      if (snoop_slot[n][i].busy && snoop_slot[n][i].line == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Whether a PutAck for the line is on node n's response channel
+  function automatic bit putack_active(int n, longint unsigned line);
+    return rsp_active[n] && rsp_cur[n].op == L2_PUT_ACK && rsp_cur[n].line == line;
+  endfunction
+
+  // A PutM never waits for a transaction, only for the answer to a snoop of
+  // its line to its sender. The node must see no PutAck while it holds such
+  // a snoop, and the answer tells whether the PutM is stale.
+  function automatic void serve_putm(int n, request_t r);
+    dir_e held = dir_of(r.line, n);
+    longint unsigned key = dir_key(r.line, n);
+    if (owner(held) && !answered_data.exists(key)) begin
+      if (released.exists(key)) begin
+        tb_error($sformatf(
+                 "L2 node %0d: PutM for %s after answering its snoop with SnoopAck",
+                 n,
+                 line_text(
+                     r.line
+                 )
+                 ));
+      end
+      note_event(n, "PutM", r.line);
+      take_line_data(n, r.line, r.data);
+      set_dir(r.line, n, DIR_I);
+      if (stale_data.exists(key)) stale_data.delete(key);
+      if (txn.exists(r.line)) begin
+        count_putm_open++;
+        note_event(n, "PutM while open", r.line);
+        if (txn[r.line].node == n) begin
+          count_putm_own_open++;
+          note_event(n, "PutM before CompAck", r.line);
+        end
+      end
+    end else if (stale_data.exists(key)) begin
+      note_event(n, "PutM stale", r.line);
+      count_putm_stale++;
+      if (txn.exists(r.line)) count_putm_stale_open++;
+      if (stale_data[key] != r.data) begin
+        tb_error($sformatf(
+                 "L2 node %0d: stale PutM for %s differs from the data its snoop answer carried",
+                 n,
+                 line_text(
+                     r.line
+                 )
+                 ));
+      end
+      stale_data.delete(key);
+      // The node keeps no copy of a line it writes back, so it is listed as
+      // none even if a GetS has listed it as sharer since its snoop answer
+      set_dir(r.line, n, DIR_I);
+      if (answered_data.exists(key)) answered_data.delete(key);
+    end else begin
+      tb_error($sformatf(
+               "L2 node %0d: PutM for %s that the node does not own (%s) and that answered no snoop",
+               n,
+               line_text(
+                   r.line
+               ),
+               held.name()
+               ));
+    end
+    queue_response(n, L2_PUT_ACK, r.id, MESI_I, r.line);
+  endfunction
+
+  // Whether a Get or Upgrade can open its transaction now
+  function automatic bit can_open(int n, request_t r);
+    if (txn.exists(r.line)) return 0;
+    for (int m = 0; m < NODES; m++) begin
+      if (((m != n && dir_of(r.line, m) != DIR_I) || snoops_node(r.op, r.line, n, m)) &&
+          free_snoop_id(m) < 0)
+        return 0;
+    end
+    if (fair) begin
+      for (int m = 0; m < NODES; m++) begin
+        if (m == n) continue;
+        foreach (requests[m][i]) begin
+          if (requests[m][i].op != L2_PUTM && requests[m][i].line == r.line &&
+              requests[m][i].arrival < r.arrival)
+            return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // Home: the oldest request of a node that can go. A Get or Upgrade waits
+  // only while its own line is busy, never for another request of its node,
+  // because the node's installs may wait on the PutAcks behind it.
   function automatic void serve_request(int n);
     request_t r;
     dir_e held;
     txn_t t;
-    if (requests[n].size() == 0) return;
-    r = requests[n][0];
-    if (txn.exists(r.line)) return;
-    held = dir_of(r.line, n);
-
-    if (r.op == L2_PUTM) begin
-      if (hold_putm[n]) return;
-      void'(requests[n].pop_front());
-      if (owner(held)) begin
-        note_event(n, "PutM", r.line);
-        take_line_data(n, r.line, r.data);
-        set_dir(r.line, n, DIR_I);
-        if (stale_data.exists(dir_key(r.line, n))) stale_data.delete(dir_key(r.line, n));
-      end else if (stale_data.exists(dir_key(r.line, n))) begin
-        note_event(n, "PutM stale", r.line);
-        count_putm_stale++;
-        if (stale_data[dir_key(r.line, n)] != r.data) begin
-          tb_error($sformatf(
-                   "L2 node %0d: stale PutM for %s differs from the data its snoop answer carried",
-                   n,
-                   line_text(
-                       r.line
-                   )
-                   ));
+    int pick = -1;
+    foreach (requests[n][i]) begin
+      if (requests[n][i].op != L2_PUTM) begin
+        if (can_open(n, requests[n][i])) begin
+          pick = i;
+          break;
         end
-        stale_data.delete(dir_key(r.line, n));
-      end else begin
-        tb_error($sformatf(
-                 "L2 node %0d: PutM for %s that the node does not own (%s) and that answered no snoop",
-                 n,
-                 line_text(
-                     r.line
-                 ),
-                 held.name()
-                 ));
+      end else if (!hold_putm[n]) begin
+        if (!snoop_out(n, requests[n][i].line)) begin
+          pick = i;
+          break;
+        end
+        if (!requests[n][i].waited) count_putm_waited++;
+        requests[n][i].waited = 1;
       end
-      queue_response(n, L2_PUT_ACK, r.id, MESI_I, r.line);
+    end
+    if (pick < 0) return;
+    r = requests[n][pick];
+    requests[n].delete(pick);
+    if (pick != 0) count_passed++;
+    if (r.op == L2_PUTM) begin
+      serve_putm(n, r);
       return;
     end
-
-    // Snoop ids for every node the request will snoop
-    for (int m = 0; m < NODES; m++) begin
-      if (((m != n && dir_of(r.line, m) != DIR_I) || snoops_node(r.op, r.line, n, m)) &&
-          free_snoop_id(m) < 0)
-        return;
-    end
-    void'(requests[n].pop_front());
+    held = dir_of(r.line, n);
 
     if (r.op == L2_UPGRADE && owner(held)) begin
       tb_error($sformatf("L2 node %0d: Upgrade for %s that it already owns", n, line_text(r.line)));
@@ -834,8 +943,16 @@ module tb_l2
       o_rsp_valid[n] = 0;
     end
 
+    // A PutAck waits while a snoop of its line to the node is out, and such
+    // a snoop is not presented while the PutAck is on the channel
     if (!rsp_active[n] && !hold_all) begin
       for (int i = 0; i < responses[n].size(); i++) begin
+        if (responses[n][i].op == L2_PUT_ACK && responses[n][i].due <= now &&
+            snoop_out(n, responses[n][i].line)) begin
+          if (!responses[n][i].waited) count_putack_waited++;
+          responses[n][i].waited = 1;
+          continue;
+        end
         if (responses[n][i].due <= now && !hold_line.exists(responses[n][i].line)) begin
           rsp_cur[n] = responses[n][i];
           responses[n].delete(i);
@@ -866,7 +983,8 @@ module tb_l2
       snp_active[n] = 0;
       o_snp_valid[n] = 0;
     end
-    if (!snp_active[n] && !hold_snoops[n] && snoops[n].size() != 0 && snoops[n][0].due <= now) begin
+    if (!snp_active[n] && !hold_snoops[n] && snoops[n].size() != 0 && snoops[n][0].due <= now &&
+        !putack_active(n, snoops[n][0].line)) begin
       snp_cur[n] = snoops[n].pop_front();
       snp_active[n] = 1;
       note_event(n, snp_cur[n].op == L2_SNP_SHARED ? "present SnpShared" : "present SnpUnique",

@@ -4,7 +4,8 @@ set -euo pipefail
 
 usage() {
   cat >&2 << 'EOF'
-usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [UNIT..]
+usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
+                     [-n NETLIST [-s STAGES] [-u UNIT=MODULE]..] [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
   large), and proves the netlist equal to the unit's RTL with eqcheck, as
@@ -16,6 +17,11 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [UNIT
   The store queue's parts are run only when named: sq_data, sq_head,
   sq_cmpl, sq_count and sq_fwd, each with the store queue's parameters, and
   sq_rest, the store queue with those five as black boxes in both designs.
+  With -n, the candidates are the modules of NETLIST, a netlist that keeps
+  the units' borders, and nothing is synthesized. A unit's module is the
+  one of its instance in the netlist's top, or the one that -u names. The
+  unit glue is the top with every unit as a black box in both designs. -s
+  gives stages that eqcheck takes as hints, or runs without if it refuses.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -27,13 +33,19 @@ out=build/unit_equiv
 wall=1800
 rss=
 threads=3
-while getopts "b:o:w:m:t:h" opt; do
+netlist=
+stages=
+declare -A unit_netlist_module
+while getopts "b:o:w:m:t:n:s:u:h" opt; do
   case $opt in
     b) build=$OPTARG ;;
     o) out=$OPTARG ;;
     w) wall=$OPTARG ;;
     m) rss=$OPTARG ;;
     t) threads=$OPTARG ;;
+    n) netlist=$(realpath "$OPTARG") ;;
+    s) stages=$(realpath "$OPTARG") ;;
+    u) unit_netlist_module[${OPTARG%%=*}]=${OPTARG#*=} ;;
     *) usage ;;
   esac
 done
@@ -81,11 +93,12 @@ done
 
 # Units and the parameters that the top derives for them. The module's own
 # declarations say which of the build's parameters it takes.
-declare -A unit_module unit_extra
+declare -A unit_module unit_extra unit_instance
 units_all=(dispatch ordering mdp load_queue store_queue sta_pipe dtlb dcache miss_unit
   store_drain atomic)
 for unit in "${units_all[@]}"; do
   unit_module[$unit]=sp_$unit
+  unit_instance[$unit]=u_$unit
 done
 unit_extra[dtlb]="PORTS=$((build_params[LD_PIPES] + 1))"
 drain_holds=$((build_params[SNOOP_ENTRIES] > 2 ? 2 : 1))
@@ -94,6 +107,7 @@ for ((pipe = 0; pipe < build_params[LD_PIPES]; pipe++)); do
   units_all+=("load_pipe$pipe")
   unit_module[load_pipe$pipe]=sp_load_pipe
   unit_extra[load_pipe$pipe]="PIPE_ID=$pipe"
+  unit_instance[load_pipe$pipe]="\\g_load_pipe[$pipe].u_load_pipe"
 done
 
 # Parts of the store queue, which take its SQ_ENTRIES alone
@@ -105,12 +119,23 @@ for part in data head cmpl count fwd; do
 done
 unit_module[sq_rest]=sp_store_queue
 unit_boxes[sq_rest]=$sq_parts
+unit_instance[sq_rest]=u_store_queue
+
+# The top's own logic, with every unit as a box
+unit_module[glue]=sp_lsu
+unit_boxes[glue]=$(for unit in "${units_all[@]}"; do echo "${unit_module[$unit]}"; done |
+  sort -u | paste -sd' ' -)
 
 units=("$@")
-[[ ${#units[@]} -gt 0 ]] || units=("${units_all[@]}")
+if [[ ${#units[@]} -eq 0 ]]; then
+  units=("${units_all[@]}")
+  [[ -z $netlist ]] || units+=(glue)
+fi
 for unit in "${units[@]}"; do
   [[ -n ${unit_module[$unit]:-} ]] || { echo "unit_equiv: no unit $unit" >&2; exit 4; }
 done
+[[ -z $netlist || -f $netlist ]] || { echo "unit_equiv: no netlist $netlist" >&2; exit 4; }
+[[ -z $stages || -d $stages ]] || { echo "unit_equiv: no stages $stages" >&2; exit 4; }
 
 lib_args=()
 for lib in "${libs[@]}"; do
@@ -130,6 +155,68 @@ verdict() {
     2) echo undecided ;;
     *) echo "could not run (exit $1)" ;;
   esac
+}
+
+# Module of an instance of the netlist's top
+netlist_module() {
+  INSTANCE=$1 awk '$1 == "module" { sub(/\(.*/, "", $2); current = $2 }
+    current == "sp_lsu" && $2 == ENVIRON["INSTANCE"] && $3 ~ /^\(/ { print $1; exit }' "$netlist"
+}
+
+# Instances of boxes in a reference, as INSTANCE=BOX
+box_pairs() {
+  awk 'FNR == 1 { pass++ }
+    pass == 1 && $1 == "module" { sub(/\(.*/, "", $2); box[$2] = 1 }
+    pass == 2 && ($1 in box) && $3 ~ /^\(/ { print $2 "=" $1 }' "$1.boxes" "$1" | paste -sd' ' -
+}
+
+# Module $1 of the netlist and the modules below it, written to OUT. The
+# instances of $1 named in $2 become the boxes given there, and what lies
+# below them is left out. Prints the count of cells and of boxed instances.
+extract_netlist() {
+  TOP=$1 BOXES=$2 awk '
+    BEGIN {
+      count = split(ENVIRON["BOXES"], pairs, " ")
+      for (i = 1; i <= count; i++) {
+        split(pairs[i], pair, "=")
+        box[pair[1]] = pair[2]
+      }
+    }
+    FNR == 1 { pass++ }
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); current = name; defined[name] = 1 }
+    { instance = $3 ~ /^\(/ && $1 != "assign"; boxed = current == ENVIRON["TOP"] && ($2 in box) }
+    pass == 1 && instance && !boxed { below[current, $1] = 1 }
+
+    # Modules that the top reaches
+    pass == 2 && FNR == 1 {
+      keep[ENVIRON["TOP"]] = 1
+      do {
+        grown = 0
+        for (edge in below) {
+          split(edge, part, SUBSEP)
+          if ((part[1] in keep) && (part[2] in defined) && !(part[2] in keep)) {
+            keep[part[2]] = 1
+            grown = 1
+          }
+        }
+      } while (grown)
+    }
+
+    pass == 2 && (current in keep) {
+      if (instance && boxed) {
+        sub(/[^ ]+/, box[$2])
+        boxes++
+      } else if (instance && !($1 in defined)) {
+        cells++
+      }
+      print > ENVIRON["OUT"]
+    }
+    $1 == "endmodule" { current = "" }
+    END { print cells + 0, boxes + 0 }' "$netlist" "$netlist"
+}
+
+run_job() {
+  (cd "$1" && /usr/bin/time -f '%M' -o peak_kb eqcheck --config job.yaml > run.log 2>&1) || rc=$?
 }
 
 mkdir -p "$out"
@@ -161,19 +248,38 @@ for unit in "${units[@]}"; do
   # eqcheck reads no parameters on an instance
   [[ -z ${unit_boxes[$unit]:-} ]] || unit_box_args+=(--boxes-by-parameters)
 
-  # Reference as written, netlist as in the layout's synthesis
+  # Reference as written, netlist as in the layout's synthesis or taken from -n
   rc=0
+  candidate=$module
   (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${unit_box_args[@]}" \
     "${lib_args[@]}" -o in/ref.v --findings ref.findings \
     -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
-  if [[ $rc -eq 0 ]]; then
+  if [[ $rc -eq 0 && -n $netlist ]]; then
+    candidate=${unit_netlist_module[$unit]:-}
+    if [[ -z $candidate && $unit == glue ]]; then
+      candidate=sp_lsu
+    elif [[ -z $candidate && -n ${unit_instance[$unit]:-} ]]; then
+      candidate=$(netlist_module "${unit_instance[$unit]}")
+    fi
+    pairs=
+    [[ -z ${unit_boxes[$unit]:-} ]] || pairs=$(box_pairs "$work/in/ref.v")
+    boxed=-1
+    if [[ -n $candidate ]]; then
+      read -r cells boxed < <(OUT=$work/in/net.v extract_netlist "$candidate" "$pairs") || true
+    fi
+    if [[ ! -s $work/in/net.v || $boxed -ne $(wc -w <<< "$pairs") ]]; then
+      echo "unit_equiv: no module with the boxes of $unit in the netlist" >&2
+      rc=5
+    fi
+    [[ -z $stages ]] || cp -r "$stages" "$work/in/stages"
+  elif [[ $rc -eq 0 ]]; then
     (cd "$work" && gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" "${unit_box_args[@]}" \
       --sdc "$root/syn/constraints.sdc" --threads "$threads" --same-polarity \
       --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
       --stages in/stages -o in/net.v -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") \
       > "$work/synth.log" 2>&1 || rc=5
+    cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$work/synth.log" | head -n 1)
   fi
-  cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$work/synth.log" 2> /dev/null | head -n 1)
 
   seconds=0
   peak=-
@@ -185,14 +291,14 @@ for unit in "${units[@]}"; do
       echo "  - ['in/ref.v'$boxes]"
       echo "  - ['in/net.v'$boxes]"
       echo "verilog_design1_top: '$module'"
-      echo "verilog_design2_top: '$module'"
+      echo "verilog_design2_top: '$candidate'"
       echo "liberty_files: [${quoted_libs%, }]"
       echo "mode: replace"
       echo "golden_x: dont_care"
       echo "coarse_cells: true"
       # A part without registers has no clock
       ! grep -Eq '^ *input +logic +i_clk\b' "rtl/$module.sv" || echo "clock: ['i_clk']"
-      echo "hints: ['in/stages']"
+      [[ ! -d $work/in/stages ]] || echo "hints: ['in/stages']"
       echo "budget_wall_s: $wall"
       [[ -z $rss ]] || echo "budget_rss_gb: $rss"
       echo "threads: $threads"
@@ -201,13 +307,22 @@ for unit in "${units[@]}"; do
       echo "trace_vcd: difference.vcd"
     } > "$work/job.yaml"
     start=$(date +%s)
-    (cd "$work" && /usr/bin/time -f '%M' -o peak_kb eqcheck --config job.yaml > run.log 2>&1) ||
-      rc=$?
+    run_job "$work"
+    # Stages of a whole design may not fit one of its modules
+    if [[ -n $netlist && -n $stages && ( $rc -eq 3 || $rc -eq 4 ) ]]; then
+      mv "$work/run.log" "$work/run_hints.log"
+      sed -i '/^hints:/d' "$work/job.yaml"
+      rc=0
+      run_job "$work"
+    fi
     seconds=$(($(date +%s) - start))
     peak=$(($(tail -n 1 "$work/peak_kb") / 1024))
+    # eqcheck's own figure also counts the checker that runs beside it
+    reported=$(sed -n 's/.*"peak_rss_mb":\([0-9]*\).*/\1/p' "$work/report.json" 2> /dev/null || true)
+    [[ ${reported:-0} -le $peak ]] || peak=$reported
   fi
 
-  printf '%-12s %-14s %-60s %8s %9s %10s  %s\n' "$unit" "$module" "$shown" "${cells:--}" \
+  printf '%-12s %-14s %-60s %8s %9s %10s  %s\n' "$unit" "$candidate" "$shown" "${cells:--}" \
     "$seconds" "$peak" "$(verdict $rc)" | tee -a "$summary"
 
   # A difference outranks a failed step, which outranks no answer

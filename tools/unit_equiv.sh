@@ -5,12 +5,12 @@ set -euo pipefail
 usage() {
   cat >&2 << 'EOF'
 usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
-                     [-n NETLIST [-s STAGES] [-u UNIT=MODULE]..] [UNIT..]
+                     [-n NETLIST [-s DIR] [-u UNIT=MODULE]..] [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
   large), and proves the netlist equal to the unit's RTL with eqcheck, as
   make pnr-equiv does for the whole design (mode replace, golden_x
-  dont_care). The glue logic of the top is in no unit and is not compared,
+  dont_care). The glue logic of the top is compared only by the unit glue,
   and the netlists are not those of make pnr, which synthesizes the design
   flat. -w and -m are each proof's wall and memory budgets (default 1800 s,
   no memory budget). A load pipe is named load_pipe0, load_pipe1 and so on.
@@ -20,8 +20,10 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
   With -n, the candidates are the modules of NETLIST, a netlist that keeps
   the units' borders, and nothing is synthesized. A unit's module is the
   one of its instance in the netlist's top, or the one that -u names. The
-  unit glue is the top with every unit as a black box in both designs. -s
-  gives stages that eqcheck takes as hints, or runs without if it refuses.
+  unit glue, which runs only when named or under -n, is the top with every
+  unit as a black box in both designs. -s gives stages that eqcheck takes
+  as hints, or runs without if it refuses: DIR/UNIT/in/stages, as a run
+  without -n leaves them, or DIR itself.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -251,6 +253,8 @@ for unit in "${units[@]}"; do
   # Reference as written, netlist as in the layout's synthesis or taken from -n
   rc=0
   candidate=$module
+  hints=
+  cells=
   (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${unit_box_args[@]}" \
     "${lib_args[@]}" -o in/ref.v --findings ref.findings \
     -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
@@ -268,10 +272,16 @@ for unit in "${units[@]}"; do
       read -r cells boxed < <(OUT=$work/in/net.v extract_netlist "$candidate" "$pairs") || true
     fi
     if [[ ! -s $work/in/net.v || $boxed -ne $(wc -w <<< "$pairs") ]]; then
-      echo "unit_equiv: no module with the boxes of $unit in the netlist" >&2
+      echo "unit_equiv: the netlist has no module for $unit with its boxes" >&2
       rc=5
     fi
-    [[ -z $stages ]] || cp -r "$stages" "$work/in/stages"
+    # Stages of the unit's own synthesis, from a run without -n, or -s itself
+    if [[ -n $stages && -d $stages/$unit/in/stages ]]; then
+      hints=$stages/$unit/in/stages
+    elif [[ -n $stages && -f $stages/ladder.txt ]]; then
+      hints=$stages
+    fi
+    [[ -z $hints ]] || cp -r "$hints" "$work/in/stages"
   elif [[ $rc -eq 0 ]]; then
     (cd "$work" && gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" "${unit_box_args[@]}" \
       --sdc "$root/syn/constraints.sdc" --threads "$threads" --same-polarity \
@@ -309,14 +319,15 @@ for unit in "${units[@]}"; do
     start=$(date +%s)
     run_job "$work"
     # Stages of a whole design may not fit one of its modules
-    if [[ -n $netlist && -n $stages && ( $rc -eq 3 || $rc -eq 4 ) ]]; then
+    if [[ -n $netlist && -n $hints && ( $rc -eq 3 || $rc -eq 4 ) ]]; then
       mv "$work/run.log" "$work/run_hints.log"
       sed -i '/^hints:/d' "$work/job.yaml"
       rc=0
       run_job "$work"
     fi
     seconds=$(($(date +%s) - start))
-    peak=$(($(tail -n 1 "$work/peak_kb") / 1024))
+    peak_kb=$(tail -n 1 "$work/peak_kb" 2> /dev/null | grep -x '[0-9]*' || true)
+    peak=$((${peak_kb:-0} / 1024))
     # eqcheck's own figure also counts the checker that runs beside it
     reported=$(sed -n 's/.*"peak_rss_mb":\([0-9]*\).*/\1/p' "$work/report.json" 2> /dev/null || true)
     [[ ${reported:-0} -le $peak ]] || peak=$reported

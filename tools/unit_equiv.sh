@@ -5,7 +5,7 @@ set -euo pipefail
 usage() {
   cat >&2 << 'EOF'
 usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
-                     [-n NETLIST [-s DIR] [-u UNIT=MODULE]..] [UNIT..]
+                     [-n NETLIST [-s DIR] [-u UNIT=MODULE]..] [-r RESET] [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
   large), and proves the netlist equal to the unit's RTL with eqcheck, as
@@ -23,7 +23,9 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
   unit glue, which runs only when named or under -n, is the top with every
   unit as a black box in both designs. -s gives stages that eqcheck takes
   as hints, or runs without if it refuses: DIR/UNIT/in/stages, as a run
-  without -n leaves them, or DIR itself.
+  without -n leaves them, or DIR itself. -r names the unit's reset input,
+  which is held low for one cycle before the comparison, so that a pass
+  holds from reset only, not from every power-up state.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -37,8 +39,9 @@ rss=
 threads=3
 netlist=
 stages=
+reset=
 declare -A unit_netlist_module
-while getopts "b:o:w:m:t:n:s:u:h" opt; do
+while getopts "b:o:w:m:t:n:s:u:r:h" opt; do
   case $opt in
     b) build=$OPTARG ;;
     o) out=$OPTARG ;;
@@ -48,6 +51,7 @@ while getopts "b:o:w:m:t:n:s:u:h" opt; do
     n) netlist=$(realpath "$OPTARG") ;;
     s) stages=$(realpath "$OPTARG") ;;
     u) unit_netlist_module[${OPTARG%%=*}]=${OPTARG#*=} ;;
+    r) reset=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -309,6 +313,7 @@ for unit in "${units[@]}"; do
       # A part without registers has no clock
       ! grep -Eq '^ *input +logic +i_clk\b' "rtl/$module.sv" || echo "clock: ['i_clk']"
       [[ ! -d $work/in/stages ]] || echo "hints: ['in/stages']"
+      [[ -z $reset ]] || printf '%s\n' "reset: {$reset: 0}" "reset_cycles: 1"
       echo "budget_wall_s: $wall"
       [[ -z $rss ]] || echo "budget_rss_gb: $rss"
       echo "threads: $threads"

@@ -6,11 +6,11 @@ PNR_THREADS ?= 4
 PNR_DIR := build/pnr
 PYTHON ?= python3
 
-# PNR_HIER=1 lays out a netlist in which every unit that the top instantiates
-# keeps its own module and the ports of its RTL, so that the routed netlist can
-# be proved unit by unit. Its netlist and run folder have a _hier suffix and
-# leave those of the flat layout alone.
-PNR_HIER ?=
+# PNR_HIER=1, the default, lays out a netlist in which every unit that the
+# top instantiates keeps its own module and the ports of its RTL, so that the
+# routed netlist can be proved unit by unit. Its netlist and run folder have a
+# _hier suffix. PNR_HIER=0 lays out the flat netlist in folders of its own.
+PNR_HIER ?= 1
 PNR_HIER_UNITS := sp_dispatch sp_ordering sp_mdp sp_load_queue sp_store_queue \
                   sp_load_pipe sp_sta_pipe sp_dtlb sp_dcache sp_miss_unit \
                   sp_store_drain sp_atomic
@@ -50,7 +50,7 @@ pnr-netlist: $(PNR_NETLIST)
 # date. A change to the SDC's comments alone keeps the run.
 # PNR_ROUTED_REPAIR=1 adds a timing repair on the extracted routes after
 # detailed routing (tools/routed_repair.tcl).
-PNR_ROUTED_REPAIR ?=
+PNR_ROUTED_REPAIR ?= $(PNR_HIER)
 PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow$(PNR_SUFFIX)_$(BUILD))
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
@@ -59,7 +59,8 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
   WORK_HOME=$(PNR_FLOW_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-  $(if $(PNR_SUFFIX),OPENROAD_HIERARCHICAL=1 POST_SYNTH_TCL=$(abspath tools/keep_modules.tcl)) \
+  $(if $(PNR_SUFFIX),OPENROAD_HIERARCHICAL=1 POST_SYNTH_TCL=$(abspath tools/keep_modules.tcl) \
+    PRE_FLOORPLAN_TCL=$(abspath tools/keep_unit_outputs.tcl)) \
   $(if $(filter 1,$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(abspath tools/routed_repair.tcl))
 
 .PHONY: pnr pnr-flow
@@ -68,7 +69,7 @@ pnr: pnr-flow
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(PNR_RESULTS)/6_final.units $(PNR_RESULTS)/6_final.v)
 
 pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
-          tools/keep_modules.tcl tools/routed_repair.tcl
+          tools/keep_modules.tcl tools/keep_unit_outputs.tcl tools/routed_repair.tcl
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
@@ -144,6 +145,21 @@ pnr-equiv: $(PNR_EQ_INPUT) $(PNR_NETLIST)
 	  case $$rc in 0) echo "pnr-equiv: equivalent";; 1) echo "pnr-equiv: NOT equivalent";; \
 	    2) echo "pnr-equiv: undecided";; *) echo "pnr-equiv: could not run (exit $$rc)";; esac; \
 	  exit $$rc
+
+# The routed netlist of a layout that keeps the units' borders, unit by unit
+# and the top's own logic with every unit as a box (tools/unit_equiv.sh -n).
+# UNIT_EQ_HINTS names the output folder of an earlier make unit-equiv, whose
+# stages of each unit guide the search. UNIT_EQ_RESET names the reset, held
+# for one cycle before the comparison.
+UNIT_EQ_HINTS ?=
+UNIT_EQ_RESET ?=
+.PHONY: pnr-equiv-units
+pnr-equiv-units: $(PNR_EQ_INPUT)
+	@test -n "$(PNR_SUFFIX)" || { echo "pnr-equiv-units: set PNR_HIER=1"; exit 1; }
+	tools/unit_equiv.sh -b $(BUILD) -n $(PNR_EQ_INPUT) \
+	  -o $(PNR_DIR)/eq_units$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)$(PNR_SUFFIX)_$(BUILD) \
+	  -w $(UNIT_EQ_WALL) -t $(PNR_THREADS) $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) \
+	  $(if $(UNIT_EQ_HINTS),-s $(UNIT_EQ_HINTS)) $(if $(UNIT_EQ_RESET),-r $(UNIT_EQ_RESET)) $(UNITS)
 
 # GDS merge of a finished layout, by KLayout in the flow's own merge stage. The
 # SRAM macros have no GDS in the platform, so their cells stay empty.

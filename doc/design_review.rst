@@ -164,3 +164,7 @@ which runs outside CI, and are described in *L2 protocol*.
      - data corruption
      - *L2 protocol* and *Saltpan-LSU interface* state that at most 16 snoops are outstanding to one node, that an id is not reused until the answer of its snoop has been taken, and that a transaction that must snoop a node with no free id waits before it opens. The L2 model keeps all three.
      - Every multi-node test, whose L2 model checks each answer's id against its open snoops. No test runs a node out of snoop ids, so the wait for a free id is not exercised.
+   * - Two nodes of the min build each hold two lines of one set in S and send two Upgrades for them, which pin both ways, and each loads the other node's two lines of that set. The L2 answers the GetS first, both nodes' installs find every way pinned and send no CompAck, and each node's Upgrades wait at the L2 behind the other node's open transactions.
+     - hang
+     - At most one way less than the set has is pinned by ownership requests. The data cache refuses a drain's or atomic's Upgrade that would pin the last open way of its set, as the miss unit refuses one without a free fill buffer, and the op comes back. Assertion ``a_set_never_pinned_full`` of the line pipe checks that no set has every way pinned.
+     - ``top_multi_upgrade_pins_cross_min`` (hung before the change) and ``top_multi_upgrade_pins_cross_large``; ``dcache_<build>`` (``case_last_way_refused``, a drain and an atomic refused while every other way is pinned, then taken once a pin ends); the assertion, on in every test

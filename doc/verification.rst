@@ -264,6 +264,8 @@ run-top_multi_amo_contend_four_min``).
      - ``held_snoop_pass`` under the simulator's reset seeds 1 to 200, because every other test starts from the random initial state of seed 1. Every run must pass, an assertion before the first reset edge included.
    * - ``writeback_passes`` (large and min)
      - Node A fills its write-back entries with PutMs, by loads that evict more dirty lines than it has entries, while its oldest request, a GetS for Y, waits because node B holds back its CompAck for Y. Every fill behind that GetS must install and send CompAck before B's CompAck, with more PutMs taken than A has entries. Then A evicts a dirty line W while B's GetS for W has a snoop out to A, held back by the L2 model, and B's CompAck is held. A's PutM must wait while the snoop is unanswered, and after the answer, which carries the data from the write-back entry, it must be served as stale before B's CompAck.
+   * - ``upgrade_pins_cross`` (min and large)
+     - Each node holds ``L1_WAYS`` lines of one set in S, stores to its own lines and loads the other node's, with the L2 model sharing every line and holding back the data. After 600 cycles each node's first waiting request must be an Upgrade that waits behind the other node's open GetS. Then the data is released and every value is checked. A node whose installs found every way pinned would stop on the watchdog.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
      - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``. With an L2 model that served each node's requests in order, both hung: two nodes stopped sending CompAck while every write-back entry of each waited for a PutAck that sat behind the node's oldest Get, whose line waited for the other node's CompAck. With an L2 model that answered every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stopped on the LSU's write-back buffer assertion.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``

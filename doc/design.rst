@@ -372,6 +372,16 @@ example, in a two-way set whose lines are both shared, two drains refused for
 want of a fill buffer would pin both ways, while every buffer waited to
 install a fill into that set.
 
+Taken Upgrades never pin every way of a set either. The line pipe counts the
+set's pins at P2 from the pin registers, with the answers of the drain in P3
+and the atomic in P3 or P4 counted whether or not they are taken, and a drain
+or atomic whose Upgrade would take the last open way is refused at P3 or P4
+(the request to the miss unit is masked in the top). Without this, two nodes
+that each pinned every way of a set for Upgrades, while each loaded the other
+node's lines of that set, would each wait for installs that could not find a
+way, and each node's Upgrades would wait at the L2 for the other node's
+CompAcks.
+
 Memory ordering
 ---------------
 

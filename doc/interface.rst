@@ -786,6 +786,21 @@ for as long as the ``D_fill`` acknowledge term ``3 * F * (1 + L_A)``
 allows, with ``L_A`` up to 24 (``make run-unit_atomic_refused``), and measures
 at most 5 cycles from the CompAck to the request when P0 is free.
 
+An Upgrade pins the way of its line from the cycle the miss unit takes the
+request until its install, and at most ``L1_WAYS - 1`` ways of one set are
+pinned so. A drain or atomic whose Upgrade would pin the last open way of its
+set is refused by the cache in the cycle of its answer: the request never
+reaches the miss unit, pins nothing, and the op goes down the line pipe
+again, as after a refusal by the miss unit. The cache counts the pins at P2,
+and the answers of a drain in P3 and an atomic in P3 or P4 count as pins
+whether or not they are taken, so an Upgrade may be refused that would have
+left one way open. An install therefore always finds a way that no Upgrade
+pins, and waits only for a hold, which its counter ends. The refusal adds no
+transaction and no term to ``B_own``, but it adds to ``E``: the refused op
+makes its request once one of the Upgrades that pin its set ends, each within
+its own line's remaining ``B_own`` and ``D_fill``, plus one pass of the line
+pipe. That wait is argued here, not measured by a test.
+
 The turns keep both acknowledge terms free of the L2's snoop traffic. Once
 ``L_A`` is six cycles or more, a snoop to another line is answered while each
 beat waits, so if snoop answers always went first, a steady stream of such

@@ -3,8 +3,8 @@
 An out-of-order load-store unit for a weakly ordered multi-core application
 processor, in synthesizable SystemVerilog. This revision has every feature of
 release 1.0, passes all of its tests and meets timing after layout, but it is
-not yet the release, because the equivalence check of the layout's netlist
-against the RTL has no verdict (Known issues). It takes memory micro-ops
+not yet the release, because the routed netlist is not yet proved equal to
+the RTL in full (Known issues). It takes memory micro-ops
 from the core's dispatch port, executes loads out of order with per-byte
 forwarding from older stores, and keeps a 64 KiB non-blocking L1 data cache
 coherent with the L2 as a MESI request node. One RTL gives a large build for
@@ -76,6 +76,10 @@ settings (`syn/`) and the tool scripts (`tools/`).
   queues and parked partial reads, and a five-stage line pipe.
 - 4 to 16 fill buffers with secondary-miss merge, a write-back buffer, GetS,
   GetM, Upgrade and PutM towards the L2, and CompAck after each install.
+- Upgrades pin the way of their line until the install, and never every way
+  of a set: a drain or atomic whose Upgrade would pin the last open way is
+  refused by the cache and comes back, so an install never waits for an
+  Upgrade of its own node.
 - A snoop queue of 2 to 8 entries. Snoops to different lines go down the line
   pipe back to back, a snoop to a held line waits in its entry while the
   others pass it, and the L2 matches answers by snoop id. Snoops are answered
@@ -103,6 +107,8 @@ settings (`syn/`) and the tool scripts (`tools/`).
   keeps snoops to the reserved line waiting, a commit point that a flush can
   still cancel, and `o_amo_busy` after it.
 - Every output is known from the first cycle after reset, payloads included.
+- A weak, other-multi-copy-atomic memory model in the manner of RVWMO, judged
+  in multi-node runs by an axiomatic checker (*Saltpan-LSU memory model*).
 
 Software sees no register of the LSU, so no register header is shipped (see
 the interface document, section "Software view"). The later work of the
@@ -119,7 +125,8 @@ release.
 | min | 1 | 16 | 12 | 4 | 16 KiB | 2 | 2 | 2 | 2 |
 | max | 2 | 96 | 64 | 16 | 64 KiB | 8 | 8 | 4 | 8 |
 
-Every build has four barrier entries and a `HOLD_CYCLES` of 64. `make lint`,
+The min and max builds are the smallest and largest legal corners. Every
+build has four barrier entries and a `HOLD_CYCLES` of 64. `make lint`,
 `make test` and `make elab` run every build, and `BUILD=` selects one where a
 target takes a single build.
 
@@ -153,12 +160,19 @@ The program replays need the Debian packages `gcc-riscv64-unknown-elf` and
 `qemu-user`, which the CI script installs. Spike, the usual source of
 independent load values, is not packaged for Debian, so the nearest packaged
 ISA simulator, the user-mode emulator `qemu-riscv64`, stands in for it with a
-per-instruction register log (`dv/replay/README.rst`).
+per-instruction register log (`dv/replay/README.rst`). Every test input is
+written by the project (`dv/tests/cases/`). None is taken from elsewhere, so
+there is no `dv/tests/fixtures/`. `make tools-check` lists the tools that the
+checks need and any that are missing.
 
-Outside CI: `make synth` synthesizes the large build and prints its timing by
-unit, `make pnr` lays it out and prints the layout figures, `make pnr-gds`
-merges the layout's GDS, `make pnr-equiv` compares the routed netlist with
-the RTL and `make unit-equiv` each unit's own netlist with its RTL,
+Outside CI: `make synth` synthesizes the large build flat and prints its
+timing by unit. `make pnr` synthesizes it again with each of the 13 unit
+instances kept as a module with the ports of its RTL, lays it out and prints
+the layout figures (`PNR_HIER=0` lays out the flat netlist instead).
+`make pnr-gds` merges the layout's GDS. `make unit-equiv` proves each unit's
+own netlist equal to its RTL, `make pnr-equiv-units` each unit module of the
+routed netlist and the top's own logic with every unit as a box, and
+`make pnr-equiv` the whole routed netlist in one proof.
 `make gls` runs the top-level testbench on the synthesized netlist in the
 four-state simulator, `make mutant-proofs` runs the
 equivalence proofs of surviving planted faults, and `make model` runs the
@@ -187,13 +201,13 @@ predictor's table.
 
 Other checks, as run by CI:
 
-| Check | Result | Target |
+| Check | Result | Make target |
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean on this revision | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net on this revision, with the warnings under Known issues | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 500 tests in the last whole run, all passed, and `dv/known_failures.txt` is empty | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 510 tests in the last whole run, all passed, and `dv/known_failures.txt` is empty | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.2% of lines and 97.1% of branches, small 99.2% and 96.7%, min 99.2% and 96.9%, max 99.2% and 97.0%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.1% of lines and 96.6% of branches, small 99.1% and 96.2%, min 99.0% and 96.3%, max 99.1% and 96.6%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 178 of 179 hit on the four builds together; the one left (`lr_x_refused`) is listed with its reason in `dv/coverage/README.rst` | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
@@ -203,25 +217,27 @@ Other checks, as run by CI:
 
 Outside CI:
 
-| Check | Result | Target |
+| Check | Result | Make target |
 |---|---|---|
-| Protocol model checks | nine runs with no error (the largest 845,983 states, the longest 249 s), and each of the 21 counterexamples reproduced with its rule switched off | `make model` |
-| Gate-level runs of the large build's synthesized netlist, from unknown values | all three passed on the RTL of this revision (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | `make gls` |
-| Equivalence of each unit's own netlist with its RTL, large build | all 13 units proved on the RTL of this revision. The predictor needed a wall budget of 2,400 s and the store queue 7 GB, above the 1,200 s and 4 GB with which the other eleven were proved. The store queue was also proved in six parts. The top's glue logic between the units is not compared | `make unit-equiv` |
-| Equivalence of the layout's routed netlist with the RTL | undecided, see Known issues | `make pnr-equiv` |
-| Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the RTL before the last two data-cache changes, seeds 11 to 140 on the large and min builds and 11 to 60 on the small and max builds, each from the simulator seed equal to its test seed | 2,160 runs of 71.0 million cycles in all, 2,134 passed. The 26 failures were assertions: `a_shared_word` on two `random_xlate` seeds of the large build, a fault of the shared bank read that is fixed in this revision (both seeds are now tests), and the store-data block's index assertion before the first reset edge under four initial states, which is removed (two of them are now tests) | the simulator builds of `make test`, run by hand with other seeds |
-| Soak of the multi-node tests on the same RTL, seeds 11 to 45, large and min builds with two and four nodes (15 tests, the litmus files and the atomic litmus files) | 1,595 runs, all passed. 149 runs that stopped before the first reset edge on the index assertion above were run again from reset seed 1 | the simulator builds of `make test`, run by hand with other seeds |
+| Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 86 s), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
+| Gate-level runs of the large build's synthesized netlist (488,340 cells), from unknown values | all three passed on the RTL of this revision (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | `make gls` |
+| Equivalence of each unit's own netlist with its RTL, large build | all 13 units proved. The data cache was proved on the RTL of this revision (63,983 cells, 53 s, 1.8 GB), and the other twelve on RTL that is unchanged for them since. The predictor needed a wall budget of 2,400 s and the store queue 7 GB, above the 1,200 s and 4 GB with which the other eleven were proved. The store queue was also proved in six parts. The top's glue logic between the units is not compared by this check | `make unit-equiv` |
+| Equivalence of the layout's routed netlist with the RTL, unit by unit, on the layout of this revision | eight units proved (dispatch, ordering unit, atomics unit, store-address pipe, DTLB, store drain, load queue and predictor, the predictor with 94,481 cells in 2,117 s and 3.5 GB), and the top's own logic and five units (the two load pipes, data cache, miss unit and store queue) refused, because some of their outputs have no driver (Known issues) | `make pnr-equiv-units` |
+| Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`), large and min builds, seeds 200 to 260 from simulator seed 1 and seeds 200 to 400 from the simulator seed equal to the test seed, on the RTL before the Upgrade-pin refusal and with the L2 model of the previous rules | 3,144 runs of 112.8 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run by hand as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<M>` |
+| Soak of the multi-node tests on the same RTL and L2 model, seeds 200 to 240 from the simulator seed equal to the test seed, large and min builds with two and four nodes (random, `hot_word`, contention and progress-bound tests, the directed two- and four-node tests), and the litmus and atomic litmus files on seeds 200 to 213 | 3,600 runs of 79.9 million cycles, 3,593 passed. Four four-node plain random runs of the large build hung through full write-back buffers (seeds 202, 215, 237 and 239), the deadlock that the L2's per-line service and PutM rule now remove (Known issues). Three four-node `store_line` runs of the min build exceeded the progress bound because the test left the L2 model's fair service off, which is now set. On this revision, seeds 200 to 240 of the four-node plain random run on the large and min builds: 82 runs, all passed | the simulator builds of `make test`, run by hand with other seeds |
 
 Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
 with the SRAM macros as black boxes, on the RTL of this revision. The figures
-are those of the synthesis step of `make pnr`, which runs the script of
-`make synth` and prints the same summary.
+are those of `make synth`, whose netlist keeps no unit borders. The netlist
+that `make pnr` lays out keeps the 13 units as modules, has 502,086 cells,
+82,503 of them registers, and meets the clock by the same estimate with 81 ps
+to spare.
 
-| Figure | Result | Target |
+| Figure | Result | Make target |
 |---|---|---|
-| Cells | 488,122, of which 81,915 registers (93,856 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 49 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -404 ps (store queue), -378 ps (load queue), -317 ps (store-address pipe), -244 ps (predictor), -219 ps (load pipe 0), -185 ps (load pipe 1), -143 ps (data cache), -96 ps (DTLB), -41 ps (store drain), +20 ps (dispatch), +63 ps (miss unit), +103 ps (atomics), +297 ps (ordering unit) | `make synth` |
+| Cells | 488,340, of which 81,917 registers (93,881 um2) | `make synth` |
+| Clock by the synthesis tool's layout estimate | met with 42 ps to spare | `make synth` |
+| Worst setup slack per endpoint, before any repair | -405 ps (store queue), -309 ps (load queue), -297 ps (load pipe 1), -293 ps (predictor), -257 ps (load pipe 0), -240 ps (data cache), -239 ps (store-address pipe), -177 ps (store drain), -40 ps (miss unit), +33 ps (DTLB), +107 ps (dispatch), +118 ps (atomics), +333 ps (ordering unit) | `make synth` |
 
 The predictor's training reads the store-set table through the ports of the
 last two dispatch slots, in the cycle after the violation, rather than through
@@ -245,47 +261,65 @@ port multiplexer alone.
 Layout of the large build (outside CI), on the RTL of this revision, at
 2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data
 tiles of 128x64, 12 tag arrays of 256x32) placed by the flow's macro placer
-with a 2 um halo. Hold and setup repair both work to a margin of 100 ps
+with a 2 um halo. The netlist keeps each of the 13 unit instances as a module
+with the ports of its RTL, and the layout keeps those borders and ports, so
+that the routed netlist can be proved unit by unit. The floorplan step leaves
+in place logic whose outputs nothing reads, and a timing repair on the
+extracted routes follows detailed routing (it found nothing to repair in this
+run). Hold and setup repair both work to a margin of 100 ps
 (`syn/config.mk`). Setup is timed at the slow corner (WC) and hold at the fast
 one (BC), after routing and extraction. The port delays are taken from a
 virtual clock with 300 ps of source latency, which stands for the clock tree
 of the registers beyond the ports (`syn/boundary.tcl`). Setup and hold are
-both met. The run took 26 minutes with three threads beside a CI run, and
-the router peaked at 9.3 GB.
+both met, and the check of `make pnr` finds every unit of the routed netlist
+with the ports of its RTL module. The flow took about 45 minutes with four
+threads beside a CI run, and the router peaked at 9.4 GB. It was stopped once
+when the disk filled in detailed routing and resumed at that step.
 
-| Figure | Result | Target |
+| Figure | Result | Make target |
 |---|---|---|
-| Setup at WC, after route | worst slack +25.4 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold at BC, after route | worst slack +13.3 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold buffers | 115,235 after clock-tree synthesis and 128,223 after global routing | `make pnr` |
-| Core | 211,028 um2 (die 214,892 um2) | `make pnr` |
-| Cells and macros | 122,191 um2, 58% of the core | `make pnr` |
-| Standard cells, macros | 821,668 cells, 76 macros (27,327 um2) | `make pnr` |
-| Nets routed, router DRC violations | 811,687 nets, 0 violations | `make pnr` |
-| Power, the flow's default activity | 151.0 mW at WC, 189.0 mW at BC | `make pnr` |
-| Clock tree | latency 360.9 to 442.7 ps, setup skew 71.4 ps at WC, latency 226.2 to 273.1 ps, hold skew -42.6 ps at BC, 2,948 clock buffers | `make pnr` |
+| Setup at WC, after route | worst slack +20.3 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold at BC, after route | worst slack +19.7 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
+| Hold buffers | 117,095 after clock-tree synthesis and 127,784 after global routing | `make pnr` |
+| Core | 213,741 um2 (die 217,629 um2) | `make pnr` |
+| Cells and macros | 123,298 um2, 58% of the core | `make pnr` |
+| Standard cells, macros | 832,312 cells, 76 macros (27,327 um2) | `make pnr` |
+| Nets routed, router DRC violations | 822,868 nets, 0 violations | `make pnr` |
+| Units of the routed netlist with the ports of their RTL module | 13 of 13 | `make pnr` |
+| Power, the flow's default activity | 147.0 mW at WC, 182.0 mW at BC | `make pnr` |
+| Clock tree | latency 439.1 to 549.6 ps, setup skew 86.9 ps at WC, latency 274.4 to 327.9 ps, hold skew -45.3 ps at BC, 3,895 clock buffers | `make pnr` |
+
+The same RTL laid out by `make pnr` before the floorplan hook was added, with
+the stock floorplan step, which removes logic that nothing reads, met setup
+by 11.9 ps and hold by 24.4 ps with 807,698 cells, but left more unit outputs
+without a driver (Known issues).
 
 ### CI run time
 
 The last whole `bash .ci/run` was made in a clean clone of this revision's
-RTL, tests and scripts, on this eight-core machine, while an equivalence run
-(four threads) took cores beside it. It passed, and took 23 minutes from
-start to end, of which `make ci` took 1,385 s with 9,054 s of CPU in its jobs.
-The job pool peaked at 6.1 GB of resident memory. Its stage table, as
-`make ci` prints it from the `.time` files of every build, test, stage and
-row:
+RTL, tests and scripts (later commits changed only documents and the tool
+scripts of the layout and its equivalence checks), on an eight-core machine,
+while a layout (four threads), two equivalence runs and two soaks took cores
+and memory beside it. It passed, and took 40 minutes from start to end, of
+which `make ci` took 2,410 s with 10,096 s of CPU in its jobs. The job pool
+peaked at 6.3 GB of resident memory. Its stage table, as `make ci` prints it
+from the `.time` files of every build, test, stage and row:
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 32 | 30 |
-| Elaboration | 1 | 3 | 1 |
-| Proofs | 1 | 125 | 192 |
-| Simulator builds | 36 | 826 | 4,483 |
-| Test runs | 500 | 502 | 2,682 |
-| Planted-fault rows | 37 | 661 | 963 |
-| Coverage | 1 | 3 | 10 |
-| Four-state runs | 1 | 104 | 690 |
-| All jobs | 578 | 1,385 | 9,054 |
+| Lint | 1 | 30 | 34 |
+| Elaboration | 1 | 4 | 2 |
+| Proofs | 1 | 129 | 186 |
+| Simulator builds | 36 | 1,840 | 5,197 |
+| Test runs | 510 | 583 | 2,899 |
+| Planted-fault rows | 37 | 941 | 1,072 |
+| Coverage | 1 | 3 | 11 |
+| Four-state runs | 1 | 109 | 692 |
+| All jobs | 588 | 2,408 | 10,096 |
+
+The run before it, with the RTL of the previous revision beside one
+equivalence run alone, took 23 minutes with 9,054 s of CPU, so the wall clock
+above is mostly the load beside it.
 
 The stages before coverage overlap in one job pool, so their wall clocks add
 up to more than the whole. Coverage and then the four-state runs follow the
@@ -303,29 +337,39 @@ design.
 No test fails in the last whole run, and no target is missed.
 
 Not built or not run:
-- The equivalence of the layout's netlists with the RTL has no verdict, so
-  the sign-off that the requirements ask of `make pnr` is not complete. On
-  the layout of this revision, `make pnr-equiv PNR_EQ_WALL=3700 PNR_EQ_RSS=10`
-  (the routed netlist against the RTL) ended undecided when its wall budget
-  ran out after 3,630 s, at 7.6 GB, with no relation found between the registers. On the layout of the RTL before the two
-  last changes to the data cache (the Upgrade pin and the shared bank read),
-  the same check with `PNR_EQ_WALL=5400` ended undecided after 5,400 s, at
-  7.5 GB and with no compare point decided, because the tool ran short while
-  it read the synthesis hints. On the min build, laid out from that earlier
-  RTL with the same settings, four runs of `make pnr-equiv BUILD=min` (routed
-  and synthesized netlists, with and without the reset named, up to 3,600 s
-  each) ended undecided, because the tool found no relation between the
-  registers. Unit by unit, with each unit synthesized on its own
-  (`make unit-equiv`), all 13 units are proved on the RTL of this revision:
-  the data cache after the last change, the other twelve units on RTL that
-  is unchanged for them since (the store queue's only change since is an
-  assertion). The predictor needed a wall budget of 2,400 s and the store
-  queue 7 GB. That check compares netlists other than the layout's flat one
-  and leaves the top's glue logic out (`tools/README.rst`).
-- The merged GDS (`make pnr-gds`) was written for the layouts of the earlier
-  RTL named above, with the SRAM macro cells empty because the platform has
-  no GDS of them. No DRC or LVS was run on it, and it was not made for the
-  layout of this revision.
+- The routed netlist is not proved equal to the RTL in full, so the sign-off
+  that the requirements ask of `make pnr` is not complete. The layout keeps
+  the 13 units as modules with the ports of their RTL, so that each unit
+  module and the top's own logic (with every unit as a box) can be proved on
+  their own and the proofs joined (`tools/README.rst`). On the layout of
+  this revision, the script of `make pnr-equiv-units` (with the hints of
+  `make unit-equiv`, 1,200 s and 4 GB for each proof, 2,700 s for the
+  predictor) proved eight units: dispatch, the ordering unit, the atomics
+  unit, the store-address pipe, the DTLB, the store drain, the load queue
+  and the predictor. It refused the top's own logic, the two
+  load pipes, the data cache, the miss unit and the store queue (the last
+  also with the reset named and 8 GB), because 32 unit output bits that no
+  other unit reads have no driver in the routed netlist (counted from its
+  text by a script outside the repository). The layout now keeps the logic
+  that the floorplan's dead-logic step removed before this revision, but 27
+  of these bits are already undriven after the floorplan step, which also
+  repairs the fan-out of tie cells (a constant output's tie cell moves to the
+  unit that reads it) and removes buffers, and five more go in later steps. The whole design still computes the same values, but such a
+  module no longer equals its RTL at every pin, which the join needs. The layout of the previous RTL, with the stock floorplan step,
+  left 243 such output bits. There the predictor (with a wall budget of
+  2,400 s), the store-address pipe, the ordering unit and the DTLB were
+  proved, and nine units and the top's logic were refused. On the
+  synthesized netlist of that RTL with the units' borders kept, twelve of the
+  fourteen proofs passed, and the predictor and the store queue stayed
+  undecided (the store queue with no relation found between its registers).
+  The flat layout's routed netlist (`make pnr-equiv`) ended undecided after
+  3,630 s on the previous RTL, at 7.6 GB. Each unit's own netlist, synthesized
+  alone, is proved (`make unit-equiv`), but that check compares netlists
+  other than the layout's.
+- The merged GDS (`make pnr-gds`) was written for flat layouts of earlier
+  RTL, with the SRAM macro cells empty because the platform has no GDS of
+  them. No DRC or LVS was run on it, and it was not made for the layout of
+  this revision.
 - The concurrent forms of the formal properties run in the two-state
   simulator only (`make formal-sim-<name>`), not in the four-state one.
 
@@ -339,7 +383,15 @@ Weaknesses of the layout and timing:
   margins cover the gap rather than remove it. They put over a hundred
   thousand hold buffers into the layout, the hold repair after the clock
   tree stops at the router's buffer cap short of its margin, and the router
-  peaks at about 9.3 GB.
+  peaks at about 9.4 GB.
+- With the units' borders kept, the clock tree reaches its registers at 439
+  to 550 ps at WC, against 361 to 443 ps in the flat layout of the previous
+  RTL, so the 300 ps of the ports' virtual clock lies further below our own
+  tree. Nothing is optimized across a unit's border, and the logic that no
+  one reads stays in the layout.
+- The timing repair on the extracted routes (`make pnr`'s default with the
+  units' borders) was not run on the flat layout (`PNR_HIER=0`), whose last
+  figures are of the previous RTL (`tools/README.rst`).
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.
@@ -425,8 +477,17 @@ Weaknesses of the design:
   taken the request. `top_drain_refused_fill_<build>` (large and min) checks
   that refused drains do not keep a set closed to installs, but its bound (40
   times the fill term of the interface) catches a hang, not a slow case. The
-  data cache's own testbench takes every ownership request, so the refusal
-  is reached only in top-level runs.
+  data cache's testbench refuses requests at random (`dcache_refuse_<build>`)
+  and in directed cases, whose bound takes only the line-pipe terms of the
+  fill wait and is loose by five cycles for every fill buffer beyond two.
+- The cache refuses an Upgrade that would pin the last open way of its set
+  from a count taken at P2, in which the answers of the drain in P3 and the
+  atomic in P3 or P4 count as pins whether or not they are taken, so an
+  Upgrade can be refused although it would have left a way open. In random
+  traffic these refusals occur on the min build only; with four and eight
+  ways only the directed cases of `dcache_<build>` and
+  `top_multi_upgrade_pins_cross_<build>` reach them. The wait of a refused
+  op is bounded by reasoning in the interface document, not measured.
 - Pipe 1 shares pipe 0's bank read only when both loads have the same virtual
   word and set, so a pair split by a flush in stage 1 costs pipe 1 a replay.
   The set compare lies on the stage-1 path from the DTLB to the bank grant.
@@ -450,8 +511,11 @@ Weaknesses of the design:
   tool.
 - `sp_dcache_line_pipe.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv`,
   `sp_miss_unit.sv` and `sp_sta_pipe.sv` are past 600 lines with comments and
-  assertions (718, 655, 664, 623 and 621). The first four have been split once
-  and hold 470 to 570 lines without blank lines, comments and assertions. The
+  assertions (824, 655, 664, 623 and 621), and so are the top `sp_lsu.sv`
+  (901, mostly the units' port connections) and the package (725, types).
+  The line pipe holds about 670 lines without blank lines and comments,
+  assertions included, since it gained the count of Upgrade pins, and is past
+  the guide of 600 lines of logic. The next three hold 490 to 520 lines. The
   line pipe keeps its P0 choice, P1 entry and P4 writes, and splits further
   only with a stage type shared across modules.
 - The single-node tests take an SC or AMO's commit point from a calibration
@@ -460,6 +524,33 @@ Weaknesses of the design:
   pointer, because it cannot see the commit point.
 - In random programs the core model lets any SC fail, since it cannot see
   evictions. Only the directed tests require an SC after its LR to succeed.
+- The LSU relies on the L2 to serve each node's requests per line, so that a
+  request waits only for an open transaction on its own line, and to answer
+  a PutM without waiting for any transaction, only for the answer to a snoop
+  of its line that it has sent to the same node (*L2 protocol*, section
+  Normal operation). The LSU also requires that no PutAck for a line comes
+  while a snoop of that line to the node is outstanding. An L2 that serves a
+  node's requests strictly in order, or holds a PutM until its line's
+  transaction closes, can deadlock two nodes through their write-back
+  buffers, because an install waits for a free write-back entry. The
+  multi-node soak found this with the L2 model of the previous rules (four
+  of 41 seeds of the four-node random run of the large build, two of them now
+  `top_multi_random_four_large_s202` and `_s215`). We changed the L2's rules
+  rather than the LSU, and installs that never wait for a PutAck were not
+  built.
+- The second deadlock that the PutM rule removes, in which a PutM waits for
+  its line's transaction while that transaction's requester waits for a
+  write-back entry, is known only by reasoning. No test and no model run
+  reaches it, because the message model has one fill buffer and one
+  write-back entry per node. No test runs a node out of its 16 snoop ids, so
+  the L2's wait for a free snoop id is never exercised, and a requester's own
+  PutM ahead of its CompAck happens only in the scripted-node test and the
+  model, never in runs of the RTL.
+- The progress bound (*Saltpan-LSU interface*, section Forward progress)
+  leaves out three waits: for a free write-back entry, for an install whose
+  victim is held by another hold, and for GetS requests of other nodes taken
+  ahead of the GetM. The contention tests check it only with the L2 model's
+  fair service.
 - The multi-node contention tests bound each node's progress only with the L2
   model serving requests in arrival order and its readies high, and with 40
   cycles for the core model to bring the next op to the retire pointer, which
@@ -486,7 +577,7 @@ Weaknesses of the design:
 - The litmus runner's initial cache states are only absent, shared, or owned
   through a store to another word of the line.
 - The relaxed outcome of plain load buffering is never seen in the litmus
-  runs of any build (up to 700 runs of the case in the multi-node soak),
+  runs of any build (4,120 runs of the case in the last multi-node soak),
   because a store drains only after it retires, which is after every older
   load has performed. Nor were MP with an ordered writer ("1 0"), S ("1 2"),
   SB with AMOs ("0 0 0 0") or several LR/SC outcomes with a failed SC, which
@@ -526,19 +617,21 @@ Weaknesses of the design:
   proof. It takes about half an hour of CPU, so it runs outside CI
   (`make mutant-proof-m035`), and CI checks only that its record matches the
   sources. Any change to the RTL calls for running it again.
-- Each planted-fault copy of a top-level build now compiles larger groups of
-  generated code, because a fault falls into groups that also hold forked
-  tests, so a row costs a little more than before the tests were forked.
-- The fix of a flushed LR's writeback (load pipe 0 now drops an atomic result
-  whose op the flush of that cycle removes) is shown only by the directed
-  test `top_lr_flush_sweep_<build>`. The four-node random run that had shown
-  the fault passed both before and after the fix when run again.
+- A planted-fault row on a top-level build recompiles every generated group
+  that its fault touches, and each group also holds forked tests, so a row
+  compiles more than the changed logic alone.
+- Load pipe 0's drop of an atomic result whose op the flush of that cycle
+  removes is shown only by `top_lr_flush_sweep_<build>`. The four-node random
+  run `top_multi_random_four_large` reaches the case but also passes without
+  the drop.
 - The formal harnesses' induction invariants read the units' internal
   registers, so renaming them breaks the proofs, which then fail. The
   store-queue proof has one load pipe and no liveness, and the drain proof
   follows one watched byte per line with 2 write-combine entries.
 - `miss_sleep` allows at most 4 of 300 cycles of lost issue slots while a
   load waits for its fill. That bound is the testbench's, not a requirement.
+## Documents
+
 - [doc/interface.rst](doc/interface.rst): ports, rules and outcomes where requests meet
 - [doc/protocol.rst](doc/protocol.rst): the L2 protocol and its model checks
 - [doc/design.rst](doc/design.rst): the design, unit by unit

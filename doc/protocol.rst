@@ -32,7 +32,7 @@ are zero.
        5-bit transaction id, 256-bit data beat, last
      - The L2 may hold ready low in reset, in the cycle after, and for a
        bounded time of its own, but never to wait for a snoop answer or a
-       CompAck (see `Normal operation`_).
+       CompAck (rule 5).
    * - Response
      - L2 to LSU
      - valid, ready, opcode (Data, UpgradeAck, PutAck), transaction id, granted
@@ -49,18 +49,13 @@ are zero.
      - valid, ready, opcode (CompAck, SnoopAck, SnoopAckData), id, 256-bit data
        beat, last
      - The L2 takes every beat within ``L_A`` cycles (*Saltpan-LSU
-       interface*, section Forward progress) and never makes it wait on a request it has not
-       accepted.
+       interface*, section Forward progress) and never makes it wait on a
+       request it has not accepted.
 
 The transaction id of a GetS, GetM or Upgrade is the fill buffer number (0 to
 15). A PutM uses 16 plus the write-back entry number. A response carries the id
 of the request it answers, a CompAck carries the id of the fill it closes, and
 a snoop answer carries the snoop id of the snoop.
-
-A node has at most 16 snoops outstanding, one per snoop id. The L2 does not
-reuse a snoop id at a node until it has taken the answer to the snoop that
-used it, and a transaction that must snoop a node with no free id waits
-before it opens.
 
 .. list-table:: Messages
    :header-rows: 1
@@ -76,8 +71,8 @@ before it opens.
    * - GetM
      - request
      - 1
-     - A drain, SC or AMO needs ownership of a line it does not hold. The
-       answer is Data granted M.
+     - A drain, an LR or an AMO needs ownership of a line it does not hold.
+       The answer is Data granted M.
    * - Upgrade
      - request
      - 1
@@ -120,6 +115,9 @@ before it opens.
      - 2
      - A snoop found dirty data, which goes with the answer.
 
+An SC never asks for ownership. It succeeds only on a line that its LR
+already holds in E or M.
+
 Normal operation
 ----------------
 
@@ -142,58 +140,18 @@ its own copy, lists the requester and sends the response, and then waits for
 the CompAck before it opens the next transaction on that line. The CompAck
 only closes the line and changes no directory entry. A node has at most
 ``FILL_BUFFERS + WB_ENTRIES`` requests outstanding and at most one per line
-(rules 7 and 10), which bounds the storage this needs.
+(rules 13 and 16), which bounds the storage this needs.
 
 A PutM is not a transaction and never waits for one. The L2 answers it with
 PutAck at once, unless a snoop of the PutM's line to the PutM's sender is
 outstanding, and then as soon as that snoop's answer has arrived. If the
 sender is listed as owner, the L2 writes the PutM's data into its copy. If
 the sender's snoop answer already carried the data, the PutM is stale and
-its data is not used (rule 4). Either way the L2 lists the sender as none,
-because a node keeps no copy of a line it writes back, and sends it no
-further snoop for the line until the node asks for it again.
-
-The LSU needs both rules because of its write-back buffer. An install whose
-dirty victim finds every write-back entry busy waits for a PutAck, and its
-fill sends CompAck only after the install. If the L2 made a PutM wait for
-another node's CompAck, two nodes could wait on each other for ever. For
-example, take an L2 that serves each node's requests strictly in order.
-Node 0's oldest request is a GetS for X, which waits for node 2's CompAck on
-X, and node 0's PutMs are queued behind it. Node 2's oldest request is a GetS
-for V, which waits for node 0's CompAck on V, with node 2's PutMs behind it.
-Both CompAcks wait for installs, and the installs wait for those PutMs.
-Serving per line removes this cycle. A second one remains where the L2
-holds a PutM until the transaction on its own line closes. Node 0's install waits for a write-back
-entry whose PutM for W waits for node 2's transaction on W, while node 2's
-install waits for an entry whose PutM for V waits for node 0's transaction on
-V. The transaction on V had snooped node 2, which answered from its
-write-back buffer, and now waits only for node 0's CompAck. Under the PutM
-rule above, node 2's PutM for V is answered at once, because its snoop has
-been answered, and the same holds for node 0's PutM for W. A snoop answer
-waits only for holds, which their counters end, and for the snoop queue,
-never for an install, so the wait of a PutM is bounded.
-
-.. note::
-
-   An L2 that serves each node's requests strictly in order, or that holds a
-   PutM until the transaction on its line has closed, can deadlock the LSU
-   as above.
-
-The PutM waits for an outstanding snoop of its line because the LSU must
-never receive a PutAck for a line while a snoop of that line to it is
-outstanding (taken and not yet answered). Such a snoop is answered from the
-write-back entry, and the entry frees on the PutAck, so the PutAck must not
-come first. The LSU's write-back buffer asserts this. Because the sender is
-listed as none once its PutM is served, no later snoop reaches it for that
-line either. An L2 that also snoops nodes it does not list must hold such a
-PutAck back until the snoop is answered.
-
-The L2 lists the requester when it sends the response, not at the CompAck.
-A requester can install its line, drain a held store into it and evict it
-while its CompAck still waits on the acknowledge channel, so its PutM can
-reach the L2 before the CompAck. The requester is then listed as owner and
-its PutM is written. An L2 that listed it only at the CompAck would take the
-PutM as stale and lose the stored data.
+its data is not used. Either way the L2 lists the sender as none, because a
+node keeps no copy of a line it writes back, and sends it no further snoop
+for the line until the node asks for it again. Why the LSU needs per-line
+service and this PutM rule is shown in `Per-line service and the PutM
+rule`_.
 
 .. list-table:: What the L2 does per request
    :header-rows: 1
@@ -255,34 +213,97 @@ not hold is SnoopAck.
      - SnoopAck
      - SnoopAck
 
-Per-line rules
---------------
+Holds and the snoop queue
+-------------------------
 
-#. The L2 runs one transaction per line at a time. A PutM is not a
-   transaction and does not wait for one.
+A node can hold a line for a short time, so that the op that needs it
+performs before a snoop takes the line away. While a line is held, a snoop to
+it waits at the node. There are two holds:
+
+* The install-to-write hold opens when the install of an ownership answer
+  (Data in M or UpgradeAck) reaches P4 while the drain, LR or AMO that asked
+  for it still waits to write. A GetS answer granted E opens no hold.
+* The atomic hold window opens when an LR performs, and ends early at the SC
+  of the pair (*Saltpan-LSU interface*, section Exclusives and atomics).
+
+A hold ends when its op performs (passes P4 under E or M) or when its counter
+reaches ``HOLD_CYCLES``, whichever comes first. An op whose hold ran out keeps
+waiting, and asks for its line again if a snoop took it. Its next install
+opens a new hold. The counter keeps holds in two nodes from waiting on each
+other for ever.
+
+Snoops enter a queue of ``SNOOP_ENTRIES`` entries. A snoop to a held line
+parks in its entry and is answered, from the line's state at that time, once
+the hold ends. A parked snoop never enters the line pipe. Any entry whose line
+has no hold can go down the line pipe, unless an older entry has the same
+line. Snoops to one line are therefore answered in arrival order, while
+answers to different lines can leave in any order. For example, with a
+snoop to X parked under a hold, a later snoop to Y goes down the line pipe
+and its answer leaves first.
+
+The node keeps three rules so that holds cannot block the snoops that would
+end them:
+
+* It keeps at most ``SNOOP_ENTRIES - 1`` holds open, so a snoop to a line
+  without a hold always finds an entry.
+* A held line is never a victim, for an install or any other eviction, until
+  its hold ends. An install whose only victims are pinned or held waits
+  outside the line pipe until a hold ends.
+* At P0 a held op that is ready goes ahead of installs and snoops.
+  ``HOLD_CYCLES`` must be larger than the longest time that a ready held op
+  needs to pass P4.
+
+Rules the L2 keeps
+------------------
+
+#. The L2 runs one transaction per line at a time, and serves each node's
+   requests per line. A Get or Upgrade waits only for an open transaction on
+   its own line and for free snoop ids.
+#. A PutM is not a transaction and never waits for one. The L2 answers it
+   with PutAck once no snoop of its line to its sender is outstanding.
+#. The L2 sends no PutAck for a line to a node while a snoop of that line to
+   that node is outstanding (taken and not yet answered). An L2 that snoops
+   nodes it does not list holds such a PutAck back until the snoop is
+   answered.
 #. The L2 does not snoop a node for a line while that node's fill for the line
    has not sent its CompAck. A fill buffer that holds data for its line
    therefore never meets a snoop for that line.
+#. The L2 never holds request ready low to wait for a snoop answer or a
+   CompAck, and never makes the acknowledge channel wait on a request it has
+   not accepted. It takes every acknowledge beat within ``L_A`` cycles.
+#. The L2 lists the requester when it sends the response, not at the CompAck,
+   and lists the sender of a PutM as none once it is served.
+#. A PutM from a node that is not listed as owner is stale. The L2 answers it
+   with PutAck and does not use its data.
+#. An Upgrade from a node that is no longer listed (its shared copy was taken
+   by a SnpUnique, or the node was reset) is answered with Data in M.
+#. GetS is never granted M, and GetM and Upgrade are only ever granted M.
+#. A node has at most 16 snoops outstanding, one per snoop id. The L2 does not
+   reuse a snoop id at a node until it has taken the answer to the snoop that
+   used it, and a transaction that must snoop a node with no free id waits
+   before it opens.
+#. The L2 matches every snoop answer to its transaction by snoop id, never by
+   arrival order.
+#. While ``o_rst_status`` of a node is high, the L2 keeps the reset rules of
+   `Reset of one node`_.
+
+Rules the node keeps
+--------------------
+
+13. A node sends no GetS, GetM or Upgrade for a line while an earlier one of
+    its own for that line waits for its response. A later miss to the line
+    waits on the fill buffer that is open for it.
 #. A snoop for a line the node does not hold is answered with SnoopAck.
 #. A snoop that finds the line in the write-back buffer is answered from there
-   with SnoopAckData, once. The PutM of that entry is then stale. The L2 sees
-   this because the node is no longer listed as owner, and it answers PutAck
-   without using the data.
-#. An Upgrade from a node that is no longer listed (its shared copy was taken
-   by a SnpUnique, or the node was reset) is answered with Data in M. The fill
-   buffer of an Upgrade accepts either UpgradeAck or Data in M.
-#. A line with an Upgrade in flight is never chosen as a victim, so the shared
-   copy that UpgradeAck turns into M is still there.
+   with SnoopAckData, once. The PutM of that entry is then stale (rule 7).
 #. No Get or Upgrade is sent for a line in the write-back buffer until its
    PutAck.
-#. GetS is never granted M, and GetM and Upgrade are only ever granted M.
-#. Responses are always accepted. Acknowledges are accepted within ``L_A``
-   cycles.
-#. A node sends no GetS, GetM or Upgrade for a line while an earlier one of
-   its own for that line waits for its response. A later miss to the line
-   waits on the fill buffer that is open for it.
-#. The L2 sends no PutAck for a line to a node while a snoop of that line to
-   that node is outstanding.
+#. The fill buffer of an Upgrade accepts either UpgradeAck or Data in M.
+#. A line with an Upgrade in flight is never chosen as a victim, so the shared
+   copy that UpgradeAck turns into M is still there.
+#. Responses are always accepted.
+#. A snoop to a held line waits for the hold, and the holds follow `Holds and
+   the snoop queue`_.
 
 Races and their answers
 -----------------------
@@ -295,20 +316,20 @@ Races and their answers
    * - Node B asks for X while node A has Data for X in a fill buffer but has
        not installed it
      - The L2 holds B's snoop until A's CompAck, so A installs first and then
-       answers the snoop from its cache (rule 2).
+       answers the snoop from its cache (rule 4).
    * - A snoop for X reaches a node whose own GetS or GetM for X is still
        waiting
      - SnoopAck. The node's request is served later and gets fresh data.
    * - A snoop for X reaches a node that has just moved dirty X into the
        write-back buffer, with its PutM not yet taken
      - SnoopAckData from the buffer. The PutM is stale when the L2 takes it,
-       and PutAck frees the entry (rule 4).
+       and PutAck frees the entry (rules 7 and 15).
    * - A node's PutM for X reaches the L2 while another node's transaction on
        X has snooped that node
      - The L2 answers the PutM once the snoop answer has arrived, which comes
        from the write-back buffer with the data. The PutM is then stale, and
-       the PutAck goes back while the transaction may still be open (rule
-       11).
+       the PutAck goes back while the transaction may still be open (rules
+       2 and 3).
    * - A node evicts a line it has just installed while its CompAck still
        waits
      - Its PutM can reach the L2 first. The node was listed as owner when the
@@ -320,9 +341,9 @@ Races and their answers
        so the installs go on and send their CompAcks.
    * - Both sharers of X send Upgrade
      - The L2 takes one. Its SnpUnique invalidates the other copy, so the
-       second Upgrade gets Data in M with the first node's data (rule 5).
+       second Upgrade gets Data in M with the first node's data (rule 8).
    * - A node evicts X in S while its Upgrade is in flight
-     - Not allowed (rule 6). Fills that find every way pinned wait outside the
+     - Not allowed (rule 18). Fills that find every way pinned wait outside the
        line pipe.
    * - A SnpShared finds X in M in the cache
      - The node keeps a clean copy in S and sends the data. The L2 writes it to
@@ -342,7 +363,7 @@ Races and their answers
        first and the snoop parks in its snoop-queue entry until the hold ends.
    * - A SnpUnique for X in S while the node's Upgrade for X is in flight
      - SnoopAck, and the line goes to I. Its way stays pinned, and the Data in
-       M that answers the Upgrade is installed in that way (rule 5).
+       M that answers the Upgrade is installed in that way (rules 8 and 17).
    * - A snoop answer and a CompAck are ready in the same cycle
      - They take turns, so a waiting CompAck goes after at most one snoop
        answer. A CompAck never comes between the two beats of a SnoopAckData.
@@ -359,26 +380,80 @@ Races and their answers
 Reset of one node
 -----------------
 
-While ``o_rst_status`` is high the L2 treats the node as gone. It discards
-every message to or from that node that it has not yet taken, including
-snoops it has queued for the node and acknowledges already on the way. It
-also drops the node's requests that it has taken but not yet served. It sets
-the node's directory entries to none. A snoop answer it was waiting for from
-that node counts as a SnoopAck without data. This includes a snoop the node
-had accepted and not yet answered, for example one waiting for a hold on its
-line, because the reset forgets it and nothing is sent for it. A transaction
-the node had requested ends without a response. If the L2 was waiting for its CompAck the
-line is simply closed, and if it was still snooping other nodes it waits for
-those answers, writes their data into its copy, and then closes the line
-without responding. It must not close the line before those answers arrive,
-because a late answer would otherwise meet no transaction, and SnoopAckData
-from another node may carry the only copy of its data.
+While ``o_rst_status`` is high the L2 treats the node as gone. A transfer on
+any of the node's channels in a cycle in which ``o_rst_status`` is high does
+not count, on either side. This includes the cycle in which the node's reset
+is asserted, when its registered valids and readies can still be high. The L2
+discards every message to or from that node that it has not yet taken whole,
+including a PutM of which only the first beat has passed, snoops it has queued
+for the node and acknowledges already on the way. It also drops the node's
+requests that it has taken but not yet served, and sets the node's directory
+entries to none.
+
+A snoop answer the L2 was waiting for from that node counts as a SnoopAck
+without data. This includes a snoop the node had accepted and not yet
+answered, whether it sat in the snoop channel, in a queue entry or parked
+under a hold, because the reset forgets it and nothing is sent for it.
+
+A transaction the node had requested ends without a response. If the L2 was
+waiting for its CompAck, the line is simply closed. If it was still snooping
+other nodes, the transaction stays open and its line busy until every snoop it
+sent has been answered. SnoopAckData that arrives for it is written into the
+L2 copy, and then the line closes without a response. The L2 must not close
+the line before those answers arrive, because a late answer would otherwise
+meet no transaction, and SnoopAckData from another node may carry the only
+copy of its data.
 
 Dirty data held by the reset node (a line in M, a write-back entry whose PutM
 has not been taken, a SnoopAckData on the way) is lost, and later reads of
 that line see the L2 copy. *Saltpan-LSU interface* asks software to clean
 the L1 first where that data must survive. The first request from the node
 after reset is served like any other.
+
+Per-line service and the PutM rule
+----------------------------------
+
+The LSU needs rules 1 and 2 because of its write-back buffer. An install
+whose dirty victim finds every write-back entry busy waits for a PutAck, and
+its fill sends CompAck only after the install. If the L2 made a PutM wait for
+another node's CompAck, two nodes could wait on each other for ever.
+
+For example, take an L2 that serves each node's requests strictly in order.
+Node 0's oldest request is a GetS for X, which waits for node 2's CompAck on
+X, and node 0's PutMs are queued behind it. Node 2's oldest request is a GetS
+for V, which waits for node 0's CompAck on V, with node 2's PutMs behind it.
+Both CompAcks wait for installs, and the installs wait for those PutMs.
+Serving per line removes this cycle.
+
+A second cycle remains where the L2 holds a PutM until the transaction on its
+own line closes. Node 0's install waits for a write-back entry whose PutM for
+W waits for node 2's transaction on W, while node 2's install waits for an
+entry whose PutM for V waits for node 0's transaction on V. The transaction on
+V had snooped node 2, which answered from its write-back buffer, and waits
+only for node 0's CompAck. Under rule 2, node 2's PutM for V is answered at
+once, because its snoop has been answered, and the same holds for node 0's
+PutM for W. A snoop answer waits only for holds, which their counters end,
+and for the snoop queue, never for an install, so the wait of a PutM is
+bounded.
+
+.. note::
+
+   An L2 that serves each node's requests strictly in order, or that holds a
+   PutM until the transaction on its line has closed, can deadlock the LSU
+   as above.
+
+A PutM waits for an outstanding snoop of its line (rule 3) because such a
+snoop is answered from the write-back entry, and the entry frees on the
+PutAck, so the PutAck must not come first. The LSU's write-back buffer
+asserts this. Because the sender is listed as none once its PutM is served,
+no later snoop reaches it for that line either.
+
+The L2 lists the requester when it sends the response (rule 6) because a
+requester can install its line, drain a held store into it and evict it
+while its CompAck still waits on the acknowledge channel, so its PutM can
+reach the L2 before the CompAck. The requester is then listed as owner and
+its PutM is written. An L2 that listed it only at the CompAck would take the
+PutM as stale and lose the stored data.
 
 Model checks
 ------------
@@ -393,8 +468,8 @@ To show that the checks can fail, and that each rule is needed, every rule
 the models depend on has a switch. ``make model`` also turns each switch off
 in turn and requires the error that its case file in
 ``dv/tests/cases/protocol`` names. A case file has the fields ``model``,
-``rule-removed``, ``constants`` (the size it was found at, when not the
-model's own), ``model-error``, ``setup``, ``steps`` and ``expect``. The steps
+``rule-removed``, ``constants`` (the size of the counterexample, when not
+the model's own), ``model-error``, ``setup``, ``steps`` and ``expect``. The steps
 give the sequence as a directed test for the RTL, and ``expect`` gives the
 outcome with the rule in place.
 
@@ -432,7 +507,7 @@ expiry time, so a counter of one step is enough.
 
 Every message a node or the L2 does not expect in its state is an explicit
 error, as is a full channel, and so is a PutAck that reaches a node while a
-snoop of the same line waits in its snoop queue (rule 11). The L2 of the
+snoop of the same line waits in its snoop queue (rule 3). The L2 of the
 model takes the head of each node's request channel. A Get or Upgrade waits
 while its line has a transaction open, and a PutM only while a snoop of its
 line to its sender is unanswered. The checks are:
@@ -506,8 +581,7 @@ The lone-hold run checks that a hold that no other hold waits on never needs
 its counter to make progress. The counter is only there for holds that wait
 on each other, or on an install whose only way is held. The cases for snoops
 passing a parked one and for the hold limit need silent drops at any time
-as well. A run of the lone-hold size with them, made by hand outside ``make
-model``, found no error in five minutes on one thread but did not finish its
+as well. A run of the lone-hold size with them, outside ``make model``, found no error in five minutes on one thread but did not finish its
 liveness proof, so it is not one of the runs.
 
 Line-pipe model
@@ -532,7 +606,10 @@ that point, so the model treats a counter that runs out as an error, which
 makes every run check that a ready held drain performs within the bound. The
 storm run (``line_pipe_storm``) also offers a snoop to a line outside the
 model in any cycle, every cycle included. Such a snoop takes P0 and goes down
-the pipe like any other, and is answered with SnoopAck.
+the pipe like any other, and is answered with SnoopAck. Because
+``line_pipe_storm`` passes with a counter of 8, a ready held drain passes P4
+at most seven cycles after its install's P4 cycle, whatever the snoops to
+other lines do.
 
 Data are not values. Every copy of a byte carries one bit, set while it holds
 the last store to that byte, and a store that passes P4 clears the bit of
@@ -540,8 +617,8 @@ every other copy. This checks the same thing as values would, at a fraction of
 the states.
 
 The model keeps only the stalls and bypasses of the design (*Saltpan-LSU
-design*, section Data cache and the line pipe), plus the decisions and fixes
-listed below.
+design*, section Data cache and the line pipe) and the rules of `Holds and
+the snoop queue`_:
 
 * P0 takes a held drain that is ready first, then a fill install, then a
   snoop, then a drain. A snoop to a held line is not offered. P0 refuses an op
@@ -559,7 +636,8 @@ listed below.
   pushed, a pushed read slot, the load, a partial read in P1 (the loser
   parks), an idle write queue, an idle read slot.
 
-The model settles these points of its own:
+Points that the design description leaves open are fixed in the model as
+follows:
 
 * Write queue and read slot are one entry deep. The queue writes when its
   bank is free, and is pushed when a drain in P4 brings a new word or a
@@ -575,21 +653,21 @@ The model settles these points of its own:
 * A snoop for a line that is not in the cache is answered in P4 from the
   write-back buffer, or with SnoopAck.
 
-Two more rules close faults of the line pipe that the rules above leave open.
-Their counterexamples are ``line_pipe_install_same_way.txt`` and
-``line_pipe_write_queue_full.txt`` in the table below.
+Two further rules keep installs apart and keep a bank write queue from
+overflowing. Their counterexamples are ``line_pipe_install_same_way.txt``
+and ``line_pipe_write_queue_full.txt`` in the table below.
 
-* Two installs to one set can choose the same invalid way. The second is
-  selected in P0 while the first is in P4 and the way still reads invalid,
-  and its victim has no line for the refusal to compare. Fix: P0 selects no
-  install while another install or victim read of the same set is in P1 to
-  P4.
-* A drain can reach P4 with its bank write queue full (loads kept the older
-  word out of the bank) in the cycle a snoop or victim read in P1 takes every
-  bank. The queue can neither write nor take the new word. This needs three
-  lines in three ways of one set. Fix: P0 issues no snoop or victim read
-  while a drain is in P3, so the queue can always write in the drain's P4
-  cycle.
+* P0 selects no install while another install or victim read of the same set
+  is in P1 to P4. Otherwise two installs to one set can choose the same
+  invalid way, because the second is selected in P0 while the first is in P4
+  and the way still reads invalid, and its victim has no line for the refusal
+  to compare.
+* P0 issues no snoop or victim read while a drain is in P3, so the write
+  queue can always write in the drain's P4 cycle. Otherwise a drain can reach
+  P4 with its bank write queue full (loads kept the older word out of the
+  bank) in the cycle a snoop or victim read in P1 takes every bank, and the
+  queue can neither write nor take the new word. This needs three lines in
+  three ways of one set.
 
 .. list-table:: Line-pipe checks
    :header-rows: 1
@@ -622,47 +700,6 @@ Their counterexamples are ``line_pipe_install_same_way.txt`` and
        store drains, every snoop is
        answered, every fill buffer, write-back entry, write queue and read
        slot frees.
-
-Decisions on the holds, the snoop queue and resets
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These points are settled in the models, and the RTL and the L2 model of the
-testbench must keep them:
-
-#. The install-to-write hold opens when the install of a GetM or Upgrade
-   answer (Data in M or UpgradeAck) reaches P4 while the drain, SC or AMO that
-   sent it still waits to write. A GetS answer granted E opens no
-   install-to-write hold.
-#. The atomic hold window opens when an LR, SC or AMO has its line in E or M,
-   either at the install of its own fill or at once when it finds the line
-   already there.
-#. A hold ends when its op performs (passes P4 under E or M) or its counter
-   expires, whichever comes first. An op whose hold expired keeps waiting,
-   and asks for its line again if a snoop took it. Its next install opens a
-   new hold.
-#. A snoop to a held line parks in its snoop-queue entry and is answered,
-   from the line's state at that time, once the hold ends. A parked snoop
-   never enters the line pipe.
-#. Any snoop-queue entry whose line has no hold may go down the line pipe,
-   unless an older entry has the same line. Answers to different lines may
-   leave in any order, so the L2 matches every answer to its transaction by
-   snoop id, never by arrival order.
-#. A node keeps at most one hold less than it has snoop-queue entries. With
-   one entry it opens no hold at all.
-#. A held line is never a victim, neither for an install nor for any other
-   eviction, until its hold ends. An install whose only victims are pinned or
-   held waits outside the line pipe, and only the hold counter frees it.
-#. At P0 a held op that is ready goes ahead of installs and snoops.
-   HOLD_CYCLES must be larger than the longest time a ready held op needs to
-   pass P4. ``line_pipe_storm`` passes with a counter of 8, so in the model a
-   ready held drain passes P4 at most seven cycles after its install's P4
-   cycle, whatever the snoops to other lines do.
-#. The L2 treats every snoop outstanding at a node that resets as answered
-   with SnoopAck and no data, whether it sat in the snoop channel, in a queue
-   entry or parked.
-#. A transaction whose requester resets stays open, and its line busy, until
-   every snoop it sent has been answered. SnoopAckData that arrives for it is
-   written into the L2 copy, and then the line closes without a response.
 
 Results
 ~~~~~~~
@@ -732,26 +769,26 @@ its five minutes. ``make model`` was not timed end to end.
    * - Rule switched off
      - Error found
      - Case
-   * - L2 waits for CompAck (rule 2)
+   * - L2 waits for CompAck (rule 4)
      - A SnpShared reaches a fill buffer that holds Data for the line not yet
        installed.
      - ``snoop_before_compack.txt``
-   * - Write-back buffer answers snoops (rule 4)
+   * - Write-back buffer answers snoops (rule 15)
      - The L2 sends the requester its stale copy, because the dirty data sat in
        the write-back buffer.
      - ``snoop_hits_writeback.txt``
-   * - Stale PutM is dropped (rule 4)
+   * - Stale PutM is dropped (rule 7)
      - A stale PutM overwrites the L2 copy after a newer PutM from the other
        node.
      - ``stale_putm.txt``
    * - A PutM waits for the answer to a snoop of its line to its sender
-       (rule 11)
+       (rule 3)
      - PutAck reaches a node whose snoop queue holds a snoop of the line.
      - ``putm_after_snoop.txt``
-   * - Upgrade of an unlisted node gets Data (rule 5)
+   * - Upgrade of an unlisted node gets Data (rule 8)
      - UpgradeAck reaches a node whose shared copy a SnpUnique took.
      - ``upgrade_after_losing_copy.txt``
-   * - Upgrade pins its line (rule 6)
+   * - Upgrade pins its line (rule 18)
      - UpgradeAck reaches a node that evicted its shared copy.
      - ``evict_during_upgrade.txt``
    * - A reset requester's transaction still collects its snoop answers
@@ -816,10 +853,10 @@ its five minutes. ``make model`` was not timed end to end.
        reaches P4 only after its hold has run out.
      - ``line_pipe_held_first.txt``
 
-Some rules show no error when switched off, in runs made by hand outside
-``make model``, and we keep them for the reasons given:
+Some rules show no error when switched off, in runs outside ``make model``,
+and we keep them for the reasons given:
 
-* No Get for a line in the write-back buffer (rule 7). The request channel
+* No Get for a line in the write-back buffer (rule 16). The request channel
   is in order, so a node's PutM always reaches the L2 before its later Get
   for the same line. With the rule off, the ``coherence`` size explored every
   state without an invariant or deadlock error, but did not finish its
@@ -830,10 +867,10 @@ Some rules show no error when switched off, in runs made by hand outside
 * A PutM does not wait for the transaction on its line
   (``RULE_PUTM_PASSES``). With it off, the ``coherence`` size explored
   829,439 states in 62 s with no error, liveness included. The cycle this
-  rule breaks, the second example of `Normal operation`_, needs more fill
-  buffers and write-back entries per node than the model has (see `What the
-  models leave out`_). It was found by reasoning, and no test has reached
-  it.
+  rule breaks, the second one of `Per-line service and the PutM rule`_,
+  needs more fill buffers and write-back entries per node than the model has
+  (see `What the models leave out`_). No test reaches it either, so the rule
+  rests on the argument given there.
 * Snoops to one line stay in order. The L2 runs one transaction per line and
   waits for every answer, so a node never has two snoops to one line
   outstanding. A reset requester's transaction keeps its line busy until its
@@ -862,7 +899,7 @@ Message model:
 * Service per line. With one fill buffer a node never has a Get queued
   ahead of a PutM while an install waits for a write-back entry, so the L2
   of the model takes the head of each request channel and only the PutM rule
-  is modelled. Both cycles of `Normal operation`_ need more fill buffers and
+  is modelled. Both cycles of `Per-line service and the PutM rule`_ need more fill buffers and
   write-back entries than the model has.
 * The length of the hold counter and the progress bound in cycles. Expiry
   may happen at any step. The line-pipe model checks the part of the bound

@@ -139,13 +139,23 @@ written again, so the arrays are not cleared.
 it rises. Ready, credit and valid outputs are registered, so they take their
 reset values at the first clock edge that samples ``i_rst_n`` low. From the
 cycle after that edge until ``o_rst_status`` falls, every ready output is low,
-every credit output reads zero, and no valid output is asserted. The first transfer on any inbound
-channel can therefore happen in the second cycle after ``i_rst_n`` rises.
-Two valids are also gated by ``i_rst_n`` itself, so they fall in the cycle
-that reset is asserted, before the first edge: ``o_cmpl[j].valid`` and
-``o_ptw_req_valid``. ``o_rst_status`` rises in that cycle too.
+every credit output reads zero, and no valid output is asserted. The first
+transfer on any inbound channel can therefore happen in the second cycle after
+``i_rst_n`` rises. Two valids are also gated by ``i_rst_n`` itself, so they
+fall in the cycle that reset is asserted, before the first edge:
+``o_cmpl[j].valid`` and ``o_ptw_req_valid``. ``o_rst_status`` rises in that
+cycle too.
 
-Payload outputs are known from the same cycle on and stay known. While its
+A transfer in a cycle in which ``o_rst_status`` is high has no effect, on
+any channel and for either side. This matters in the cycle in which
+``i_rst_n`` falls, because registered readies and valids can still be high
+then. A load issue, store address, store data, invalidation, walker response,
+L2 response or snoop accepted in that cycle is lost with the rest of the
+LSU's state, and the core, the walker and the L2 must ignore a writeback,
+violation, walker request, L2 request or acknowledge that is valid in that
+cycle.
+
+Payload outputs are known from the first edge in reset on and stay known. While its
 valid is low, a payload shows the value in the table below. A writeback or
 completion without a fault carries zero cause and tval, and a writeback with a
 fault carries zero data.
@@ -256,6 +266,54 @@ Port summary
    * - Reset status
      - out
      - level
+
+On every valid/ready channel a transfer takes place in a cycle in which valid
+and ready are both high at the rising edge. The LSU keeps valid and payload
+of its walker request, L2 request and L2 acknowledge unchanged until the
+transfer. Outside reset and the cycle after it, the core, the walker and the
+L2 must drive every valid and ready input of the LSU (``i_flush_valid``,
+``i_ld_valid``, ``i_sta_valid``, ``i_std_valid``, ``i_tlbi_valid``, the
+walker's and the L2's) to a known value, because the LSU's assertions treat
+an unknown value there as an error.
+
+Encoded fields use these values (``sp_lsu_pkg``):
+
+.. list-table:: Encodings
+   :header-rows: 1
+
+   * - Field
+     - Values
+   * - ``kind``
+     - LOAD 0, STORE 1, LR 2, SC 3, AMO 4, FENCE 5
+   * - ``size``
+     - 1 byte 0, 2 bytes 1, 4 bytes 2, 8 bytes 3
+   * - ``ord``
+     - none 0, acquire RCpc 1, acquire RCsc 2, release RCpc 3, release RCsc 4, acquire and release 5
+   * - ``amo_op``
+     - SWAP 0, ADD 1, XOR 2, AND 3, OR 4, MIN 5, MAX 6, MINU 7, MAXU 8
+   * - ``pred``, ``succ``
+     - bit 1 R, bit 0 W
+   * - ``i_xlate.priv``
+     - U 0, S 1, M 3
+   * - ``i_tlbi_kind``
+     - ALL 0, ASID 1, ADDR 2, ADDR_ASID 3
+   * - ``i_ptw_rsp_size``
+     - 4 KiB 0, 2 MiB 1, 1 GiB 2
+   * - ``i_ptw_rsp_perm``
+     - bit 7 to bit 0: D, A, G, U, X, W, R, V
+   * - ``o_l2_req_op``
+     - GetS 0, GetM 1, Upgrade 2, PutM 3
+   * - ``i_l2_rsp_op``
+     - Data 0, UpgradeAck 1, PutAck 2
+   * - ``i_l2_rsp_state``
+     - I 0, S 1, E 2, M 3
+   * - ``i_l2_snp_op``
+     - SnpShared 0, SnpUnique 1
+   * - ``o_l2_ack_op``
+     - CompAck 0, SnoopAck 1, SnoopAckData 2
+
+Fields of ``i_disp_op[k]``, ``i_xlate`` and ``o_cmpl[j]`` are packed in the
+order of their tables below, first field in the most significant bits.
 
 Dispatch and credits
 --------------------
@@ -449,7 +507,7 @@ Store-address issue and store data
      - Address operands, as for loads
    * - ``i_std_valid``, ``o_std_ready``
      - 1 each
-     - Store data. Ready is high except while ``o_rst_status`` is high.
+     - Store data. Ready is registered, and high except in reset and the cycle after it.
    * - ``i_std_sq_idx``
      - 6
      - Store queue index
@@ -937,7 +995,7 @@ never used after it.
      - Virtual page number. Zero while valid is low.
    * - ``i_ptw_rsp_valid``, ``o_ptw_rsp_ready``
      - 1 each
-     - Walk response. Ready is high except while ``o_rst_status`` is high.
+     - Walk response. Ready is registered, and high except in reset and the cycle after it.
    * - ``i_ptw_rsp_id``
      - 2
      - Slot of the request it answers

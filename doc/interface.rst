@@ -1100,6 +1100,10 @@ Where requests meet
      - As above: the load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
      - Pipe 1 replays, unless both read the same 8-byte word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
+   * - Both load pipes write back, or both completion slots are valid, in one cycle
+     - Order free. Each report carries its own index or age, and all of them are taken.
+   * - Both load pipes issue the same load queue index in one cycle
+     - Not allowed. Each dispatched load is issued exactly once.
    * - A store's address is written into the store queue in the cycle a younger load to the same bytes looks up the store queue
      - The load either sees the address and forwards from the store or waits for its data, or is found by the store's search one cycle later and reported as below. It is never missed by both.
    * - A store's address resolves after a younger load to the same bytes has executed
@@ -1120,8 +1124,14 @@ Where requests meet
      - They wait on that one walk, so the walker sees one request for the page. A walk that an invalidation has discarded does not count, and a miss after the invalidation opens a new walk for the page.
    * - Younger stores resolve while an older store waits for its walk
      - Each store is written, searched and completed as its own address resolves. The parked store searches the load queue when its address is written, like any other.
+   * - A flush removes every access that waits for a walk
+     - The walk is not cancelled. The walker must still answer it, the response is installed in the DTLB, and the walk slot frees as usual.
+   * - A TLB invalidation is accepted in the cycle a lookup matches an entry that it removes
+     - The lookup of that cycle can still use the entry. No lookup from the next cycle on does.
    * - Dispatch and flush in one cycle
      - Not allowed. The core does not dispatch in a flush cycle.
+   * - The retire pointer moves past a store in the cycle of a flush
+     - The store is committed and stays. The flush age is never older than the retire pointer of the same cycle, so a flush never removes an op that the retire pointer has passed.
    * - A load issue, store address or store data is accepted in the cycle of a flush that removes its op
      - The transfer goes with the op. The load makes no access and writes nothing back, and no completion is reported for the store. A transfer for an op that an earlier flush removed is not allowed.
    * - A flush in the cycle of an SC or AMO commit point
@@ -1142,8 +1152,8 @@ Where requests meet
      - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
-   * - Two misses to one line in one node (loads, a drain or an atomic)
-     - The first takes a fill buffer and sends its request. The others wait on that buffer and go again once its line is installed, and a drain or atomic that then finds the line in S asks for ownership with Upgrade. The node sends no second GetS, GetM or Upgrade for a line before the response to the first.
+   * - Two misses to one line in one node (loads, a drain or an atomic), in one cycle or in different cycles
+     - One fill buffer is taken and one request sent. The other misses wait on that buffer and go again once its line is installed, and a drain or atomic that then finds the line in S asks for ownership with Upgrade. The node sends no second GetS, GetM or Upgrade for a line before the response to the first.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
      - As the table "Races and their answers" of *L2 protocol* gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
    * - Two snoops to one line meet in the node
@@ -1158,6 +1168,10 @@ Where requests meet
      - Order free. A PutM's two beats leave back to back, and the per-line rules of *L2 protocol* hold.
    * - Two committed stores to the same bytes
      - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
+   * - Reset is asserted while transfers, walks and L2 transactions are in progress
+     - A transfer in any cycle in which ``o_rst_status`` is high has no effect on either side (see Reset). The LSU forgets every op, walk and L2 transaction. The walker and the L2 drop this node's, and a snoop that the node had taken and not answered counts as answered without data (*L2 protocol*, section Reset of one node).
+   * - An access is offered in the first cycle after reset
+     - It is not taken. Every ready is low and every credit zero until ``o_rst_status`` falls, so the first transfer can happen in the second cycle after ``i_rst_n`` rises. That transfer is served like any other.
 
 Errors
 ------

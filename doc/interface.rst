@@ -704,8 +704,7 @@ Several nodes can run atomics or drain stores to one line at the same time.
 The L2 serializes them, one transaction per line, and every node that gets
 the line in E or M keeps it until its own op has written. Each transaction
 therefore moves the line on by exactly one op, and a node that asks for the
-line waits only for the transactions ahead of it. This section gives that
-wait as a bound in cycles.
+line waits only for the transactions ahead of it.
 
 The guarantee rests on three holds, each with a counter of its own:
 
@@ -741,7 +740,7 @@ The bound assumes an L2 that keeps the protocol rules and also:
 - takes every acknowledge beat within ``L_A`` cycles of its valid, and every
   request within ``L_Q`` cycles,
 - serves each node's requests per line and answers a PutM without waiting
-  for a transaction (*L2 protocol*, section Normal operation).
+  for a transaction (*L2 protocol*, section Rules the L2 keeps).
 
 Take ``N`` nodes that each have at most one ownership request for line X
 outstanding. A drain or atomic of one of them that needs ownership of X
@@ -865,15 +864,6 @@ beat waits, so if snoop answers always went first, a steady stream of such
 snoops could hold a CompAck back for as long as the stream lasts. With the
 turns, at most one answer goes ahead of each CompAck however many snoops
 arrive.
-
-Note that a simpler bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e``
-with fixed ``c`` and ``e`` falls short in three ways. It counts one hold per
-transaction, which is short by a whole ``HOLD_CYCLES`` wherever LR/SC loops
-run, because an LR that fetched its line holds it twice. Its constant ``c``
-would have to cover the fill-buffer and acknowledge terms of ``D_snoop`` and
-``D_fill``, which grow with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only
-for an L2 that serves one line's requests in acceptance order. An L2 that lets
-a later request go first gives no bound at all.
 
 For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
 ``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that
@@ -1049,15 +1039,14 @@ responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
 PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
 responses must never wait behind requests.
 
-The LSU relies on the L2 to serve its requests per line and to answer a PutM
-without waiting for any transaction, only for the answer to a snoop of that
-line to the node (*L2 protocol*, section Normal operation).
-``i_l2_req_ready`` must not stay low while the L2 waits for a snoop answer
-or a CompAck. An install whose dirty victim finds every write-back entry
-busy waits for a PutAck, so an L2 that served each node's requests strictly
-in order could hold that PutAck behind a Get which waits for another node,
-and two nodes could deadlock. The LSU also requires that no PutAck for a
-line arrives while a snoop of that line to the node is outstanding.
+The L2 must keep the rules of *L2 protocol*, section Rules the L2 keeps. In
+short, it serves each node's requests per line, answers a PutM without
+waiting for any transaction (only for the answer to a snoop of that line to
+the node), sends no PutAck for a line while a snoop of that line to the node
+is outstanding, and never holds ``i_l2_req_ready`` low to wait for a snoop
+answer or a CompAck. An install whose dirty victim finds every write-back
+entry busy waits for a PutAck, so an L2 that served each node's requests
+strictly in order could deadlock two nodes.
 
 ``o_l2_snp_ready`` is low in reset and the cycle after it, and while every
 snoop-queue entry is taken. An entry frees when its snoop enters the cache

@@ -124,9 +124,9 @@ Normal operation
 A load miss allocates a fill buffer and sends GetS. The L2 answers with Data
 in E when no other node is listed for the line, and in S otherwise. The fill
 buffer collects both beats, the line pipe installs the line, and the fill
-buffer then sends CompAck and frees. A store to a line in E turns it into M
-without a message. A store to a line in I sends GetM, and a store to a line in
-S sends Upgrade. Clean lines are dropped silently. A dirty victim moves to the
+buffer then sends CompAck and frees. A drain into a line in E turns it into M
+without a message. A drain, LR or AMO whose line is in I sends GetM, and one
+whose line is in S sends Upgrade. Clean lines are dropped silently. A dirty victim moves to the
 write-back buffer and leaves as PutM, and the entry frees on PutAck. No Get or
 Upgrade is sent for a line that sits in the write-back buffer until its PutAck
 has arrived.
@@ -229,8 +229,9 @@ it waits at the node. There are two holds:
 A hold ends when its op performs (passes P4 under E or M) or when its counter
 reaches ``HOLD_CYCLES``, whichever comes first. An op whose hold ran out keeps
 waiting, and asks for its line again if a snoop took it. Its next install
-opens a new hold. The counter keeps holds in two nodes from waiting on each
-other for ever.
+opens a new hold. The counter ends a hold whose op waits on something that
+the hold itself blocks, such as a snoop parked under another node's hold or
+an install whose only victim is the held line.
 
 Snoops enter a queue of ``SNOOP_ENTRIES`` entries. A snoop to a held line
 parks in its entry and is answered, from the line's state at that time, once

@@ -190,8 +190,8 @@ Software view
 
 The LSU has no register that software can read or write, and no address
 space of its own, so no register header is shipped with it. Software reaches
-it only through the core: the address-translation and status registers of the
-core drive the translation control port, and the core turns fence,
+it only through the core. The address-translation and status registers of
+the core drive the translation control port, and the core turns fence,
 address-translation fence and atomic instructions into micro-ops and
 invalidations on the ports below.
 
@@ -595,16 +595,16 @@ Completion, commit and flush
      - 9
      - Every uncommitted micro-op at or younger than this age is removed
 
-A store completes exactly once: when its address and data are known and the
+A store completes exactly once, when its address and data are known and the
 violation search for its address is done, or with a fault. A violation that a
 store's search finds is reported no later than the cycle in which that store
 completes, so a core that retires the store at once still flushes the load.
 Completions of different stores come in any order.
 
 A fence completes exactly once, also on ``o_cmpl``, when its predecessor set
-is met: for R, every older load, LR and AMO has performed, and for W, every
-older store has been committed and drained into the L1. A fence with R in its successor
-set first re-executes every younger performed load that a snoop or an
+is met. R is met when every older load, LR and AMO has performed, and W when
+every older store has been committed and drained into the L1. A fence with R
+in its successor set first re-executes every younger performed load that a snoop or an
 eviction has marked (see Violations), and completes no earlier than the cycle
 in which such a load is reported. A fence whose predecessor set is already
 met when it is dispatched completes within 6 cycles of its dispatch. Fences
@@ -667,17 +667,17 @@ flush of the LR, a snoop to the reserved line waits before it is answered.
 Snoops to other lines are taken and answered meanwhile. When the window ends
 the snoop goes ahead, takes or downgrades the line and clears the
 reservation, so a waiting node is never held for longer than the window. A
-shorter hold covers an op that had to fetch ownership: from the install of its
+shorter hold covers an op that had to fetch ownership. From the install of its
 line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
 line wait the same way, so that a node that obtains a contended line always
 performs its op before losing it. A drain that fetched ownership holds its
 line the same way until its first write of the line. A held line, and the
 reserved line while the window is open, is never chosen as a victim.
 
-The commit point of an op is the cycle in which it performs: the write into
-the L1 for a successful SC or an AMO, and the read for an LR or a failed SC. A
-flush that removes the op (its age at or older than the op's) arriving in or
-before that cycle cancels it: nothing is written, the reservation is cleared,
+The commit point of an op is the cycle in which it performs, which is the
+write into the L1 for a successful SC or an AMO, and the read for an LR or a
+failed SC. A flush that removes the op (its age at or older than the op's)
+arriving in or before that cycle cancels it. Nothing is written, the reservation is cleared,
 and there is no writeback. For SC and AMO, ``o_amo_busy`` is high from the
 cycle after the commit point until the cycle after the retire pointer has moved
 past the op. While it is high the core must not flush at or older than the
@@ -846,15 +846,15 @@ at most 5 cycles from the CompAck to the request when P0 is free.
 An Upgrade pins the way of its line from the cycle the miss unit takes the
 request until its install, and at most ``L1_WAYS - 1`` ways of one set are
 pinned so. A drain or atomic whose Upgrade would pin the last open way of its
-set is refused by the cache in the cycle of its answer: the request never
+set is refused by the cache in the cycle of its answer. The request never
 reaches the miss unit, pins nothing, and the op goes down the line pipe
 again, as after a refusal by the miss unit. The cache counts the pins at P2,
 and the answers of a drain in P3 and an atomic in P3 or P4 count as pins
 whether or not they are taken, so an Upgrade may be refused that would have
 left one way open. An install therefore always finds a way that no Upgrade
 pins, and waits only for a hold, which its counter ends. The refusal adds no
-transaction and no term to ``B_own``, but it adds to ``E``: the refused op
-makes its request once one of the Upgrades that pin its set ends, each within
+transaction and no term to ``B_own``, but it adds to ``E``, because the
+refused op makes its request once one of the Upgrades that pin its set ends, each within
 its own line's remaining ``B_own`` and ``D_fill``, plus one pass of the line
 pipe. That wait is argued here, not measured by a test.
 
@@ -1086,7 +1086,7 @@ Where requests meet
    * - Store data arrives in the cycle a load matches that store in the store queue
      - The load waits for that store's data and is woken by it. The wait is a level, checked when the load goes to sleep and every cycle after, so the data written in that same cycle wakes it.
    * - A fill is installed, or a walk answered, while a load that needs it is between stage 2 and its sleep
-     - As above: the load sees the installed line or the free walk slot and replays at once.
+     - As above. The load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
      - Pipe 1 replays, unless both read the same 8-byte word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
    * - Both load pipes write back, or both completion slots are valid, in one cycle
@@ -1124,7 +1124,7 @@ Where requests meet
    * - A load issue, store address or store data is accepted in the cycle of a flush that removes its op
      - The transfer goes with the op. The load makes no access and writes nothing back, and no completion is reported for the store. A transfer for an op that an earlier flush removed is not allowed.
    * - A flush in the cycle of an SC or AMO commit point
-     - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
+     - The op is cancelled when the flush age is at or older than its age. Nothing is written, the reservation is cleared, and there is no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
    * - A release store or a fence meets undrained older stores
      - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met.
    * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed

@@ -263,7 +263,7 @@ Rules the L2 keeps
 #. A PutM is not a transaction and never waits for one. The L2 answers it
    with PutAck once no snoop of its line to its sender is outstanding.
 #. The L2 sends no PutAck for a line to a node while a snoop of that line to
-   that node is outstanding (taken and not yet answered). An L2 that snoops
+   that node is outstanding (sent and not yet answered). An L2 that snoops
    nodes it does not list holds such a PutAck back until the snoop is
    answered.
 #. The L2 does not snoop a node for a line while that node's fill for the line

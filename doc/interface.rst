@@ -139,13 +139,23 @@ written again, so the arrays are not cleared.
 it rises. Ready, credit and valid outputs are registered, so they take their
 reset values at the first clock edge that samples ``i_rst_n`` low. From the
 cycle after that edge until ``o_rst_status`` falls, every ready output is low,
-every credit output reads zero, and no valid output is asserted. The first transfer on any inbound
-channel can therefore happen in the second cycle after ``i_rst_n`` rises.
-Two valids are also gated by ``i_rst_n`` itself, so they fall in the cycle
-that reset is asserted, before the first edge: ``o_cmpl[j].valid`` and
-``o_ptw_req_valid``. ``o_rst_status`` rises in that cycle too.
+every credit output reads zero, and no valid output is asserted. The first
+transfer on any inbound channel can therefore happen in the second cycle after
+``i_rst_n`` rises. Two valids are also gated by ``i_rst_n`` itself, so they
+fall in the cycle that reset is asserted, before the first edge:
+``o_cmpl[j].valid`` and ``o_ptw_req_valid``. ``o_rst_status`` rises in that
+cycle too.
 
-Payload outputs are known from the same cycle on and stay known. While its
+A transfer in a cycle in which ``o_rst_status`` is high has no effect, on
+any channel and for either side. This matters in the cycle in which
+``i_rst_n`` falls, because registered readies and valids can still be high
+then. A load issue, store address, store data, invalidation, walker response,
+L2 response or snoop accepted in that cycle is lost with the rest of the
+LSU's state, and the core, the walker and the L2 must ignore a writeback,
+violation, walker request, L2 request or acknowledge that is valid in that
+cycle.
+
+Payload outputs are known from the first edge in reset on and stay known. While its
 valid is low, a payload shows the value in the table below. A writeback or
 completion without a fault carries zero cause and tval, and a writeback with a
 fault carries zero data.
@@ -180,8 +190,8 @@ Software view
 
 The LSU has no register that software can read or write, and no address
 space of its own, so no register header is shipped with it. Software reaches
-it only through the core: the address-translation and status registers of the
-core drive the translation control port, and the core turns fence,
+it only through the core. The address-translation and status registers of
+the core drive the translation control port, and the core turns fence,
 address-translation fence and atomic instructions into micro-ops and
 invalidations on the ports below.
 
@@ -256,6 +266,54 @@ Port summary
    * - Reset status
      - out
      - level
+
+On every valid/ready channel a transfer takes place in a cycle in which valid
+and ready are both high at the rising edge. The LSU keeps valid and payload
+of its walker request, L2 request and L2 acknowledge unchanged until the
+transfer. Outside reset and the cycle after it, the core, the walker and the
+L2 must drive every valid and ready input of the LSU (``i_flush_valid``,
+``i_ld_valid``, ``i_sta_valid``, ``i_std_valid``, ``i_tlbi_valid``, the
+walker's and the L2's) to a known value, because the LSU's assertions treat
+an unknown value there as an error.
+
+Encoded fields use these values (``sp_lsu_pkg``):
+
+.. list-table:: Encodings
+   :header-rows: 1
+
+   * - Field
+     - Values
+   * - ``kind``
+     - LOAD 0, STORE 1, LR 2, SC 3, AMO 4, FENCE 5
+   * - ``size``
+     - 1 byte 0, 2 bytes 1, 4 bytes 2, 8 bytes 3
+   * - ``ord``
+     - none 0, acquire RCpc 1, acquire RCsc 2, release RCpc 3, release RCsc 4, acquire and release 5
+   * - ``amo_op``
+     - SWAP 0, ADD 1, XOR 2, AND 3, OR 4, MIN 5, MAX 6, MINU 7, MAXU 8
+   * - ``pred``, ``succ``
+     - bit 1 R, bit 0 W
+   * - ``i_xlate.priv``
+     - U 0, S 1, M 3
+   * - ``i_tlbi_kind``
+     - ALL 0, ASID 1, ADDR 2, ADDR_ASID 3
+   * - ``i_ptw_rsp_size``
+     - 4 KiB 0, 2 MiB 1, 1 GiB 2
+   * - ``i_ptw_rsp_perm``
+     - bit 7 to bit 0: D, A, G, U, X, W, R, V
+   * - ``o_l2_req_op``
+     - GetS 0, GetM 1, Upgrade 2, PutM 3
+   * - ``i_l2_rsp_op``
+     - Data 0, UpgradeAck 1, PutAck 2
+   * - ``i_l2_rsp_state``
+     - I 0, S 1, E 2, M 3
+   * - ``i_l2_snp_op``
+     - SnpShared 0, SnpUnique 1
+   * - ``o_l2_ack_op``
+     - CompAck 0, SnoopAck 1, SnoopAckData 2
+
+Fields of ``i_disp_op[k]``, ``i_xlate`` and ``o_cmpl[j]`` are packed in the
+order of their tables below, first field in the most significant bits.
 
 Dispatch and credits
 --------------------
@@ -449,7 +507,7 @@ Store-address issue and store data
      - Address operands, as for loads
    * - ``i_std_valid``, ``o_std_ready``
      - 1 each
-     - Store data. Ready is high except while ``o_rst_status`` is high.
+     - Store data. Ready is registered, and high except in reset and the cycle after it.
    * - ``i_std_sq_idx``
      - 6
      - Store queue index
@@ -537,16 +595,16 @@ Completion, commit and flush
      - 9
      - Every uncommitted micro-op at or younger than this age is removed
 
-A store completes exactly once: when its address and data are known and the
+A store completes exactly once, when its address and data are known and the
 violation search for its address is done, or with a fault. A violation that a
 store's search finds is reported no later than the cycle in which that store
 completes, so a core that retires the store at once still flushes the load.
 Completions of different stores come in any order.
 
 A fence completes exactly once, also on ``o_cmpl``, when its predecessor set
-is met: for R, every older load, LR and AMO has performed, and for W, every
-older store has been committed and drained into the L1. A fence with R in its successor
-set first re-executes every younger performed load that a snoop or an
+is met. R is met when every older load, LR and AMO has performed, and W when
+every older store has been committed and drained into the L1. A fence with R
+in its successor set first re-executes every younger performed load that a snoop or an
 eviction has marked (see Violations), and completes no earlier than the cycle
 in which such a load is reported. A fence whose predecessor set is already
 met when it is dispatched completes within 6 cycles of its dispatch. Fences
@@ -609,17 +667,17 @@ flush of the LR, a snoop to the reserved line waits before it is answered.
 Snoops to other lines are taken and answered meanwhile. When the window ends
 the snoop goes ahead, takes or downgrades the line and clears the
 reservation, so a waiting node is never held for longer than the window. A
-shorter hold covers an op that had to fetch ownership: from the install of its
+shorter hold covers an op that had to fetch ownership. From the install of its
 line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
 line wait the same way, so that a node that obtains a contended line always
 performs its op before losing it. A drain that fetched ownership holds its
 line the same way until its first write of the line. A held line, and the
 reserved line while the window is open, is never chosen as a victim.
 
-The commit point of an op is the cycle in which it performs: the write into
-the L1 for a successful SC or an AMO, and the read for an LR or a failed SC. A
-flush that removes the op (its age at or older than the op's) arriving in or
-before that cycle cancels it: nothing is written, the reservation is cleared,
+The commit point of an op is the cycle in which it performs, which is the
+write into the L1 for a successful SC or an AMO, and the read for an LR or a
+failed SC. A flush that removes the op (its age at or older than the op's)
+arriving in or before that cycle cancels it. Nothing is written, the reservation is cleared,
 and there is no writeback. For SC and AMO, ``o_amo_busy`` is high from the
 cycle after the commit point until the cycle after the retire pointer has moved
 past the op. While it is high the core must not flush at or older than the
@@ -646,8 +704,7 @@ Several nodes can run atomics or drain stores to one line at the same time.
 The L2 serializes them, one transaction per line, and every node that gets
 the line in E or M keeps it until its own op has written. Each transaction
 therefore moves the line on by exactly one op, and a node that asks for the
-line waits only for the transactions ahead of it. This section gives that
-wait as a bound in cycles.
+line waits only for the transactions ahead of it.
 
 The guarantee rests on three holds, each with a counter of its own:
 
@@ -683,7 +740,7 @@ The bound assumes an L2 that keeps the protocol rules and also:
 - takes every acknowledge beat within ``L_A`` cycles of its valid, and every
   request within ``L_Q`` cycles,
 - serves each node's requests per line and answers a PutM without waiting
-  for a transaction (*L2 protocol*, section Normal operation).
+  for a transaction (*L2 protocol*, section Rules the L2 keeps).
 
 Take ``N`` nodes that each have at most one ownership request for line X
 outstanding. A drain or atomic of one of them that needs ownership of X
@@ -789,15 +846,15 @@ at most 5 cycles from the CompAck to the request when P0 is free.
 An Upgrade pins the way of its line from the cycle the miss unit takes the
 request until its install, and at most ``L1_WAYS - 1`` ways of one set are
 pinned so. A drain or atomic whose Upgrade would pin the last open way of its
-set is refused by the cache in the cycle of its answer: the request never
+set is refused by the cache in the cycle of its answer. The request never
 reaches the miss unit, pins nothing, and the op goes down the line pipe
 again, as after a refusal by the miss unit. The cache counts the pins at P2,
 and the answers of a drain in P3 and an atomic in P3 or P4 count as pins
 whether or not they are taken, so an Upgrade may be refused that would have
 left one way open. An install therefore always finds a way that no Upgrade
 pins, and waits only for a hold, which its counter ends. The refusal adds no
-transaction and no term to ``B_own``, but it adds to ``E``: the refused op
-makes its request once one of the Upgrades that pin its set ends, each within
+transaction and no term to ``B_own``, but it adds to ``E``, because the
+refused op makes its request once one of the Upgrades that pin its set ends, each within
 its own line's remaining ``B_own`` and ``D_fill``, plus one pass of the line
 pipe. That wait is argued here, not measured by a test.
 
@@ -807,15 +864,6 @@ beat waits, so if snoop answers always went first, a steady stream of such
 snoops could hold a CompAck back for as long as the stream lasts. With the
 turns, at most one answer goes ahead of each CompAck however many snoops
 arrive.
-
-Note that a simpler bound of the form ``N * (HOLD_CYCLES + L_S + L_R + c) + e``
-with fixed ``c`` and ``e`` falls short in three ways. It counts one hold per
-transaction, which is short by a whole ``HOLD_CYCLES`` wherever LR/SC loops
-run, because an LR that fetched its line holds it twice. Its constant ``c``
-would have to cover the fill-buffer and acknowledge terms of ``D_snoop`` and
-``D_fill``, which grow with ``F``, ``Q`` and ``L_A``. And its ``N`` holds only
-for an L2 that serves one line's requests in acceptance order. An L2 that lets
-a later request go first gives no bound at all.
 
 For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
 ``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that
@@ -937,7 +985,7 @@ never used after it.
      - Virtual page number. Zero while valid is low.
    * - ``i_ptw_rsp_valid``, ``o_ptw_rsp_ready``
      - 1 each
-     - Walk response. Ready is high except while ``o_rst_status`` is high.
+     - Walk response. Ready is registered, and high except in reset and the cycle after it.
    * - ``i_ptw_rsp_id``
      - 2
      - Slot of the request it answers
@@ -991,15 +1039,14 @@ responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
 PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
 responses must never wait behind requests.
 
-The LSU relies on the L2 to serve its requests per line and to answer a PutM
-without waiting for any transaction, only for the answer to a snoop of that
-line to the node (*L2 protocol*, section Normal operation).
-``i_l2_req_ready`` must not stay low while the L2 waits for a snoop answer
-or a CompAck. An install whose dirty victim finds every write-back entry
-busy waits for a PutAck, so an L2 that served each node's requests strictly
-in order could hold that PutAck behind a Get which waits for another node,
-and two nodes could deadlock. The LSU also requires that no PutAck for a
-line arrives while a snoop of that line to the node is outstanding.
+The L2 must keep the rules of *L2 protocol*, section Rules the L2 keeps. In
+short, it serves each node's requests per line, answers a PutM without
+waiting for any transaction (only for the answer to a snoop of that line to
+the node), sends no PutAck for a line while a snoop of that line to the node
+is outstanding, and never holds ``i_l2_req_ready`` low to wait for a snoop
+answer or a CompAck. An install whose dirty victim finds every write-back
+entry busy waits for a PutAck, so an L2 that served each node's requests
+strictly in order could deadlock two nodes.
 
 ``o_l2_snp_ready`` is low in reset and the cycle after it, and while every
 snoop-queue entry is taken. An entry frees when its snoop enters the cache
@@ -1039,9 +1086,13 @@ Where requests meet
    * - Store data arrives in the cycle a load matches that store in the store queue
      - The load waits for that store's data and is woken by it. The wait is a level, checked when the load goes to sleep and every cycle after, so the data written in that same cycle wakes it.
    * - A fill is installed, or a walk answered, while a load that needs it is between stage 2 and its sleep
-     - As above: the load sees the installed line or the free walk slot and replays at once.
+     - As above. The load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
      - Pipe 1 replays, unless both read the same 8-byte word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
+   * - Both load pipes write back, or both completion slots are valid, in one cycle
+     - Order free. Each report carries its own index or age, and all of them are taken.
+   * - Both load pipes issue the same load queue index in one cycle
+     - Not allowed. Each dispatched load is issued exactly once.
    * - A store's address is written into the store queue in the cycle a younger load to the same bytes looks up the store queue
      - The load either sees the address and forwards from the store or waits for its data, or is found by the store's search one cycle later and reported as below. It is never missed by both.
    * - A store's address resolves after a younger load to the same bytes has executed
@@ -1062,12 +1113,18 @@ Where requests meet
      - They wait on that one walk, so the walker sees one request for the page. A walk that an invalidation has discarded does not count, and a miss after the invalidation opens a new walk for the page.
    * - Younger stores resolve while an older store waits for its walk
      - Each store is written, searched and completed as its own address resolves. The parked store searches the load queue when its address is written, like any other.
+   * - A flush removes every access that waits for a walk
+     - The walk is not cancelled. The walker must still answer it, the response is installed in the DTLB, and the walk slot frees as usual.
+   * - A TLB invalidation is accepted in the cycle a lookup matches an entry that it removes
+     - The lookup of that cycle can still use the entry. No lookup from the next cycle on does.
    * - Dispatch and flush in one cycle
      - Not allowed. The core does not dispatch in a flush cycle.
+   * - The retire pointer moves past a store in the cycle of a flush
+     - The store is committed and stays. The flush age is never older than the retire pointer of the same cycle, so a flush never removes an op that the retire pointer has passed.
    * - A load issue, store address or store data is accepted in the cycle of a flush that removes its op
      - The transfer goes with the op. The load makes no access and writes nothing back, and no completion is reported for the store. A transfer for an op that an earlier flush removed is not allowed.
    * - A flush in the cycle of an SC or AMO commit point
-     - The op is cancelled when the flush age is at or older than its age: no write, the reservation is cleared, no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
+     - The op is cancelled when the flush age is at or older than its age. Nothing is written, the reservation is cleared, and there is no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
    * - A release store or a fence meets undrained older stores
      - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met.
    * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed
@@ -1084,8 +1141,8 @@ Where requests meet
      - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
-   * - Two misses to one line in one node (loads, a drain or an atomic)
-     - The first takes a fill buffer and sends its request. The others wait on that buffer and go again once its line is installed, and a drain or atomic that then finds the line in S asks for ownership with Upgrade. The node sends no second GetS, GetM or Upgrade for a line before the response to the first.
+   * - Two misses to one line in one node (loads, a drain or an atomic), in one cycle or in different cycles
+     - One fill buffer is taken and one request sent. The other misses wait on that buffer and go again once its line is installed, and a drain or atomic that then finds the line in S asks for ownership with Upgrade. The node sends no second GetS, GetM or Upgrade for a line before the response to the first.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
      - As the table "Races and their answers" of *L2 protocol* gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
    * - Two snoops to one line meet in the node
@@ -1100,6 +1157,10 @@ Where requests meet
      - Order free. A PutM's two beats leave back to back, and the per-line rules of *L2 protocol* hold.
    * - Two committed stores to the same bytes
      - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
+   * - Reset is asserted while transfers, walks and L2 transactions are in progress
+     - A transfer in any cycle in which ``o_rst_status`` is high has no effect on either side (see Reset). The LSU forgets every op, walk and L2 transaction. The walker and the L2 drop this node's, and a snoop that the node had taken and not answered counts as answered without data (*L2 protocol*, section Reset of one node).
+   * - An access is offered in the first cycle after reset
+     - It is not taken. Every ready is low and every credit zero until ``o_rst_status`` falls, so the first transfer can happen in the second cycle after ``i_rst_n`` rises. That transfer is served like any other.
 
 Errors
 ------

@@ -27,17 +27,20 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold and setup repair aim 100 ps past zero (the SDC's unit), and hold repair
-# keeps that much setup slack. The clock tree times some 80 ps faster after
-# extraction than on estimated wires, and the port paths feel it in full
-# because the virtual clock stays put. With a 50 ps hold margin five output
-# ports missed hold at BC after route, and with no setup margin an input path
-# to the store-address pipe went from +79 ps after global routing to -14 ps.
-export HOLD_SLACK_MARGIN = 100
+# Repair margins in ps, the SDC's unit. Hold repair aims 20 ps past zero on
+# every path, for the drift of internal paths from estimated to extracted
+# wires, and the port paths get their own margin through the minimum port
+# delays (boundary.tcl). Setup repair aims 100 ps past zero, and hold repair
+# keeps that much setup slack.
+export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 100
 
-# Before clock-tree synthesis the port delays move to a clock that stands for
-# the tree beyond the ports (boundary.tcl). The final report adds setup at WC
+# A constant that drives a unit output keeps its tie cell in the unit, so the
+# unit's module keeps the driver of that output
+export SKIP_REPAIR_TIE_FANOUT = 1
+
+# From clock-tree synthesis on, the port delays count from our own tree's
+# arrival at each corner (boundary.tcl). The final report adds setup at WC
 # and hold at BC.
 export PRE_CTS_TCL = $(SYN_DIR)boundary.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl

@@ -5,9 +5,8 @@ set clock_period 2600
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
 # Boundary budget. The reset is left out here because it is unbuffered before
-# placement. Before clock-tree synthesis the layout moves these delays, and
-# the same ones for the reset, to a clock that stands for the tree beyond the
-# ports (boundary.tcl).
+# placement. Before clock-tree synthesis the layout adds the reset, and from
+# then on counts every port delay from our own tree's arrival (boundary.tcl).
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 
 set_input_delay -clock i_clk -max 780 $data_inputs

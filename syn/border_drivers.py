@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Drivers of the unit outputs in a netlist that keeps the units' borders."""
+
+import argparse
+import re
+import sys
+from collections import Counter
+
+MODULE = re.compile(r"^\s*module\s+(\\\S+|[\w$]+)")
+DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(-?\d+):(-?\d+)\]\s+)?(.*?);?\s*$")
+INSTANCE = re.compile(r"^\s*(\\\S+|[\w$]+)\s+(\\\S+|[\w$]+)\s*\((.*)\)\s*;\s*$", re.S)
+CONNECTION = re.compile(r"\.(\w+)\s*\(\s*(.*?)\s*\)\s*(?:,|$)", re.S)
+ASSIGN = re.compile(r"^\s*assign\s+(.*?)\s*=\s*(.*?)\s*;\s*$", re.S)
+COMMENT = re.compile(r"/\*.*?\*/|//.*$", re.M)
+
+# Output pins of the ASAP7 cells and SRAM macros
+OUTPUT_PINS = {"Y", "Q", "QN", "H", "L", "CON", "SN"}
+OUTPUT_PREFIXES = ("rd_out",)
+
+
+def plain(name):
+    name = name.strip()
+    return name[1:].rstrip() if name.startswith("\\") else name
+
+
+def bits(name, declaration):
+    direction, width, low = declaration
+    if width == 1 and low is None:
+        return [name]
+    return [f"{name}[{low + index}]" for index in range(width)]
+
+
+def read_netlist(path):
+    """Ports, cell instances and assigns of every module"""
+    modules = {}
+    current = None
+    statement = ""
+    with open(path) as netlist:
+        for line in netlist:
+            if "/" in line:
+                line = COMMENT.sub("", line)
+            if line.strip() == "endmodule":
+                current, statement = None, ""
+                continue
+            statement += line
+            if ";" not in line:
+                continue
+            text, statement = statement.strip(), ""
+            if current is None:
+                match = MODULE.match(text)
+                if match:
+                    current = {"ports": {}, "cells": [], "assigns": []}
+                    modules[plain(match[1])] = current
+                continue
+            match = DECLARATION.match(text)
+            if match:
+                width, low = 1, None
+                if match[2] is not None:
+                    width = abs(int(match[2]) - int(match[3])) + 1
+                    low = min(int(match[2]), int(match[3]))
+                for port in match[4].rstrip(";").split(","):
+                    current["ports"][plain(port)] = (match[1], width, low)
+                continue
+            match = ASSIGN.match(text)
+            if match:
+                current["assigns"].append((plain(match[1]), plain(match[2])))
+                continue
+            if text.startswith("wire"):
+                continue
+            match = INSTANCE.match(text)
+            if match:
+                pins = {pin: plain(net) for pin, net in CONNECTION.findall(match[3])}
+                current["cells"].append((plain(match[1]), plain(match[2]), pins))
+    return modules
+
+
+def is_output_pin(pin):
+    return pin in OUTPUT_PINS or pin.startswith(OUTPUT_PREFIXES)
+
+
+def unit_modules(modules, top):
+    """Instance name and module of every instance in the top that is a module
+    of the netlist"""
+    return [(instance, cell) for cell, instance, _ in modules[top]["cells"] if cell in modules]
+
+
+def classify(module):
+    """Each output bit of a module with the cell that drives it and a kind:
+    tie, feedthrough (a buffer or inverter fed by a port or a tie), logic, or
+    none"""
+    drivers = {}
+    for cell, instance, pins in module["cells"]:
+        for pin, net in pins.items():
+            if is_output_pin(pin):
+                drivers[net] = (cell, instance, pins)
+    assigned = {left: right for left, right in module["assigns"]}
+    port_bits = set()
+    for name, declaration in module["ports"].items():
+        port_bits.update(bits(name, declaration))
+
+    result = []
+    for name, declaration in module["ports"].items():
+        if declaration[0] != "output":
+            continue
+        for bit in bits(name, declaration):
+            driver = drivers.get(bit)
+            if driver is None:
+                result.append((bit, None, "assigned" if bit in assigned else "none"))
+                continue
+            cell, instance, pins = driver
+            if cell.startswith("TIE"):
+                kind = "tie"
+            elif cell.startswith(("BUF", "HB", "INV")):
+                source = pins.get("A", "")
+                fed_by_tie = source in drivers and drivers[source][0].startswith("TIE")
+                kind = "feedthrough" if source in port_bits or fed_by_tie else "logic"
+            else:
+                kind = "logic"
+            result.append((bit, instance, kind))
+    return result
+
+
+def escape(name):
+    return name.replace("[", "\\[").replace("]", "\\]")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--keep", help="write the Tcl list border_cells of the cells that drive "
+                        "unit outputs as ties or feedthroughs")
+    parser.add_argument("--check", action="store_true",
+                        help="fail when a unit output bit has no driver")
+    args = parser.parse_args()
+
+    modules = read_netlist(args.netlist)
+    if args.top not in modules:
+        sys.exit(f"border_drivers: no module {args.top} in {args.netlist}")
+    units = unit_modules(modules, args.top)
+    if not units:
+        sys.exit("border_drivers: the top has no instance of a netlist module")
+
+    keep = []
+    undriven = 0
+    for instance, cell in sorted(units):
+        kinds = classify(modules[cell])
+        counts = Counter(kind for _, _, kind in kinds)
+        missing = [bit for bit, _, kind in kinds if kind in ("none", "assigned")]
+        undriven += len(missing)
+        keep += [f"{instance}/{driver}" for _, driver, kind in kinds
+                 if kind in ("tie", "feedthrough")]
+        summary = " ".join(f"{kind} {counts[kind]}" for kind in sorted(counts))
+        print(f"{instance:<28} {cell:<28} {summary}")
+        for bit in missing[:8]:
+            print(f"  no driver: {bit}")
+
+    if args.keep:
+        with open(args.keep, "w") as handle:
+            handle.write("# Generated by syn/border_drivers.py from the synthesized netlist\n")
+            handle.write("set border_cells {\n")
+            for name in sorted(set(keep)):
+                handle.write(f"  {{{escape(name)}}}\n")
+            handle.write("}\n")
+        print(f"border_drivers: {len(set(keep))} tie and feedthrough cells kept")
+    print(f"border_drivers: {undriven} unit output bits without a driver")
+    return 1 if args.check and undriven else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -40,8 +40,15 @@ $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/const
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(@D)/$(BUILD).units $@.tmp)
 	mv $@.tmp $@
 
+# Ties and feedthrough buffers that drive unit outputs, kept through the
+# layout so that every unit output keeps its driver in its own module
+PNR_BORDER_KEEP := $(PNR_NETLIST:.v=.keep.tcl)
+$(PNR_BORDER_KEEP): $(PNR_NETLIST) syn/border_drivers.py
+	$(PYTHON) syn/border_drivers.py --top $(TOP) --keep $@.tmp --check $<
+	mv $@.tmp $@
+
 .PHONY: pnr-netlist
-pnr-netlist: $(PNR_NETLIST)
+pnr-netlist: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP))
 
 # The stock flow, stopped at its final report (the GDS merge is not run). Each
 # build has a run folder of its own, build/pnr/flow_$(BUILD), so that a layout
@@ -60,15 +67,17 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
   $(if $(PNR_SUFFIX),OPENROAD_HIERARCHICAL=1 POST_SYNTH_TCL=$(abspath tools/keep_modules.tcl) \
-    PRE_FLOORPLAN_TCL=$(abspath tools/keep_unit_outputs.tcl)) \
+    PRE_FLOORPLAN_TCL=$(abspath tools/keep_unit_outputs.tcl) \
+    BORDER_KEEP_TCL=$(abspath $(PNR_BORDER_KEEP))) \
   $(if $(filter 1,$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(abspath tools/routed_repair.tcl))
 
 .PHONY: pnr pnr-flow
 pnr: pnr-flow
 	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR)
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(PNR_RESULTS)/6_final.units $(PNR_RESULTS)/6_final.v)
+	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_drivers.py --top $(TOP) --check $(PNR_RESULTS)/6_final.v)
 
-pnr-flow: $(PNR_NETLIST) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
+pnr-flow: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP)) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
           tools/keep_modules.tcl tools/keep_unit_outputs.tcl tools/routed_repair.tcl
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }

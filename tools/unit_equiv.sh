@@ -4,7 +4,7 @@ set -euo pipefail
 
 usage() {
   cat >&2 << 'EOF'
-usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
+usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
                      [-n NETLIST [-s DIR] [-u UNIT=MODULE]..] [-r RESET] [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
@@ -25,7 +25,8 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS]
   as hints, or runs without if it refuses: DIR/UNIT/in/stages, as a run
   without -n leaves them, or DIR itself. -r names the unit's reset input,
   which is held low for one cycle before the comparison, so that a pass
-  holds from reset only, not from every power-up state.
+  holds from reset only, not from every power-up state. -S synthesizes
+  each unit and keeps its stages, for -s of a later run, and proves nothing.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -40,8 +41,9 @@ threads=3
 netlist=
 stages=
 reset=
+synth_only=0
 declare -A unit_netlist_module
-while getopts "b:o:w:m:t:n:s:u:r:h" opt; do
+while getopts "b:o:w:m:t:n:s:u:r:Sh" opt; do
   case $opt in
     b) build=$OPTARG ;;
     o) out=$OPTARG ;;
@@ -52,6 +54,7 @@ while getopts "b:o:w:m:t:n:s:u:r:h" opt; do
     s) stages=$(realpath "$OPTARG") ;;
     u) unit_netlist_module[${OPTARG%%=*}]=${OPTARG#*=} ;;
     r) reset=$OPTARG ;;
+    S) synth_only=1 ;;
     *) usage ;;
   esac
 done
@@ -293,6 +296,12 @@ for unit in "${units[@]}"; do
       --stages in/stages -o in/net.v -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") \
       > "$work/synth.log" 2>&1 || rc=5
     cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$work/synth.log" | head -n 1)
+  fi
+  if [[ $synth_only -eq 1 && -z $netlist ]]; then
+    [[ $rc -eq 0 ]] || worst=3
+    printf '%-12s %-14s %-60s %8s  %s\n' "$unit" "$module" "$shown" "${cells:--}" \
+      "$([[ $rc -eq 0 ]] && echo synthesized || echo "could not run (exit $rc)")" | tee -a "$summary"
+    continue
   fi
 
   seconds=0

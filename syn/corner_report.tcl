@@ -18,3 +18,14 @@ foreach {scene check} {WC -setup BC -hold} {
   report_clock_latency -clocks [get_clocks i_clk] -scenes $scene -digits 1 > $clock_report
   report_clock_skew $check -clocks [get_clocks i_clk] -scenes $scene -digits 1 >> $clock_report
 }
+
+# Port paths alone: from the inputs and to the outputs, setup at WC and hold
+# at BC, one line per endpoint
+foreach {scene delay name} {WC max setup BC min hold} {
+  report_checks -path_delay $delay -scenes $scene -from [all_inputs -no_clocks] -format end \
+    -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1 -digits 1 \
+    > $report_dir/6_${name}_${scene}_inputs.rpt
+  report_checks -path_delay $delay -scenes $scene -to [all_outputs] -format end \
+    -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1 -digits 1 \
+    > $report_dir/6_${name}_${scene}_outputs.rpt
+}

@@ -163,11 +163,24 @@ def main():
     route_path = logs / "5_2_route.json"
     routed_nets = int(metric(json.loads(read(route_path)), route_path, "detailedroute__route__net"))
 
+    ports = {}
+    for check, corner in (("setup", "WC"), ("hold", "BC")):
+        for side in ("inputs", "outputs"):
+            slacks = endpoint_slacks(reports / f"6_{check}_{corner}_{side}.rpt")
+            ports[check, side] = (min(slacks.values()),
+                                  sum(1 for slack in slacks.values() if slack < 0), len(slacks))
+
     rows = [
         ("Setup WNS at WC, after route", f"{setup_wns:.1f} ps"),
         ("Setup TNS at WC", f"{setup_tns:.1f} ps over {setup_failing} endpoints"),
         ("Hold WNS at BC, after route", f"{hold_wns:.1f} ps"),
         ("Hold TNS at BC", f"{hold_tns:.1f} ps over {hold_failing} endpoints"),
+    ]
+    for (check, side), (worst, failing, count) in ports.items():
+        where = "from the inputs" if side == "inputs" else "to the outputs"
+        rows.append((f"Port paths {where}, {check}",
+                     f"worst {worst:.1f} ps, {failing} of {count} endpoints failing"))
+    rows += [
         ("Core area", f"{core_area:,.0f} um2 (die {die_area:,.0f} um2)"),
         ("Cell and macro area, utilization", f"{cell_area:,.0f} um2, {utilization:.0f}%"),
         ("Standard cells", f"{cells:,}"),

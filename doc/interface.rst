@@ -128,6 +128,44 @@ Fixed sizes: 64-byte lines in eight 8-byte banks, 39-bit virtual and 40-bit
 physical addresses, 64-bit data, a 48-entry DTLB, four walks in flight, and
 9-bit ages.
 
+Port timing
+~~~~~~~~~~~
+
+The clock period is 2,600 ps (384 MHz). The registers on both sides of every
+port are clocked from one tree, balanced so that the core clock reaches the
+neighbour's registers within the same spread of arrival times as ours. Every
+port delay therefore counts from the clock's arrival at a register, not from
+the clock pin of the block. The block's budget is given below. The hold
+figures are those the neighbour must meet or may rely on, and the layout
+checks ours against limits 20 ps stricter (input data arriving 30 ps after
+the edge, outputs held 70 ps).
+
+.. list-table:: Port budget
+   :header-rows: 1
+
+   * - Direction
+     - Maximum
+     - Minimum
+   * - Inputs, including ``i_rst_n``
+     - Valid 780 ps after the clock reaches the neighbour's register
+     - Stable until 50 ps after that edge
+   * - Outputs
+     - Valid 780 ps before the next clock reaches the neighbour's register,
+       so within 1,820 ps of the launching edge
+     - Previous value held until 50 ps after the clock reaches the
+       neighbour's register
+
+A path that runs from an input straight to an output gets the remaining
+1,040 ps. Three outputs have such a path from ``i_rst_n``: each completion
+valid (``o_cmpl[j].valid``) and the walker request valid
+(``o_ptw_req_valid``), which are gated by the reset after their registers,
+and ``o_rst_status``, which follows a low ``i_rst_n`` without a register.
+Every ready and credit output comes straight from a register. When the
+layout is timed, the neighbour's registers are taken at the conservative end
+of our own tree's spread at each corner. For setup at the slow corner the
+latest of our registers launches the inputs and the earliest captures the
+outputs, and for hold at the fast corner it is the other way round.
+
 Reset
 ~~~~~
 

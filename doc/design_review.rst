@@ -139,7 +139,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - An LR at the retire pointer has performed and offers its result to load pipe 0 when the core flushes it. The writeback register takes the result in the flush cycle and reports it in the next, so the core sees a writeback for an op it has removed.
      - ordering violation
      - Load pipe 0 drops an atomic result whose op the flush of that cycle removes, as it drops the writebacks of its own stages. The atomics unit cancels the op in the same cycle.
-     - ``top_lr_flush_sweep_<build>`` (the flush swept from the cycle the LR is at the retire pointer to one past its writeback). The four-node random run ``top_multi_random_mixed_four_large`` can reach the case but passes without the fix as well, so it does not cover it.
+     - ``top_lr_flush_sweep_<build>`` (the flush swept from the cycle the LR is at the retire pointer to one past its writeback). The four-node random run ``top_multi_random_mixed_four_large`` can reach the case but does not fail without the drop, so it does not cover it.
    * - The line pipe's answer types carry retry outcomes for drains and atomics that no path sends, so the drain and the atomics unit keep handling for an answer that never comes, which no test can reach.
      - none (untestable logic)
      - The answer types hold only the outcomes the line pipe sends (written, or GetM or Upgrade needed, for a drain; done, SC failed, or GetM or Upgrade needed, for an atomic).
@@ -150,9 +150,9 @@ which runs outside CI, and are described in *L2 protocol*.
      - ``top_multi_held_snoop_pass_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min`` (two snoops answered past a held one); the ``snoop_passes_parked`` model case
    * - Two of four nodes hold data for fills they cannot install, because every write-back entry of each waits for a PutAck. Each node's PutMs wait at the L2 behind its oldest Get, whose line has a transaction open for the other node, and that transaction waits for the other node's CompAck, which waits for its install (four-node random run, seeds 202 and 215). Serving requests per line leaves a second cycle: node 0's install waits for an entry whose PutM for W waits for node 2's transaction on W, while node 2's install waits for one whose PutM for V waits for node 0's transaction on V, which has node 2's snoop answer and waits only for node 0's CompAck.
      - hang
-     - The LSU is unchanged. *L2 protocol* requires the L2 to serve each node's requests per line and to answer a PutM without waiting for a transaction, only for the answer to a snoop of its line to the sender, which waits for nothing but holds and the snoop queue. The L2 model does both. *L2 protocol* and *Saltpan-LSU interface* say that an L2 serving each node's requests in order, or holding a PutM until its line's transaction closes, can deadlock the LSU.
-     - ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215`` (both hung with the L2 model that served each node in order); ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min``; ``multi_l2_nodes`` and ``multi_l2_nodes_four``; the ``coherence`` model runs with the PutM rule. The message model has one fill buffer and one write-back entry per node and can form neither cycle.
-   * - An L2 that answers a PutM while a snoop of its line to the sender is outstanding sends the PutAck while the write-back entry still owes that snoop its answer. The LSU's write-back buffer asserts on this (four-node random run, seeds 1 and 215, with an L2 model that answered every PutM at once).
+     - None in the LSU. *L2 protocol* requires the L2 to serve each node's requests per line and to answer a PutM without waiting for a transaction, only for the answer to a snoop of its line to the sender, which waits for nothing but holds and the snoop queue. The L2 model does both. *L2 protocol* and *Saltpan-LSU interface* say that an L2 serving each node's requests in order, or holding a PutM until its line's transaction closes, can deadlock the LSU.
+     - ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215`` (seeds on which an L2 that serves each node's requests in order deadlocks two nodes); ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min``; ``multi_l2_nodes`` and ``multi_l2_nodes_four``; the ``coherence`` model runs with the PutM rule. The message model has one fill buffer and one write-back entry per node and can form neither cycle.
+   * - An L2 that answers a PutM while a snoop of its line to the sender is outstanding sends the PutAck while the write-back entry still owes that snoop its answer. The LSU's write-back buffer asserts on this (four-node random run, seeds 1 and 215, with an L2 model that answers every PutM at once).
      - protocol violation
      - *L2 protocol* requires that no PutAck for a line reaches a node while a snoop of that line to the node is outstanding. The L2 serves such a PutM once the snoop's answer has arrived, and lists the sender as none, so no later snoop for the line reaches it. The L2 model keeps both and also holds such a PutAck back for the snoops it sends to unlisted nodes.
      - ``top_multi_random_four_large`` and ``top_multi_random_four_large_s215``; ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min`` (a PutM held for its snoop, then stale); ``multi_l2_nodes`` and ``multi_l2_nodes_four`` (a scripted node fails the run on such a PutAck); the ``putm_after_snoop`` model case
@@ -167,4 +167,4 @@ which runs outside CI, and are described in *L2 protocol*.
    * - Two nodes of the min build each hold two lines of one set in S and send two Upgrades for them, which pin both ways, and each loads the other node's two lines of that set. The L2 answers the GetS first, both nodes' installs find every way pinned and send no CompAck, and each node's Upgrades wait at the L2 behind the other node's open transactions.
      - hang
      - At most one way less than the set has is pinned by ownership requests. The data cache refuses a drain's or atomic's Upgrade that would pin the last open way of its set, as the miss unit refuses one without a free fill buffer, and the op comes back. Assertion ``a_set_never_pinned_full`` of the line pipe checks that no set has every way pinned.
-     - ``top_multi_upgrade_pins_cross_min`` (hung before the change) and ``top_multi_upgrade_pins_cross_large``; ``dcache_<build>`` (``case_last_way_refused``, a drain and an atomic refused while every other way is pinned, then taken once a pin ends); the assertion, on in every test
+     - ``top_multi_upgrade_pins_cross_min`` and ``top_multi_upgrade_pins_cross_large``; ``dcache_<build>`` (``case_last_way_refused``, a drain and an atomic refused while every other way is pinned, then taken once a pin ends); the assertion, on in every test

@@ -152,8 +152,8 @@ A store whose lookup misses the DTLB parks instead of blocking the port. There
 are four parking slots, as many as walks can be in flight. A slot keeps the
 half as it left stage 1, the walk slot it waits on, and whether it found no
 walk slot at all. When that walk slot frees (for a store that found none,
-when a slot is free for it, as below), the slot wakes. Issue ready then drops for one cycle and the
-parked half goes through stage 0 again. It keeps its parking slot while in
+when a slot is free for it, as below), the slot wakes. Issue ready then drops
+for one cycle and the parked half goes through stage 0 again. It keeps its parking slot while in
 flight. It frees the slot when its last half gets past translation, or parks
 again in the same slot when it misses again. A half 0 that hits passes the
 slot on to its half 1. Take a store A that misses on page P, followed by B and
@@ -239,8 +239,8 @@ Otherwise loads win. When both load pipes want one bank, pipe 1 shares pipe
 0's read only if both loads have the same virtual word and the same set, and
 replays otherwise. The set is compared too because a load that a flush removes
 in stage 1 makes no TLB lookup but still asks for its bank, so its set can be
-any value. Drain writes go into a small write queue per bank, which
-writes whenever no load uses that bank and is pushed ahead of loads when it is
+any value. Drain writes go into a small write queue per bank, which writes
+whenever no load uses that bank and is pushed ahead of loads when it is
 full. Because the macros have no write mask, a drain that writes part of a bank
 word reads that word in P1 and writes the merged word in P4. A partial read
 that loses its bank to a load parks in a read slot of that bank and completes
@@ -519,10 +519,13 @@ Outputs after reset
 
 Every output of the LSU is known from the first cycle after reset, so that a
 gate-level run of the core from unknown values sees none coming from us.
-Valids, readies and credits are reset registers. For each payload we took the
-cheaper of two ways: a reset on the registers that drive it, which adds a gate
-to their D path, or an AND with its valid at the port, which adds a gate to a
-path that has most of the cycle to spare.
+Valids, readies and credits come from reset registers. The completion
+valids and the walker request valid are also ANDed with ``i_rst_n`` after
+their registers, and the snoop ready is decoded from the snoop queue's valid
+bits and the miss unit's reset-done register. Each payload is made known in
+the cheaper of two ways: a reset on the registers that drive it, which adds a
+gate to their D path, or an AND with its valid at the port, which adds a gate
+to a path that has most of the cycle to spare.
 
 .. list-table::
    :header-rows: 1

@@ -208,10 +208,9 @@ How the checker works
 ---------------------
 
 The checker builds one graph for each acyclicity axiom and searches it with an
-iterative depth-first search, so that long runs check quickly. The self-test
-(``make run-axiom_selftest``) requires 100,000 events on four nodes to be
-checked within 5 s. Preserved program order is not built pair
-by pair, because a fence or an acquire would then need an edge to every later
+iterative depth-first search, so that long runs check quickly (see the long
+run of the self-test below). Preserved program order is not built pair by
+pair, because a fence or an acquire would then need an edge to every later
 event. Each rule instead links an event to its nearest partners and lets
 transitivity do the rest. An acquire links to every later event up to and
 including the next acquire. A release is linked from every event since the

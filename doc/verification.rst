@@ -42,7 +42,8 @@ exactly once, and that nothing writes back or completes for a flushed op after
 the flush cycle. At the end of each test it waits for the stores to drain and
 reads every touched byte back through the LSU, which catches a lost or
 duplicated store. A watchdog fails the test when no micro-op retires for
-20,000 cycles.
+20,000 cycles (30,000 in ``dr2_drain_wrap``, whose store waits 4,000 cycles
+for its fill).
 
 Tests
 -----
@@ -75,7 +76,7 @@ not.
    * - ``reset_mid``
      - Reset of the LSU in mid-traffic beside a running L2, and an access in the first cycle after reset ends
    * - ``reset_mid`` from initial states 5 (min build) and 52 (large build)
-     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1. Every other run uses seed 1, so each build otherwise starts from one initial state only.
+     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1 (``top_reset_mid_min_init5`` and ``top_reset_mid_large_init52``). Every other run uses seed 1, so each build otherwise starts from one initial state only.
    * - ``backpressure``
      - Back-pressure on every channel
    * - ``split_fault``
@@ -267,7 +268,7 @@ run-top_multi_amo_contend_four_min``).
    * - ``upgrade_pins_cross`` (min and large)
      - Each node holds ``L1_WAYS`` lines of one set in S, stores to its own lines and loads the other node's, with the L2 model sharing every line and holding back the data. After 600 cycles each node's first waiting request must be an Upgrade that waits behind the other node's open GetS. Then the data is released and every value is checked. A node whose installs found every way pinned would stop on the watchdog.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
-     - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``. With an L2 model that served each node's requests in order, both hung: two nodes stopped sending CompAck while every write-back entry of each waited for a PutAck that sat behind the node's oldest Get, whose line waited for the other node's CompAck. With an L2 model that answered every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stopped on the LSU's write-back buffer assertion.
+     - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once, as well as a PutM that waits for the answer of a snoop of its line and a requester's PutM that is served before its own CompAck. A scripted node fails the run if a PutAck arrives while it holds an unanswered snoop of that line. A run that has not met each case after 20,000 cycles goes on for up to 60,000 more.
 
@@ -535,16 +536,18 @@ Results
 
    * - Run
      - Result
-     - Target
+     - Make target
    * - Four-state RTL, large and min builds
-     - 131 of 131 passed on the RTL of this revision, both strict runs included (114 s of wall clock at ``SIM4_JOBS=6``).
+     - 131 of 131 passed, both strict runs included
      - ``make sim4``
-   * - Gate-level, large build
-     - All three passed on the RTL of this revision (``target_lat4``,
-       ``random`` with seed 1 and the strict ``reset_mid``). Netlist builds (``TB_NETLIST``) leave out the coverage
-       module's reads of the top's parameters and the tests that read unit
-       registers, which a flat netlist does not have
+   * - Gate-level, large build (488,340 cells)
+     - All three passed (``target_lat4``, ``random`` with seed 1 and the
+       strict ``reset_mid``)
      - ``make gls``
+
+Netlist builds (``TB_NETLIST``) leave out the coverage module's reads of the
+top's parameters and the tests that read unit registers, which a flat netlist
+does not have.
 
 The simulator also warns of ``unique case`` statements with no matching item
 in the miss unit at time 0, before the first clock edge, while every register

@@ -1,9 +1,9 @@
 Design review
 =============
 
-Each row is a fault in the plan or the design, shown by a concrete failing
-case, with its severity, the fix that the design carries or the reason for
-none, and the test or run that covers it. A test name with ``<build>`` runs on
+Each row is a fault in the architecture or the design, shown by a concrete
+failing case, with its severity, the fix that the design carries or the
+reason for none, and the test or run that covers it. A test name with ``<build>`` runs on
 the large, small, min and max builds, and a row names the builds where a test
 runs on fewer. The protocol model runs and cases are those of ``make model``,
 which runs outside CI, and are described in *L2 protocol*.

@@ -418,7 +418,7 @@ Cover points
 ------------
 
 Each point is a ``cover property`` in the RTL and stands for one of the
-corner cases that the requirements name, or for an event that a test is built
+required corner cases, or for an event that a test is built
 around.
 
 .. list-table::

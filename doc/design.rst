@@ -151,24 +151,24 @@ the clock period.
 A store whose lookup misses the DTLB parks instead of blocking the port. There
 are four parking slots, as many as walks can be in flight. A slot keeps the
 half as it left stage 1, the walk slot it waits on, and whether it found no
-walk slot at all. When that walk slot frees (for a store that found none,
-when a slot is free for it, as below), the slot wakes. Issue ready then drops
-for one cycle and the parked half goes through stage 0 again. It keeps its parking slot while in
-flight. It frees the slot when its last half gets past translation, or parks
-again in the same slot when it misses again. A half 0 that hits passes the
-slot on to its half 1. Take a store A that misses on page P, followed by B and
-C on pages in the TLB. A parks in cycle 1. B and C are written into the store
-queue in cycles 3 and 4 and forward to younger loads from then on. When the
-walk for P ends, A takes the next free cycle of stage 0 and is written two
-cycles later.
+walk slot at all. When that walk slot frees (for a store that found none, when
+a slot is free for it, as below), the slot wakes. Issue ready then drops for
+one cycle and the parked half goes through stage 0 again. It keeps its parking
+slot while in flight. It frees the slot when its last half gets past
+translation, or parks again in the same slot when it misses again. A half 0
+that hits passes the slot on to its half 1. Take a store A that misses on page
+P, followed by B and C on pages in the TLB. A parks in cycle 1. B and C are
+written into the store queue in cycles 3 and 4 and forward to younger loads
+from then on. When the walk for P ends, A takes the next free cycle of stage 0
+and is written two cycles later.
 
 Issue ready is registered, so it has to cover the two stores that can still
 reach stage 1 without a slot: the one in stage 0 and the one the core may
 issue next. Ready stays high while one slot is free, or two while stage 0
-holds a store that has no slot yet. A flush frees slots by age, like the stages.
-An invalidation needs nothing of its own, because a discarded walk frees its
-walk slot like any other, and the parked store misses again and opens a new
-walk.
+holds a store that has no slot yet. A flush frees slots by age, like the
+stages. An invalidation needs nothing of its own, because a discarded walk
+frees its walk slot like any other, and the parked store misses again and
+opens a new walk.
 
 Without help, a store that found no walk slot could wait forever, because the
 load pipes look up the DTLB in the same cycle and can take every slot that
@@ -422,20 +422,20 @@ drain events that follow, so no search over the queues is needed. An LR or AMO
 reads, so it counts as a load for R, and it also counts as a store for W, as
 do SC ops, because it holds a store queue entry. The store queue keeps a bit
 per entry for an LR or AMO whose read is still open and a total of them, and
-the atomics unit clears the bit when the op performs, or when it writes back
-a fault. An atomic performs only at the retire pointer, so its event always
-belongs to an op older than every fence in the table, and the counter needs
-no position. A fence in the same dispatch group counts the LR and AMO ops in
-the slots ahead of it. The counters work one cycle late, from registered
-perform events and store-queue totals, and a new fence's counters start in
-the cycle after its dispatch. We derive the commits and drains of a cycle from
-the change in the store totals instead of the queue's own event counts,
-because those come late in the cycle. A store event always belongs to an older store, because
-a younger store cannot commit before the fence retires. Load events carry
-their queue position, because younger loads perform early. The oldest entry
-completes once its predecessor set is met, after its re-execution request if
-its successor set has R. Successor W needs nothing, because younger stores
-drain only after they retire.
+the atomics unit clears the bit when the op performs, or when it writes back a
+fault. An atomic performs only at the retire pointer, so its event always
+belongs to an op older than every fence in the table, and the counter needs no
+position. A fence in the same dispatch group counts the LR and AMO ops in the
+slots ahead of it. The counters work one cycle late, from registered perform
+events and store-queue totals, and a new fence's counters start in the cycle
+after its dispatch. We derive the commits and drains of a cycle from the
+change in the store totals instead of the queue's own event counts, because
+those come late in the cycle. A store event always belongs to an older store,
+because a younger store cannot commit before the fence retires. Load events
+carry their queue position, because younger loads perform early. The oldest
+entry completes once its predecessor set is met, after its re-execution
+request if its successor set has R. Successor W needs nothing, because younger
+stores drain only after they retire.
 
 Releases. A release store drains only after every older store has drained,
 and it closes every open write-combine entry, so no younger store can merge

@@ -5,11 +5,12 @@ The LSU is checked at the top by one testbench that drives every port of
 ``sp_lsu``, and the hardest units have testbenches of their own. Expected
 values come from models written from the interface specification, never from
 the design. The unit models of the ordering unit, and of the atomics unit's
-hold, reservation and busy, are the exception (see Limits). Everything runs in Verilator with assertions on, from a
-random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``).
-``make test`` runs the whole suite on all four builds. The top-level testbench
-also runs in a four-state simulator, on the RTL and on the synthesized netlist
-(see Four-state and gate-level runs).
+hold, reservation and busy, are the exception (see Limits). Everything runs in
+Verilator with assertions on, from a random initial state
+(``--x-initial unique`` and ``+verilator+rand+reset+2``). ``make test`` runs
+the whole suite on all four builds. The top-level testbench also runs in a four-state
+simulator, on the RTL and on the synthesized netlist (see Four-state and
+gate-level runs).
 
 Top-level testbench
 -------------------
@@ -396,15 +397,15 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL on the four
-builds, from most of the directed and random top-level tests and the
-directed two-node tests (*Coverage* names the runs). The test
-builds carry the coverage, so the data comes from the runs of ``make test``
-and only missing or failed runs are repeated. The target is 90% of lines and of branches in each build, after the
-exclusions in ``dv/coverage/exclusions.txt``, each with its reason. Every
-cover point below must be hit at least once, and so must every bin of the
-testbench's covergroups (``dv/tb/tb_cover.sv``) unless *Coverage* lists it
-with its reason in its section Bins never hit. *Coverage* also describes the
-covergroups and the checks.
+builds, from most of the directed and random top-level tests and the directed
+two-node tests (*Coverage* names the runs). The test builds carry the
+coverage, so the data comes from the runs of ``make test`` and only missing or
+failed runs are repeated. The target is 90% of lines and of branches in each
+build, after the exclusions in ``dv/coverage/exclusions.txt``, each with its
+reason. Every cover point below must be hit at least once, and so must every
+bin of the testbench's covergroups (``dv/tb/tb_cover.sv``) unless *Coverage*
+lists it with its reason in its section Bins never hit. *Coverage* also
+describes the covergroups and the checks.
 
 The covergroups follow the rules of the interface and the memory model: the
 ordering class of a load against hit, miss and forwarding, the number of
@@ -456,20 +457,21 @@ In two states an unknown bit becomes a random value, so a register that is
 read before it is ever written can go unnoticed as long as the value happens
 not to matter. ``make sim4`` runs the top-level testbench in a four-state
 simulator instead, where every register and RAM word starts unknown and stays
-so until it is written. It runs the directed tests of the top-level list on
-the large and min builds, with ``late_sta_head``, ``miss_sleep``,
-``coh_upgrade_flush`` and ``drain_refused_fill`` where they apply, ``random`` with seed 1 on both builds,
-and ``reset_mid`` once more on both builds under the strict check below
-(``top_reset_mid_strict_<build>_4state``). The directed tests that run on
-some builds only (``sta_park_starve``, ``fence_after_atomic``,
-``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``, ``compack_wait`` and
-``atomic_refused``) run where their build is large or min. The replays are not
-among them.
-The tests are named ``top_<test>_<build>_4state``, and the random run
-``top_random_<build>_s1_4state``. Two run at a time
-(``SIM4_JOBS``), and each compiles from source in a few seconds. ``make ci``
-runs ``make sim4`` after coverage with one test per core. ``make gls`` is not
-part of ``make test`` or CI.
+so until it is written. It runs the directed tests of the top-level list other
+than ``target_throughput`` on the large and min builds, with
+``late_sta_head``, ``miss_sleep``, ``coh_upgrade_flush`` and
+``drain_refused_fill`` where they apply, ``random`` with seed 1 on both
+builds, and ``reset_mid`` once more on both builds under the strict check
+below (``top_reset_mid_strict_<build>_4state``). The directed tests that run
+on some builds only (``sta_park_starve``, ``fence_after_atomic``,
+``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``,
+``compack_wait`` and ``atomic_refused``) run where their build is large or
+min. The replays are not among them. The tests are named
+``top_<test>_<build>_4state``, and the random run
+``top_random_<build>_s1_4state``. Two run at a time (``SIM4_JOBS``), and each
+compiles from source in a few seconds. ``make ci`` runs ``make sim4`` after
+coverage with one test per core. ``make gls`` is not part of ``make test`` or
+CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
 ``make synth``, writes the netlist to ``build/gls/large/``, and runs

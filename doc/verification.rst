@@ -5,11 +5,12 @@ The LSU is checked at the top by one testbench that drives every port of
 ``sp_lsu``, and the hardest units have testbenches of their own. Expected
 values come from models written from the interface specification, never from
 the design. The unit models of the ordering unit, and of the atomics unit's
-hold, reservation and busy, are the exception (see Limits). Everything runs in Verilator with assertions on, from a
-random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``).
-``make test`` runs the whole suite on all four builds. The top-level testbench
-also runs in a four-state simulator, on the RTL and on the synthesized netlist
-(see Four-state and gate-level runs).
+hold, reservation and busy, are the exception (see Limits). Everything runs in
+Verilator with assertions on, from a random initial state
+(``--x-initial unique`` and ``+verilator+rand+reset+2``). ``make test`` runs
+the whole suite on all four builds. The top-level testbench also runs in a four-state
+simulator, on the RTL and on the synthesized netlist (see Four-state and
+gate-level runs).
 
 Top-level testbench
 -------------------
@@ -42,7 +43,8 @@ exactly once, and that nothing writes back or completes for a flushed op after
 the flush cycle. At the end of each test it waits for the stores to drain and
 reads every touched byte back through the LSU, which catches a lost or
 duplicated store. A watchdog fails the test when no micro-op retires for
-20,000 cycles.
+20,000 cycles (30,000 in ``dr2_drain_wrap``, whose store waits 4,000 cycles
+for its fill).
 
 Tests
 -----
@@ -75,7 +77,7 @@ not.
    * - ``reset_mid``
      - Reset of the LSU in mid-traffic beside a running L2, and an access in the first cycle after reset ends
    * - ``reset_mid`` from initial states 5 (min build) and 52 (large build)
-     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1. Every other run uses seed 1, so each build otherwise starts from one initial state only.
+     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1 (``top_reset_mid_min_init5`` and ``top_reset_mid_large_init52``). Every other run uses seed 1, so each build otherwise starts from one initial state only.
    * - ``backpressure``
      - Back-pressure on every channel
    * - ``split_fault``
@@ -267,7 +269,7 @@ run-top_multi_amo_contend_four_min``).
    * - ``upgrade_pins_cross`` (min and large)
      - Each node holds ``L1_WAYS`` lines of one set in S, stores to its own lines and loads the other node's, with the L2 model sharing every line and holding back the data. After 600 cycles each node's first waiting request must be an Upgrade that waits behind the other node's open GetS. Then the data is released and every value is checked. A node whose installs found every way pinned would stop on the watchdog.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
-     - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``. With an L2 model that served each node's requests in order, both hung: two nodes stopped sending CompAck while every write-back entry of each waited for a PutAck that sat behind the node's oldest Get, whose line waited for the other node's CompAck. With an L2 model that answered every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stopped on the LSU's write-back buffer assertion.
+     - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once, as well as a PutM that waits for the answer of a snoop of its line and a requester's PutM that is served before its own CompAck. A scripted node fails the run if a PutAck arrives while it holds an unanswered snoop of that line. A run that has not met each case after 20,000 cycles goes on for up to 60,000 more.
 
@@ -395,15 +397,15 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL on the four
-builds, from most of the directed and random top-level tests and the
-directed two-node tests (*Coverage* names the runs). The test
-builds carry the coverage, so the data comes from the runs of ``make test``
-and only missing or failed runs are repeated. The target is 90% of lines and of branches in each build, after the
-exclusions in ``dv/coverage/exclusions.txt``, each with its reason. Every
-cover point below must be hit at least once, and so must every bin of the
-testbench's covergroups (``dv/tb/tb_cover.sv``) unless *Coverage* lists it
-with its reason in its section Bins never hit. *Coverage* also describes the
-covergroups and the checks.
+builds, from most of the directed and random top-level tests and the directed
+two-node tests (*Coverage* names the runs). The test builds carry the
+coverage, so the data comes from the runs of ``make test`` and only missing or
+failed runs are repeated. The target is 90% of lines and of branches in each
+build, after the exclusions in ``dv/coverage/exclusions.txt``, each with its
+reason. Every cover point below must be hit at least once, and so must every
+bin of the testbench's covergroups (``dv/tb/tb_cover.sv``) unless *Coverage*
+lists it with its reason in its section Bins never hit. *Coverage* also
+describes the covergroups and the checks.
 
 The covergroups follow the rules of the interface and the memory model: the
 ordering class of a load against hit, miss and forwarding, the number of
@@ -417,7 +419,7 @@ Cover points
 ------------
 
 Each point is a ``cover property`` in the RTL and stands for one of the
-corner cases that the requirements name, or for an event that a test is built
+required corner cases, or for an event that a test is built
 around.
 
 .. list-table::
@@ -455,20 +457,21 @@ In two states an unknown bit becomes a random value, so a register that is
 read before it is ever written can go unnoticed as long as the value happens
 not to matter. ``make sim4`` runs the top-level testbench in a four-state
 simulator instead, where every register and RAM word starts unknown and stays
-so until it is written. It runs the directed tests of the top-level list on
-the large and min builds, with ``late_sta_head``, ``miss_sleep``,
-``coh_upgrade_flush`` and ``drain_refused_fill`` where they apply, ``random`` with seed 1 on both builds,
-and ``reset_mid`` once more on both builds under the strict check below
-(``top_reset_mid_strict_<build>_4state``). The directed tests that run on
-some builds only (``sta_park_starve``, ``fence_after_atomic``,
-``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``, ``compack_wait`` and
-``atomic_refused``) run where their build is large or min. The replays are not
-among them.
-The tests are named ``top_<test>_<build>_4state``, and the random run
-``top_random_<build>_s1_4state``. Two run at a time
-(``SIM4_JOBS``), and each compiles from source in a few seconds. ``make ci``
-runs ``make sim4`` after coverage with one test per core. ``make gls`` is not
-part of ``make test`` or CI.
+so until it is written. It runs the directed tests of the top-level list other
+than ``target_throughput`` on the large and min builds, with
+``late_sta_head``, ``miss_sleep``, ``coh_upgrade_flush`` and
+``drain_refused_fill`` where they apply, ``random`` with seed 1 on both
+builds, and ``reset_mid`` once more on both builds under the strict check
+below (``top_reset_mid_strict_<build>_4state``). The directed tests that run
+on some builds only (``sta_park_starve``, ``fence_after_atomic``,
+``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``,
+``compack_wait`` and ``atomic_refused``) run where their build is large or
+min. The replays are not among them. The tests are named
+``top_<test>_<build>_4state``, and the random run
+``top_random_<build>_s1_4state``. Two run at a time (``SIM4_JOBS``), and each
+compiles from source in a few seconds. ``make ci`` runs ``make sim4`` after
+coverage with one test per core. ``make gls`` is not part of ``make test`` or
+CI.
 
 ``make gls`` synthesizes the large build with the synthesis script of
 ``make synth``, writes the netlist to ``build/gls/large/``, and runs
@@ -535,16 +538,18 @@ Results
 
    * - Run
      - Result
-     - Target
+     - Make target
    * - Four-state RTL, large and min builds
-     - 131 of 131 passed on the RTL of this revision, both strict runs included (114 s of wall clock at ``SIM4_JOBS=6``).
+     - 131 of 131 passed, both strict runs included
      - ``make sim4``
-   * - Gate-level, large build
-     - All three passed on the RTL of this revision (``target_lat4``,
-       ``random`` with seed 1 and the strict ``reset_mid``). Netlist builds (``TB_NETLIST``) leave out the coverage
-       module's reads of the top's parameters and the tests that read unit
-       registers, which a flat netlist does not have
+   * - Gate-level, large build (488,340 cells)
+     - All three passed (``target_lat4``, ``random`` with seed 1 and the
+       strict ``reset_mid``)
      - ``make gls``
+
+Netlist builds (``TB_NETLIST``) leave out the coverage module's reads of the
+top's parameters and the tests that read unit registers, which a flat netlist
+does not have.
 
 The simulator also warns of ``unique case`` statements with no matching item
 in the miss unit at time 0, before the first clock edge, while every register

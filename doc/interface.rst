@@ -160,7 +160,9 @@ A path that runs from an input straight to an output gets the remaining
 valid (``o_cmpl[j].valid``) and the walker request valid
 (``o_ptw_req_valid``), which are gated by the reset after their registers,
 and ``o_rst_status``, which follows a low ``i_rst_n`` without a register.
-Every ready and credit output comes straight from a register. When the
+The snoop ready (``o_l2_snp_ready``) is decoded from registers of the snoop
+queue, and every other ready and credit output comes straight from a
+register. When the
 layout is timed, the neighbour's registers are taken at the conservative end
 of our own tree's spread at each corner. For setup at the slow corner the
 latest of our registers launches the inputs and the earliest captures the

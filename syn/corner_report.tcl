@@ -29,3 +29,8 @@ foreach {scene delay name} {WC max setup BC min hold} {
     -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1 -digits 1 \
     > $report_dir/6_${name}_${scene}_outputs.rpt
 }
+
+# Paths from an input straight to an output, setup at WC
+report_checks -path_delay max -scenes WC -from [all_inputs -no_clocks] -to [all_outputs] \
+  -format end -group_path_count 1000000 -endpoint_path_count 1 -digits 1 \
+  > $report_dir/6_setup_WC_through.rpt

@@ -1,15 +1,20 @@
-# Port budget against the clock tree, added before clock-tree synthesis
+# Port budget against the clock tree, sourced before clock-tree synthesis,
+# global routing and the final report
 
 # The registers beyond the ports sit on a clock tree balanced with ours, so a
-# port delay counts from our own tree's arrival, at each corner, rather than
-# from the bare clock edge. Up to clock-tree synthesis the clock is ideal and
-# the delays of constraints.sdc stand, with the reset added once placement has
-# buffered it. Once the tree is built, every port delay counts from a register
-# clock pin at the conservative end of our tree's spread: the latest register
-# at WC launches inputs, the earliest at WC captures outputs, and at BC the
-# earliest launches and the latest captures. The arrival at a reference pin is
-# propagated at each corner and after each extraction, so the neighbour's tree
-# follows ours through routing without another step.
+# port delay counts from our own tree's arrival at a register, at each corner,
+# rather than from the bare clock edge. Up to clock-tree synthesis the clock is
+# ideal and the delays of constraints.sdc stand, with the reset added once
+# placement has buffered it. Once the tree exists, every port delay counts from
+# the clock pin of one of our flops at the conservative end of the tree's
+# spread: the flop that the clock reaches last at WC launches the inputs for
+# setup, the first at WC captures the outputs, and at BC the first launches
+# the inputs for hold and the last captures the outputs. A reference pin's
+# arrival is timed at every corner, so the neighbour's tree follows ours
+# through each repair. The four flops are chosen again whenever the wires are
+# estimated or extracted anew, because the tree's spread on placement
+# estimates is far wider than on routed wires. SRAM macros are left out of
+# the choice, as the neighbour's registers are flops.
 #
 # Hold margin goes on the port paths only. The minimum delays below are 20 ps
 # stricter than the budget of constraints.sdc, because the neighbour's tree
@@ -18,53 +23,91 @@ set ::port_max_delay 780
 set ::port_min_input_delay 30
 set ::port_min_output_delay -70
 
-set inputs [all_inputs -no_clocks]
-set_input_delay -clock i_clk -max $::port_max_delay $inputs
-set_input_delay -clock i_clk -min $::port_min_input_delay $inputs
-set_output_delay -clock i_clk -max $::port_max_delay [all_outputs]
-set_output_delay -clock i_clk -min $::port_min_output_delay [all_outputs]
-
-# Earliest and latest register clock pins of i_clk at one corner, from its
-# latency report, which is kept beside the other reports
-proc tree_ends {scene} {
-  set report [file join $::env(REPORTS_DIR) 4_port_reference_$scene.rpt]
-  report_clock_latency -clocks [get_clocks i_clk] -scenes $scene -digits 1 > $report
-  set handle [open $report]
-  set lines [split [read $handle] "\n"]
-  close $handle
-  set early ""
-  set late ""
-  foreach line $lines {
-    if {$early eq "" && [regexp {^\s*-?[\d.]+\s+network latency (\S+)$} $line -> pin]} {
-      set early $pin
-    } elseif {$early ne "" && [regexp {^\s{8,}-?[\d.]+ network latency (\S+)$} $line -> pin]} {
-      set late $pin
-      break
-    }
-  }
-  if {$early eq "" || $late eq ""} {
-    error "boundary: no register clock pins in $report"
-  }
-  puts "boundary: $scene earliest $early, latest $late"
-  return [list $early $late]
-}
-
-# The tree is timed once it exists, before the flow's repair of this step
-rename clock_tree_synthesis clock_tree_synthesis_stock
-proc clock_tree_synthesis {args} {
-  clock_tree_synthesis_stock {*}$args
-  estimate_parasitics -placement
-  lassign [tree_ends WC] setup_early setup_late
-  lassign [tree_ends BC] hold_early hold_late
-
+# Port delays from four reference clock pins, or from the ideal clock edge
+proc port_delays {args} {
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
-  set_input_delay -clock i_clk -max $::port_max_delay \
-    -reference_pin [get_pins $setup_late] $inputs
-  set_input_delay -clock i_clk -min $::port_min_input_delay \
-    -reference_pin [get_pins $hold_early] $inputs
-  set_output_delay -clock i_clk -max $::port_max_delay \
-    -reference_pin [get_pins $setup_early] $outputs
-  set_output_delay -clock i_clk -min $::port_min_output_delay \
-    -reference_pin [get_pins $hold_late] $outputs
+  if {[llength $args] == 0} {
+    set_input_delay -clock i_clk -max $::port_max_delay $inputs
+    set_input_delay -clock i_clk -min $::port_min_input_delay $inputs
+    set_output_delay -clock i_clk -max $::port_max_delay $outputs
+    set_output_delay -clock i_clk -min $::port_min_output_delay $outputs
+    return
+  }
+  lassign $args input_setup output_setup input_hold output_hold
+  set_input_delay -clock i_clk -max $::port_max_delay -reference_pin $input_setup $inputs
+  set_input_delay -clock i_clk -min $::port_min_input_delay -reference_pin $input_hold $inputs
+  set_output_delay -clock i_clk -max $::port_max_delay -reference_pin $output_setup $outputs
+  set_output_delay -clock i_clk -min $::port_min_output_delay -reference_pin $output_hold $outputs
+}
+
+# Flops at both ends of the tree's spread, for setup (latest arrival, taken
+# at WC) and for hold (earliest arrival, taken at BC)
+proc port_reference {step} {
+  set first_late ""
+  set last_late ""
+  set first_early ""
+  set last_early ""
+  set count 0
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match */CLK [get_full_name $pin]]} {
+      continue
+    }
+    set late [get_property $pin arrival_max_rise]
+    set early [get_property $pin arrival_min_rise]
+    if {$late eq "" || $early eq ""} {
+      continue
+    }
+    if {$count == 0} {
+      lassign [list $late $pin $late $pin] late_min first_late late_max last_late
+      lassign [list $early $pin $early $pin] early_min first_early early_max last_early
+    }
+    if {$late < $late_min} { lassign [list $late $pin] late_min first_late }
+    if {$late > $late_max} { lassign [list $late $pin] late_max last_late }
+    if {$early < $early_min} { lassign [list $early $pin] early_min first_early }
+    if {$early > $early_max} { lassign [list $early $pin] early_max last_early }
+    incr count
+  }
+  if {$count == 0} {
+    error "boundary: no flop clock pin with an arrival at $step"
+  }
+  port_delays $last_late $first_late $first_early $last_early
+  set line [format "%s: %d flops, WC %.1f to %.1f ps, BC %.1f to %.1f ps" \
+    $step $count $late_min $late_max $early_min $early_max]
+  puts "boundary: $line"
+  foreach {name pin} [list "input setup" $last_late "output setup" $first_late \
+                        "input hold" $first_early "output hold" $last_early] {
+    puts "boundary:   $name from [get_full_name $pin]"
+  }
+  set handle [open [file join $::env(REPORTS_DIR) port_reference.log] a]
+  puts $handle $line
+  close $handle
+}
+
+proc clock_propagated {} {
+  return [get_property [get_clocks i_clk] is_propagated]
+}
+
+# Before the tree: the budget from the ideal edge, the reset included
+if {![clock_propagated]} {
+  port_delays
+}
+
+# The reference flops follow every new estimate or extraction of the wires
+if {[info commands estimate_parasitics_stock] eq ""} {
+  rename estimate_parasitics estimate_parasitics_stock
+  proc estimate_parasitics {args} {
+    estimate_parasitics_stock {*}$args
+    if {[clock_propagated]} {
+      port_reference "estimate_parasitics $args"
+    }
+  }
+  rename read_spef read_spef_stock
+  proc read_spef {args} {
+    read_spef_stock {*}$args
+    if {![clock_propagated]} {
+      error "boundary: extracted wires read before the clock is propagated"
+    }
+    port_reference "read_spef"
+  }
 }

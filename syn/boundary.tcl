@@ -12,13 +12,14 @@
 # the inputs for hold and the last captures the outputs. A reference pin's
 # arrival is timed at every corner, so the neighbour's tree follows ours
 # through each repair. The four flops are chosen again whenever the wires are
-# estimated or extracted anew, because the tree's spread on placement
-# estimates is far wider than on routed wires. SRAM macros are left out of
-# the choice, as the neighbour's registers are flops.
+# estimated or extracted anew, because which flops the clock reaches first and
+# last changes from placement estimates to routed wires. SRAM macros are left
+# out of the choice, as the neighbour's registers are flops.
 #
-# Hold margin goes on the port paths only. The minimum delays below are 20 ps
-# stricter than the budget of constraints.sdc, because the neighbour's tree
-# and its wires are not ours and can drift from them after extraction.
+# Hold repair aims 20 ps past zero on every path (config.mk), and the port
+# paths get 20 ps more: the minimum delays below are stricter than the budget
+# of constraints.sdc, because the neighbour's tree and its wires are not ours
+# and can drift from them after extraction.
 set ::port_max_delay 780
 set ::port_min_input_delay 30
 set ::port_min_output_delay -70

@@ -163,6 +163,11 @@ def main():
     route_path = logs / "5_2_route.json"
     routed_nets = int(metric(json.loads(read(route_path)), route_path, "detailedroute__route__net"))
 
+    other_hold = endpoint_slacks(reports / "6_hold_WC_endpoints.rpt")
+    other_setup = endpoint_slacks(reports / "6_setup_BC_endpoints.rpt")
+    other_hold_wns = min(other_hold.values())
+    other_setup_wns = min(other_setup.values())
+
     ports = {}
     for check, corner in (("setup", "WC"), ("hold", "BC")):
         for side in ("inputs", "outputs"):
@@ -175,6 +180,8 @@ def main():
         ("Setup TNS at WC", f"{setup_tns:.1f} ps over {setup_failing} endpoints"),
         ("Hold WNS at BC, after route", f"{hold_wns:.1f} ps"),
         ("Hold TNS at BC", f"{hold_tns:.1f} ps over {hold_failing} endpoints"),
+        ("Hold WNS at WC", f"{other_hold_wns:.1f} ps"),
+        ("Setup WNS at BC", f"{other_setup_wns:.1f} ps"),
     ]
     for (check, side), (worst, failing, count) in ports.items():
         where = "from the inputs" if side == "inputs" else "to the outputs"
@@ -205,6 +212,10 @@ def main():
         missed.append("setup at WC")
     if hold_wns < 0:
         missed.append("hold at BC")
+    if other_hold_wns < 0:
+        missed.append("hold at WC")
+    if other_setup_wns < 0:
+        missed.append("setup at BC")
     if violations:
         missed.append("routing DRC")
     for target in missed:

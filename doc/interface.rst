@@ -135,10 +135,8 @@ The clock period is 2,600 ps (384 MHz). The registers on both sides of every
 port are clocked from one tree, balanced so that the core clock reaches the
 neighbour's registers within the same spread of arrival times as ours. Every
 port delay therefore counts from the clock's arrival at a register, not from
-the clock pin of the block. The block's budget is given below. The hold
-figures are those the neighbour must meet or may rely on, and the layout
-checks ours against limits 20 ps stricter (input data arriving 30 ps after
-the edge, outputs held 70 ps).
+the clock pin of the block. The budget below is what the neighbour gives and
+may rely on.
 
 .. list-table:: Port budget
    :header-rows: 1
@@ -150,23 +148,28 @@ the edge, outputs held 70 ps).
      - Valid 780 ps after the clock reaches the neighbour's register
      - Stable until 50 ps after that edge
    * - Outputs
-     - Valid 780 ps before the next clock reaches the neighbour's register,
-       so within 1,820 ps of the launching edge
+     - Valid 780 ps before the next clock edge reaches the neighbour's
+       register
      - Previous value held until 50 ps after the clock reaches the
        neighbour's register
 
-A path that runs from an input straight to an output gets the remaining
-1,040 ps. Three outputs have such a path from ``i_rst_n``: each completion
-valid (``o_cmpl[j].valid``) and the walker request valid
-(``o_ptw_req_valid``), which are gated by the reset after their registers,
-and ``o_rst_status``, which follows a low ``i_rst_n`` without a register.
-The snoop ready (``o_l2_snp_ready``) is decoded from registers of the snoop
-queue, and every other ready and credit output comes straight from a
-register. When the
-layout is timed, the neighbour's registers are taken at the conservative end
-of our own tree's spread at each corner. For setup at the slow corner the
-latest of our registers launches the inputs and the earliest captures the
-outputs, and for hold at the fast corner it is the other way round.
+Some outputs have a path from an input within the cycle, and so get what is
+left of the period between the two budgets, 1,040 ps. Every such path starts
+at ``i_rst_n``, which gates the completion slots (every bit of ``o_cmpl``)
+and the walker request (``o_ptw_req_valid`` and ``o_ptw_req_vpn``) after
+their registers, so that the valids and payloads are zero in reset, and
+drives ``o_rst_status`` without a register. The snoop ready
+(``o_l2_snp_ready``) is decoded from registers of the snoop queue, and every
+other ready and credit output comes straight from a register.
+
+When the layout is timed, the neighbour's registers are taken at the
+conservative end of our own tree's spread at each corner. For setup at the
+slow corner the latest of our flops launches the inputs and the earliest
+captures the outputs, and for hold at the fast corner it is the other way
+round. The spread is taken from the budget, so a path from an input straight
+to an output is checked against 1,040 ps less the spread at the slow
+corner. Hold is checked against limits 20 ps stricter than the budget (input
+data arriving 30 ps after the edge, outputs held 70 ps).
 
 Reset
 ~~~~~

@@ -66,6 +66,12 @@ def read_netlist(path):
                 current["assigns"].append((plain(match[1]), plain(match[2])))
                 continue
             if text.startswith("wire"):
+                match = re.match(r"^wire\s+\[(-?\d+):(-?\d+)\]\s+(.*?);", text)
+                if match:
+                    width = abs(int(match[1]) - int(match[2])) + 1
+                    low = min(int(match[1]), int(match[2]))
+                    for name in match[3].split(","):
+                        current.setdefault("wires", {})[plain(name)] = (width, low)
                 continue
             match = INSTANCE.match(text)
             if match:
@@ -87,7 +93,10 @@ def unit_modules(modules, top):
 def classify(module):
     """Each output bit of a module with the cell that drives it and a kind:
     tie, feedthrough (a buffer or inverter fed by a port or a tie), logic, or
-    none"""
+    none. The layout keeps only these drivers of unit outputs: ties and
+    feedthroughs, which tie repair and buffer removal would move or join to
+    the net behind them, and drivers whose output no unit reads, which the
+    layout would remove as dead logic across the units' borders."""
     drivers = {}
     for cell, instance, pins in module["cells"]:
         for pin, net in pins.items():
@@ -120,6 +129,79 @@ def classify(module):
     return result
 
 
+def expand(text, widths):
+    """Bit nets of a connection, most significant first"""
+    text = text.strip()
+    if text.startswith("{") and text.endswith("}"):
+        result = []
+        for item in text[1:-1].split(","):
+            result += expand(item, widths)
+        return result
+    name = plain(text)
+    if name in widths and not name.endswith("]"):
+        width, low = widths[name]
+        return [f"{name}[{low + index}]" for index in reversed(range(width))]
+    return [name]
+
+
+def bus_widths(module):
+    widths = {name: (width, low or 0) for name, (_, width, low) in module["ports"].items()
+              if width > 1 or low is not None}
+    widths.update(module.get("wires", {}))
+    return widths
+
+
+def loaded_inputs(module):
+    """Input bits of a module that a cell inside it reads"""
+    widths = bus_widths(module)
+    loads = set()
+    for _, _, pins in module["cells"]:
+        for pin, net in pins.items():
+            if not is_output_pin(pin):
+                loads.update(expand(net, widths))
+    for _, right in module["assigns"]:
+        loads.update(expand(right, widths))
+    return loads
+
+
+def unread_outputs(modules, top, units):
+    """Output bits of each unit instance whose net in the top has no reader,
+    counting an input of a unit that nothing inside the unit reads as none"""
+    module = modules[top]
+    widths = bus_widths(module)
+    unit_loads = {cell: loaded_inputs(modules[cell]) for _, cell in units}
+    readers = set()
+    driven_by_unit = {}
+    for name, (direction, width, low) in module["ports"].items():
+        if direction == "output":
+            readers.update(bits(name, (direction, width, low)))
+    for left, right in module["assigns"]:
+        readers.update(expand(right, widths))
+    unit_names = {instance: cell for instance, cell in units}
+    for cell, instance, pins in module["cells"]:
+        ports = modules[cell]["ports"] if instance in unit_names else None
+        for pin, net in pins.items():
+            nets = expand(net, widths)
+            if ports is None:
+                if not is_output_pin(pin):
+                    readers.update(nets)
+                continue
+            direction, width, low = ports[pin]
+            port_bits = list(reversed(bits(pin, (direction, width, low))))
+            if direction == "output":
+                for bit, net_bit in zip(port_bits, nets):
+                    driven_by_unit[instance, bit] = net_bit
+            else:
+                for bit, net_bit in zip(port_bits, nets):
+                    if bit in unit_loads[unit_names[instance]]:
+                        readers.add(net_bit)
+    unread = {}
+    for (instance, bit), net in driven_by_unit.items():
+        if net not in readers:
+            unread.setdefault(instance, set()).add(bit)
+    return unread
+
+
 def escape(name):
     return name.replace("[", "\\[").replace("]", "\\]")
 
@@ -129,7 +211,8 @@ def main():
     parser.add_argument("netlist")
     parser.add_argument("--top", required=True)
     parser.add_argument("--keep", help="write the Tcl list border_cells of the cells that drive "
-                        "unit outputs as ties or feedthroughs")
+                        "unit outputs as ties or feedthroughs, or that drive unit outputs "
+                        "that nothing in the top reads")
     parser.add_argument("--check", action="store_true",
                         help="fail when a unit output bit has no driver")
     args = parser.parse_args()
@@ -141,6 +224,7 @@ def main():
     if not units:
         sys.exit("border_drivers: the top has no instance of a netlist module")
 
+    unread = unread_outputs(modules, args.top, units)
     keep = []
     undriven = 0
     for instance, cell in sorted(units):
@@ -148,9 +232,11 @@ def main():
         counts = Counter(kind for _, _, kind in kinds)
         missing = [bit for bit, _, kind in kinds if kind in ("none", "assigned")]
         undriven += len(missing)
-        keep += [f"{instance}/{driver}" for _, driver, kind in kinds
-                 if kind in ("tie", "feedthrough")]
+        unread_bits = unread.get(instance, set())
+        keep += [f"{instance}/{driver}" for bit, driver, kind in kinds
+                 if kind in ("tie", "feedthrough") or (driver and bit in unread_bits)]
         summary = " ".join(f"{kind} {counts[kind]}" for kind in sorted(counts))
+        summary += f", unread in the top {len(unread_bits)}"
         print(f"{instance:<28} {cell:<28} {summary}")
         for bit in missing[:8]:
             print(f"  no driver: {bit}")
@@ -162,7 +248,7 @@ def main():
             for name in sorted(set(keep)):
                 handle.write(f"  {{{escape(name)}}}\n")
             handle.write("}\n")
-        print(f"border_drivers: {len(set(keep))} tie and feedthrough cells kept")
+        print(f"border_drivers: {len(set(keep))} cells kept at unit outputs")
     print(f"border_drivers: {undriven} unit output bits without a driver")
     return 1 if args.check and undriven else 0
 

@@ -168,3 +168,15 @@ which runs outside CI, and are described in *L2 protocol*.
      - hang
      - At most one way less than the set has is pinned by ownership requests. The data cache refuses a drain's or atomic's Upgrade that would pin the last open way of its set, as the miss unit refuses one without a free fill buffer, and the op comes back. Assertion ``a_set_never_pinned_full`` of the line pipe checks that no set has every way pinned.
      - ``top_multi_upgrade_pins_cross_min`` and ``top_multi_upgrade_pins_cross_large``; ``dcache_<build>`` (``case_last_way_refused``, a drain and an atomic refused while every other way is pinned, then taken once a pin ends); the assertion, on in every test
+   * - With the units' borders kept, the clock reaches our registers 440 to 550 ps after the edge at WC, but the port delays counted from a virtual clock fixed at 300 ps. Every input path got 140 to 250 ps that the port budget does not give, every output path lost as much, and at BC the model was wrong the other way.
+     - timing sign-off unsound
+     - Once the clock tree exists, every port delay counts from the clock pin of one of our flops, the first or last that the clock reaches at the corner where the check is signed off, chosen again after each estimate or extraction of the wires. *Saltpan-LSU interface*, section Port timing, gives the budget and this rule.
+     - ``make pnr`` on the large and small builds (port paths reported on their own for setup at WC and hold at BC, and the worst port path of each check in full, which names the reference flop)
+   * - A hold margin of 100 ps on every path, meant for the port paths against the fixed virtual clock, put 117,000 to 128,000 hold buffers into the large build's layout and stopped hold repair at the buffer cap.
+     - area and power
+     - Hold repair aims 20 ps past zero on every path, and the port paths get 20 ps more through minimum port delays that are stricter than the budget.
+     - ``make pnr`` on the large and small builds (hold at both corners, hold buffers after clock-tree synthesis and global routing)
+   * - The layout with the units' borders leaves unit outputs without a driver in their own module: the floorplan moves a constant's tie cell into the unit that reads it, buffer removal joins a feedthrough output to the net behind it, and outputs that no unit reads are removed as dead logic across the borders. Such a module no longer equals its RTL, so the routed netlist cannot be proved unit by unit.
+     - sign-off incomplete
+     - Tie fan-out repair is off, and the ties, feedthrough buffers and drivers of unread outputs at unit outputs are kept through the layout. ``make pnr`` fails if any unit output has no driver after routing.
+     - ``make pnr`` (driver check of every unit output of the routed netlist); ``make pnr-equiv-units``

@@ -13,7 +13,12 @@ MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
 # Builds as build:nodes
-MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4
+MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4 large_soak:2
+
+# The soaks run builds without coverage, and a seed gives other stimulus timing
+# on a two-node build with coverage, so the failing seeds they found run on a
+# large build of their own without it
+PARAMS_large_soak = $(PARAMS_large)
 
 MULTI_TESTS := hot_word snoop_before_compack snoop_hits_writeback stale_putm \
                upgrade_after_losing_copy evict_during_upgrade reset_requester_during_snoop \
@@ -87,6 +92,8 @@ $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
 
 # Upgrades of both nodes that would fill one set, each behind the other's GetS
 $(foreach b,large min,$(eval $(call multi_test,top_multi_upgrade_pins_cross_$(b),$(b)_n2,upgrade_pins_cross,1)))
+# Seeds of the cross-pin test that need only one build
+$(foreach s,323,$(eval $(call multi_test,top_multi_upgrade_pins_cross_large_s$(s),large_soak_n2,upgrade_pins_cross,$(s))))
 
 # Random initial states. Every other test starts from the simulator's reset
 # seed 1, so one short test runs here under 200 reset seeds.

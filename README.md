@@ -205,7 +205,7 @@ Other checks, as run by CI:
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean on this revision | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net on this revision, with the warnings under Known issues | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 510 tests in the last whole run, all passed, and `dv/known_failures.txt` is empty | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 510 tests in the last whole run, all passed. Tests added since then from failing soak seeds are listed in `dv/known_failures.txt` (Known issues) | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.1% of lines and 96.6% of branches, small 99.1% and 96.2%, min 99.0% and 96.3%, max 99.1% and 96.6%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
@@ -334,7 +334,18 @@ Each line is a test that fails, a target not met, a check not built or not
 run, or a weakness found by a test, a probe, a review or by reading the
 design.
 
-No test fails in the last whole run, and no target is missed.
+No test fails in the last whole run, and no target is missed. A later soak
+of the multi-node tests found failing seeds, which are now tests of their own
+and are listed in `dv/known_failures.txt`:
+- `top_multi_upgrade_pins_cross_large_s323` does not reach its case. Node 1's
+  GetS of line 0xc002001 and node 0's Upgrade of the same line reach the L2
+  model in the same cycle (150). The model numbers node 0's request first, so
+  the Upgrade opens first, and at cycle 733 node 1's first waiting request is
+  that GetS rather than an Upgrade behind node 0's GetS. The stimulus does not
+  make sure that the GetS arrives first. The test stops on this check, so it
+  is not known whether both nodes would have finished. The seed fails on the
+  large two-node build without coverage, on which the test runs, and passes
+  on the build with coverage, whose stimulus timing for a seed differs.
 
 Not built or not run:
 - The routed netlist is not proved equal to the RTL in full, so the sign-off

@@ -93,7 +93,7 @@ $(foreach b,large min,$(foreach t,$(MULTI_CEX_TESTS),\
 # Upgrades of both nodes that would fill one set, each behind the other's GetS
 $(foreach b,large min,$(eval $(call multi_test,top_multi_upgrade_pins_cross_$(b),$(b)_n2,upgrade_pins_cross,1)))
 # Seeds of the cross-pin test that need only one build
-$(foreach s,323,$(eval $(call multi_test,top_multi_upgrade_pins_cross_large_s$(s),large_soak_n2,upgrade_pins_cross,$(s))))
+$(foreach s,323 345,$(eval $(call multi_test,top_multi_upgrade_pins_cross_large_s$(s),large_soak_n2,upgrade_pins_cross,$(s))))
 
 # Random initial states. Every other test starts from the simulator's reset
 # seed 1, so one short test runs here under 200 reset seeds.

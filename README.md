@@ -337,15 +337,17 @@ design.
 No test fails in the last whole run, and no target is missed. A later soak
 of the multi-node tests found failing seeds, which are now tests of their own
 and are listed in `dv/known_failures.txt`:
-- `top_multi_upgrade_pins_cross_large_s323` does not reach its case. Node 1's
-  GetS of line 0xc002001 and node 0's Upgrade of the same line reach the L2
-  model in the same cycle (150). The model numbers node 0's request first, so
-  the Upgrade opens first, and at cycle 733 node 1's first waiting request is
-  that GetS rather than an Upgrade behind node 0's GetS. The stimulus does not
-  make sure that the GetS arrives first. The test stops on this check, so it
-  is not known whether both nodes would have finished. The seed fails on the
-  large two-node build without coverage, on which the test runs, and passes
-  on the build with coverage, whose stimulus timing for a seed differs.
+- `top_multi_upgrade_pins_cross_large_s323` and `_s345` do not reach their
+  case. Node 1's GetS of one of node 0's lines (0xc002001 in cycle 150, and
+  0xc002101 in cycle 143) and node 0's Upgrade of the same line reach the L2
+  model in the same cycle. The model numbers node 0's request first, so the
+  Upgrade opens first, and when the test checks (cycles 733 and 723) node 1's
+  first waiting request is that GetS rather than an Upgrade behind node 0's
+  GetS. The stimulus does not make sure that the GetS arrives first. The test
+  stops on this check, so it is not known whether both nodes would have
+  finished. Both seeds fail on the large two-node build without coverage, on
+  which these tests run, and pass on the build with coverage, whose stimulus
+  timing for a seed differs.
 
 Not built or not run:
 - The routed netlist is not proved equal to the RTL in full, so the sign-off

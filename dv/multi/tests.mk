@@ -15,9 +15,9 @@ MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 # Builds as build:nodes
 MULTI_BUILDS := large:2 small:2 min:2 max:2 large:4 min:4 large_soak:2
 
-# The soaks run builds without coverage, and a seed gives other stimulus timing
-# on a two-node build with coverage, so the failing seeds they found run on a
-# large build of their own without it
+# The soaks run builds without coverage, and a seed can give other stimulus
+# timing on a two-node build with coverage, so the failing seeds they found
+# on the large build run on a large build of their own without it
 PARAMS_large_soak = $(PARAMS_large)
 
 MULTI_TESTS := hot_word snoop_before_compack snoop_hits_writeback stale_putm \
@@ -83,6 +83,7 @@ $(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 # Write-back entries full of PutMs behind a Get that waits for the other node
 $(foreach b,large min,$(eval $(call multi_test,top_multi_writeback_passes_$(b),$(b)_n2,writeback_passes,1)))
+$(foreach s,554,$(eval $(call multi_test,top_multi_writeback_passes_min_s$(s),min_n2,writeback_passes,$(s))))
 # Seeds of the four-node random run that need only one build
 $(foreach s,202 215,$(eval $(call multi_test,top_multi_random_four_large_s$(s),large_n4,random,$(s),+plain)))
 # Protocol-model counterexamples on two nodes

@@ -83,7 +83,7 @@ $(foreach b,large max,$(foreach t,$(MULTI_TWO_PIPE_TESTS),\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 # Write-back entries full of PutMs behind a Get that waits for the other node
 $(foreach b,large min,$(eval $(call multi_test,top_multi_writeback_passes_$(b),$(b)_n2,writeback_passes,1)))
-$(foreach s,554 568 715,$(eval $(call multi_test,top_multi_writeback_passes_min_s$(s),min_n2,writeback_passes,$(s))))
+$(foreach s,554 568 715 724,$(eval $(call multi_test,top_multi_writeback_passes_min_s$(s),min_n2,writeback_passes,$(s))))
 # Seeds of the four-node random run that need only one build
 $(foreach s,202 215,$(eval $(call multi_test,top_multi_random_four_large_s$(s),large_n4,random,$(s),+plain)))
 # Protocol-model counterexamples on two nodes

@@ -348,14 +348,15 @@ and are listed in `dv/known_failures.txt`:
   finished. Both seeds fail on the large two-node build without coverage, on
   which these tests run, and pass on the build with coverage, whose stimulus
   timing for a seed differs.
-- `top_multi_writeback_passes_min_s554`, `_s568` and `_s715` do not reach
-  their case. In each, node A's first four GetS requests of the second step
-  are all for the fresh lines and take request ids 0 to 3, as many as the min
-  build has fill buffers. When the first fresh line's CompAck comes, A has
-  sent no GetS for Y and no request has been served ahead of an older one,
-  so the check fails. The loads issue in random order, and the test does not
-  make sure that the load of Y takes a fill buffer first. The seeds fail on
-  the min two-node build with coverage and without it, and
+- `top_multi_writeback_passes_min_s554`, `_s568`, `_s715` and `_s724` do not
+  reach their case. In each, node A's first four GetS requests of the second
+  step are all for the fresh lines and take request ids 0 to 3, as many as
+  the min build has fill buffers. When the first fresh line's CompAck comes,
+  no request has been served ahead of an older one, so the check fails. A has
+  then sent no GetS for Y, except with seed 724, where it sends it with a
+  freed id two cycles before the check. The loads issue in random order, and
+  the test does not make sure that the load of Y takes a fill buffer first.
+  The seeds fail on the min two-node build with coverage and without it, and
   `dv/known_failures.txt` gives the cycles of each.
 
 Not built or not run:

@@ -271,7 +271,7 @@ run-top_multi_amo_contend_four_min``).
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
      - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``upgrade_pins_cross`` with seeds 323 and 345 (large build without coverage)
-     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. In each, node 1's GetS and node 0's Upgrade of one line reach the L2 model in the same cycle, and the model opens the Upgrade first. Both are listed as known failures. The soaks run simulator builds without coverage, and a seed gives other timing on a two-node build with it, so the seeds they find run on a large two-node build of their own (``build/multi_large_soak_n2``).
+     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. In each, node 1's GetS and node 0's Upgrade of one line reach the L2 model in the same cycle, and the model opens the Upgrade first. Both are listed as known failures. The soaks run simulator builds without coverage, and on the large build a seed gives other timing with coverage, so these seeds run on a large two-node build of their own without it (``build/multi_large_soak_n2``). The min build's seeds below fail with coverage and without it.
    * - ``writeback_passes`` with seeds 554, 568, 715 and 724 (min build)
      - Four seeds of the write-back test, named ``top_multi_writeback_passes_min_s<seed>``, that do not reach their case. In each, node A's first four GetS are for the fresh lines and take all four fill buffers, so no GetS for Y waits at the L2 while the first fills are served. All are listed as known failures.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``

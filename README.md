@@ -1,14 +1,16 @@
 # Saltpan-LSU
 
 An out-of-order load-store unit for a weakly ordered multi-core application
-processor, in synthesizable SystemVerilog. This revision has every feature of
-release 1.0, passes all of its tests and meets timing after layout, but it is
-not yet the release, because the routed netlist is not yet proved equal to
-the RTL in full (Known issues). It takes memory micro-ops
-from the core's dispatch port, executes loads out of order with per-byte
-forwarding from older stores, and keeps a 64 KiB non-blocking L1 data cache
-coherent with the L2 as a MESI request node. One RTL gives a large build for
-the big core and a small build for the efficiency cores. The repository holds
+processor, in synthesizable SystemVerilog. This revision has every feature
+of release 1.0 and meets timing after layout on both shipped builds, and
+every test passes but six soak seeds of two directed tests that miss their
+case. It is not yet the release, because the store queue of the large
+build's routed netlist is not proved equal to its RTL (Known issues). It
+takes memory micro-ops from the core's dispatch port, executes loads out of
+order with per-byte forwarding from older stores, and keeps a 64 KiB
+non-blocking L1 data cache coherent with the L2 as a MESI request node. One
+RTL gives a large build for the big core and a small build for the
+efficiency cores. The repository holds
 the RTL with its file lists (`rtl/`), the testbenches, models and test inputs
 (`dv/`, `model/`), the documents (`doc/`), the timing constraints and layout
 settings (`syn/`) and the tool scripts (`tools/`).
@@ -166,9 +168,10 @@ there is no `dv/tests/fixtures/`. `make tools-check` lists the tools that the
 checks need and any that are missing.
 
 Outside CI: `make synth` synthesizes the large build flat and prints its
-timing by unit. `make pnr` synthesizes it again with each of the 13 unit
-instances kept as a module with the ports of its RTL, lays it out and prints
-the layout figures (`PNR_HIER=0` lays out the flat netlist instead).
+timing by unit. `make pnr` (`BUILD=large` by default, or `BUILD=small`)
+synthesizes a build with each unit instance kept as a module with the ports
+of its RTL, lays it out, prints the layout figures and fails on a missed
+check (`PNR_HIER=0` lays out the flat netlist instead).
 `make pnr-gds` merges the layout's GDS. `make unit-equiv` proves each unit's
 own netlist equal to its RTL, `make pnr-equiv-units` each unit module of the
 routed netlist and the top's own logic with every unit as a box, and
@@ -182,8 +185,8 @@ step, and the tool versions, are in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each target figure is printed by the named test on a `TARGET` line, and
-`make test` runs them all. The figures below are those of the last whole run,
-on the RTL of this revision.
+`make test` runs them all. The figures are those of the last whole CI run
+on the RTL and tests of this release.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -199,134 +202,123 @@ iterations, one load PC of each loop aliases in only a fifth of its
 iterations, and the measured window spans two clearing periods of the
 predictor's table.
 
-Other checks, as run by CI:
+Checks that CI runs (`make ci`), in the last whole run:
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean on this revision | `make lint` |
-| Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net on this revision, with the warnings under Known issues | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 510 tests in the last whole run, all passed. Tests added since then from failing soak seeds are listed in `dv/known_failures.txt` (Known issues) | `make test` |
+| Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
+| Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings under Known issues | `make elab` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 510 tests in the last whole run, all passed. The six tests added after it from failing soak seeds are known failures (Known issues), which do not fail CI | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.1% of lines and 96.6% of branches, small 99.1% and 96.2%, min 99.0% and 96.3%, max 99.1% and 96.6%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 178 of 179 hit on the four builds together; the one left (`lr_x_refused`) is listed with its reason in `dv/coverage/README.rst` | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows in the last whole run: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
-| Four-state runs of the top-level testbench, large and min builds | 131 of 131 passed in the last whole run. Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
+| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
+| Four-state runs of the top-level testbench, large and min builds | 131 of 131 passed. Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-Outside CI:
-
-| Check | Result | Make target |
-|---|---|---|
-| Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 86 s), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
-| Gate-level runs of the large build's synthesized netlist (488,340 cells), from unknown values | all three passed on the RTL of this revision (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | `make gls` |
-| Equivalence of each unit's own netlist with its RTL, large build | all 13 units proved. The data cache was proved on the RTL of this revision (63,983 cells, 53 s, 1.8 GB), and the other twelve on RTL that is unchanged for them since. The predictor needed a wall budget of 2,400 s and the store queue 7 GB, above the 1,200 s and 4 GB with which the other eleven were proved. The store queue was also proved in six parts. The top's glue logic between the units is not compared by this check | `make unit-equiv` |
-| Equivalence of the layout's routed netlist with the RTL, unit by unit, on the layout of this revision | eight units proved (dispatch, ordering unit, atomics unit, store-address pipe, DTLB, store drain, load queue and predictor, the predictor with 94,481 cells in 2,117 s and 3.5 GB), and the top's own logic and five units (the two load pipes, data cache, miss unit and store queue) refused, because some of their outputs have no driver (Known issues) | `make pnr-equiv-units` |
-| Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`), large and min builds, seeds 200 to 260 from simulator seed 1 and seeds 200 to 400 from the simulator seed equal to the test seed, on the RTL before the Upgrade-pin refusal and with the L2 model of the previous rules | 3,144 runs of 112.8 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run by hand as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<M>` |
-| Soak of the multi-node tests on the same RTL and L2 model, seeds 200 to 240 from the simulator seed equal to the test seed, large and min builds with two and four nodes (random, `hot_word`, contention and progress-bound tests, the directed two- and four-node tests), and the litmus and atomic litmus files on seeds 200 to 213 | 3,600 runs of 79.9 million cycles, 3,593 passed. Four four-node plain random runs of the large build hung through full write-back buffers (seeds 202, 215, 237 and 239), the deadlock that the L2's per-line service and PutM rule now remove (Known issues). Three four-node `store_line` runs of the min build exceeded the progress bound because the test left the L2 model's fair service off, which is now set. On this revision, seeds 200 to 240 of the four-node plain random run on the large and min builds: 82 runs, all passed | the simulator builds of `make test`, run by hand with other seeds |
-
-Synthesis of the large build (outside CI), at 2.6 ns against the slow corner
-with the SRAM macros as black boxes, on the RTL of this revision. The figures
-are those of `make synth`, whose netlist keeps no unit borders. The netlist
-that `make pnr` lays out keeps the 13 units as modules, has 502,086 cells,
-82,503 of them registers, and meets the clock by the same estimate with 81 ps
-to spare.
-
-| Figure | Result | Make target |
-|---|---|---|
-| Cells | 488,340, of which 81,917 registers (93,881 um2) | `make synth` |
-| Clock by the synthesis tool's layout estimate | met with 42 ps to spare | `make synth` |
-| Worst setup slack per endpoint, before any repair | -405 ps (store queue), -309 ps (load queue), -297 ps (load pipe 1), -293 ps (predictor), -257 ps (load pipe 0), -240 ps (data cache), -239 ps (store-address pipe), -177 ps (store drain), -40 ps (miss unit), +33 ps (DTLB), +107 ps (dispatch), +118 ps (atomics), +333 ps (ordering unit) | `make synth` |
-
-The predictor's training reads the store-set table through the ports of the
-last two dispatch slots, in the cycle after the violation, rather than through
-two read ports of its own. Its cells before and after, with the
-predictor kept as a module of its own (`make synth SYNTH_UNITS=sp_mdp`, large
-build, same RTL otherwise):
-
-| RTL | Predictor cells | Whole design | Layout estimate | Predictor's worst endpoint before repair |
-|---|---|---|---|---|
-| Six read ports (four for dispatch, two for training) | 64,513 | 476,732 | met with 79 ps to spare | -14.7 ps |
-| Four read ports, training through slots 2 and 3 | 63,868 | 473,709 | met with 48 ps to spare | -83.9 ps |
-
-The predictor lost 645 cells (1.0%). That is less than the synthesis tool's
-own spread between runs of slightly different text (about 2%), and far from
-the 7,000 or so that two of six ports would save if the ports were a third of
-the predictor. The slack figures move by as much between such runs (the flat
-netlist above puts the predictor at -100 ps), so the change of the worst
-predictor endpoint from -14.7 to -83.9 ps is not measured as the cost of the
-port multiplexer alone.
-
-Layout of the large build (outside CI), on the RTL of this revision, at
-2.6 ns on ASAP7 in the stock OpenROAD flow, with the 76 SRAM macros (64 data
-tiles of 128x64, 12 tag arrays of 256x32) placed by the flow's macro placer
-with a 2 um halo. The netlist keeps each of the 13 unit instances as a module
-with the ports of its RTL, and the layout keeps those borders and ports, so
-that the routed netlist can be proved unit by unit. The floorplan step leaves
-in place logic whose outputs nothing reads, and a timing repair on the
-extracted routes follows detailed routing (it found nothing to repair in this
-run). Hold and setup repair both work to a margin of 100 ps
-(`syn/config.mk`). Setup is timed at the slow corner (WC) and hold at the fast
-one (BC), after routing and extraction. The port delays are taken from a
-virtual clock with 300 ps of source latency, which stands for the clock tree
-of the registers beyond the ports (`syn/boundary.tcl`). Setup and hold are
-both met, and the check of `make pnr` finds every unit of the routed netlist
-with the ports of its RTL module. The flow took about 45 minutes with four
-threads beside a CI run, and the router peaked at 9.4 GB. It was stopped once
-when the disk filled in detailed routing and resumed at that step.
-
-| Figure | Result | Make target |
-|---|---|---|
-| Setup at WC, after route | worst slack +20.3 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold at BC, after route | worst slack +19.7 ps, total negative slack 0.0 ps over 0 endpoints | `make pnr` |
-| Hold buffers | 117,095 after clock-tree synthesis and 127,784 after global routing | `make pnr` |
-| Core | 213,741 um2 (die 217,629 um2) | `make pnr` |
-| Cells and macros | 123,298 um2, 58% of the core | `make pnr` |
-| Standard cells, macros | 832,312 cells, 76 macros (27,327 um2) | `make pnr` |
-| Nets routed, router DRC violations | 822,868 nets, 0 violations | `make pnr` |
-| Units of the routed netlist with the ports of their RTL module | 13 of 13 | `make pnr` |
-| Power, the flow's default activity | 147.0 mW at WC, 182.0 mW at BC | `make pnr` |
-| Clock tree | latency 439.1 to 549.6 ps, setup skew 86.9 ps at WC, latency 274.4 to 327.9 ps, hold skew -45.3 ps at BC, 3,895 clock buffers | `make pnr` |
-
-The same RTL laid out by `make pnr` before the floorplan hook was added, with
-the stock floorplan step, which removes logic that nothing reads, met setup
-by 11.9 ps and hold by 24.4 ps with 807,698 cells, but left more unit outputs
-without a driver (Known issues).
-
-### CI run time
-
-The last whole `bash .ci/run` was made in a clean clone of this revision's
-RTL, tests and scripts (later commits changed only documents and the tool
-scripts of the layout and its equivalence checks), on an eight-core machine,
-while a layout (four threads), two equivalence runs and two soaks took cores
-and memory beside it. It passed, and took 40 minutes from start to end, of
-which `make ci` took 2,410 s with 10,096 s of CPU in its jobs. The job pool
-peaked at 6.3 GB of resident memory. Its stage table, as `make ci` prints it
-from the `.time` files of every build, test, stage and row:
+The last whole `bash .ci/run`, in a clean clone of this release's RTL,
+tests and scripts before the six soak seeds were added, passed in 6,767 s
+with 11,411 s of CPU in its jobs and a pool peak of 6.1 GB. It ran on the
+eight-core machine beside two layouts, the equivalence proofs and two soaks
+that took most of its cores, and its jobs ran at a lower priority for part
+of the run, so the wall clock says little of a run alone. A whole run of the
+RTL before the last changes to the data cache, beside one equivalence run,
+took 23 minutes.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 30 | 34 |
-| Elaboration | 1 | 4 | 2 |
-| Proofs | 1 | 129 | 186 |
-| Simulator builds | 36 | 1,840 | 5,197 |
-| Test runs | 510 | 583 | 2,899 |
-| Planted-fault rows | 37 | 941 | 1,072 |
-| Coverage | 1 | 3 | 11 |
-| Four-state runs | 1 | 109 | 692 |
-| All jobs | 588 | 2,408 | 10,096 |
-
-The run before it, with the RTL of the previous revision beside one
-equivalence run alone, took 23 minutes with 9,054 s of CPU, so the wall clock
-above is mostly the load beside it.
+| Lint | 1 | 54 | 39 |
+| Elaboration | 1 | 5 | 3 |
+| Proofs | 1 | 165 | 214 |
+| Simulator builds | 36 | 5,799 | 5,676 |
+| Test runs | 510 | 1,092 | 3,422 |
+| Planted-fault rows | 37 | 2,145 | 1,301 |
+| Coverage | 1 | 5 | 15 |
+| Four-state runs | 1 | 106 | 739 |
+| All jobs | 588 | 6,765 | 11,411 |
 
 The stages before coverage overlap in one job pool, so their wall clocks add
-up to more than the whole. Coverage and then the four-state runs follow the
-pool. Simulator builds go through the compiler cache, which a clean clone
-starts empty. Each top-level and multi-node test is forked from the
-testbench's dispatch task, so that the simulator gives it a C++ function of
-its own, and the testbench compiles take their slots from make's job pool.
+up to more than the whole. Simulator builds go through the compiler cache,
+which a clean clone starts empty.
+
+### Layout
+
+Both shipped builds are laid out at 2.6 ns on ASAP7 in the stock OpenROAD
+flow with one `syn/config.mk` and one set of constraints (`make pnr BUILD=large`
+and `make pnr BUILD=small`, outside CI). The netlist keeps each unit
+instance as a module with the ports of its RTL, and the layout keeps those
+borders, so that the routed netlist can be proved unit by unit. Setup is
+signed off at the slow corner (WC) and hold at the fast one (BC), after
+routing and extraction, and the two other checks are reported and met as
+well. Every port delay counts from the clock pin of one of our own flops at
+the conservative end of the tree's spread at each corner (*Saltpan-LSU
+interface*, section Port timing). Hold repair aims 20 ps past zero on every
+path, and the port paths get 20 ps more through stricter minimum port
+delays.
+
+| Figure | Large build | Small build | Make target |
+|---|---|---|---|
+| Setup at WC, worst slack after route | +149.9 ps, no failing endpoint | +98.7 ps, no failing endpoint | `make pnr` |
+| Hold at BC, worst slack after route | +20.5 ps, no failing endpoint | +10.7 ps, no failing endpoint | `make pnr` |
+| Hold at WC and setup at BC, worst slack | +37.1 ps and +645.3 ps | +38.7 ps and +560.8 ps | `make pnr` |
+| Port paths, setup at WC (from inputs, to outputs) | +149.9 ps, +293.6 ps | +98.7 ps, +98.7 ps | `make pnr` |
+| Port paths, hold at BC (from inputs, to outputs) | +20.5 ps, +43.4 ps | +10.7 ps, +10.7 ps | `make pnr` |
+| Nets routed, router DRC violations | 601,642, 0 | 439,294, 0 | `make pnr` |
+| Standard cells, macros | 611,194, 76 (27,327 um2) | 447,142, 32 (11,557 um2) | `make pnr` |
+| Cells and macros, core | 104,891 um2, 49% of a 213,741 um2 core | 69,804 um2, 50% of a 139,496 um2 core | `make pnr` |
+| Hold buffers after clock-tree synthesis, after global routing | 2,802, 8,378 | 20,896, 5,230 | `make pnr` |
+| Power, the flow's default activity, at WC and BC | 144.0 mW, 178.0 mW | 84.6 mW, 114.0 mW | `make pnr` |
+| Clock tree latency at WC, flops alone | 418.9 to 832.7 ps, flops 780.5 to 832.7 ps | 324.7 to 874.6 ps, flops 604.2 to 874.6 ps | `make pnr` |
+| Clock tree latency at BC, flops alone | 267.4 to 495.7 ps, flops 437.8 to 477.7 ps | 200.1 to 502.0 ps, flops 336.1 to 483.1 ps | `make pnr` |
+| Units with the ports of their RTL module, unit outputs without a driver | 13 of 13, none | 12 of 12, none | `make pnr` |
+
+The layout before this release, on the same RTL, took its port delays from a
+virtual clock fixed at 300 ps and aimed hold repair 100 ps past zero on every
+path. Against it the large build has 8,378 hold buffers after global
+routing instead of 127,784 (2,802 after clock-tree synthesis instead of
+117,095), 611,194 cells instead of 832,312, 104,891 um2 of cells and macros
+instead of 123,298, and 144.0 and 178.0 mW instead of 147.0 and 182.0 mW.
+The small build had not been laid out before. Run times and the tool steps
+are in `tools/README.rst`.
+
+### Equivalence of the routed netlists
+
+`make pnr-equiv-units` proves each unit module of a routed netlist equal to
+its unit's RTL, and the top's own logic (`glue`) equal to the top's RTL with
+every unit as a box, each for every input sequence from any power-up state
+of the netlist. Its script (`tools/unit_equiv.sh -n`) was run in groups, with
+the stages of `tools/unit_equiv.sh -S` as hints. The proofs are joined by
+the argument of `tools/README.rst`, not by the tool.
+
+| Unit | Large build | Small build |
+|---|---|---|
+| top's own logic (glue) | 10,229 cells; refused (two unit inputs without a driver); proved in 3 s at 153 MB with the two inputs tied (Known issues) | 14,360 cells, 3 s, 154 MB, proved |
+| dispatch | 1,593 cells, 3 s, 197 MB, proved | 2,009 cells, 3 s, 225 MB, proved |
+| ordering unit | 2,037 cells, 17 s, 252 MB, proved | 2,066 cells, 12 s, 266 MB, proved |
+| dependence predictor | 76,592 cells, 4,316 s, 4,936 MB, proved | 74,250 cells, 4,175 s, 4,540 MB, proved |
+| load queue | 141,001 cells, 638 s, 2,754 MB, proved | 41,359 cells, 80 s, 1,090 MB, proved |
+| store queue | 119,888 cells; undecided with 4 GB and with 8 GB (2,828 s, 6,101 MB, no relation found without a reset); undecided with the reset named, in 2,401 s at 6,907 MB | 33,603 cells, 59 s, 1,219 MB, proved |
+| store-address pipe | 5,046 cells, 37 s, 295 MB, proved | 5,000 cells, 28 s, 340 MB, proved |
+| load pipe 0 | 6,279 cells, 9 s, 305 MB, proved | 6,568 cells, 9 s, 310 MB, proved |
+| load pipe 1 | 6,092 cells, 9 s, 278 MB, proved | no such unit |
+| DTLB | 34,937 cells, 64 s, 822 MB, proved | 32,435 cells, 27 s, 731 MB, proved |
+| data cache | 87,949 cells, 168 s, 1,929 MB, proved | 166,499 cells, 176 s, 2,361 MB, proved |
+| miss unit | 66,056 cells, 120 s, 1,407 MB, proved | 37,990 cells, 31 s, 885 MB, proved |
+| store drain | 34,964 cells, 237 s, 1,070 MB, proved | 17,509 cells, 53 s, 746 MB, proved |
+| atomics unit | 1,823 cells, 3 s, 201 MB, proved | 1,671 cells, 3 s, 196 MB, proved |
+
+### Other checks outside CI
+
+| Check | Result | Make target |
+|---|---|---|
+| Synthesis of the large build, flat, at 2.6 ns against the slow corner, run before this release on the same RTL | 488,340 cells, 81,917 of them registers (93,881 um2); the layout estimate meets the clock with 42 ps to spare; before any repair the worst endpoints are negative in nine units (-405 ps in the store queue) | `make synth` |
+| Gate-level runs of the synthesized netlist from unknown values (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | large build (488,340 cells) 3 of 3 passed, small build (342,068 cells) 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
+| Protocol model checks, run before this release on the same models | nine runs with no error (the largest 965,493 states, the longest 86 s), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
+| Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run before this release on the same RTL | all 13 units proved; the predictor needed a wall budget of 2,400 s and the store queue 7 GB | `make unit-equiv` |
+| Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each, with the simulator seed equal to the test seed | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
+| Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward, with the simulator seed equal to the test seed | 25,797 runs of 89.0 million cycles, 25,791 passed. Six seeds of two directed tests do not reach their case and are now known failures (Known issues). No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the simulator builds of `make test` (`TB_COVERAGE=0`), run with other seeds |
 
 ## Known issues
 
@@ -334,9 +326,9 @@ Each line is a test that fails, a target not met, a check not built or not
 run, or a weakness found by a test, a probe, a review or by reading the
 design.
 
-No test fails in the last whole run, and no target is missed. A later soak
-of the multi-node tests found failing seeds, which are now tests of their own
-and are listed in `dv/known_failures.txt`:
+No target is missed. The six tests of `dv/known_failures.txt` fail, and
+each is a seed of a directed multi-node test whose stimulus does not reach
+the test's case, found by the multi-node soak of this release:
 - `top_multi_upgrade_pins_cross_large_s323` and `_s345` do not reach their
   case. Node 1's GetS of one of node 0's lines (0xc002001 in cycle 150, and
   0xc002101 in cycle 143) and node 0's Upgrade of the same line reach the L2
@@ -345,9 +337,9 @@ and are listed in `dv/known_failures.txt`:
   first waiting request is that GetS rather than an Upgrade behind node 0's
   GetS. The stimulus does not make sure that the GetS arrives first. The test
   stops on this check, so it is not known whether both nodes would have
-  finished. Both seeds fail on the large two-node build without coverage, on
-  which these tests run, and pass on the build with coverage, whose stimulus
-  timing for a seed differs.
+  finished. Both seeds fail on a large two-node build without coverage
+  (`build/multi_large_soak_n2`), on which these two tests run, and pass on
+  the build with coverage, whose stimulus timing for a seed differs.
 - `top_multi_writeback_passes_min_s554`, `_s568`, `_s715` and `_s724` do not
   reach their case. In each, node A's first four GetS requests of the second
   step are all for the fresh lines and take request ids 0 to 3, as many as
@@ -360,61 +352,57 @@ and are listed in `dv/known_failures.txt`:
   `dv/known_failures.txt` gives the cycles of each.
 
 Not built or not run:
-- The routed netlist is not proved equal to the RTL in full, so the sign-off
-  that the requirements ask of `make pnr` is not complete. The layout keeps
-  the 13 units as modules with the ports of their RTL, so that each unit
-  module and the top's own logic (with every unit as a box) can be proved on
-  their own and the proofs joined (`tools/README.rst`). On the layout of
-  this revision, the script of `make pnr-equiv-units` (with the hints of
-  `make unit-equiv`, 1,200 s and 4 GB for each proof, 2,700 s for the
-  predictor) proved eight units: dispatch, the ordering unit, the atomics
-  unit, the store-address pipe, the DTLB, the store drain, the load queue
-  and the predictor. It refused the top's own logic, the two
-  load pipes, the data cache, the miss unit and the store queue (the last
-  also with the reset named and 8 GB), because 32 unit output bits that no
-  other unit reads have no driver in the routed netlist (counted from its
-  text by a script outside the repository). The layout now keeps the logic
-  that the floorplan's dead-logic step removed before this revision, but 27
-  of these bits are already undriven after the floorplan step, which also
-  repairs the fan-out of tie cells (a constant output's tie cell moves to the
-  unit that reads it) and removes buffers, and five more go in later steps. The whole design still computes the same values, but such a
-  module no longer equals its RTL at every pin, which the join needs. The layout of the previous RTL, with the stock floorplan step,
-  left 243 such output bits. There the predictor (with a wall budget of
-  2,400 s), the store-address pipe, the ordering unit and the DTLB were
-  proved, and nine units and the top's logic were refused. On the
-  synthesized netlist of that RTL with the units' borders kept, twelve of the
-  fourteen proofs passed, and the predictor and the store queue stayed
-  undecided (the store queue with no relation found between its registers).
-  The flat layout's routed netlist (`make pnr-equiv`) ended undecided after
-  3,630 s on the previous RTL, at 7.6 GB. Each unit's own netlist, synthesized
-  alone, is proved (`make unit-equiv`), but that check compares netlists
-  other than the layout's.
-- The merged GDS (`make pnr-gds`) was written for flat layouts of earlier
-  RTL, with the SRAM macro cells empty because the platform has no GDS of
-  them. No DRC or LVS was run on it, and it was not made for the layout of
-  this revision.
+- The store queue module of the large build's routed netlist (119,888
+  cells) is not proved equal to its RTL, so the equivalence that the
+  requirements ask of `make pnr` is met on the small build and not on the
+  large one. Three attempts ended undecided: with 4 GB the memory budget ran
+  out, with 8 GB no relation between the registers was found after 2,828 s,
+  and with the reset named the wall budget of 2,400 s ran out at 6.9 GB. The
+  store queue was not laid out alone from the same config and SDC, which is
+  the next step, nor proved in parts. Every other unit of the large build
+  and the top's own logic are proved.
+- The equivalence of the routed netlists rests on proofs of each unit
+  module and of the top's own logic, joined by an argument that the
+  equivalence checker does not check (`tools/README.rst`). No proof of a
+  whole routed netlist in one job was run on this release. Each proof holds
+  from any power-up state of the netlist and says nothing about reads past
+  the end of the store queue's arrays, which are x in the RTL.
+- On the large build's routed netlist, the top's own logic is proved only
+  with two unit inputs tied by hand in a copy of the netlist: the layout left
+  the ordering unit's `i_sq_alloc[335]` and the dispatch unit's
+  `i_flush_age[2]` on nets without a driver, because neither unit reads that
+  bit. The copy connects them to the nets that the RTL gives them (the
+  dispatch unit's `o_sq_alloc[335]` and the input `i_flush_age[2]`). Since
+  neither unit module has a load on that input, and each is proved equal to
+  its RTL for every input, the value there changes nothing. The script of
+  `make pnr-equiv-units` does not make this copy, so on the large build that
+  target still refuses the glue. The layout does not keep the nets of unit
+  inputs that nothing inside the unit reads.
+- The merged GDS (`make pnr-gds`) was not made for the layouts of this
+  release. The platform has no GDS of the SRAM macros, so their cells would
+  stay empty, and no DRC or LVS beyond the router's own check is run.
 - The concurrent forms of the formal properties run in the two-state
   simulator only (`make formal-sim-<name>`), not in the four-state one.
 
 Weaknesses of the layout and timing:
-- The 300 ps source latency of the ports' virtual clock is our assumption
-  about the registers beyond the ports, a little below our own tree's
-  insertion delay at WC, and not a figure of the requirements.
-- Hold and setup repair both work to a margin of 100 ps, because the clock
-  tree times about 80 ps faster after extraction than on estimated wires and
-  the port paths take that in full against the fixed virtual clock. The
-  margins cover the gap rather than remove it. They put over a hundred
-  thousand hold buffers into the layout, the hold repair after the clock
-  tree stops at the router's buffer cap short of its margin, and the router
-  peaks at about 9.4 GB.
-- With the units' borders kept, the clock tree reaches its registers at 439
-  to 550 ps at WC, against 361 to 443 ps in the flat layout of the previous
-  RTL, so the 300 ps of the ports' virtual clock lies further below our own
-  tree. Nothing is optimized across a unit's border, and the logic that no
-  one reads stays in the layout.
-- The timing repair on the extracted routes (`make pnr`'s default with the
-  units' borders) was not run on the flat layout (`PNR_HIER=0`), whose last
-  figures are of the previous RTL (`tools/README.rst`).
+- The neighbour's registers are taken to be flops at the ends of our own
+  tree's spread. The SRAM macros are left out of that choice, although the
+  clock reaches them some 100 to 450 ps before the flops, so the spread that
+  the port paths are timed against is that of the flops alone (about 90 ps
+  at WC and 80 ps at BC on the large build). The four reference flops are
+  chosen for setup at WC and hold at BC, so the hold check at WC and the
+  setup check at BC, which are reported and met as well, take flops that can
+  be a few picoseconds from the ends at those corners.
+- The reference flops are chosen again after each estimate of the wires and
+  after the final extraction, but the timing repair on the extracted routes
+  after detailed routing keeps the choice made on global routes.
+- Setup repair still aims 100 ps past zero on every path, which costs area
+  and power that a smaller margin might save. It was not tried lower.
+- Nothing is optimized across a unit's border, logic that no unit reads
+  stays in the layout, and the cells that drive unit outputs as ties,
+  feedthroughs or outputs that no unit reads (1,313 on the large build) may
+  not be resized.
+- The flat layout (`PNR_HIER=0`) was not run on this release.
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.
@@ -518,10 +506,11 @@ Weaknesses of the design:
   which serializes installs when entries are few. The cache refuses installs
   on a whole busy set, serializes drains to one line, and updates pseudo-LRU
   on a hit one cycle late.
-- `o_cmpl[j].valid` and `o_ptw_req_valid` are ANDed with `i_rst_n` after
-  their registers, so each is a combinational path from an input to an output
-  that the port timing must cover. Every ready and credit comes straight from
-  a register.
+- Every bit of `o_cmpl`, `o_ptw_req_valid` and `o_ptw_req_vpn` is gated by
+  `i_rst_n` after its register, and `o_rst_status` follows a low `i_rst_n`
+  without one, so 137 output bits have a path from an input within the cycle
+  (*Saltpan-LSU interface*, section Port timing). The snoop ready is decoded
+  from registers of the snoop queue.
 - Elaboration warns, at 19 places on each of the large and min builds, that
   a read of a store-queue array (or of the predictor's copy of it) can pass
   the end of its 56 or 12 entries, where a netlist gives any value. The tool
@@ -532,6 +521,11 @@ Weaknesses of the design:
   read of the entry size, kind and age for the store-address pipe is checked
   only when the op reaches the queue. The warnings are not waived in the
   tool.
+- `sp_dcache_lp_atomic.sv` and `sp_store_queue_head.sv` differ from the
+  output of the RTL formatter (`verible-verilog-format --verify`). They were
+  left as they are in this release, because any change to the text of the
+  RTL calls for the layouts, their proofs and the recorded equivalence proof
+  of planted fault m035 to be run again.
 - `sp_dcache_line_pipe.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv`,
   `sp_miss_unit.sv` and `sp_sta_pipe.sv` are past 600 lines with comments and
   assertions (824, 655, 664, 623 and 621), and so are the top `sp_lsu.sv`
@@ -555,12 +549,9 @@ Weaknesses of the design:
   while a snoop of that line to the node is outstanding. An L2 that serves a
   node's requests strictly in order, or holds a PutM until its line's
   transaction closes, can deadlock two nodes through their write-back
-  buffers, because an install waits for a free write-back entry. The
-  multi-node soak found this with the L2 model of the previous rules (four
-  of 41 seeds of the four-node random run of the large build, two of them now
-  `top_multi_random_four_large_s202` and `_s215`). We changed the L2's rules
-  rather than the LSU, and installs that never wait for a PutAck were not
-  built.
+  buffers, because an install waits for a free write-back entry.
+  `top_multi_random_four_large_s202` and `_s215` are two seeds on which such
+  an L2 deadlocks. Installs that never wait for a PutAck were not built.
 - The second deadlock that the PutM rule removes, in which a PutM waits for
   its line's transaction while that transaction's requester waits for a
   write-back entry, is known only by reasoning. No test and no model run
@@ -645,7 +636,7 @@ Weaknesses of the design:
   compiles more than the changed logic alone.
 - Load pipe 0's drop of an atomic result whose op the flush of that cycle
   removes is shown only by `top_lr_flush_sweep_<build>`. The four-node random
-  run `top_multi_random_four_large` reaches the case but also passes without
+  run `top_multi_random_mixed_four_large` reaches the case but also passes without
   the drop.
 - The formal harnesses' induction invariants read the units' internal
   registers, so renaming them breaks the proofs, which then fail. The

@@ -116,7 +116,7 @@ Software sees no register of the LSU, so no register header is shipped (see
 the interface document, section "Software view"). The later work of the
 requirements (a stride prefetcher, vector loads, a walk cache and in-LSU
 walker, SECDED on the data arrays and a total-store-order mode) is not in this
-release.
+revision.
 
 ## Builds
 
@@ -186,7 +186,7 @@ step, and the tool versions, are in [tools/README.rst](tools/README.rst).
 
 Each target figure is printed by the named test on a `TARGET` line, and
 `make test` runs them all. The figures are those of the last whole CI run
-on the RTL and tests of this release.
+on the RTL and tests of this revision.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -218,7 +218,7 @@ Checks that CI runs (`make ci`), in the last whole run:
 | Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the equivalence proof recorded for this RTL (`dv/mutants/README.rst`, section Recording a proof). Rows m034 to m041 are drawn from the snoop queue, the held-op selection, the acknowledge turns, the reservation and the store-address parking | `make mutants` |
 | Four-state runs of the top-level testbench, large and min builds | 131 of 131 passed. Both strict reset runs passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run`, in a clean clone of this release's RTL,
+The last whole `bash .ci/run`, in a clean clone of this revision's RTL,
 tests and scripts before the six soak seeds were added, passed in 6,767 s
 with 11,411 s of CPU in its jobs and a pool peak of 6.1 GB. It ran on the
 eight-core machine beside two layouts, the equivalence proofs and two soaks
@@ -274,7 +274,7 @@ delays.
 | Clock tree latency at BC, flops alone | 267.4 to 495.7 ps, flops 437.8 to 477.7 ps | 200.1 to 502.0 ps, flops 336.1 to 483.1 ps | `make pnr` |
 | Units with the ports of their RTL module, unit outputs without a driver | 13 of 13, none | 12 of 12, none | `make pnr` |
 
-The layout before this release, on the same RTL, took its port delays from a
+The layout before this revision, on the same RTL, took its port delays from a
 virtual clock fixed at 300 ps and aimed hold repair 100 ps past zero on every
 path. Against it the large build has 8,378 hold buffers after global
 routing instead of 127,784 (2,802 after clock-tree synthesis instead of
@@ -313,10 +313,10 @@ the argument of `tools/README.rst`, not by the tool.
 
 | Check | Result | Make target |
 |---|---|---|
-| Synthesis of the large build, flat, at 2.6 ns against the slow corner, run before this release on the same RTL | 488,340 cells, 81,917 of them registers (93,881 um2); the layout estimate meets the clock with 42 ps to spare; before any repair the worst endpoints are negative in nine units (-405 ps in the store queue) | `make synth` |
+| Synthesis of the large build, flat, at 2.6 ns against the slow corner, run before this revision on the same RTL | 488,340 cells, 81,917 of them registers (93,881 um2); the layout estimate meets the clock with 42 ps to spare; before any repair the worst endpoints are negative in nine units (-405 ps in the store queue) | `make synth` |
 | Gate-level runs of the synthesized netlist from unknown values (`target_lat4`, `random` with seed 1, and `reset_mid` with every output checked known after reset and the strict value checks) | large build (488,340 cells) 3 of 3 passed, small build (342,068 cells) 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
-| Protocol model checks, run before this release on the same models | nine runs with no error (the largest 965,493 states, the longest 86 s), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
-| Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run before this release on the same RTL | all 13 units proved; the predictor needed a wall budget of 2,400 s and the store queue 7 GB | `make unit-equiv` |
+| Protocol model checks, run before this revision on the same models | nine runs with no error (the largest 965,493 states, the longest 86 s), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
+| Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run before this revision on the same RTL | all 13 units proved; the predictor needed a wall budget of 2,400 s and the store queue 7 GB | `make unit-equiv` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each, with the simulator seed equal to the test seed | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward, with the simulator seed equal to the test seed | 25,797 runs of 89.0 million cycles, 25,791 passed. Six seeds of two directed tests do not reach their case and are now known failures (Known issues). No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the simulator builds of `make test` (`TB_COVERAGE=0`), run with other seeds |
 
@@ -328,7 +328,7 @@ design.
 
 No target is missed. The six tests of `dv/known_failures.txt` fail, and
 each is a seed of a directed multi-node test whose stimulus does not reach
-the test's case, found by the multi-node soak of this release:
+the test's case, found by the multi-node soak of this revision:
 - `top_multi_upgrade_pins_cross_large_s323` and `_s345` do not reach their
   case. Node 1's GetS of one of node 0's lines (0xc002001 in cycle 150, and
   0xc002101 in cycle 143) and node 0's Upgrade of the same line reach the L2
@@ -364,7 +364,7 @@ Not built or not run:
 - The equivalence of the routed netlists rests on proofs of each unit
   module and of the top's own logic, joined by an argument that the
   equivalence checker does not check (`tools/README.rst`). No proof of a
-  whole routed netlist in one job was run on this release. Each proof holds
+  whole routed netlist in one job was run on this revision. Each proof holds
   from any power-up state of the netlist and says nothing about reads past
   the end of the store queue's arrays, which are x in the RTL.
 - On the large build's routed netlist, the top's own logic is proved only
@@ -379,7 +379,7 @@ Not built or not run:
   target still refuses the glue. The layout does not keep the nets of unit
   inputs that nothing inside the unit reads.
 - The merged GDS (`make pnr-gds`) was not made for the layouts of this
-  release. The platform has no GDS of the SRAM macros, so their cells would
+  revision. The platform has no GDS of the SRAM macros, so their cells would
   stay empty, and no DRC or LVS beyond the router's own check is run.
 - The concurrent forms of the formal properties run in the two-state
   simulator only (`make formal-sim-<name>`), not in the four-state one.
@@ -402,7 +402,7 @@ Weaknesses of the layout and timing:
   stays in the layout, and the cells that drive unit outputs as ties,
   feedthroughs or outputs that no unit reads (1,313 on the large build) may
   not be resized.
-- The flat layout (`PNR_HIER=0`) was not run on this release.
+- The flat layout (`PNR_HIER=0`) was not run on this revision.
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has no such
   arcs.
@@ -523,7 +523,7 @@ Weaknesses of the design:
   tool.
 - `sp_dcache_lp_atomic.sv` and `sp_store_queue_head.sv` differ from the
   output of the RTL formatter (`verible-verilog-format --verify`). They were
-  left as they are in this release, because any change to the text of the
+  left as they are in this revision, because any change to the text of the
   RTL calls for the layouts, their proofs and the recorded equivalence proof
   of planted fault m035 to be run again.
 - `sp_dcache_line_pipe.sv`, `sp_load_pipe.sv`, `sp_store_queue.sv`,

@@ -148,6 +148,21 @@ a split access then starts from a register, not from another adder, because
 a second adder between the issue operands and that register does not fit in
 the clock period.
 
+Each store queue entry holds up to two word addresses with a byte mask each
+(two only for a store that crosses an 8-byte boundary) and the data aligned to
+those words. The forwarding select works per byte of the load's half. Stage 2
+forms, for each byte, the vector of entries that are older than the load, have
+a known address, write that byte, and have not drained that half. Stage 3
+picks the youngest within each group of eight entries. Stage 4 picks across
+the groups and muxes the data. Bytes with no match come from the cache.
+
+A store completes once its address and data are known and its violation
+search is done. It commits when the retire pointer passes it, and from then on
+it is older than every load in flight. Committed stores go to the drain in
+order, two a cycle. Each half stays in the store queue, still forwarding, until
+the drain reports that its bytes are readable from the data arrays. Then that
+half is marked drained. The entry is freed when both halves are drained.
+
 A store whose lookup misses the DTLB parks instead of blocking the port. There
 are four parking slots, as many as walks can be in flight. A slot keeps the
 half as it left stage 1, the walk slot it waits on, and whether it found no
@@ -186,21 +201,6 @@ two halves waiting, so they leave it alone, and A takes it three cycles later.
 When the next slot frees, B takes it the same way. Loads that miss meanwhile
 sleep on a full table and retry when any slot is free, so they can replay
 while a slot is kept (the few cycles until the waiting half takes it).
-
-Each store queue entry holds up to two word addresses with a byte mask each
-(two only for a store that crosses an 8-byte boundary) and the data aligned to
-those words. The forwarding select works per byte of the load's half. Stage 2
-forms, for each byte, the vector of entries that are older than the load, have
-a known address, write that byte, and have not drained that half. Stage 3
-picks the youngest within each group of eight entries. Stage 4 picks across
-the groups and muxes the data. Bytes with no match come from the cache.
-
-A store completes once its address and data are known and its violation
-search is done. It commits when the retire pointer passes it, and from then on
-it is older than every load in flight. Committed stores go to the drain in
-order, two a cycle. Each half stays in the store queue, still forwarding, until
-the drain reports that its bytes are readable from the data arrays. Then that
-half is marked drained. The entry is freed when both halves are drained.
 
 Data cache and the line pipe
 ----------------------------
@@ -262,15 +262,6 @@ different lines go down the line pipe back to back, one per cycle when
 nothing outranks them, and P3 and P4 each keep their own copy of the snoop
 data read in P2.
 
-A snoop to a held line parks in its entry and never enters the line pipe while
-the hold lasts. The snoops behind it pass it, and it is answered from the
-line's state when the hold ends. For example, take a node whose LR window is
-open on X while Y and Z are dirty. Snoops for X, Y and Z arrive in that order.
-X parks, Y and Z go down the pipe and leave with SnoopAckData, and X follows
-once the window closes. Snoops to one line keep their order, because an entry
-waits for every older entry of its line and P0 refuses a snoop whose line is
-still in P1 to P4.
-
 SnpShared leaves the line in S and SnpUnique in I, and both read the whole
 line so that dirty data can go back. The P4 answer says whether the cache held
 the line. When it did not, the miss unit looks in the write-back buffer in the
@@ -314,6 +305,15 @@ are never split. Answers leave in the order their snoops left P4, so answers to
 different lines can leave in another order than the snoops arrived, and the L2
 matches them by snoop id. Reset empties the queue and the answer slots, so the
 node forgets every snoop it has not answered, parked or not.
+
+A snoop to a held line parks in its entry and never enters the line pipe while
+the hold lasts. The snoops behind it pass it, and it is answered from the
+line's state when the hold ends. For example, take a node whose LR window is
+open on X while Y and Z are dirty. Snoops for X, Y and Z arrive in that order.
+X parks, Y and Z go down the pipe and leave with SnoopAckData, and X follows
+once the window closes. Snoops to one line keep their order, because an entry
+waits for every older entry of its line and P0 refuses a snoop whose line is
+still in P1 to P4.
 
 Holds
 -----
@@ -533,7 +533,7 @@ to a path that has most of the cycle to spare.
    * - Port
      - How it is known
    * - Load writeback
-     - Gated with valid. Cause and tval read zero without a fault, and data reads zero with one. The registers are load-enabled and fed by the end of the load pipe, so a reset would cost as many gates, on the load pipe's own path.
+     - Gated with valid and with the fault bit (cause and tval pass with a fault, data without one), which gives the values of *Saltpan-LSU interface*, section Reset. The registers are load-enabled and fed by the end of the load pipe, so a reset would cost as many gates, on the load pipe's own path.
    * - Completion
      - Gated with valid, and cause and tval with the fault. The register takes an unused entry's fields whenever a slot is empty, so a reset alone would not keep an idle slot known. Only its valids are reset, which keeps the reset off the payload's D path at the end of the pick.
    * - Walker request

@@ -3,10 +3,11 @@ Design review
 
 Each row is a fault in the architecture or the design, shown by a concrete
 failing case, with its severity, the fix that the design carries or the
-reason for none, and the test or run that covers it. A test name with ``<build>`` runs on
-the large, small, min and max builds, and a row names the builds where a test
-runs on fewer. The protocol model runs and cases are those of ``make model``,
-which runs outside CI, and are described in *L2 protocol*.
+reason for none, and the test or run that covers it. A test name with
+``<build>`` runs on the large, small, min and max builds, and a row names the
+builds where a test runs on fewer. The protocol model runs and cases are
+those of ``make model``, which runs outside CI, and are described in
+*L2 protocol*. The proofs are those of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +28,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - A line in S with an Upgrade in flight is evicted by two load fills to its set. The UpgradeAck then leaves M over a line that is gone, or the fill hangs.
      - data corruption
      - Victim selection skips lines with an Upgrade in flight. An install that finds every way pinned waits outside the line pipe.
-     - ``top_upgrade_<build>``; ``dcache_<build>`` (every way pinned by a delayed Upgrade); the ``evict_during_upgrade`` and ``line_pipe_evict_during_upgrade`` model cases
+     - ``top_upgrade_<build>``; ``dcache_<build>`` (an install into a set whose other ways hold lines with Upgrades in flight takes the one open line); the ``evict_during_upgrade`` and ``line_pipe_evict_during_upgrade`` model cases
    * - A younger load to the address of an older AMO or SC reads the old value, or forwards the AMO's operand or a failed SC's data.
      - data corruption
      - SC and AMO resolve their address through the store-address pipe and never forward. An overlapping younger load waits until the op performs.
@@ -35,11 +36,11 @@ which runs outside CI, and are described in *L2 protocol*.
    * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, about 41 violations per 1,000 loads against a target under 2.
      - target missed
      - The store-set table is in flops with four read ports for dispatch, one per slot.
-     - ``top_target_mdp_large`` (loop with four-op dispatch groups, judged against the target)
+     - ``top_target_mdp_large`` (four loops of three stores and twenty loads, dispatched in groups of up to four ops, judged against the target)
    * - A load in stage 2 sees a store's data missing while the data port writes it in the same cycle. It sleeps on an event that has already passed and the core hangs. The same can happen with a fill install or a walker response during the load's trip down the pipe.
      - hang
      - Every wait is a level, checked at sleep time and in every cycle after.
-     - ``top_dr6_std_race_<build>``, ``top_dr6_fill_race_<build>``, ``top_dr6_walk_race_<build>``; random tests with the cycle watchdog
+     - ``top_dr6_std_race_<build>``, ``top_dr6_fill_race_<build>``, ``top_dr6_walk_race_<build>``; ``top_random_<build>_s1`` to ``top_random_<build>_s3`` under the retirement watchdog
    * - A snoop invalidates a line in P4 while a younger load to it is in stage 2 reading the old state. The load is not marked, and an acquire lets it stand.
      - ordering violation
      - The mark is taken in the P4 cycle and covers loads in stages 2 to 4 as well as the load queue.
@@ -63,7 +64,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - Two open write-combine entries exist for one line, an older one and a release's. A younger store to the same word merges into the older one and becomes visible before the release.
      - ordering violation
      - A committed store merges only into the youngest open entry of its line.
-     - ``top_wc_coalesce_<build>``; ``unit_store_drain`` (one word written on both sides of a release); ``top_multi_release_drain_<build>``
+     - ``unit_store_drain`` (one word written on both sides of a release); ``top_multi_release_drain_<build>``; the ``store_drain_order`` proof of ``make formal``
    * - A snoop held by the reservation window sits in the line pipe, where snoops have priority, and blocks the SC that would release it.
      - hang
      - A held snoop waits in its snoop-queue entry, outside the line pipe.
@@ -99,8 +100,8 @@ which runs outside CI, and are described in *L2 protocol*.
    * - With three or more ways, a drain reaches P4 with its bank write queue full while a whole-line read takes every bank, so the queue overflows.
      - data corruption
      - A drain's words enter the bank write queue at P0, and only when the queue has room.
-     - ``dcache_<build>`` (byte drains filling a bank queue under loads, then an install with a dirty victim). The ``line_pipe_three_ways`` model run and its ``line_pipe_write_queue_full`` case check the same overflow under the model's own rule, which issues no snoop or victim read at P0 while a drain is in P3, not under the design's
-   * - An ordering class that is both acquire and release on a plain load or store. The load waits only for RCsc release stores, and the store holds no younger load, so store buffering with such ops gives a forbidden result.
+     - ``dcache_<build>`` (byte drains filling a bank queue under loads, then an install with a dirty victim). The ``line_pipe_three_ways`` model run and its ``line_pipe_write_queue_full`` case check the same overflow under the model's own rule, which issues no snoop or victim read at P0 while a drain is in P3, not under the design's.
+   * - A plain load or store carries an ordering class that is both acquire and release. The load waits only for RCsc release stores, and the store holds no younger load, so store buffering with such ops gives a forbidden result.
      - ordering violation
      - The interface allows acquire classes only on loads, release classes only on stores and the combined class only on LR, SC and AMO, as the instructions carry them. Dispatch checks it with an assertion.
      - Assertion ``a_class_accepted`` of ``sp_dispatch``, on in every test
@@ -119,7 +120,7 @@ which runs outside CI, and are described in *L2 protocol*.
    * - Node Y resets while its snoop waits at node X under a hold. The L2 drops Y's transaction, and X's late answer carries the only copy of the line, or a later snoop finds a stale line.
      - lost store, hang
      - A snoop outstanding at a node that resets counts as answered with SnoopAck and no data. A transaction of a node that resets stays open at the L2 until its snoops are answered, and data they return is written into the L2. *L2 protocol* states both rules, and the L2 model keeps them.
-     - ``top_multi_reset_requester_parked_four_large`` and ``top_multi_reset_requester_parked_four_min`` (a third node must then read the holder's value); ``top_multi_reset_holder_parked_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min``; the ``coherence_resets`` model run and its ``reset_holder_during_snoop``, ``reset_requester_during_snoop`` and ``reset_requester_keeps_snoop_data`` cases
+     - ``top_multi_reset_requester_parked_four_large`` and ``top_multi_reset_requester_parked_four_min`` (a third node must then read the holder's value); ``top_multi_reset_holder_parked_<n>``, where ``<n>`` is ``large``, ``min``, ``four_large`` and ``four_min``; the ``coherence_resets`` model run and the ``reset_holder_during_snoop``, ``reset_requester_during_snoop`` and ``reset_requester_keeps_snoop_data`` model cases
    * - A steady stream of snoops to other lines keeps a held op out of P0, because snoops go first, until its hold expires and the waiting snoop takes the line.
      - livelock
      - A held op that is ready goes ahead of snoops, and of installs to other sets, at P0. A held line is never chosen as a victim while its hold lasts.
@@ -142,7 +143,7 @@ which runs outside CI, and are described in *L2 protocol*.
      - ``top_lr_flush_sweep_<build>`` (the flush swept from the cycle the LR is at the retire pointer to one past its writeback). The four-node random run ``top_multi_random_mixed_four_large`` can reach the case but does not fail without the drop, so it does not cover it.
    * - The line pipe's answer types carry retry outcomes for drains and atomics that no path sends, so the drain and the atomics unit keep handling for an answer that never comes, which no test can reach.
      - none (untestable logic)
-     - The answer types hold only the outcomes the line pipe sends (written, or GetM or Upgrade needed, for a drain; done, SC failed, or GetM or Upgrade needed, for an atomic).
+     - The answer types hold only the outcomes the line pipe sends. A drain is written or needs a GetM or an Upgrade, and an atomic is done, fails its SC or needs a GetM or an Upgrade.
      - ``dcache_<build>`` (every drain and atomic answer checked against the cache model); ``make coverage`` (an answer that is never sent shows as a missed branch)
    * - A snoop to a held line parks while snoops to other lines pass it, so answers leave in a different order from their snoops. An L2 that matched answers to transactions by arrival order would give one line's data to another's transaction.
      - data corruption
@@ -168,15 +169,15 @@ which runs outside CI, and are described in *L2 protocol*.
      - hang
      - At most one way less than the set has is pinned by ownership requests. The data cache refuses a drain's or atomic's Upgrade that would pin the last open way of its set, as the miss unit refuses one without a free fill buffer, and the op comes back. Assertion ``a_set_never_pinned_full`` of the line pipe checks that no set has every way pinned.
      - ``top_multi_upgrade_pins_cross_min`` and ``top_multi_upgrade_pins_cross_large``; ``dcache_<build>`` (``case_last_way_refused``, a drain and an atomic refused while every other way is pinned, then taken once a pin ends); the assertion, on in every test
-   * - With the units' borders kept, the clock reaches our registers 440 to 550 ps after the edge at WC, but the port delays counted from a virtual clock fixed at 300 ps. Every input path got 140 to 250 ps that the port budget does not give, every output path lost as much, and at BC the model was wrong the other way.
+   * - With the units' borders kept, the clock reaches our registers 440 to 550 ps after the edge at WC. Port delays counted from a virtual clock fixed at 300 ps give every input path 140 to 250 ps that the port budget does not allow and take as much from every output path. At BC the error has the opposite sign.
      - timing sign-off unsound
      - Once the clock tree exists, every port delay counts from the clock pin of one of our flops, the first or last that the clock reaches at the corner where the check is signed off, chosen again after each estimate or extraction of the wires. *Saltpan-LSU interface*, section Port timing, gives the budget and this rule.
      - ``make pnr`` on the large and small builds (port paths reported on their own for setup at WC and hold at BC, and the worst port path of each check in full, which names the reference flop)
-   * - A hold margin of 100 ps on every path, meant for the port paths against the fixed virtual clock, put 117,000 to 128,000 hold buffers into the large build's layout and stopped hold repair at the buffer cap.
+   * - A hold margin of 100 ps on every path, meant for the port paths against the fixed virtual clock, puts 117,000 to 128,000 hold buffers into the large build's layout, and hold repair stops at the buffer cap.
      - area and power
      - Hold repair aims 20 ps past zero on every path, and the port paths get 20 ps more through minimum port delays that are stricter than the budget.
      - ``make pnr`` on the large and small builds (hold at both corners, hold buffers after clock-tree synthesis and global routing)
-   * - The layout with the units' borders leaves unit outputs without a driver in their own module: the floorplan moves a constant's tie cell into the unit that reads it, buffer removal joins a feedthrough output to the net behind it, and outputs that no unit reads are removed as dead logic across the borders. Such a module no longer equals its RTL, so the routed netlist cannot be proved unit by unit.
+   * - The layout with the units' borders leaves unit outputs without a driver in their own module: the floorplan moves a constant's tie cell into the unit that reads it, buffer removal joins a feedthrough output to the net behind it, and outputs that no unit reads are removed as dead logic across the borders. Such a module then differs from its RTL, so the routed netlist cannot be proved unit by unit.
      - sign-off incomplete
      - Tie fan-out repair is off, and the ties, feedthrough buffers and drivers of unread outputs at unit outputs are kept through the layout. ``make pnr`` fails if any unit output has no driver after routing.
      - ``make pnr`` (driver check of every unit output of the routed netlist); ``make pnr-equiv-units``

@@ -74,10 +74,9 @@ holds.
 In these rules an LR counts as a load, a successful SC as a store and an AMO
 as both, also for the fence sets.
 
-The barrier counters follow this directly. A fence with R in its predecessor
-set waits until every older LR and AMO has performed, as for older loads, and
-a fence with W waits until every older LR, SC and AMO has drained. An LR
-counts for W as well, which orders a little more than the rule asks.
+The fences of the LSU follow this directly (*Saltpan-LSU interface*, section
+Exclusives and atomics), except that an LR also counts as a store for a
+fence's W set, which orders a little more than the rule asks.
 
 The RCsc rule is the only difference between the two flavours. An RCpc
 release store followed by an RCpc acquire load of another address may be

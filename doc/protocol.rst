@@ -126,10 +126,10 @@ in E when no other node is listed for the line, and in S otherwise. The fill
 buffer collects both beats, the line pipe installs the line, and the fill
 buffer then sends CompAck and frees. A drain into a line in E turns it into M
 without a message. A drain, LR or AMO whose line is in I sends GetM, and one
-whose line is in S sends Upgrade. Clean lines are dropped silently. A dirty victim moves to the
-write-back buffer and leaves as PutM, and the entry frees on PutAck. No Get or
-Upgrade is sent for a line that sits in the write-back buffer until its PutAck
-has arrived.
+whose line is in S sends Upgrade. Clean lines are dropped silently. A dirty
+victim moves to the write-back buffer and leaves as PutM, and the entry frees
+on PutAck. No Get or Upgrade is sent for a line that sits in the write-back
+buffer until its PutAck has arrived.
 
 The L2 keeps the requests it has taken and serves them per line. A Get or
 Upgrade opens its transaction as soon as no transaction is open on its line
@@ -237,10 +237,10 @@ Snoops enter a queue of ``SNOOP_ENTRIES`` entries. A snoop to a held line
 parks in its entry and is answered, from the line's state at that time, once
 the hold ends. A parked snoop never enters the line pipe. Any entry whose line
 has no hold can go down the line pipe, unless an older entry has the same
-line. Snoops to one line are therefore answered in arrival order, while
-answers to different lines can leave in any order. For example, with a
-snoop to X parked under a hold, a later snoop to Y goes down the line pipe
-and its answer leaves first.
+line. The resulting order of the answers at the port is given in
+*Saltpan-LSU interface*, section L2 channels. For example, with a snoop to
+X parked under a hold, a later snoop to Y goes down the line pipe and its
+answer leaves first.
 
 The node keeps three rules so that holds cannot block the snoops that would
 end them:
@@ -582,7 +582,8 @@ The lone-hold run checks that a hold that no other hold waits on never needs
 its counter to make progress. The counter is only there for holds that wait
 on each other, or on an install whose only way is held. The cases for snoops
 passing a parked one and for the hold limit need silent drops at any time
-as well. A run of the lone-hold size with them, outside ``make model``, found no error in five minutes on one thread but did not finish its
+as well. A run of the lone-hold size with them, outside ``make model``,
+found no error in five minutes on one thread but did not finish its
 liveness proof, so it is not one of the runs.
 
 Line-pipe model
@@ -637,7 +638,7 @@ the snoop queue`_:
   pushed, a pushed read slot, the load, a partial read in P1 (the loser
   parks), an idle write queue, an idle read slot.
 
-Points that the design description leaves open are fixed in the model as
+Points that *Saltpan-LSU design* leaves open are settled in the model as
 follows:
 
 * Write queue and read slot are one entry deep. The queue writes when its
@@ -900,8 +901,8 @@ Message model:
 * Service per line. With one fill buffer a node never has a Get queued
   ahead of a PutM while an install waits for a write-back entry, so the L2
   of the model takes the head of each request channel and only the PutM rule
-  is modelled. Both cycles of `Per-line service and the PutM rule`_ need more fill buffers and
-  write-back entries than the model has.
+  is modelled. Both cycles of `Per-line service and the PutM rule`_ need
+  more fill buffers and write-back entries than the model has.
 * The length of the hold counter and the progress bound in cycles. Expiry
   may happen at any step. The line-pipe model checks the part of the bound
   that P0 adds.

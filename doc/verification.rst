@@ -7,10 +7,12 @@ values come from models written from the interface specification, never from
 the design. The unit models of the ordering unit, and of the atomics unit's
 hold, reservation and busy, are the exception (see Limits). Everything runs in
 Verilator with assertions on, from a random initial state
-(``--x-initial unique`` and ``+verilator+rand+reset+2``). ``make test`` runs
-the whole suite on all four builds. The top-level testbench also runs in a four-state
-simulator, on the RTL and on the synthesized netlist (see Four-state and
-gate-level runs).
+(``--x-initial unique`` and ``+verilator+rand+reset+2``). The simulator seed
+that draws this state is 1, so each build starts from one initial state only,
+except in the ``reset_mid`` runs from initial states 5 and 52 and in
+``reset_seeds``. ``make test`` runs the whole suite on all four builds. The
+top-level testbench also runs in a four-state simulator, on the RTL and on
+the synthesized netlist (see Four-state and gate-level runs).
 
 Top-level testbench
 -------------------
@@ -77,7 +79,7 @@ not.
    * - ``reset_mid``
      - Reset of the LSU in mid-traffic beside a running L2, and an access in the first cycle after reset ends
    * - ``reset_mid`` from initial states 5 (min build) and 52 (large build)
-     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1 (``top_reset_mid_min_init5`` and ``top_reset_mid_large_init52``). Every other run uses seed 1, so each build otherwise starts from one initial state only.
+     - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1 (``top_reset_mid_min_init5`` and ``top_reset_mid_large_init52``)
    * - ``backpressure``
      - Back-pressure on every channel
    * - ``split_fault``
@@ -209,7 +211,8 @@ largest latencies of 20 cycles for a snoop and 30 for a response, the bound
 between two ops of one node works out at 944 cycles for four min-build nodes
 running AMOs on one word, and at 1,684 for four large-build nodes. Each test
 prints the bound it applies on its ``progress`` lines (``make
-run-top_multi_amo_contend_four_min``).
+run-top_multi_amo_contend_four_min`` and ``make
+run-top_multi_amo_contend_four_large``).
 
 .. list-table::
    :header-rows: 1
@@ -263,7 +266,7 @@ run-top_multi_amo_contend_four_min``).
    * - ``hold_counter_cross_nodes`` (large and min)
      - Each node reserves a line with an LR, then loads the line the other node reserves and puts its SC behind that load, at 9 offsets between the two LRs. Each SnpShared must wait in its holder's window and be answered with data within ``HOLD_CYCLES`` and ``D_snoop`` of the LR's writeback. At least one SC must fail, a failed SC's second pair must succeed, and both nodes and the L2 must end with the values of the SCs that succeeded. At least one trial must have both windows run out.
    * - ``reset_seeds`` (large and min)
-     - ``held_snoop_pass`` under the simulator's reset seeds 1 to 200, because every other test starts from the random initial state of seed 1. Every run must pass, an assertion before the first reset edge included.
+     - ``held_snoop_pass`` under the simulator's reset seeds 1 to 200. Every run must pass, an assertion before the first reset edge included.
    * - ``writeback_passes`` (large and min)
      - Node A fills its write-back entries with PutMs, by loads that evict more dirty lines than it has entries, while its oldest request, a GetS for Y, waits because node B holds back its CompAck for Y. Every fill behind that GetS must install and send CompAck before B's CompAck, with more PutMs taken than A has entries. Then A evicts a dirty line W while B's GetS for W has a snoop out to A, held back by the L2 model, and B's CompAck is held. A's PutM must wait while the snoop is unanswered, and after the answer, which carries the data from the write-back entry, it must be served as stale before B's CompAck.
    * - ``upgrade_pins_cross`` (min and large)
@@ -271,15 +274,14 @@ run-top_multi_amo_contend_four_min``).
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
      - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``upgrade_pins_cross`` with seeds 323 and 345 (large build without coverage)
-     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. In each, node 1's GetS and node 0's Upgrade of one line reach the L2 model in the same cycle, and the model opens the Upgrade first. Both are listed as known failures. The soaks run simulator builds without coverage, and on the large build a seed gives other timing with coverage, so these seeds run on a large two-node build of their own without it (``build/multi_large_soak_n2``). The min build's seeds below fail with coverage and without it.
+     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. In each, node 1's GetS and node 0's Upgrade of one line reach the L2 model in the same cycle, and the model opens the Upgrade first. Both are listed as known failures. On the large build a seed gives other timing with coverage than without it, and these seeds fail without it, so they run on a large two-node build of their own without coverage (``build/multi_large_soak_n2``). The min build's seeds below fail with coverage and without it.
    * - ``writeback_passes`` with seeds 554, 568, 715 and 724 (min build)
      - Four seeds of the write-back test, named ``top_multi_writeback_passes_min_s<seed>``, that do not reach their case. In each, node A's first four GetS are for the fresh lines and take all four fill buffers, so no GetS for Y waits at the L2 while the first fills are served. All are listed as known failures.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once, as well as a PutM that waits for the answer of a snoop of its line and a requester's PutM that is served before its own CompAck. A scripted node fails the run if a PutAck arrives while it holds an unanswered snoop of that line. A run that has not met each case after 20,000 cycles goes on for up to 60,000 more.
 
-``axiom_selftest`` runs the checker against hand-written executions labelled
-allowed or forbidden (``dv/tests/cases/axiom``), against every outcome of
-every litmus file, and against a brute-force model on random small programs.
+``axiom_selftest`` is the checker's self-test, described in *Saltpan-LSU
+memory model*, section Self-test.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -396,6 +398,14 @@ Planted faults
 ``dv/mutants`` holds the one-line faults of the mutation check, each applied
 to a copy of the RTL and run against the test named in its row. The table,
 the draw and the run are described in *Mutants*.
+
+Formal proofs
+-------------
+
+``make formal`` runs two proofs with SymbiYosys at small sizes: the store
+queue's forwarding select at 4 entries and the store drain's write and
+release order at 2 write-combine entries. *Formal proofs* gives the
+harnesses, their properties, depths and limits.
 
 Coverage
 --------

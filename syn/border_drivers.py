@@ -202,6 +202,43 @@ def unread_outputs(modules, top, units):
     return unread
 
 
+def unread_gates(modules, top, units):
+    """Cells of the top whose outputs only unit inputs read, each an input
+    that nothing inside its unit reads. The layout would remove them as dead
+    logic and leave those unit inputs on nets without a driver."""
+    module = modules[top]
+    widths = bus_widths(module)
+    unit_names = {instance: cell for instance, cell in units}
+    unit_loads = {cell: loaded_inputs(modules[cell]) for _, cell in units}
+    readers = set()
+    unused = set()
+    for name, (direction, width, low) in module["ports"].items():
+        if direction == "output":
+            readers.update(bits(name, (direction, width, low)))
+    for _, right in module["assigns"]:
+        readers.update(expand(right, widths))
+    for cell, instance, pins in module["cells"]:
+        for pin, net in pins.items():
+            nets = expand(net, widths)
+            if instance not in unit_names:
+                if not is_output_pin(pin):
+                    readers.update(nets)
+                continue
+            direction, width, low = modules[cell]["ports"][pin]
+            if direction != "input":
+                continue
+            for bit, net_bit in zip(reversed(bits(pin, (direction, width, low))), nets):
+                (readers if bit in unit_loads[cell] else unused).add(net_bit)
+    gates = []
+    for cell, instance, pins in module["cells"]:
+        if instance in unit_names:
+            continue
+        outputs = [net for pin, net in pins.items() if is_output_pin(pin)]
+        if outputs and all(net not in readers for net in outputs) and any(net in unused for net in outputs):
+            gates.append(instance)
+    return gates
+
+
 def escape(name):
     return name.replace("[", "\\[").replace("]", "\\]")
 
@@ -211,8 +248,9 @@ def main():
     parser.add_argument("netlist")
     parser.add_argument("--top", required=True)
     parser.add_argument("--keep", help="write the Tcl list border_cells of the cells that drive "
-                        "unit outputs as ties or feedthroughs, or that drive unit outputs "
-                        "that nothing in the top reads")
+                        "unit outputs as ties or feedthroughs, that drive unit outputs "
+                        "that nothing in the top reads, or whose outputs only unused unit "
+                        "inputs read")
     parser.add_argument("--check", action="store_true",
                         help="fail when a unit output bit has no driver")
     args = parser.parse_args()
@@ -240,6 +278,10 @@ def main():
         print(f"{instance:<28} {cell:<28} {summary}")
         for bit in missing[:8]:
             print(f"  no driver: {bit}")
+
+    gates = unread_gates(modules, args.top, units)
+    keep += gates
+    print(f"border_drivers: {len(gates)} cells of the top that only unused unit inputs read")
 
     if args.keep:
         with open(args.keep, "w") as handle:

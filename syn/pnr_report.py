@@ -125,12 +125,13 @@ def metric(metrics, path, key):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: pnr_report.py FLOW_WORK_FOLDER", file=sys.stderr)
+    if len(sys.argv) not in (2, 3):
+        print("usage: pnr_report.py FLOW_WORK_FOLDER [DESIGN]", file=sys.stderr)
         return 2
     work = Path(sys.argv[1])
-    reports = work / "reports" / PLATFORM / DESIGN / VARIANT
-    logs = work / "logs" / PLATFORM / DESIGN / VARIANT
+    design = sys.argv[2] if len(sys.argv) == 3 else DESIGN
+    reports = work / "reports" / PLATFORM / design / VARIANT
+    logs = work / "logs" / PLATFORM / design / VARIANT
 
     setup = endpoint_slacks(reports / "6_setup_WC_endpoints.rpt")
     hold = endpoint_slacks(reports / "6_hold_BC_endpoints.rpt")

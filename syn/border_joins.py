@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
-"""Joins unit inputs that the layout left on a net without a driver."""
+"""Joins unit inputs that no unit reads to the net of their signal."""
 
-# When the layout rebuilds the driver side of a net in the top, a unit input
-# with no load inside its unit can stay on the old net, which then has no
-# driver. The pin has no wire and no gate behind it, but the hierarchy of the
-# routed netlist shows an undriven net at the unit's border. We join each such
-# pin to the net that carries its signal in the routed top, found from the
-# synthesized netlist through its buffers, and refuse any pin that its unit
-# reads or whose signal cannot be traced that way.
+# A unit input with no load inside its unit has no wire and no gate behind
+# it, so the layout treats its net as dead. When it rebuilds the driver side
+# of such a net, the pin can stay on the old net, which then has no driver, or
+# on a net that now carries another value (an inverter of a pair removed). We
+# join each such pin to the net that carries its signal in the routed top,
+# found from the synthesized netlist through buffers and pairs of inverters,
+# and refuse any undriven pin that its unit reads, or whose signal cannot be
+# traced that way.
 
 import argparse
 import re
@@ -133,13 +134,18 @@ def main():
     joins = []
     refused = []
     for (instance, bit), (direction, net) in sorted(pins.items()):
-        if direction != "input" or net in driven:
+        if direction != "input":
             continue
-        if bit in loads[cells[instance]]:
+        read = bit in loads[cells[instance]]
+        if read and net not in driven:
             refused.append(f"{instance}/{bit} on {net}: read inside the unit")
+            continue
+        if read:
             continue
         synth = synth_pins.get((instance, bit))
         origin = source(synth_driven, synth[1]) if synth else None
+        if net in driven and origin is not None and source(driven, net) == origin:
+            continue
         if origin is None:
             refused.append(f"{instance}/{bit} on {net}: no top input, unit output or gate behind it")
             continue

@@ -14,13 +14,35 @@ PNR_HIER ?= 1
 PNR_HIER_UNITS := sp_dispatch sp_ordering sp_mdp sp_load_queue sp_store_queue \
                   sp_load_pipe sp_sta_pipe sp_dtlb sp_dcache sp_miss_unit \
                   sp_store_drain sp_atomic
-PNR_SUFFIX := $(if $(filter 1,$(PNR_HIER)),_hier)
+PNR_TOP := $(TOP)
+PNR_PARAMS := $(PARAMS_$(BUILD))
+
+# PNR_UNIT=store_queue lays out that unit alone, from the same config and SDC,
+# with the build's parameters that it declares. The parts below it keep their
+# borders, as the units do in the whole design, so that its routed netlist can
+# be proved part by part. Its netlist and run folder have a _store_queue
+# suffix.
+PNR_UNIT ?=
+PNR_PARTS_store_queue := sp_store_queue_data sp_store_queue_head sp_store_queue_cmpl \
+                         sp_store_queue_count sp_store_queue_fwd
+ifneq ($(PNR_UNIT),)
+ifeq ($(PNR_PARTS_$(PNR_UNIT)),)
+$(error pnr: no layout of the unit $(PNR_UNIT) alone)
+endif
+PNR_HIER := 1
+PNR_TOP := sp_$(PNR_UNIT)
+PNR_HIER_UNITS := $(PNR_PARTS_$(PNR_UNIT))
+param_name = $(firstword $(subst =, ,$(patsubst -G%,%,$(1))))
+PNR_PARAMS := $(foreach param,$(PARAMS_$(BUILD)),$(if $(shell grep -Eqs \
+  '^ *parameter int unsigned $(call param_name,$(param))\b' rtl/$(PNR_TOP).sv && echo y),$(param)))
+endif
+PNR_SUFFIX := $(if $(PNR_UNIT),_$(PNR_UNIT),$(if $(filter 1,$(PNR_HIER)),_hier))
 PNR_NETLIST := $(PNR_DIR)/synth$(PNR_SUFFIX)/$(BUILD).v
 
 # Each unit instance must be a module of the netlist with the ports of its RTL
 # module, names and widths, checked against an elaboration by Yosys
-PNR_PORT_CHECK = $(PYTHON) syn/unit_ports.py --top $(TOP) --units "$(PNR_HIER_UNITS)" \
-  $(patsubst -G%,--param %,$(PARAMS_$(BUILD))) -F $(RTL_F) -F $(MACROS_F)
+PNR_PORT_CHECK = $(PYTHON) syn/unit_ports.py --top $(PNR_TOP) --units "$(PNR_HIER_UNITS)" \
+  $(patsubst -G%,--param %,$(PNR_PARAMS)) -F $(RTL_F) -F $(MACROS_F)
 
 # Netlist and eqcheck stages from the same script and libraries as make synth
 $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/constraints.sdc
@@ -33,18 +55,19 @@ $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/const
 	SYNTH_MACROS="$(SYNTH_MACRO_NAMES)" SYNTH_SDC=syn/constraints.sdc \
 	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PATHS="$(SYNTH_PATHS)" TMPDIR=/tmp \
 	SYNTH_NETLIST=$@.tmp SYNTH_STAGES=$(@D)/$(BUILD)_stages \
-	$(if $(PNR_SUFFIX),SYNTH_UNITS="$(PNR_HIER_UNITS)" SYNTH_UNIT_PORTS=1) \
-	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PARAMS_$(BUILD))) \
+	$(if $(PNR_SUFFIX),SYNTH_UNITS="$(PNR_HIER_UNITS)" SYNTH_UNIT_PORTS=1) SYNTH_TOP=$(PNR_TOP) \
+	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PNR_PARAMS)) \
 	  > $(@D)/$(BUILD).log 2>&1 || { tail -20 $(@D)/$(BUILD).log; exit 1; }
 	awk -f tools/synth_summary.awk $(@D)/$(BUILD).log > $(@D)/$(BUILD).summary
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(@D)/$(BUILD).units $@.tmp)
 	mv $@.tmp $@
 
-# Ties and feedthrough buffers that drive unit outputs, kept through the
-# layout so that every unit output keeps its driver in its own module
+# Ties and feedthrough buffers that drive unit outputs, drivers of outputs
+# that nothing reads, and gates that only unused unit inputs read, kept
+# through the layout so that every unit border keeps its drivers
 PNR_BORDER_KEEP := $(PNR_NETLIST:.v=.keep.tcl)
 $(PNR_BORDER_KEEP): $(PNR_NETLIST) syn/border_drivers.py
-	$(PYTHON) syn/border_drivers.py --top $(TOP) --keep $@.tmp --check $<
+	$(PYTHON) syn/border_drivers.py --top $(PNR_TOP) --keep $@.tmp --check $<
 	mv $@.tmp $@
 
 .PHONY: pnr-netlist
@@ -59,10 +82,11 @@ pnr-netlist: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP))
 # detailed routing (tools/routed_repair.tcl).
 PNR_ROUTED_REPAIR ?= $(PNR_HIER)
 PNR_FLOW_DIR := $(abspath $(PNR_DIR)/flow$(PNR_SUFFIX)_$(BUILD))
-PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/sp_lsu/base
-PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/sp_lsu/base
-PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/sp_lsu/base
+PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/$(PNR_TOP)/base
+PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/$(PNR_TOP)/base
 PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  $(if $(PNR_UNIT),DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_TOP)) \
   WORK_HOME=$(PNR_FLOW_DIR) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_THREADS) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
@@ -71,11 +95,18 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
     BORDER_KEEP_TCL=$(abspath $(PNR_BORDER_KEEP))) \
   $(if $(filter 1,$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(abspath tools/routed_repair.tcl))
 
+# With the borders kept, the routed netlist for the proofs is 6_final_joined.v:
+# unit inputs that the layout left on a net without a driver, and that their
+# unit never reads, joined to the net of their signal (syn/border_joins.py)
+PNR_ROUTED := $(PNR_RESULTS)/$(if $(PNR_SUFFIX),6_final_joined.v,6_final.v)
+
 .PHONY: pnr pnr-flow
 pnr: pnr-flow
-	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR)
+	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR) $(PNR_TOP)
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(PNR_RESULTS)/6_final.units $(PNR_RESULTS)/6_final.v)
-	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_drivers.py --top $(TOP) --check $(PNR_RESULTS)/6_final.v)
+	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_drivers.py --top $(PNR_TOP) --check $(PNR_RESULTS)/6_final.v)
+	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_joins.py --top $(PNR_TOP) --synthesized $(PNR_NETLIST) \
+	  -o $(PNR_ROUTED) $(PNR_RESULTS)/6_final.v)
 
 pnr-flow: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP)) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
           tools/keep_modules.tcl tools/keep_unit_outputs.tcl tools/routed_repair.tcl
@@ -84,11 +115,13 @@ pnr-flow: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP)) syn/config.mk sy
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
 	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v \
 	    || ! cmp -s <(grep -v '^ *#' syn/constraints.sdc) \
-	                <(grep -v '^ *#' $(PNR_RESULTS)/1_2_yosys.sdc 2> /dev/null); then \
-	  echo "pnr: new netlist or constraints, starting the flow afresh"; \
+	                <(grep -v '^ *#' $(PNR_RESULTS)/1_2_yosys.sdc 2> /dev/null) \
+	    $(if $(PNR_SUFFIX),|| ! cmp -s $(PNR_BORDER_KEEP) $(PNR_RESULTS)/border_keep.tcl); then \
+	  echo "pnr: new netlist, constraints or kept cells, starting the flow afresh"; \
 	  rm -rf $(PNR_FLOW_DIR); mkdir -p $(PNR_RESULTS) $(PNR_LOGS); \
 	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
 	  cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
+	  $(if $(PNR_SUFFIX),cp $(PNR_BORDER_KEEP) $(PNR_RESULTS)/border_keep.tcl;) \
 	fi
 	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) $(PNR_LOGS)/6_report.log
 
@@ -100,7 +133,7 @@ EQCHECK ?= eqcheck
 # PNR_EQ_NETLIST=synth takes the synthesized netlist instead, in a folder of
 # its own, as a smaller first step beside the routed one
 PNR_EQ_NETLIST ?= routed
-PNR_EQ_INPUT_routed := $(PNR_RESULTS)/6_final.v
+PNR_EQ_INPUT_routed := $(PNR_ROUTED)
 PNR_EQ_INPUT_synth := $(PNR_NETLIST)
 PNR_EQ_INPUT := $(PNR_EQ_INPUT_$(PNR_EQ_NETLIST))
 # PNR_EQ_RESET names the reset input, which is then held low for one cycle
@@ -157,18 +190,21 @@ pnr-equiv: $(PNR_EQ_INPUT) $(PNR_NETLIST)
 
 # The routed netlist of a layout that keeps the units' borders, unit by unit
 # and the top's own logic with every unit as a box (tools/unit_equiv.sh -n).
-# UNIT_EQ_HINTS names the output folder of an earlier make unit-equiv, whose
-# stages of each unit guide the search. UNIT_EQ_RESET names the reset, held
-# for one cycle before the comparison.
+# The stages of the layout's own synthesis guide the search first. A job
+# that they leave undecided runs again with those of UNIT_EQ_HINTS, the
+# output folder of an earlier tools/unit_equiv.sh -S, which synthesizes each
+# unit alone. UNIT_EQ_RESET names the reset, held for one cycle before the
+# comparison.
 UNIT_EQ_HINTS ?=
 UNIT_EQ_RESET ?=
 .PHONY: pnr-equiv-units
 pnr-equiv-units: $(PNR_EQ_INPUT)
 	@test -n "$(PNR_SUFFIX)" || { echo "pnr-equiv-units: set PNR_HIER=1"; exit 1; }
-	tools/unit_equiv.sh -b $(BUILD) -n $(PNR_EQ_INPUT) \
+	tools/unit_equiv.sh -b $(BUILD) -n $(PNR_EQ_INPUT) -T $(PNR_TOP) \
 	  -o $(PNR_DIR)/eq_units$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)$(PNR_SUFFIX)_$(BUILD) \
 	  -w $(UNIT_EQ_WALL) -t $(PNR_THREADS) $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) \
-	  $(if $(UNIT_EQ_HINTS),-s $(UNIT_EQ_HINTS)) $(if $(UNIT_EQ_RESET),-r $(UNIT_EQ_RESET)) $(UNITS)
+	  -s $(PNR_NETLIST:.v=_stages) $(if $(UNIT_EQ_HINTS),-s $(UNIT_EQ_HINTS)) \
+	  $(if $(UNIT_EQ_RESET),-r $(UNIT_EQ_RESET)) $(UNITS)
 
 # GDS merge of a finished layout, by KLayout in the flow's own merge stage. The
 # SRAM macros have no GDS in the platform, so their cells stay empty.

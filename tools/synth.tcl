@@ -21,7 +21,12 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-set read_args [list -top sp_lsu]
+# SYNTH_TOP names a unit for a layout of that unit alone
+set top sp_lsu
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top $::env(SYNTH_TOP)
+}
+set read_args [list -top $top]
 foreach param $params {
   lappend read_args -parameter $param
 }
@@ -43,7 +48,7 @@ if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) ne ""} {
   }
 }
 set_thread_count $::env(SYNTH_THREADS)
-link_design sp_lsu
+link_design $top
 read_sdc $::env(SYNTH_SDC)
 
 # The layout run also writes the netlist, the stages that eqcheck follows, and

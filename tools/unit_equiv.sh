@@ -5,7 +5,8 @@ set -euo pipefail
 usage() {
   cat >&2 << 'EOF'
 usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
-                     [-n NETLIST [-s DIR] [-u UNIT=MODULE]..] [-r RESET] [UNIT..]
+                     [-n NETLIST [-T TOP] [-s DIR] [-u UNIT=MODULE]..] [-r RESET]
+                     [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
   large), and proves the netlist equal to the unit's RTL with eqcheck, as
@@ -19,11 +20,18 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
   sq_rest, the store queue with those five as black boxes in both designs.
   With -n, the candidates are the modules of NETLIST, a netlist that keeps
   the units' borders, and nothing is synthesized. A unit's module is the
-  one of its instance in the netlist's top, or the one that -u names. The
+  one of its instance in the netlist's top, or the one that -u names. -T
+  names the netlist's top: sp_lsu (the default), or sp_store_queue for a
+  layout of the store queue alone, whose units are then its parts (sq_fwd0,
+  sq_fwd1 and so on for the forwarding select of each load pipe) and
+  sq_rest, the store queue itself with its parts as boxes. The
   unit glue, which runs only when named or under -n, is the top with every
   unit as a black box in both designs. -s gives stages that eqcheck takes
-  as hints, or runs without if it refuses: DIR/UNIT/in/stages, as a run
-  without -n leaves them, or DIR itself. -r names the unit's reset input,
+  as hints: DIR/UNIT/in/stages, as a run without -n leaves them, or DIR
+  itself, such as the stages of the layout's own synthesis. With -s given
+  more than once, a job that ends undecided or refused with one set is run
+  again with the next, and a job that every set leaves refused is run
+  without hints. -r names the unit's reset input,
   which is held low for one cycle before the comparison, so that a pass
   holds from reset only, not from every power-up state. -S synthesizes
   each unit and keeps its stages, for -s of a later run, and proves nothing.
@@ -39,11 +47,12 @@ wall=1800
 rss=
 threads=3
 netlist=
-stages=
+netlist_top=sp_lsu
+stage_dirs=()
 reset=
 synth_only=0
 declare -A unit_netlist_module
-while getopts "b:o:w:m:t:n:s:u:r:Sh" opt; do
+while getopts "b:o:w:m:t:n:T:s:u:r:Sh" opt; do
   case $opt in
     b) build=$OPTARG ;;
     o) out=$OPTARG ;;
@@ -51,7 +60,8 @@ while getopts "b:o:w:m:t:n:s:u:r:Sh" opt; do
     m) rss=$OPTARG ;;
     t) threads=$OPTARG ;;
     n) netlist=$(realpath "$OPTARG") ;;
-    s) stages=$(realpath "$OPTARG") ;;
+    T) netlist_top=$OPTARG ;;
+    s) stage_dirs+=("$(realpath "$OPTARG")") ;;
     u) unit_netlist_module[${OPTARG%%=*}]=${OPTARG#*=} ;;
     r) reset=$OPTARG ;;
     S) synth_only=1 ;;
@@ -129,6 +139,16 @@ done
 unit_module[sq_rest]=sp_store_queue
 unit_boxes[sq_rest]=$sq_parts
 unit_instance[sq_rest]=u_store_queue
+sq_units=(sq_data sq_head sq_cmpl sq_count)
+for part in data head cmpl count; do
+  unit_instance[sq_$part]=u_$part
+done
+for ((pipe = 0; pipe < build_params[LD_PIPES]; pipe++)); do
+  sq_units+=("sq_fwd$pipe")
+  unit_module[sq_fwd$pipe]=sp_store_queue_fwd
+  unit_instance[sq_fwd$pipe]="\\g_fwd[$pipe].u_fwd"
+done
+sq_units+=(sq_rest)
 
 # The top's own logic, with every unit as a box
 unit_module[glue]=sp_lsu
@@ -136,15 +156,23 @@ unit_boxes[glue]=$(for unit in "${units_all[@]}"; do echo "${unit_module[$unit]}
   sort -u | paste -sd' ' -)
 
 units=("$@")
-if [[ ${#units[@]} -eq 0 ]]; then
+case $netlist_top in
+  sp_lsu) default_units=("${units_all[@]}" glue) ;;
+  sp_store_queue) default_units=("${sq_units[@]}") ;;
+  *) echo "unit_equiv: no units for a netlist top $netlist_top" >&2; exit 4 ;;
+esac
+if [[ ${#units[@]} -eq 0 && -n $netlist ]]; then
+  units=("${default_units[@]}")
+elif [[ ${#units[@]} -eq 0 ]]; then
   units=("${units_all[@]}")
-  [[ -z $netlist ]] || units+=(glue)
 fi
 for unit in "${units[@]}"; do
   [[ -n ${unit_module[$unit]:-} ]] || { echo "unit_equiv: no unit $unit" >&2; exit 4; }
 done
 [[ -z $netlist || -f $netlist ]] || { echo "unit_equiv: no netlist $netlist" >&2; exit 4; }
-[[ -z $stages || -d $stages ]] || { echo "unit_equiv: no stages $stages" >&2; exit 4; }
+for dir in "${stage_dirs[@]}"; do
+  [[ -d $dir ]] || { echo "unit_equiv: no stages $dir" >&2; exit 4; }
+done
 
 lib_args=()
 for lib in "${libs[@]}"; do
@@ -168,8 +196,8 @@ verdict() {
 
 # Module of an instance of the netlist's top
 netlist_module() {
-  INSTANCE=$1 awk '$1 == "module" { sub(/\(.*/, "", $2); current = $2 }
-    current == "sp_lsu" && $2 == ENVIRON["INSTANCE"] && $3 ~ /^\(/ { print $1; exit }' "$netlist"
+  INSTANCE=$1 TOP=$netlist_top awk '$1 == "module" { sub(/\(.*/, "", $2); current = $2 }
+    current == ENVIRON["TOP"] && $2 == ENVIRON["INSTANCE"] && $3 ~ /^\(/ { print $1; exit }' "$netlist"
 }
 
 # Instances of boxes in a reference, as INSTANCE=BOX
@@ -260,15 +288,15 @@ for unit in "${units[@]}"; do
   # Reference as written, netlist as in the layout's synthesis or taken from -n
   rc=0
   candidate=$module
-  hints=
+  hints=()
   cells=
   (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${unit_box_args[@]}" \
     "${lib_args[@]}" -o in/ref.v --findings ref.findings \
     -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
   if [[ $rc -eq 0 && -n $netlist ]]; then
     candidate=${unit_netlist_module[$unit]:-}
-    if [[ -z $candidate && $unit == glue ]]; then
-      candidate=sp_lsu
+    if [[ -z $candidate && $module == "$netlist_top" ]]; then
+      candidate=$netlist_top
     elif [[ -z $candidate && -n ${unit_instance[$unit]:-} ]]; then
       candidate=$(netlist_module "${unit_instance[$unit]}")
     fi
@@ -283,12 +311,15 @@ for unit in "${units[@]}"; do
       rc=5
     fi
     # Stages of the unit's own synthesis, from a run without -n, or -s itself
-    if [[ -n $stages && -d $stages/$unit/in/stages ]]; then
-      hints=$stages/$unit/in/stages
-    elif [[ -n $stages && -f $stages/ladder.txt ]]; then
-      hints=$stages
-    fi
-    [[ -z $hints ]] || cp -r "$hints" "$work/in/stages"
+    hints=()
+    for dir in "${stage_dirs[@]}"; do
+      if [[ -d $dir/$unit/in/stages ]]; then
+        hints+=("$dir/$unit/in/stages")
+      elif [[ -f $dir/ladder.txt ]]; then
+        hints+=("$dir")
+      fi
+    done
+    [[ ${#hints[@]} -eq 0 ]] || cp -r "${hints[0]}" "$work/in/stages"
   elif [[ $rc -eq 0 ]]; then
     (cd "$work" && gatesyn --top "$module" "${params[@]}" "${lib_args[@]}" "${unit_box_args[@]}" \
       --sdc "$root/syn/constraints.sdc" --threads "$threads" --same-polarity \
@@ -314,7 +345,7 @@ for unit in "${units[@]}"; do
       echo "  - ['in/ref.v'$boxes]"
       echo "  - ['in/net.v'$boxes]"
       echo "verilog_design1_top: '$module'"
-      echo "verilog_design2_top: '$candidate'"
+      echo "verilog_design2_top: '${candidate#\\}'"
       echo "liberty_files: [${quoted_libs%, }]"
       echo "mode: replace"
       echo "golden_x: dont_care"
@@ -332,13 +363,24 @@ for unit in "${units[@]}"; do
     } > "$work/job.yaml"
     start=$(date +%s)
     run_job "$work"
-    # Stages of a whole design may not fit one of its modules
-    if [[ -n $netlist && -n $hints && ( $rc -eq 3 || $rc -eq 4 ) ]]; then
-      mv "$work/run.log" "$work/run_hints.log"
+    # Stages of another synthesis may not fit the netlist, or may not lead the
+    # search to an answer
+    used=1
+    while [[ -n $netlist && $used -lt ${#hints[@]} && $rc -ne 0 && $rc -ne 1 ]]; do
+      mv "$work/run.log" "$work/run_hints$used.log"
+      rm -rf "$work/in/stages"
+      cp -r "${hints[$used]}" "$work/in/stages"
+      used=$((used + 1))
+      rc=0
+      run_job "$work"
+    done
+    if [[ -n $netlist && ${#hints[@]} -gt 0 && ( $rc -eq 3 || $rc -eq 4 ) ]]; then
+      mv "$work/run.log" "$work/run_hints$used.log"
       sed -i '/^hints:/d' "$work/job.yaml"
       rc=0
       run_job "$work"
     fi
+    echo "${hints[*]:0:$used}" > "$work/hints_tried"
     seconds=$(($(date +%s) - start))
     peak_kb=$(tail -n 1 "$work/peak_kb" 2> /dev/null | grep -x '[0-9]*' || true)
     peak=$((${peak_kb:-0} / 1024))

@@ -74,10 +74,10 @@ $(PNR_BORDER_KEEP): $(PNR_NETLIST) syn/border_drivers.py
 pnr-netlist: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP))
 
 # The stock flow, stopped at its final report (the GDS merge is not run). Each
-# build has a run folder of its own, build/pnr/flow_$(BUILD), so that a layout
-# of one build does not clear another's. The copied netlist and SDC are passed
-# with -o so that a second call resumes at the first stage that is out of
-# date. A change to the SDC's comments alone keeps the run.
+# build has a run folder of its own, build/pnr/flow$(PNR_SUFFIX)_$(BUILD), so
+# that a layout of one build does not clear another's. The copied netlist and
+# SDC are passed with -o so that a second call resumes at the first stage that
+# is out of date. A change to the SDC's comments alone keeps the run.
 # PNR_ROUTED_REPAIR=1 adds a timing repair on the extracted routes after
 # detailed routing (tools/routed_repair.tcl).
 PNR_ROUTED_REPAIR ?= $(PNR_HIER)
@@ -96,8 +96,9 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
   $(if $(filter 1,$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(abspath tools/routed_repair.tcl))
 
 # With the borders kept, the routed netlist for the proofs is 6_final_joined.v:
-# unit inputs that the layout left on a net without a driver, and that their
-# unit never reads, joined to the net of their signal (syn/border_joins.py)
+# unit inputs that their unit never reads, and that the layout left on a net
+# without a driver or with another source, joined to the net of their signal
+# (syn/border_joins.py)
 PNR_ROUTED := $(PNR_RESULTS)/$(if $(PNR_SUFFIX),6_final_joined.v,6_final.v)
 
 .PHONY: pnr pnr-flow

@@ -11,9 +11,8 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
   its own, with the parameters that the top gives it in BUILD (default
   large), and proves the netlist equal to the unit's RTL with eqcheck, as
   make pnr-equiv does for the whole design (mode replace, golden_x
-  dont_care). The glue logic of the top is compared only by the unit glue,
-  and the netlists are not those of make pnr, which synthesizes the design
-  flat. -w and -m are each proof's wall and memory budgets (default 1800 s,
+  dont_care). The glue logic of the top is compared only by the unit glue.
+  Without -n, the netlists are each unit's own, not those of make pnr. -w and -m are each proof's wall and memory budgets (default 1800 s,
   no memory budget). A load pipe is named load_pipe0, load_pipe1 and so on.
   The store queue's parts are run only when named: sq_data, sq_head,
   sq_cmpl, sq_count and sq_fwd, each with the store queue's parameters, and

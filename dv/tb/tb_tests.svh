@@ -2467,6 +2467,7 @@ endtask
 `endif
 `include "tb_tests_full.svh"
 `include "tb_tests_order.svh"
+`include "tb_tests_spec.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2552,6 +2553,8 @@ task automatic run_test(string name);
     "fb_full_issue": fork test_fb_full_issue(); join
     "wb_full_fill": fork test_wb_full_fill(); join
     "split_tlb_forward": fork test_split_tlb_forward(); join
+    "spec_credits": fork test_spec_credits(); join
+    "spec_reset": fork test_spec_reset(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -72,6 +72,9 @@ TOP_DIRECTED_ACK := compack_wait:min compack_wait:large atomic_refused:min atomi
 # Walk slots for parked stores and fences behind LR and AMO, as test:build
 TOP_DIRECTED_ORDER := sta_park_starve:large sta_park_starve:min fence_after_atomic:large \
                       fence_after_atomic:min
+# Credits, tails and readies around dispatch, flush and reset, as test:build
+TOP_DIRECTED_SPEC := spec_credits:large spec_credits:small spec_credits:min spec_reset:large \
+                     spec_reset:small spec_reset:min
 TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xlate:3 random_hot:1 random_hot:2 \
               random_atomic:1 random_atomic:2
 # Random seeds that need only one build, as test:build:seed
@@ -119,6 +122,7 @@ $(foreach t,$(TOP_DIRECTED_SOME),$(eval $(call top_test,top_$(subst :,_,$(t)),$(
 $(foreach t,$(TOP_DIRECTED_CEX),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 $(foreach t,$(TOP_DIRECTED_ACK),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 $(foreach t,$(TOP_DIRECTED_ORDER),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+$(foreach t,$(TOP_DIRECTED_SPEC),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 $(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
   $(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(b)_s$(word 2,$(subst :, ,$(r))),$(b),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))))
 $(foreach r,$(TOP_RANDOM_SOME),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

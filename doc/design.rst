@@ -220,33 +220,81 @@ The line pipe is the only writer of tags, state and data.
    * - Stage
      - Work
    * - P0
-     - Select by priority: a held op, fill install, snoop, atomic, then drain write. Refuse an op whose line or victim line matches an op in P1 to P4, a queued bank write or a parked partial read. Leave P1 empty when its one-port array access would meet a P4 write.
+     - Select by priority: a held op that is ready, an install, a snoop, an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1.
    * - P1
-     - Read the line-pipe tag copy and state. Request bank reads (a dirty victim or a partial-word merge).
+     - Read the line-pipe tag copy. Read the whole line for a snoop or an atomic, or the victim's way for a dirty victim.
    * - P2
-     - Compare tags, choose the victim.
+     - Read the MESI state and compare tags. Confirm or drop the drain's queued words. Decide the atomic's outcome. Count the set's pins.
    * - P3
-     - Merge drain bytes into the bank words, or run the AMO ALU.
+     - Answer the drain. Run the AMO ALU. Hand a dirty victim to the write-back buffer.
    * - P4
-     - Write state, tags and data.
+     - Write the state, tag and line of an install, the state of a drain or a snoop, and the word of an atomic. Answer the snoop or the atomic, and send marks.
 
 Two installs to one set are never in the line pipe together. A free way has no
 line to compare, so comparing lines alone would let both installs pick the
 same invalid way.
 
-Whole-line operations take all eight banks for one cycle and win over loads.
-Otherwise loads win. When both load pipes want one bank, pipe 1 shares pipe
-0's read only if both loads have the same virtual word and the same set, and
-replays otherwise. The set is compared too because a load that a flush removes
-in stage 1 makes no TLB lookup but still asks for its bank, so its set can be
-any value. Drain writes go into a small write queue per bank, which writes
-whenever no load uses that bank and is pushed ahead of loads when it is
-full. Because the macros have no write mask, a drain that writes part of a bank
-word reads that word in P1 and writes the merged word in P4. A partial read
-that loses its bank to a load parks in a read slot of that bank and completes
-there, so the line pipe keeps issuing. A drain's words enter their bank
-queues at P0, and only when there is room, so a whole-line read that holds
-every bank can never make a queue overflow behind it.
+Each bank is arbitrated on its own in every cycle. A whole-line access of the
+line pipe (a read in P1 or a write in P4) takes all eight banks and wins. A
+bank write queue that must go comes next, then the loads, then the queue's
+other reads and writes. A queue must go when it is full, when an op refused at
+P0 waits on it, or after 15 cycles without its bank. When both load pipes want
+one bank, pipe 1 shares pipe 0's read only if both loads have the same virtual
+word and the same set, and replays otherwise. The set is compared too because
+a load that a flush removes in stage 1 makes no TLB lookup but still asks for
+its bank, so its set can be any value.
+
+Drain data never travels down the line pipe. At P0 a drain puts one word into
+the write queue of every bank it touches. A queue has four entries, and the
+drain is taken only when every queue it needs has room, so a whole-line
+access that holds every bank can never make a queue overflow behind it. P2
+confirms the words, with their way, when the drain found its line in E or M,
+and drops them otherwise. Because the macros have no write mask, a word that
+covers only part of its bank word first reads that bank word (from the drain's
+P1 on), merges its bytes in, and then writes the whole word. A read that
+loses its bank to a load waits in its queue entry, so the line pipe keeps
+issuing.
+
+Miss handling
+-------------
+
+A load miss takes a fill buffer and sends GetS. A later load to the same line
+merges into that buffer and sleeps on its id. The drain sends GetM for an
+absent line and Upgrade for a line in S. The fill buffer collects two 256-bit
+beats in flops, asks the line pipe to install the line, and sends CompAck once
+the line is installed. An Upgrade's install goes into the way of the shared
+copy. Any other install takes an invalid way if there is one, else the
+pseudo-LRU way, else the lowest way that may go. A way with an Upgrade in
+flight or a held line is never chosen. Dirty victims go to the write-back
+buffer and leave as PutM. Clean victims are dropped silently. No Get goes out
+for a line that is still in the write-back buffer before its PutAck.
+
+The drain asks the miss unit for ownership in the same cycle the line pipe
+tells it that the line is absent or shared. A load's fill of that line that
+had its data but was not yet installed still holds its fill buffer then,
+because the install cannot enter the line pipe while the drain is in it. The
+request merges with that buffer, and the drain tries again after the install.
+Asking later could find the buffer already freed and send a second Get for a
+line the node holds. A request the miss unit cannot take sends the drain back
+for a new lookup.
+
+A drain or an atomic that P3 or P4 sends off for an Upgrade pins its way
+until it comes back, because the miss unit pins the way only from the cycle
+after it takes the request. A refused request pins nothing, because no Upgrade
+is in flight. Otherwise the retries would keep the way pinned for good. For
+example, in a two-way set whose lines are both shared, two drains refused for
+want of a fill buffer would pin both ways, while every buffer waited to
+install a fill into that set.
+
+Taken Upgrades never pin every way of a set either. The line pipe counts the
+set's pins at P2 from the pin registers, with the answers of the drain in P3
+and the atomic in P3 or P4 counted whether or not they are taken, and a drain
+or atomic whose Upgrade would take the last open way is refused at P3 or P4
+(the request to the miss unit is masked in the top). Without this, two nodes
+that each pinned every way of a set for Upgrades, while each loaded the other
+node's lines of that set, would each wait for installs that could not find a
+way, and each node's Upgrades would wait at the L2 for the other node's
+CompAcks.
 
 Snoops
 ------
@@ -256,11 +304,11 @@ in the large and small builds, two in min, eight in max). Every cycle the
 queue picks its oldest entry whose line has no hold and no older entry of the
 same line, and presents it to P0 from a register in the next cycle. An entry
 frees when P0 takes its snoop, so the snoop port is ready while any entry is
-free. At P0 a snoop waits like any other op for queued bank writes, parked
-reads and installs of its set, so the line it reads is current. Snoops to
-different lines go down the line pipe back to back, one per cycle when
-nothing outranks them, and P3 and P4 each keep their own copy of the snoop
-data read in P2.
+free. At P0 a snoop waits like any other op for queued words of its line and
+for installs of its set, so the line it reads is current. Snoops to different
+lines go down the line pipe back to back, one per cycle when nothing outranks
+them, and P3 and P4 each keep their own copy of the snoop data that arrives
+in P2.
 
 SnpShared leaves the line in S and SnpUnique in I, and both read the whole
 line so that dirty data can go back. The P4 answer says whether the cache held
@@ -325,8 +373,8 @@ buffer remembers that the drain asked for it and passes a hold bit with the
 install. At P4 an install with that bit, in E or M, opens an entry of the line
 pipe's drain holds. The entry closes when a drain write of the line passes
 P4, when a snoop or an eviction changes the line, or after ``HOLD_CYCLES``
-cycles. The atomics unit keeps its own fetch hold and the LR window in one
-register (see Exclusives and atomics).
+cycles. The atomics unit keeps a hold of its own (see `Exclusives and
+atomics`_).
 
 A node keeps at most ``SNOOP_ENTRIES - 1`` holds, the atomic hold included,
 so a snoop to a line without a hold always finds a free queue entry. There
@@ -339,48 +387,8 @@ the drain holds and the atomic hold to find the parked ones.
 
 While a hold is open and its op waits at P0, the op goes first, ahead of
 snoops and of installs to other sets, because the snoop to its line waits in
-any case. A held line is never chosen as a victim. The counters make every
-hold end, so two nodes that each hold a line the other wants still make
-progress.
-
-Miss handling
--------------
-
-A load miss takes a fill buffer and sends GetS. A later load to the same line
-merges into that buffer and sleeps on its id. The drain sends GetM for an
-absent line and Upgrade for a line in S. The fill buffer collects two 256-bit
-beats in flops, asks the line pipe to install the line, and sends CompAck once
-the line is installed. The victim is chosen by pseudo-LRU, never a line with an
-Upgrade in flight. Dirty victims go to the write-back buffer and leave as PutM.
-Clean victims are dropped silently. No Get goes out for a line that is still in
-the write-back buffer before its PutAck.
-
-The drain asks the miss unit for ownership in the same cycle the line pipe
-tells it that the line is absent or shared. A load's fill of that line that
-had its data but was not yet installed still holds its fill buffer then,
-because the install cannot enter the line pipe while the drain is in it. The
-request merges with that buffer, and the drain tries again after the install.
-Asking later could find the buffer already freed and send a second Get for a
-line the node holds. A request the miss unit cannot take sends the drain back
-for a new lookup.
-
-A drain or an atomic that P3 or P4 sends off for an Upgrade pins its way
-until it comes back, because the miss unit pins the way only from the cycle
-after it takes the request. A refused request pins nothing, because no Upgrade
-is in flight. Otherwise the retries would keep the way pinned for good. For
-example, in a two-way set whose lines are both shared, two drains refused for
-want of a fill buffer would pin both ways, while every buffer waited to
-install a fill into that set.
-
-Taken Upgrades never pin every way of a set either. The line pipe counts the
-set's pins at P2 from the pin registers, with the answers of the drain in P3
-and the atomic in P3 or P4 counted whether or not they are taken, and a drain
-or atomic whose Upgrade would take the last open way is refused at P3 or P4
-(the request to the miss unit is masked in the top). Without this, two nodes
-that each pinned every way of a set for Upgrades, while each loaded the other
-node's lines of that set, would each wait for installs that could not find a
-way, and each node's Upgrades would wait at the L2 for the other node's
-CompAcks.
+any case. The counters make every hold end, so two nodes that each hold a line
+the other wants still make progress.
 
 Memory ordering
 ---------------
@@ -410,7 +418,7 @@ then writes y, the SnpUnique marks it, and when ``ld.aq x`` writes back the
 load of y is reported and runs again.
 
 An RCsc acquire load records at dispatch the youngest older RCsc release store
-and does not issue until the store queue head has passed it, which is when
+and sleeps at issue until the store queue head has passed it, which is when
 that store and everything older has drained.
 
 Fences. The ordering unit keeps a table of fences in age order, with
@@ -479,53 +487,61 @@ pointer, every older store has drained and every older load has retired, so
 the op can perform at once and nothing older can still move.
 
 The unit sends the op down the line pipe, where it sits between snoops and
-drains in priority. P1 reads the line, P2 checks that the line is in E or M,
-P3 runs the AMO ALU or checks the reservation for an SC, and P4 writes the new
-word. A miss or a line in S comes back without effect, and the unit asks the
-miss unit for GetM or Upgrade exactly as the drain does, then sends the op
-again once the fill is installed. From that install until the op's P4 the
-line is held, so a snoop from another node cannot take the line between our
-fill and our op. Without this two nodes doing AMOs on one line could pass it
-back and forth for ever.
+drains in priority. P1 reads the line, P2 checks that the line is in E or M
+and, for an SC, that the reservation matches, P3 runs the AMO ALU, and P4
+writes the new word. For an LR or AMO, a miss or a line in S comes back
+without effect, and the unit asks the miss unit for GetM or Upgrade as the
+drain does, then sends the op again once the fill is installed. From that
+install until the op's P4 the line is held, so a snoop from another node
+cannot take the line between our fill and our op. Without this two nodes
+doing AMOs on one line could pass it back and forth for ever. An SC never
+asks for ownership. It fails in P2, or before it is sent when the reservation
+is already gone.
 
 The reservation is one register with a line address. An LR sets it and opens
-the hold window, a counter of ``HOLD_CYCLES``. While the window is open, a
-snoop to the line parks in its snoop-queue entry, and the line is never
-picked as a victim. The window closes at the SC, when the
-reservation is cleared, or when the counter runs out, and the waiting snoop
-then goes ahead. A snoop or an eviction clears the reservation through the
-same mark that the load queue sees. The reservation and the holds live in
-``sp_atomic_resv``, a small block under ``sp_atomic``, which runs the op
-itself.
+the hold window, a counter of ``HOLD_CYCLES``. While the window is open the
+line is held, so a snoop to it parks in its snoop-queue entry. The window
+closes at the SC, when the reservation is cleared, or when the counter runs
+out, and the waiting snoop then goes ahead. The unit has one hold register,
+so a later LR or AMO that fetches its own line replaces the window with that
+line's fetch hold, while the reservation stays. A snoop or an eviction clears
+the reservation through the same mark that the load queue sees. The
+reservation and the holds live in ``sp_atomic_resv``, a small block under
+``sp_atomic``, which runs the op itself.
 
-The P4 write is the commit point. The unit keeps a kill bit for the op in
-flight that a flush at or older than its age sets, and the line pipe drops
-the write when the bit is set in the P4 cycle. From the next cycle
-``o_amo_busy`` is high, and the core no longer flushes the op. After P4 the
-unit asks the load queue to re-execute younger marked loads, as for an
-acquire load, then hands the result to load pipe 0's writeback register, which
-stops taking new loads until the result is on the port. An LR that has
-performed can still be flushed while it offers its result, so the register
-drops a result whose op the flush of that cycle removes, as it drops the
-writebacks of the load stages. The store queue frees
-the entry once the retire pointer has moved past the op, so the entry is
-never reused while the core can still see the op as unretired. A flush that
-removes the LR or SC at the retire pointer clears the reservation even when
-the op has not reached the head yet (the entry ahead of it can still be
-freeing), and the store queue reports that case to the unit.
+The P4 cycle is the commit point. The unit keeps a kill bit for the op in
+flight that a flush at or older than its age sets, and the line pipe drops the
+write when the bit is set in the P4 cycle. For an SC or AMO, ``o_amo_busy`` is
+high from the next cycle, and the core must not flush the op. After P4 the
+unit asks the load queue to re-execute younger marked loads, as for an acquire
+load, then hands the result to load pipe 0's writeback register, which stops
+taking new loads until the result is on the port. An LR that has performed can
+still be flushed while it offers its result, so the register drops a result
+whose op the flush of that cycle removes, as it drops the writebacks of the
+load stages. The store queue frees the entry once the retire pointer has moved
+past the op, so the entry is never reused while the core can still see the op
+as unretired. A flush that removes the LR or SC at the retire pointer clears
+the reservation even when the op has not reached the head yet (the entry ahead
+of it can still be freeing), and the store queue reports that case to the
+unit.
 
 Outputs after reset
 -------------------
 
-Every output of the LSU is known from the first cycle after reset, so that a
-gate-level run of the core from unknown values sees none coming from us.
-Valids, readies and credits come from reset registers. The completion
-valids and the walker request valid are also ANDed with ``i_rst_n`` after
-their registers, and the snoop ready is decoded from the snoop queue's valid
-bits and the miss unit's reset-done register. Each payload is made known in
-the cheaper of two ways: a reset on the registers that drive it, which adds a
-gate to their D path, or an AND with its valid at the port, which adds a gate
-to a path that has most of the cycle to spare.
+Every output of the LSU is known from the first clock edge that samples
+``i_rst_n`` low and stays known, so that a gate-level run of the core from
+unknown values sees none coming from us. Resets are synchronous, so before
+that edge the outputs are unknown, except ``o_rst_status``, ``o_cmpl`` and the
+walker request's valid and VPN, which ``i_rst_n`` forces directly. The
+unknown-value checks of the testbench start at that edge (*Verification*,
+section Unknown-value checks).
+
+Valids, readies and credits come from reset registers, and the snoop ready is
+decoded from the snoop queue's valid bits and the miss unit's reset-done
+register. Each payload is made known in the cheaper of two ways: a reset on
+the registers that drive it, which adds a gate to their D path, or an AND with
+its valid at the port, which adds a gate to a path that has most of the cycle
+to spare.
 
 .. list-table::
    :header-rows: 1
@@ -537,8 +553,8 @@ to a path that has most of the cycle to spare.
    * - Completion
      - Gated with valid, and cause and tval with the fault. The register takes an unused entry's fields whenever a slot is empty, so a reset alone would not keep an idle slot known. Only its valids are reset, which keeps the reset off the payload's D path at the end of the pick.
    * - Walker request
-     - The VPN is gated with valid. It is read from the walk slot that the request names, which is slot zero while idle.
+     - The VPN is gated with valid. The id comes from reset registers and is zero while the valid is low.
    * - L2 request
-     - The opcode and line are read from the fill buffer that the request register names, which is buffer zero after reset, so the fill buffers' line and opcode registers are reset (576 flops in the large build). The id, data and last come from reset registers.
+     - After reset the request register names fill buffer zero. The opcode and line are read from the fill buffer or write-back entry that it names, so the fill buffers' line and opcode registers are reset (576 flops in the large build). The id and last come from reset registers, and the data is zero while the register names a fill buffer.
    * - L2 acknowledge
      - Already from reset registers

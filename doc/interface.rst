@@ -198,10 +198,10 @@ LSU's state, and the core, the walker and the L2 must ignore a writeback,
 violation, walker request, L2 request or acknowledge that is valid in that
 cycle.
 
-Payload outputs are known from the first edge in reset on and stay known. While its
-valid is low, a payload shows the value in the table below. A writeback or
-completion without a fault carries zero cause and tval, and a writeback with a
-fault carries zero data.
+Payload outputs are known from the first edge in reset on and stay known.
+While its valid is low, a payload shows the value in the table below. A
+writeback or completion without a fault carries zero cause and tval, and a
+writeback with a fault carries zero data.
 
 .. list-table:: Payloads while their valid is low
    :header-rows: 1
@@ -219,7 +219,7 @@ fault carries zero data.
    * - ``o_l2_req_op``, ``o_l2_req_line``, ``o_l2_req_id``, ``o_l2_req_data``, ``o_l2_req_last``
      - Known, with no meaning. After reset they show a GetS of line zero with id 0, zero data and last set.
    * - ``o_l2_ack_op``, ``o_l2_ack_id``, ``o_l2_ack_data``, ``o_l2_ack_last``
-     - A CompAck with zero data and last set. The id is 0 after reset and later that of the last CompAck.
+     - A CompAck with zero data and last set. The id is 0 after reset, and later a fill buffer number with no meaning.
 
 The LSU has one reset domain, so a reset of the LSU is a reset of the node
 alone while the L2, the walker and other nodes keep running. It forgets every
@@ -227,6 +227,15 @@ outstanding L2 and walker transaction and every dirty line. The L2 and the
 walker must drop this node's transactions and directory state while they see
 ``o_rst_status``. Software that needs the data of dirty lines must clean the
 L1 before it resets the LSU.
+
+A reset needs to last only one cycle, because one rising edge with
+``i_rst_n`` low sets every control register to its reset value. The LSU
+forgets every op it holds, including committed stores that have not drained,
+and reports no writeback, completion or violation for any of them. The core
+must therefore drop every op that it dispatched before the reset. It may go on
+from any age afterwards. The retire pointer is then, as always, the age of the
+oldest unretired instruction, and the first op dispatched is at or younger
+than it.
 
 Software view
 -------------
@@ -355,8 +364,19 @@ Encoded fields use these values (``sp_lsu_pkg``):
    * - ``o_l2_ack_op``
      - CompAck 0, SnoopAck 1, SnoopAckData 2
 
+Values that the table does not list must not be driven. The LSU's assertions
+catch an unlisted ``kind`` and a class that the kind does not take (see
+Dispatch and credits). The other unlisted values have no defined outcome, and
+the assertions do not look for them: ``ord`` 6 or 7 on LR, SC or AMO,
+``amo_op`` 9 to 15, ``size`` 0 or 1 on LR, SC or AMO, privilege 2, walk size 3
+and response opcode 3. Opcode 3 is caught only when it carries a write-back
+id.
+
 Fields of ``i_disp_op[k]``, ``i_xlate`` and ``o_cmpl[j]`` are packed in the
-order of their tables below, first field in the most significant bits.
+order of their tables below, first field in the most significant bits. In
+every packed array port, element 0 is in the least significant bits. For
+example, slot k of ``i_disp_op`` (73 bits) takes bits 73k+72 to 73k, and
+completion slot j (54 bits) takes bits 54j+53 to 54j of ``o_cmpl``.
 
 Dispatch and credits
 --------------------
@@ -443,6 +463,15 @@ The core dispatches at most ``o_lq_free`` loads and ``o_sq_free`` stores in a
 cycle. It does not dispatch in a cycle in which it flushes. The credits read
 zero in reset, in the cycle after reset, and in the cycle after a flush.
 
+The credits and tails in cycle T+1 already count every op dispatched in cycle
+T, so the core can dispatch in every cycle against the values it sees. An
+entry that frees shows in the credit a cycle or more later, which can make a
+credit understate the free entries but never overstate them. A fence's barrier
+entry counts as free from the cycle after its completion is on ``o_cmpl``.
+After a flush in cycle T, each tail in cycle T+1 is the position of the oldest
+entry that the flush removed from its queue, or stays as it was when the flush
+removed none. The credits are back from cycle T+2.
+
 A micro-op dispatched in cycle T can be issued on the load issue, store-address
 or store data port from cycle T+1.
 
@@ -460,7 +489,7 @@ Load issue and writeback
      - Issue request
    * - ``o_ld_ready[p]``
      - 1
-     - Registered. Low in reset, while the pipe replays a load from the load queue, in the cycle the pipe handles the second half of a split access, and on pipe 0 in the cycle after the atomics unit offers a result
+     - Registered. Low in reset and the cycle after it, while the pipe replays a load from the load queue, in the cycle the pipe handles the second half of a split access, and on pipe 0 in the cycle after the atomics unit offers a result
    * - ``i_ld_lq_idx[p]``
      - 7
      - Load queue index of the load
@@ -481,7 +510,14 @@ fault. With translation off, bits 63 to 40 must be zero, or the load raises a
 load access fault, and the physical address is bits 39 to 0.
 
 An access that crosses an 8-byte boundary is split into two halves, each with
-its own translation and bank access.
+its own translation and bank access. The bank of a half is bits 5 to 3 of its
+address.
+
+The load pipe never stalls, so a load accepted in cycle N is in stage s in
+cycle N+s, and its second half one cycle behind it. It looks up the DTLB in
+stage 1 and reads the cache and the store queue in stage 2 (cycles N+1 and
+N+2). A load that the queue replays goes through the same stages again from
+the cycle in which it re-enters stage 0, which the ports do not show.
 
 .. list-table:: Load writeback, one set per load pipe
    :header-rows: 1
@@ -522,9 +558,19 @@ issue port to the cycle in which ``o_wb_valid`` is high for it. A load
 accepted in cycle N that is aligned within 8 bytes, hits the DTLB and the L1,
 and overlaps no older store in the store queue writes back in cycle N+4. When
 some of its bytes come from older stores, any number of them merged with cache
-bytes, it writes back in cycle N+5. A hit that meets an older forwarded load at
-the writeback register of its pipe writes back one cycle later. Split
-accesses, misses and replayed loads write back later.
+bytes, it writes back in cycle N+5. That figure holds when every such store
+had its address accepted with a DTLB hit no later than cycle N-1 (N-2 for a
+store that crosses an 8-byte boundary), and its data accepted no later than
+cycle N+2.
+A hit that meets an older forwarded load at the writeback register of its pipe
+writes back one cycle later. Split accesses, misses and replayed loads write
+back later.
+
+Apart from these figures, the fence latency, the wait of a store half for a
+walk slot and the bound of Forward progress, the LSU guarantees no time from
+the last event that a load, a store or a drain waits on to its writeback,
+completion or write into the L1. A testbench watchdog must choose its own
+limits.
 
 Each byte of a load's value is the byte of the youngest store of this core that
 is older than the load and writes that byte, or, when no such store is still in
@@ -572,6 +618,8 @@ meantime. ``o_sta_ready`` falls for the following reasons only.
 
    * - Case
      - Outcome
+   * - Reset
+     - Ready is low in reset and in the cycle after it.
    * - Hit in the DTLB, or translation off
      - The store queue takes the address in the second cycle after the issue, and the violation search follows one cycle later.
    * - Store that crosses an 8-byte boundary
@@ -585,7 +633,7 @@ meantime. ``o_sta_ready`` falls for the following reasons only.
    * - Every parking slot taken
      - Ready stays low until a parked store gets past translation.
    * - Flush
-     - Parked halves at or younger than the flush age are removed with the rest of the pipe.
+     - Parked halves at or younger than the flush age are removed with the rest of the pipe. The flush does not lower ready, and the slots it frees count from the next cycle.
 
 The load pipes and the store-address pipe share the four walk slots. A store
 half that misses when no slot is free for it waits for one, and such halves
@@ -627,7 +675,7 @@ Completion, commit and flush
      - Age of the store or fence
    * - ``o_cmpl[j].fault``, ``.cause``, ``.tval``
      - 1, 4, 39
-     - Fault report. Cause and tval are zero without a fault.
+     - Fault report. The tval is bits 38 to 0 of the address of the first byte of the faulting half, as for ``o_wb_tval``. Cause and tval are zero without a fault, and a fence never faults.
    * - ``i_retire_age``
      - 9
      - Age of the oldest unretired instruction
@@ -647,24 +695,28 @@ Completions of different stores come in any order.
 A fence completes exactly once, also on ``o_cmpl``, when its predecessor set
 is met. R is met when every older load, LR and AMO has performed, and W when
 every older store has been committed and drained into the L1. A fence with R
-in its successor set first re-executes every younger performed load that a snoop or an
-eviction has marked (see Violations), and completes no earlier than the cycle
-in which such a load is reported. A fence whose predecessor set is already
-met when it is dispatched completes within 6 cycles of its dispatch. Fences
-complete in program order among themselves, and their entries are freed as
-they complete.
+in its successor set first re-executes every younger performed load that a
+snoop or an eviction has marked (see Violations), and completes no earlier
+than the cycle in which such a load is reported. A fence whose predecessor set
+is already met when it is dispatched completes within 6 cycles of its
+dispatch. Fences complete in program order among themselves, and their entries
+are freed as they complete.
 
 The retire pointer only moves forward. Every micro-op older than it is
-retired. The core retires a store only after its completion, and a load only
-from the second cycle after its writeback. That gap leaves room for the
-same-address and acquire checks, which run when an older load writes back. A
-retired store is committed. It will be written to the L1 and is never flushed.
+retired. The core retires a store from the cycle in which ``o_cmpl`` reports
+it, and a load from the second cycle after its writeback. That gap leaves room
+for the same-address and acquire checks, which run when an older load writes
+back. A retired store is committed. It will be written to the L1 and is never
+flushed.
 
-A flush in cycle T removes every uncommitted load, store, pending fence and pipe operation at
-or younger than the flush age. The flush age is never older than the retire
-pointer. From cycle T+1 there is no writeback, completion or violation for a
-removed micro-op. In cycle T itself the core ignores any writeback, completion
-or violation at or younger than the flush age.
+A flush in cycle T removes every uncommitted load, store, pending fence and
+pipe operation at or younger than the flush age. The flush age is never older
+than the retire pointer. From cycle T+1 there is no writeback, completion or
+violation for a removed micro-op. In cycle T itself the core ignores any
+writeback, completion or violation at or younger than the flush age. A
+violation in cycle T for a load older than the flush age stands, and the core
+must still flush at its age, because the load is not necessarily reported
+again.
 
 Exclusives and atomics
 ----------------------
@@ -698,17 +750,22 @@ with ``o_wb_lq_idx[0]`` zero. A word result is sign-extended to 64 bits.
      - Reads the word with the line in E or M, computes, and writes the result, all in one pass of the cache pipeline. SWAP writes the operand, ADD the sum, XOR, AND and OR the bitwise result, MIN and MAX the signed and MINU and MAXU the unsigned minimum or maximum of the old value and the operand. The reservation is left as it is.
      - The old value
 
-The reservation is cleared by every SC, replaced by every LR, and cleared by a
-snoop that takes away or downgrades the reserved line, by an eviction of that
-line, by a flush that removes an LR or SC while the retire pointer is on it
-(unless that op has faulted), and by reset. A flush that removes younger LR or
-SC ops leaves the reservation alone, and so does a plain store of this core.
+The reservation is cleared by every SC that performs, replaced by every LR
+that performs, and cleared by a snoop that takes away or downgrades the
+reserved line, by an eviction of that line, by a flush that removes an LR or
+SC while the retire pointer is on it (unless that op has faulted), and by
+reset. A flush that removes younger LR or SC ops leaves the reservation alone,
+and so does a plain store of this core.
 
-During the hold window, which lasts ``HOLD_CYCLES`` cycles from the cycle in
-which the LR performs and ends early at an SC, a cleared reservation or a
-flush of the LR, a snoop to the reserved line waits before it is answered.
-Snoops to other lines are taken and answered meanwhile. When the window ends
-the snoop goes ahead, takes or downgrades the line and clears the
+During the hold window, which covers the ``HOLD_CYCLES`` cycles that follow
+the LR's commit point, a snoop to the reserved line waits before it is
+answered. The window ends early at the commit point of any SC, when the
+reservation is cleared, and when a later LR or AMO of this node installs a
+line that it fetched for ownership, because the node keeps one atomic hold. A
+later LR starts a new window on its own line. An AMO that finds its line in E
+or M leaves the window open, and the end of the window leaves the reservation
+set. Snoops to other lines are taken and answered meanwhile. When the window
+ends the snoop goes ahead, takes or downgrades the line and clears the
 reservation, so a waiting node is never held for longer than the window. A
 shorter hold covers an op that had to fetch ownership. From the install of its
 line until it performs, and never longer than ``HOLD_CYCLES``, snoops to that
@@ -720,12 +777,20 @@ reserved line while the window is open, is never chosen as a victim.
 The commit point of an op is the cycle in which it performs, which is the
 write into the L1 for a successful SC or an AMO, and the read for an LR or a
 failed SC. A flush that removes the op (its age at or older than the op's)
-arriving in or before that cycle cancels it. Nothing is written, the reservation is cleared,
-and there is no writeback. For SC and AMO, ``o_amo_busy`` is high from the
-cycle after the commit point until the cycle after the retire pointer has moved
-past the op. While it is high the core must not flush at or older than the
-op's age. An LR that has performed can still be flushed, and is then simply
-not written back.
+arriving in or before that cycle cancels it. Nothing is written and there is
+no writeback. A cancelled LR or SC clears the reservation unless it faulted,
+and a cancelled AMO leaves it as it is. For SC and AMO, ``o_amo_busy`` is high
+from the cycle after the commit point until the cycle after the retire pointer
+has moved past the op. While it is high the core must not flush at or older
+than the op's age, and a flush at or older than an SC or AMO in a cycle in
+which ``o_amo_busy`` is low cancels it. An LR that has performed can still be
+flushed, and is then simply not written back.
+
+The commit point is not seen at the ports. The op's writeback comes no earlier
+than the third cycle after it, and one cycle later for each load that pipe 0
+writes back first. Only loads that pipe 0 has taken by the first cycle in
+which the result is offered can go first, because the pipe takes no new load
+after that cycle until the result has left.
 
 A younger load that overlaps any byte of an older LR, SC or AMO never forwards
 from it and waits until the op has performed, then reads the cache. A younger
@@ -749,7 +814,8 @@ the line in E or M keeps it until its own op has written. Each transaction
 therefore moves the line on by exactly one op, and a node that asks for the
 line waits only for the transactions ahead of it.
 
-The guarantee rests on three holds, each with a counter of its own:
+The guarantee rests on two kinds of hold, and every open hold has a counter
+of its own:
 
 - A fill that a drain, an LR or an AMO fetched for ownership (GetM or
   Upgrade) holds its line from its install in E or M until the op that
@@ -757,8 +823,9 @@ The guarantee rests on three holds, each with a counter of its own:
   the op is the first drain write of that line, for an atomic the op itself.
 - An LR opens the hold window of ``HOLD_CYCLES`` when it performs (see
   Exclusives and atomics), which ends early at the SC.
-- While a line is held, a snoop to it waits at the node and is answered when
-  the hold ends.
+
+While a line is held, a snoop to it waits at the node and is answered when
+the hold ends.
 
 A node keeps at most ``SNOOP_ENTRIES - 1`` holds open, the LR window or atomic
 hold included, and at most two of them for drains. A drain's fill that
@@ -890,16 +957,16 @@ An Upgrade pins the way of its line from the cycle the miss unit takes the
 request until its install, and at most ``L1_WAYS - 1`` ways of one set are
 pinned so. A drain or atomic whose Upgrade would pin the last open way of its
 set is refused by the cache in the cycle of its answer. The request never
-reaches the miss unit, pins nothing, and the op goes down the line pipe
-again, as after a refusal by the miss unit. The cache counts the pins at P2,
-and the answers of a drain in P3 and an atomic in P3 or P4 count as pins
-whether or not they are taken, so an Upgrade may be refused that would have
-left one way open. An install therefore always finds a way that no Upgrade
-pins, and waits only for a hold, which its counter ends. The refusal adds no
-transaction and no term to ``B_own``, but it adds to ``E``, because the
-refused op makes its request once one of the Upgrades that pin its set ends, each within
-its own line's remaining ``B_own`` and ``D_fill``, plus one pass of the line
-pipe. That wait is argued here, not measured by a test.
+reaches the miss unit, pins nothing, and the op goes down the line pipe again,
+as after a refusal by the miss unit. The cache counts the pins at P2, and the
+answers of a drain in P3 and an atomic in P3 or P4 count as pins whether or
+not they are taken, so an Upgrade may be refused that would have left one way
+open. An install therefore always finds a way that no Upgrade pins, and waits
+only for a hold, which its counter ends. The refusal adds no transaction and
+no term to ``B_own``, but it adds to ``E``, because the refused op makes its
+request once one of the Upgrades that pin its set ends, each within its own
+line's remaining ``B_own`` and ``D_fill``, plus one pass of the line pipe.
+That wait is argued here, not measured by a test.
 
 The turns keep both acknowledge terms free of the L2's snoop traffic. Once
 ``L_A`` is six cycles or more, a snoop to another line is answered while each
@@ -954,6 +1021,22 @@ An unmarked load read a value that was still current when the older access
 performed, so it stands. Of all the loads that must re-execute in a cycle,
 the oldest is reported, and the core's flush at its age removes the others.
 
+A load that crosses an 8-byte boundary is marked by a snoop or an eviction of
+the line of either half. In the same-address rule it counts as a load of
+every line, on either side of the compare, which only adds re-executions.
+
+A snoop or an eviction marks the loads in the cycle in which it changes the
+line's state, and a snoop's answer can be valid on the acknowledge channel
+from the next cycle on. A load in stage 2 in that cycle is still marked, and
+a load whose stage 2 comes later sees the new state. When a load writes back
+in cycle W, a load that the same-address or acquire rule finds is reported in
+cycle W+1, or an older load is reported then.
+
+A clean eviction is not seen at the ports, so a testbench cannot predict
+every mark. It must accept a report of a performed, unretired load wherever a
+rule above could have found that load marked, and can require a report only
+where a snoop that it sent changed the load's line.
+
 Two further rules hold loads back instead of re-executing them. A load with
 an RCsc acquire class does not perform while an older store with an RCsc
 release class is undrained. A load that the dependence predictor links to an
@@ -983,7 +1066,7 @@ Translation
      - Supervisor access to user pages, loads from executable pages
    * - ``i_tlbi_valid``, ``o_tlbi_ready``
      - 1 each
-     - TLB invalidate. Ready is registered.
+     - TLB invalidate. Ready is registered, and high except in reset and the cycle after it.
    * - ``i_tlbi_kind``
      - 2
      - ALL, ASID, ADDR or ADDR_ASID
@@ -1005,11 +1088,24 @@ An invalidation removes every matching entry. ALL matches every entry, ASID
 matches the non-global entries of that ASID, ADDR matches every entry that
 maps the address, and ADDR_ASID matches the entries that map the address and
 are global or of that ASID. From the cycle after the invalidation is accepted,
-no lookup uses a removed entry. Every walk still in flight when an invalidation
-is accepted is discarded when its response returns, and so is a response that
-arrives in the cycle the invalidation is accepted. The accesses that
-waited for it walk again, so a translation read before the invalidation is
-never used after it.
+no lookup uses a removed entry. Every walk whose request the walker has taken
+by the cycle in which an invalidation is accepted is discarded when its
+response returns. A walk whose request is still waiting at the walker port
+stays, because the walker reads the page tables after the invalidation. A
+response is installed in the cycle after the walker port accepts it, so a
+response accepted in the cycle of the invalidation or in the cycle before it
+is discarded as well. An earlier response is installed, and the invalidation
+removes it if it matches. The accesses that waited for a discarded walk walk
+again, so a translation read before the invalidation is never used after it.
+
+A walk is opened per 4 KiB virtual page and ASID, so misses to two 4 KiB pages
+of one larger page can open two walks. The entry that a walk installs is
+tagged with the ASID that ``i_xlate`` showed when the walk was opened, also
+when the response returns after ``i_xlate`` has changed. An install overwrites
+an entry of the same page and size that is global like it, or that is not
+global and has the same ASID, so the page keeps one entry. Software must
+invalidate a mapping before it changes it, because a lookup that matches two
+entries has no defined result.
 
 .. list-table:: Walker
    :header-rows: 1
@@ -1025,7 +1121,7 @@ never used after it.
      - Walk slot, 0 to 3
    * - ``o_ptw_req_vpn``
      - 27
-     - Virtual page number. Zero while valid is low.
+     - Virtual page number, bits 38 to 12 of the virtual address. Zero while valid is low.
    * - ``i_ptw_rsp_valid``, ``o_ptw_rsp_ready``
      - 1 each
      - Walk response. Ready is registered, and high except in reset and the cycle after it.
@@ -1034,7 +1130,7 @@ never used after it.
      - Slot of the request it answers
    * - ``i_ptw_rsp_ppn``
      - 28
-     - Physical page number. The low 9 or 18 bits are ignored for 2 MiB and 1 GiB pages.
+     - Physical page number, bits 39 to 12 of the physical address. The low 9 or 18 bits are ignored for 2 MiB and 1 GiB pages.
    * - ``i_ptw_rsp_size``
      - 2
      - 4 KiB, 2 MiB or 1 GiB
@@ -1077,10 +1173,17 @@ field widths are listed here.
      - ``o_l2_ack_valid``, ``i_l2_ack_ready``, ``o_l2_ack_op`` (2), ``o_l2_ack_id`` (5), ``o_l2_ack_data`` (256), ``o_l2_ack_last``
      - CompAck, SnoopAck, SnoopAckData (two beats)
 
-Transaction ids 0 to 15 name a fill buffer (GetS, GetM, Upgrade, their
-responses and the CompAck). Id 16 + n names write-back entry n (PutM and its
-PutAck). ``o_l2_rsp_ready`` is low only in reset and the cycle after, because
-responses must never wait behind requests.
+Signals listed without a width are one bit. Both line fields carry bits 39 to
+6 of the physical address. Transaction ids 0 to 15 name a fill buffer (GetS,
+GetM, Upgrade, their responses and the CompAck). Id 16 + n names write-back
+entry n (PutM and its PutAck). A snoop answer carries the snoop id in
+``o_l2_ack_id[3:0]``, and bit 4 is zero.
+
+Data carries the granted state on both beats, S or E for a GetS and M for a
+GetM or an Upgrade, and the LSU's assertions flag any other grant. The state
+field is ignored on UpgradeAck, which grants M, and on PutAck.
+``o_l2_rsp_ready`` is low only in reset and the cycle after, because responses
+must never wait behind requests.
 
 The L2 must keep the rules of *L2 protocol*, section Rules the L2 keeps. In
 short, it serves each node's requests per line, answers a PutM without
@@ -1131,7 +1234,7 @@ Where requests meet
    * - A fill is installed, or a walk answered, while a load that needs it is between stage 2 and its sleep
      - As above. The load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
-     - Pipe 1 replays, unless both read the same 8-byte word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
+     - Pipe 1 shares pipe 0's read when both loads read the same virtual 8-byte word, and replays otherwise. A pipe 0 load that a flush removes in stage 1 still takes its bank in that cycle, so pipe 1 can replay behind it even for the same word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
    * - Both load pipes write back, or both completion slots are valid, in one cycle
      - Order free. Each report carries its own index or age, and all of them are taken.
    * - Both load pipes issue the same load queue index in one cycle
@@ -1150,10 +1253,10 @@ Where requests meet
      - The load never sees the bytes as they were before the store. Each half of the store keeps forwarding until its bytes are readable from the cache by a load in stage 2.
    * - A line-crossing store has drained one half and not the other
      - Each half stops forwarding once its own bytes are readable from the cache. A younger store to the same bytes that has drained is seen through the cache, not hidden by the older half.
-   * - A TLB invalidation is accepted while a walk is in flight
-     - The walk's response is discarded, and the accesses that waited for it walk again. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
+   * - A TLB invalidation is accepted while a walk that the walker has taken is in flight
+     - The walk's response is discarded, and the accesses that waited for it walk again. So is a response that the walker port accepts in the cycle of the invalidation or the cycle before it. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
    * - Accesses miss the DTLB on a page whose walk is in flight, or several pipes miss one page in one cycle
-     - They wait on that one walk, so the walker sees one request for the page. A walk that an invalidation has discarded does not count, and a miss after the invalidation opens a new walk for the page.
+     - They wait on that one walk, so the walker sees one request for the 4 KiB page and ASID. A walk that an invalidation has discarded does not count, and a miss after the invalidation opens a new walk for the page.
    * - Younger stores resolve while an older store waits for its walk
      - Each store is written, searched and completed as its own address resolves. The parked store searches the load queue when its address is written, like any other.
    * - A flush removes every access that waits for a walk
@@ -1162,12 +1265,14 @@ Where requests meet
      - The lookup of that cycle can still use the entry. No lookup from the next cycle on does.
    * - Dispatch and flush in one cycle
      - Not allowed. The core does not dispatch in a flush cycle.
+   * - The retire pointer moves past a store in the cycle in which ``o_cmpl`` reports it
+     - Allowed. A violation that the store's search found is on ``o_viol`` in that cycle or earlier, and the core flushes the load as usual.
    * - The retire pointer moves past a store in the cycle of a flush
      - The store is committed and stays. The flush age is never older than the retire pointer of the same cycle, so a flush never removes an op that the retire pointer has passed.
    * - A load issue, store address or store data is accepted in the cycle of a flush that removes its op
      - The transfer goes with the op. The load makes no access and writes nothing back, and no completion is reported for the store. A transfer for an op that an earlier flush removed is not allowed.
    * - A flush in the cycle of an SC or AMO commit point
-     - The op is cancelled when the flush age is at or older than its age. Nothing is written, the reservation is cleared, and there is no writeback. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
+     - The op is cancelled when the flush age is at or older than its age. Nothing is written and there is no writeback. A cancelled SC clears the reservation, and a cancelled AMO leaves it. A flush one cycle later is not allowed, because ``o_amo_busy`` is then high and the op stands. A flush one cycle earlier cancels it too.
    * - A release store or a fence meets undrained older stores
      - A release store drains only after every older store has drained, and no younger store drains or merges into an older write-combine entry before the release's predecessors have drained. A fence completes when its predecessor set is met.
    * - An acquire load, an LR or AMO with the acquire bit, or an SC with an acquire class performs while younger loads have already performed
@@ -1175,19 +1280,19 @@ Where requests meet
    * - A snoop or an eviction takes a line in the cycle a load reads it
      - The load is marked, also in load-pipe stages 2 to 4, and re-executes when a rule of Violations asks for it.
    * - A snoop reaches a line that is reserved by an LR, while the hold window is open
-     - The snoop waits until an SC performs, the reservation is cleared or the window ends, and is then answered as usual. An SC inside the window is never blocked by it and succeeds.
+     - The snoop waits until the window ends (see Exclusives and atomics), and is then answered as usual. An SC to the reserved line whose commit point falls inside the window is never blocked by it and succeeds.
    * - A younger load overlaps an older LR, SC or AMO
      - The load waits until the op performs, then reads the cache, and never takes the SC's data or the AMO's operand. A load that already executed when the op's address resolves is reported on the violation port.
    * - An LR, SC or AMO result and loads of load pipe 0 are ready to write back
      - They leave one at a time through pipe 0's port, in an order that is free. While the result is offered, pipe 0 takes no replay, and ``o_ld_ready[0]`` is low in the cycle after, so loads are delayed, never lost.
    * - Several nodes run LR/SC loops or AMOs, or drain stores, on one line
-     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when the window ended or the line was taken between its LR and the SC.
+     - A node that gets the line in E or M performs its op before a snoop can take the line away, so every node makes progress within the bound of Forward progress. An SC fails when a snoop or an eviction has cleared the reservation since its LR. Neither can happen to the reserved line while the window is open. After the window both can, and an eviction is not seen at the ports, so a testbench must accept either result for an SC whose commit point can lie after the window.
    * - Fences fill the barrier table behind an undrained store
      - The core dispatches a fence only while ``o_bar_free`` is above zero, so a fence is never lost. Dispatch of further fences waits until an entry frees.
    * - Two misses to one line in one node (loads, a drain or an atomic), in one cycle or in different cycles
      - One fill buffer is taken and one request sent. The other misses wait on that buffer and go again once its line is installed, and a drain or atomic that then finds the line in S asks for ownership with Upgrade. The node sends no second GetS, GetM or Upgrade for a line before the response to the first.
    * - A snoop meets a fill, an eviction, a write-back or a drain to the same line
-     - As the table "Races and their answers" of *L2 protocol* gives it. A snoop that changes a line's state marks the loads of that line (see Violations).
+     - As the table "Races and their answers" of *L2 protocol* gives it. A SnoopAckData carries every byte that this node wrote into the line before the snoop took it. Whether a drain that meets the snoop writes first is free, unless the line is held for that drain, which then writes first. A snoop that changes a line's state marks the loads of that line (see Violations).
    * - Two snoops to one line meet in the node
      - The later one waits until the earlier one has left the cache pipeline, and their answers leave in arrival order.
    * - Snoops to different lines meet in the node, one of them to a held line
@@ -1198,8 +1303,8 @@ Where requests meet
      - They take turns, so each waits for at most ``FILL_BUFFERS - 1`` other CompAcks and one snoop answer before each of them (see Forward progress).
    * - Requests of several fill buffers and write-back entries are ready in one cycle
      - Order free. A PutM's two beats leave back to back, and the per-line rules of *L2 protocol* hold.
-   * - Two committed stores to the same bytes
-     - They become visible in program order. A store merges only into the youngest open write-combine entry of its line.
+   * - Two committed stores to the same line
+     - They become visible in program order, at once when they merged into one entry. A store merges only into the youngest open write-combine entry of its line, and a new entry of a line drains after every older entry of that line. Stores to different lines can become visible out of program order, as far as *Saltpan-LSU memory model* allows. A release store, or a fence with W in its predecessor set, placed between them keeps them in order.
    * - Reset is asserted while transfers, walks and L2 transactions are in progress
      - A transfer in any cycle in which ``o_rst_status`` is high has no effect on either side (see Reset). The LSU forgets every op, walk and L2 transaction. The walker and the L2 drop this node's, and a snoop that the node had taken and not answered counts as answered without data (*L2 protocol*, section Reset of one node).
    * - An access is offered in the first cycle after reset

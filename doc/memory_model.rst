@@ -321,7 +321,7 @@ forbidden.
      - AMO swaps in place of the stores, plain, with RCpc acquire, with release, with acquire and release, and an RCsc release AMO before an RCsc acquire load, and a release AMO as the flag, an acquire AMO taking the flag, and acquire-release AMOs on both sides
      - as for SB and MP (allowed for the release AMO in SB)
    * - SB with LR and SC
-     - LR, then an SC of the same word, then a load of the other node's word, with the SC acquire, release, acquire and release (the case of the SC with acquire in *Design review*, in which both loads read zero), or an RCsc release before an RCsc acquire load
+     - LR, then an SC of the same word, then a load of the other node's word, with the SC acquire, release, or acquire and release, or an RCsc release before an RCsc acquire load
      - both SCs succeed and both loads read zero (allowed for the release SC)
    * - MP with LR and SC
      - the flag set by an LR and a release SC and read by an acquire LR, RCpc and with acquire and release on both

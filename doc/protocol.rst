@@ -131,10 +131,9 @@ victim moves to the write-back buffer and leaves as PutM, and the entry frees
 on PutAck. No Get or Upgrade is sent for a line that sits in the write-back
 buffer until its PutAck has arrived.
 
-The L2 keeps the requests it has taken and serves them per line. A Get or
-Upgrade opens its transaction as soon as no transaction is open on its line
-and a snoop id is free at every node it must snoop, whatever the node's older
-requests for other lines are waiting for. The L2 snoops the other nodes the
+The L2 keeps the requests it has taken and serves them per line (rule 1), so a
+Get or Upgrade never waits for the node's older requests for other lines. The
+L2 snoops the other nodes the
 directory lists, waits for every snoop answer, writes any snooped data into
 its own copy, lists the requester and sends the response, and then waits for
 the CompAck before it opens the next transaction on that line. The CompAck
@@ -142,16 +141,15 @@ only closes the line and changes no directory entry. A node has at most
 ``FILL_BUFFERS + WB_ENTRIES`` requests outstanding and at most one per line
 (rules 13 and 16), which bounds the storage this needs.
 
-A PutM is not a transaction and never waits for one. The L2 answers it with
-PutAck at once, unless a snoop of the PutM's line to the PutM's sender is
-outstanding, and then as soon as that snoop's answer has arrived. If the
-sender is listed as owner, the L2 writes the PutM's data into its copy. If
-the sender's snoop answer already carried the data, the PutM is stale and
-its data is not used. Either way the L2 lists the sender as none, because a
-node keeps no copy of a line it writes back, and sends it no further snoop
-for the line until the node asks for it again. Why the LSU needs per-line
-service and this PutM rule is shown in `Per-line service and the PutM
-rule`_.
+A PutM is not a transaction. The L2 answers it with PutAck at once, or, when
+a snoop of its line to its sender is outstanding, as soon as that snoop's
+answer has arrived (rules 2 and 3). If the sender is listed as owner, the L2
+writes the PutM's data into its copy. If the sender's snoop answer already
+carried the data, the PutM is stale and its data is not used. Either way the
+L2 lists the sender as none, because a node keeps no copy of a line it writes
+back, and sends it no further snoop for the line until the node asks for it
+again. Why the LSU needs per-line service and this PutM rule is shown in
+`Per-line service and the PutM rule`_.
 
 .. list-table:: What the L2 does per request
    :header-rows: 1
@@ -250,7 +248,8 @@ end them:
 * A held line is never a victim, for an install or any other eviction, until
   its hold ends. An install whose only victims are pinned or held waits
   outside the line pipe until a hold ends.
-* At P0 a held op that is ready goes ahead of installs and snoops.
+* At P0 a held op that is ready goes ahead of snoops and of installs to
+  other sets.
   ``HOLD_CYCLES`` must be larger than the longest time that a ready held op
   needs to pass P4.
 
@@ -260,8 +259,7 @@ Rules the L2 keeps
 #. The L2 runs one transaction per line at a time, and serves each node's
    requests per line. A Get or Upgrade waits only for an open transaction on
    its own line and for free snoop ids.
-#. A PutM is not a transaction and never waits for one. The L2 answers it
-   with PutAck once no snoop of its line to its sender is outstanding.
+#. A PutM is not a transaction and never waits for one.
 #. The L2 sends no PutAck for a line to a node while a snoop of that line to
    that node is outstanding (sent and not yet answered). An L2 that snoops
    nodes it does not list holds such a PutAck back until the snoop is
@@ -355,7 +353,7 @@ Races and their answers
        install's dirty victim, the snoop is then answered from the write-back
        buffer, otherwise it finds X in the cache.
    * - A snoop for X arrives while a drain's word of X waits in a bank write
-       queue or a parked read slot
+       queue
      - P0 refuses the snoop and pushes that queue ahead of loads, so the
        SnoopAckData carries the stored bytes.
    * - A snoop and a drain of the same line both wait at P0
@@ -431,10 +429,10 @@ own line closes. Node 0's install waits for a write-back entry whose PutM for
 W waits for node 2's transaction on W, while node 2's install waits for an
 entry whose PutM for V waits for node 0's transaction on V. The transaction on
 V had snooped node 2, which answered from its write-back buffer, and waits
-only for node 0's CompAck. Under rule 2, node 2's PutM for V is answered at
-once, because its snoop has been answered, and the same holds for node 0's
-PutM for W. A snoop answer waits only for holds, which their counters end,
-and for the snoop queue, never for an install, so the wait of a PutM is
+only for node 0's CompAck. Under rules 2 and 3, node 2's PutM for V is
+answered at once, because its snoop has been answered, and the same holds for
+node 0's PutM for W. A snoop answer waits only for holds, which their counters
+end, and for the snoop queue, never for an install, so the wait of a PutM is
 bounded.
 
 .. note::
@@ -459,20 +457,22 @@ PutM as stale and lose the stored data.
 Model checks
 ------------
 
-Two Murphi models are run by ``make model`` with rumur, at several sizes.
-Each run must finish with no error within five minutes. The message model
-checks the rules above between two nodes and the L2, with the holds, the snoop
-queue and resets. The line-pipe model checks one node's data cache cycle by
-cycle, against loads in stage 2 and snoops.
+Two Murphi models are run by ``make model`` with rumur, at several sizes. Each
+run must finish with no error within five minutes, and a time-out fails it.
+The message model checks the rules above between two nodes and the L2, with
+the holds, the snoop queue and resets. The line-pipe model checks one node's
+data cache cycle by cycle, against loads in stage 2 and snoops.
 
-To show that the checks can fail, and that each rule is needed, every rule
-the models depend on has a switch. ``make model`` also turns each switch off
-in turn and requires the error that its case file in
-``dv/tests/cases/protocol`` names. A case file has the fields ``model``,
-``rule-removed``, ``constants`` (the size of the counterexample, when not
-the model's own), ``model-error``, ``setup``, ``steps`` and ``expect``. The steps
-give the sequence as a directed test for the RTL, and ``expect`` gives the
-outcome with the rule in place.
+To show that the checks can fail, and that each rule is needed, every rule the
+models depend on has a switch. Each case file in ``dv/tests/cases/protocol``
+names a model, a rule and an error. For every case file, ``make model`` (its
+``model-cases`` part) builds that model with the rule switched off, at the
+file's constants, and requires that error. Four switches have no case file
+(see `Results`_). A case file has the fields ``model``, ``rule-removed``,
+``constants`` (the size of the counterexample, when not the model's own),
+``model-error``, ``setup``, ``steps`` and ``expect``. The steps give the
+sequence as a directed test for the RTL, and ``expect`` gives the outcome with
+the rule in place.
 
 Message model
 ~~~~~~~~~~~~~
@@ -581,10 +581,10 @@ The runs differ in what they allow:
 The lone-hold run checks that a hold that no other hold waits on never needs
 its counter to make progress. The counter is only there for holds that wait
 on each other, or on an install whose only way is held. The cases for snoops
-passing a parked one and for the hold limit need silent drops at any time
-as well. A run of the lone-hold size with them, outside ``make model``,
-found no error in five minutes on one thread but did not finish its
-liveness proof, so it is not one of the runs.
+passing a parked one and for the hold limit need evictions at any time as
+well, so their case files set ``ANY_EVICTION=true`` at the lone-hold size (the
+hold-limit case with one snoop-queue entry). No run with every rule in place
+has that size with evictions at any time.
 
 Line-pipe model
 ~~~~~~~~~~~~~~~
@@ -630,9 +630,8 @@ the snoop queue`_:
 * P0 leaves P1 empty in the cycle before an install reaches P4.
 * The victim is an invalid way if there is one, otherwise any way whose line
   has no Upgrade in flight and no hold. A dirty victim is read into the
-  write-back buffer
-  by a victim read op first. An install that finds every way pinned waits
-  outside the pipe.
+  write-back buffer by a victim read op first. An install that finds every
+  way pinned waits outside the pipe.
 * Bank priority, highest first: a whole-line access (snoop or victim read in
   P1, install write in P4), a write queue that must take a new word or was
   pushed, a pushed read slot, the load, a partial read in P1 (the loser
@@ -706,10 +705,11 @@ and ``line_pipe_write_queue_full.txt`` in the table below.
 Results
 ~~~~~~~
 
-Every figure below was measured by one run of ``make model``, two threads
-per run, on an eight-core machine that was also building and running
-simulations. Times include the liveness proofs, and every run finished inside
-its five minutes. ``make model`` was not timed end to end.
+Every figure below was measured by one run of ``make model``, whose
+``model-check`` part prints the states and the time of each run. Each run
+used two threads, on an eight-core machine that was also building and running
+simulations. Times include the liveness proofs. ``make model`` was not timed
+end to end.
 
 .. list-table::
    :header-rows: 1
@@ -855,33 +855,30 @@ its five minutes. ``make model`` was not timed end to end.
        reaches P4 only after its hold has run out.
      - ``line_pipe_held_first.txt``
 
-Some rules show no error when switched off, in runs outside ``make model``,
-and we keep them for the reasons given:
+Four rules have no case file, so ``make model`` never switches them off. We
+keep them for the reasons given:
 
-* No Get for a line in the write-back buffer (rule 16). The request channel
-  is in order, so a node's PutM always reaches the L2 before its later Get
-  for the same line. With the rule off, the ``coherence`` size explored every
-  state without an invariant or deadlock error, but did not finish its
-  liveness proof within five minutes. The rule makes the snoop answer
-  unambiguous (a line is never in a fill buffer and the write-back buffer at
-  once), and the L2 needs it, because it serves a node's requests per line
-  and a Get could otherwise pass the PutM of its own line.
-* A PutM does not wait for the transaction on its line
-  (``RULE_PUTM_PASSES``). With it off, the ``coherence`` size explored
-  829,439 states in 62 s with no error, liveness included. The cycle this
-  rule breaks, the second one of `Per-line service and the PutM rule`_,
-  needs more fill buffers and write-back entries per node than the model has
-  (see `What the models leave out`_). No test reaches it either, so the rule
-  rests on the argument given there.
-* Snoops to one line stay in order. The L2 runs one transaction per line and
-  waits for every answer, so a node never has two snoops to one line
-  outstanding. A reset requester's transaction keeps its line busy until its
-  snoops are answered, which keeps this true across resets. With the rule
-  off, ``coherence_resets`` reaches the same number of states as with it on.
-* A held line is never a victim, in the line-pipe model. The held drain is
-  ready in the cycle after its install and goes first at P0, so no install
-  can choose its line before the hold ends. The message model, where the
-  held write waits for a load, needs the rule.
+* No Get for a line in the write-back buffer (rule 16,
+  ``RULE_NO_GET_IN_WRITEBACK``). The request channel is in order, so a node's
+  PutM always reaches the L2 before its later Get for the same line. The rule
+  makes the snoop answer unambiguous (a line is never in a fill buffer and the
+  write-back buffer at once), and the L2 needs it, because it serves a node's
+  requests per line and a Get could otherwise pass the PutM of its own line.
+* A PutM does not wait for the transaction on its line (``RULE_PUTM_PASSES``).
+  The cycle this rule breaks, the second one of `Per-line service and the PutM
+  rule`_, needs more fill buffers and write-back entries per node than the
+  model has (see `What the models leave out`_). No test reaches it either, so
+  the rule rests on the argument given there.
+* Snoops to one line stay in order (``RULE_LINE_ORDER``). The L2 runs one
+  transaction per line and waits for every answer, so a node never has two
+  snoops to one line outstanding. A reset requester's transaction keeps its
+  line busy until its snoops are answered, which keeps this true across
+  resets.
+* A held line is never a victim, in the line-pipe model
+  (``RULE_HELD_NOT_VICTIM``). The held drain is ready in the cycle after its
+  install and goes first at P0, so no install can choose its line before the
+  hold ends. The message model, where the held write waits for a load, needs
+  the rule.
 
 With two ways and two lines no install ever needs a victim, so the upgrade
 pin and the one-install rule show no error there, and their cases run at one
@@ -908,11 +905,11 @@ Message model:
   that P0 adds.
 * A write waits for at most one older load. Release order, fences and the
   reservation of an LR/SC pair (an SC here always writes) are left out.
-* Silent drops of clean lines at any time, in every run but the lone-hold
-  run. Evictions come from installs that need a way. A run that also allows
-  silent drops at any time was stopped unfinished after about three minutes.
-  For the same reason no run has a cache of two lines with silent drops and
-  resets together.
+* Evictions at any time (a clean line dropped silently, or a dirty one
+  written back). Every run in the table above sets ``ANY_EVICTION=false``,
+  so a line leaves only for an install that needs a way. Only some case
+  runs, each with its own rule switched off, allow them, by keeping the
+  model's default of ``ANY_EVICTION=true`` or setting it.
 * Resets in ``coherence_holds`` and ``coherence_atomics``. Resets beside
   holds and parked snoops are covered by ``coherence_resets`` and
   ``coherence_lone_hold``, at a cache of two lines.
@@ -928,15 +925,16 @@ Line-pipe model:
 * The snoop queue. The model has one open snoop from the L2, which waits
   outside the pipe while its line is held, and in the storm run snoops to a
   line outside the model that need no state.
-* Liveness at three ways, which went past five minutes, and in the storm
-  run, which was stopped unfinished short of five minutes. The storm run
-  still checks that every hold ends by its drain.
+* Liveness in the three-way and storm runs, which set
+  ``CHECK_PROGRESS=false``. The storm run still checks that every hold ends
+  by its drain.
 * The marks that snoops and evictions set on loads, the load queue, the store
   queue and forwarding. A byte whose store is queued or parked counts as
   forwarded from the store queue and is not checked at stage 2.
 * A second load pipe and bank conflicts between loads.
-* Two banks. A run with two banks, two ways and two lines went past five
-  minutes and was cut, so the banks are one resource here.
+* Two banks. Every run has one bank, so the banks are one resource here.
 * More than one committed store at a time, write-combining and release order.
 * Pseudo-LRU order (any way that is not pinned or held may be the victim).
-* Queues deeper than one entry.
+* Queues deeper than one entry. The design keeps four entries per bank, and
+  a partial word waits for its read in its own write-queue entry instead of
+  a read slot.

@@ -33,7 +33,7 @@ those of ``make model``, which runs outside CI, and are described in
      - data corruption
      - SC and AMO resolve their address through the store-address pipe and never forward. An overlapping younger load waits until the op performs.
      - ``top_amo_load_<build>`` (AMO add, then a load of the same word), ``top_sc_fail_load_<build>`` (failed SC, then a load), ``top_random_atomic_<build>_s1`` and ``top_random_atomic_<build>_s2``
-   * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, about 41 violations per 1,000 loads against a target under 2.
+   * - A four-bank predictor table with one read per bank loses the same slot's lookup in every loop iteration, so a load in that slot is never predicted and the violation target is missed.
      - target missed
      - The store-set table is in flops with four read ports for dispatch, one per slot.
      - ``top_target_mdp_large`` (four loops of three stores and twenty loads, dispatched in groups of up to four ops, judged against the target)
@@ -49,7 +49,7 @@ those of ``make model``, which runs outside CI, and are described in
      - missed requirement
      - Every inbound channel has a ready, low in reset and the cycle after. A reset-status output tells the L2 and the walker to drop the node. Dirty lines are lost unless software cleans them first.
      - ``top_reset_mid_<build>`` with the L2 model running; ``top_multi_reset_mid_<build>`` (one node reset three times beside a running second node)
-   * - Most random stores are sub-word and need a read for their merge. A read lost to a load stalls the only line pipe, giving about 81% of the large-build throughput target.
+   * - Most random stores are sub-word and need a read for their merge. A read lost to a load stalls the only line pipe, and the large build falls short of its throughput target.
      - target missed
      - A lost partial read parks in a per-bank read slot and completes there while the line pipe keeps issuing.
      - ``top_target_throughput_large``, with mixed store sizes
@@ -64,7 +64,7 @@ those of ``make model``, which runs outside CI, and are described in
    * - Two open write-combine entries exist for one line, an older one and a release's. A younger store to the same word merges into the older one and becomes visible before the release.
      - ordering violation
      - A committed store merges only into the youngest open entry of its line.
-     - ``unit_store_drain`` (one word written on both sides of a release); ``top_multi_release_drain_<build>``; the ``store_drain_order`` proof of ``make formal``
+     - ``unit_store_drain`` (one word written on both sides of a release); the ``store_drain_order`` proof of ``make formal``
    * - A snoop held by the reservation window sits in the line pipe, where snoops have priority, and blocks the SC that would release it.
      - hang
      - A held snoop waits in its snoop-queue entry, outside the line pipe.
@@ -152,7 +152,7 @@ those of ``make model``, which runs outside CI, and are described in
    * - Two of four nodes hold data for fills they cannot install, because every write-back entry of each waits for a PutAck. Each node's PutMs wait at the L2 behind its oldest Get, whose line has a transaction open for the other node, and that transaction waits for the other node's CompAck, which waits for its install (four-node random run, seeds 202 and 215). Serving requests per line leaves a second cycle: node 0's install waits for an entry whose PutM for W waits for node 2's transaction on W, while node 2's install waits for one whose PutM for V waits for node 0's transaction on V, which has node 2's snoop answer and waits only for node 0's CompAck.
      - hang
      - None in the LSU. *L2 protocol* requires the L2 to serve each node's requests per line and to answer a PutM without waiting for a transaction, only for the answer to a snoop of its line to the sender, which waits for nothing but holds and the snoop queue. The L2 model does both. *L2 protocol* and *Saltpan-LSU interface* say that an L2 serving each node's requests in order, or holding a PutM until its line's transaction closes, can deadlock the LSU.
-     - ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215`` (seeds on which an L2 that serves each node's requests in order deadlocks two nodes); ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min``; ``multi_l2_nodes`` and ``multi_l2_nodes_four``; the ``coherence`` model runs with the PutM rule. The message model has one fill buffer and one write-back entry per node and can form neither cycle.
+     - ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215`` (seeds on which an L2 that serves each node's requests in order deadlocks two nodes); ``top_multi_writeback_passes_large`` and ``top_multi_writeback_passes_min``; ``multi_l2_nodes`` and ``multi_l2_nodes_four``; the ``coherence`` model runs with the PutM rule. The message model has one fill buffer and one write-back entry per node and can form neither cycle, and no test reaches the second one.
    * - An L2 that answers a PutM while a snoop of its line to the sender is outstanding sends the PutAck while the write-back entry still owes that snoop its answer. The LSU's write-back buffer asserts on this (four-node random run, seeds 1 and 215, with an L2 model that answers every PutM at once).
      - protocol violation
      - *L2 protocol* requires that no PutAck for a line reaches a node while a snoop of that line to the node is outstanding. The L2 serves such a PutM once the snoop's answer has arrived, and lists the sender as none, so no later snoop for the line reaches it. The L2 model keeps both and also holds such a PutAck back for the snoops it sends to unlisted nodes.
@@ -169,11 +169,11 @@ those of ``make model``, which runs outside CI, and are described in
      - hang
      - At most one way less than the set has is pinned by ownership requests. The data cache refuses a drain's or atomic's Upgrade that would pin the last open way of its set, as the miss unit refuses one without a free fill buffer, and the op comes back. Assertion ``a_set_never_pinned_full`` of the line pipe checks that no set has every way pinned.
      - ``top_multi_upgrade_pins_cross_min`` and ``top_multi_upgrade_pins_cross_large``; ``dcache_<build>`` (``case_last_way_refused``, a drain and an atomic refused while every other way is pinned, then taken once a pin ends); the assertion, on in every test
-   * - With the units' borders kept, the clock reaches our registers 440 to 550 ps after the edge at WC. Port delays counted from a virtual clock fixed at 300 ps give every input path 140 to 250 ps that the port budget does not allow and take as much from every output path. At BC the error has the opposite sign.
+   * - With the units' borders kept, the clock reaches our registers 440 to 550 ps after the edge at WC in the layout of ``make pnr``. Port delays counted from a virtual clock fixed at 300 ps give every input path 140 to 250 ps that the port budget does not allow and take as much from every output path. At BC the error has the opposite sign.
      - timing sign-off unsound
      - Once the clock tree exists, every port delay counts from the clock pin of one of our flops, the first or last that the clock reaches at the corner where the check is signed off, chosen again after each estimate or extraction of the wires. *Saltpan-LSU interface*, section Port timing, gives the budget and this rule.
      - ``make pnr`` on the large and small builds (port paths reported on their own for setup at WC and hold at BC, and the worst port path of each check in full, which names the reference flop)
-   * - A hold margin of 100 ps on every path, meant for the port paths against the fixed virtual clock, puts 117,000 to 128,000 hold buffers into the large build's layout, and hold repair stops at the buffer cap.
+   * - A hold margin of 100 ps on every path, meant for the port paths against the fixed virtual clock, puts 117,000 to 128,000 hold buffers into the large build's layout of ``make pnr``, and hold repair stops at the buffer cap.
      - area and power
      - Hold repair aims 20 ps past zero on every path, and the port paths get 20 ps more through minimum port delays that are stricter than the budget.
      - ``make pnr`` on the large and small builds (hold at both corners, hold buffers after clock-tree synthesis and global routing)

@@ -5,14 +5,14 @@ The LSU is checked at the top by one testbench that drives every port of
 ``sp_lsu``, and the hardest units have testbenches of their own. Expected
 values come from models written from the interface specification, never from
 the design. The unit models of the ordering unit, and of the atomics unit's
-hold, reservation and busy, are the exception (see Limits). Everything runs in
-Verilator with assertions on, from a random initial state
-(``--x-initial unique`` and ``+verilator+rand+reset+2``). The simulator seed
-that draws this state is 1, so each build starts from one initial state only,
-except in the ``reset_mid`` runs from initial states 5 and 52 and in
-``reset_seeds``. ``make test`` runs the whole suite on all four builds. The
-top-level testbench also runs in a four-state simulator, on the RTL and on
-the synthesized netlist (see Four-state and gate-level runs).
+hold, reservation and busy, are the exception (see Limits). Apart from the
+four-state runs, the tests run in Verilator with assertions on, from a random
+initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``). The
+simulator seed that draws this state is 1, so each build starts from one
+initial state only, except in the ``reset_mid`` runs from initial states 5
+and 52 and in ``reset_seeds``. ``make test`` runs the whole suite on all four
+builds. The top-level testbench also runs in a four-state simulator, on the
+RTL and on the synthesized netlist (see Four-state and gate-level runs).
 
 Top-level testbench
 -------------------
@@ -80,6 +80,10 @@ not.
      - Reset of the LSU in mid-traffic beside a running L2, and an access in the first cycle after reset ends
    * - ``reset_mid`` from initial states 5 (min build) and 52 (large build)
      - The same test with the simulator seed, which draws the random initial state, at 5 or 52 instead of 1 (``top_reset_mid_min_init5`` and ``top_reset_mid_large_init52``)
+   * - ``spec_credits`` (large, small and min builds)
+     - Dispatch groups, flushes and fences, with every queued op held for a while so that no entry frees. In the cycle after each dispatch the tails must have moved by exactly the ops dispatched, in the cycle after a flush each tail must be at the oldest entry that the flush removed or unchanged, ``o_bar_free`` must be exact in every cycle, and while nothing frees ``o_lq_free`` and ``o_sq_free`` must be exact, from the second cycle after a flush on.
+   * - ``spec_reset`` (large, small and min builds)
+     - Resets of exactly one cycle while a completion is valid and while a walker request waits. In the reset cycle ``o_rst_status`` must be high and ``o_cmpl`` and the walker request zero, an invalidation offered in the first cycle after reset must be taken only in the second, and the first dispatch must be accepted in the second cycle after reset.
    * - ``backpressure``
      - Back-pressure on every channel
    * - ``split_fault``
@@ -220,7 +224,7 @@ run-top_multi_amo_contend_four_large``).
    * - Test
      - Stimulus
    * - ``random``, ``hot_word``, ``random_private``
-     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. These run plain loads and stores (``+plain``). The same random runs named ``random_mixed`` and ``random_private_mixed`` mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words. A mixed run fails unless every node retires an LR, SC or AMO and a fence, and its program holds ops with an acquire and with a release class
+     - Shared and private pools so that lines move between nodes, one hot word with a check of same-address order, and private pools only. All three run plain loads and stores only, ``random`` and ``random_private`` by ``+plain``. The same random runs named ``random_mixed`` and ``random_private_mixed`` mix in fences with random predecessor and successor sets, acquire and release classes, LR and SC pairs, AMO swaps and AMO adds of counter words. A mixed run fails unless every node retires an LR, SC or AMO and a fence, and its program holds ops with an acquire and with a release class
    * - ``snoop_before_compack``, ``snoop_hits_writeback``, ``stale_putm``, ``upgrade_after_losing_copy``, ``evict_during_upgrade``, ``reset_requester_during_snoop``
      - The protocol model's counterexamples, each forced with hold knobs of the L2 model and checked on the L2's message order
    * - ``reset_mid``
@@ -238,7 +242,7 @@ run-top_multi_amo_contend_four_large``).
    * - ``litmus_atomic`` (large and min, two and four nodes)
      - The litmus files with LR, SC or AMO, among them LR, SC.aqrl and a load on two cores, store buffering and message passing ordered by AMOs or LR/SC with acquire and release, and atomicity of AMO adds and LR/SC increments
    * - ``litmus``
-     - Every litmus file of ``dv/tests/cases/litmus`` (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each on two nodes and 40 on four, with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails.
+     - Every litmus file of ``dv/tests/cases/litmus`` without LR, SC or AMO (message passing, store buffering, load buffering, IRIW, WRC, 2+2W and others, plain, with fences and with acquire and release), 100 runs each on two nodes and 40 on four, with random timing and cache states, with an outcome histogram. A forbidden outcome or a checker verdict other than allowed fails. A file that needs more nodes than the build has is skipped with a line that says so, so the files of three and four nodes (IRIW, ISA2, RWC, WRC and CoRR3) run only on the four-node large and min builds.
    * - ``store_line``
      - Every node stores every word of one line in a random order, with a fence behind every one to three stores. Each store must have drained (its fence completed) within the progress bound of its retirement, with the L2 model serving one line's requests in arrival order.
    * - ``snoop_burst``
@@ -274,9 +278,9 @@ run-top_multi_amo_contend_four_large``).
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
      - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``upgrade_pins_cross`` with seeds 323 and 345 (large build without coverage)
-     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. In each, node 1's GetS and node 0's Upgrade of one line reach the L2 model in the same cycle, and the model opens the Upgrade first. Both are listed as known failures. On the large build a seed gives other timing with coverage than without it, and these seeds fail without it, so they run on a large two-node build of their own without coverage (``build/multi_large_soak_n2``). The min build's seeds below fail with coverage and without it.
+     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. They run on a large two-node build of their own without coverage (``build/multi_large_soak_n2``) and are known failures (see Known failures).
    * - ``writeback_passes`` with seeds 554, 568, 715 and 724 (min build)
-     - Four seeds of the write-back test, named ``top_multi_writeback_passes_min_s<seed>``, that do not reach their case. In each, node A's first four GetS are for the fresh lines and take all four fill buffers, so no GetS for Y waits at the L2 while the first fills are served. All are listed as known failures.
+     - Four seeds of the write-back test, named ``top_multi_writeback_passes_min_s<seed>``, that do not reach their case. They are known failures (see Known failures).
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once, as well as a PutM that waits for the answer of a snoop of its line and a requester's PutM that is served before its own CompAck. A scripted node fails the run if a PutAck arrives while it holds an unanswered snoop of that line. A run that has not met each case after 20,000 cycles goes on for up to 60,000 more.
 
@@ -395,9 +399,11 @@ its loads and its aliasing loads.
 Planted faults
 --------------
 
-``dv/mutants`` holds the one-line faults of the mutation check, each applied
-to a copy of the RTL and run against the test named in its row. The table,
-the draw and the run are described in *Mutants*.
+``dv/mutants`` holds the one-line faults of the mutation check.
+``make mutants``, which CI runs, applies each to a copy of the RTL and runs
+the test named in its row. The table, the draw and the run are described in
+*Mutants*. The equivalence proofs of surviving faults (``make mutant-proofs``)
+are not part of CI.
 
 Formal proofs
 -------------
@@ -405,7 +411,24 @@ Formal proofs
 ``make formal`` runs two proofs with SymbiYosys at small sizes: the store
 queue's forwarding select at 4 entries and the store drain's write and
 release order at 2 write-combine entries. *Formal proofs* gives the
-harnesses, their properties, depths and limits.
+harnesses, their properties, depths and limits. CI runs the proofs.
+``make formal-sim-<name>`` runs a harness once in the two-state simulator,
+so that the concurrent forms of its properties and the unit's own assertions
+run too. It is not part of CI, and no harness runs in the four-state
+simulator.
+
+Protocol models
+---------------
+
+``make model`` checks the two Murphi models of *L2 protocol* with rumur, one
+of the coherence protocol between the nodes and the L2 and one of a node's
+line pipe. It runs them at nine sizes, and then runs each of the 22
+counterexamples in ``dv/tests/cases/protocol`` with the rule that prevents it
+switched off, where the model must report the case's error. The directed
+multi-node tests, the data cache's testbench and the top-level tests
+``hold_counter_own_install``, ``held_line_victim`` and
+``held_line_lru_victim`` force several of these cases on the RTL (see *Design
+review*). ``make model`` needs the rumur package and is not part of CI.
 
 Coverage
 --------
@@ -569,6 +592,54 @@ The simulator also warns of ``unique case`` statements with no matching item
 in the miss unit at time 0, before the first clock edge, while every register
 is still unknown. These are not errors.
 
+Known failures
+--------------
+
+The six tests of ``dv/known_failures.txt`` are seeds of two directed
+multi-node tests on which the stimulus does not reach the test's case. The
+file gives the reason of each on its line. ``make run-<test>`` runs one of
+them alone and prints the cycle in which its check fails.
+
+In ``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``, node 1's GetS of
+one of node 0's lines and node 0's Upgrade of the same line reach the L2 model
+in the same cycle. The model numbers node 0's request first, so the Upgrade
+opens first, and when the test checks, node 1's first waiting request is that
+GetS rather than an Upgrade behind node 0's GetS. The stimulus does not make
+sure that the GetS arrives first. The test stops on this check, so it is not
+known whether both nodes would have finished. A seed gives other stimulus
+timing on a build with coverage than on one without it. Both seeds fail on
+the large two-node build without coverage (``build/multi_large_soak_n2``),
+on which these two tests run, and pass on the large two-node build with
+coverage.
+
+In ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and
+``_s724``, node A's first four GetS requests of the second step are all for
+the fresh lines and take every fill buffer of the min build. When the first
+fresh line's CompAck comes, no request has been served ahead of an older
+one, so the check fails. A has then sent no GetS for Y (line 0xc000840),
+except with seed 724, where it sends it with a freed request id two cycles
+before the check. The loads issue in random order, and the test does not
+make sure that the load of Y takes a fill buffer first. The seeds fail on the
+min two-node build with coverage and without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failing check
+   * - ``top_multi_upgrade_pins_cross_large_s323``
+     - Cycle 733
+   * - ``top_multi_upgrade_pins_cross_large_s345``
+     - Cycle 723
+   * - ``top_multi_writeback_passes_min_s554``
+     - Cycle 195
+   * - ``top_multi_writeback_passes_min_s568``
+     - Cycle 207
+   * - ``top_multi_writeback_passes_min_s715``
+     - Cycle 192
+   * - ``top_multi_writeback_passes_min_s724``
+     - Cycle 187
+
 Limits
 ------
 
@@ -590,3 +661,59 @@ hold, reservation and busy, were written together with those units, so they
 are not independent of them. Only the AMO ALU's reference is. The flush
 sweeps of SC and AMO take the commit point from a calibration run and assume
 the same timing in every trial.
+
+The core model's fence check in random programs treats an older LR or AMO as
+a store only. That a fence with R in its predecessor set waits for an older
+LR or AMO is checked by ``top_fence_after_atomic_<build>`` (large and min) and
+by the ordering unit's own testbench. The core model also allows
+``o_amo_busy`` from the cycle after the op is ready at the retire pointer,
+because it cannot see the commit point.
+
+Three bounds are the testbench's own and not figures of the specification:
+the last 12 cycles of ``top_sta_park_starve_<build>``, from the walk's answer
+to the store's completion, the 40 cycles that the multi-node contention tests
+allow the core model to bring the next op to the retire pointer, and the 4 of
+300 cycles with the issue ready low that ``miss_sleep`` allows. The contention
+tests also bound progress only with the L2 model serving requests in arrival
+order and its readies high.
+
+Some cases are reached only narrowly or by few tests.
+``top_held_line_lru_victim_min`` reaches its case (a held drain line that the
+pseudo-LRU would evict when the next install of its set arrives) in 4 of its
+136 stimuli (``make run-top_held_line_lru_victim_min``), because the window
+between the line's install and the drain's write is about three cycles wide. A
+timing change in the line pipe can leave the case unreached, and the test then
+fails. ``top_drain_refused_fill_<build>`` (large and min) checks that refused
+drains do not keep a set closed to installs, but its bound of ``40 * D_fill``
+catches a hang, not a slow case. The cache refuses an Upgrade that would pin
+the last open way from a count that can include ops whose answers are not
+taken. In random traffic such refusals occur on the min build only, and with
+four and eight ways only the directed cases of ``dcache_<build>`` and
+``top_multi_upgrade_pins_cross_<build>`` reach them.
+
+Elaboration (``make elab``) warns, at 19 places on each of the large and min
+builds, that a read of a store-queue array (or of the predictor's copy of it)
+can pass the end of its 56 or 12 entries, where a netlist gives any value. The
+small and max builds, with 16 and 64 entries, give no such warning. The tool
+names only the first read of each array in a module, but every read of these
+arrays takes its index from a queue position kept in range by the pointer
+wrap, a one-hot pick, or a port index whose value is used only while its valid
+is high, and assertions check this in simulation. The store queue's read of
+the entry size, kind and age for the store-address pipe is checked only when
+the op reaches the queue. The warnings are not waived in the tool.
+
+No test and no model run reaches the second deadlock that the PutM rule
+removes (*L2 protocol*, section Per-line service and the PutM rule), because
+the message model has one fill buffer and one write-back entry per node. No
+test runs a node out of its 16 snoop ids, so the L2's wait for a free snoop id
+is never exercised, and a requester's own PutM ahead of its CompAck happens
+only in ``multi_l2_nodes`` and the model, never in runs of the RTL. The
+multi-node reset test judges shared words only by a weaker check, which takes
+the initial value or a value that the reset node stored.
+
+The relaxed outcome of plain load buffering is never seen in the litmus runs
+of any build, because a store drains only after it retires, which is after
+every older load has performed. Nor were MP with an ordered writer ("1 0"), S
+("1 2"), SB with AMOs ("0 0 0 0") or several LR/SC outcomes with a failed SC,
+which the model allows. The litmus tests therefore show that forbidden
+outcomes do not occur, not that every allowed one can.

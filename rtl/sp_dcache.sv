@@ -245,13 +245,6 @@ module sp_dcache
           .i_wdata(wdata),
           .o_rdata(bank_rdata[b][w])
       );
-
-`ifndef SYNTHESIS
-      a_data_one_access :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-          {load_read, queue_read, queue_write, line_read, line_write}
-      ));
-`endif
     end
   end
 
@@ -287,11 +280,6 @@ module sp_dcache
           .i_wdata(tag_wr_tag),
           .o_rdata(tag_rdata[c][w])
       );
-
-`ifndef SYNTHESIS
-      a_tag_one_access :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read && write));
-`endif
     end
   end
 
@@ -348,13 +336,6 @@ module sp_dcache
       o_ld_rsp[p].state = o_ld_rsp[p].hit ? rd_state[p][hit_way] : MESI_I;
       o_ld_rsp[p].data  = bank_words[hit_way];
     end
-
-`ifndef SYNTHESIS
-    a_ld_hit_unique :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ld_s2_valid[p] |-> $onehot0(
-        hit_ways
-    ));
-`endif
   end
 
   //--------------------------------------------------------------------
@@ -542,6 +523,39 @@ module sp_dcache
   a_line_busy_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_rd_valid || line_wr_valid |-> line_busy);
+
+  // One access per data RAM
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      a_data_one_access :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+          {
+            g_bank[b].g_way[w].load_read,
+            g_bank[b].g_way[w].queue_read,
+            g_bank[b].g_way[w].queue_write,
+            g_bank[b].g_way[w].line_read,
+            g_bank[b].g_way[w].line_write
+          }
+      ));
+    end
+  end
+
+  // One access per tag RAM
+  for (genvar c = 0; c < TAG_COPIES; c++) begin : g_tags_check
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      a_tag_one_access :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(g_tags[c].read && g_tags[c].g_way[w].write));
+    end
+  end
+
+  // At most one hit way
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_ld_rsp_check
+    a_ld_hit_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ld_s2_valid[p] |-> $onehot0(
+        g_ld_rsp[p].hit_ways
+    ));
+  end
 
   // Queues start empty
   a_queues_idle_after_reset :

@@ -54,10 +54,10 @@ module sp_dcache_lp_atomic
 
     // Upgrade pin and the answer of the op in P3 and P4, for the count of
     // ownership pins of a set
-    output logic                      o_upin_valid,
-    output logic       [SET_BITS-1:0] o_upin_set,
-    output logic       [WAY_BITS-1:0] o_upin_way,
-    output logic                      o_need_upgrade
+    output logic                o_upin_valid,
+    output logic [SET_BITS-1:0] o_upin_set,
+    output logic [WAY_BITS-1:0] o_upin_way,
+    output logic                o_need_upgrade
 );
 
   typedef struct packed {
@@ -233,7 +233,7 @@ module sp_dcache_lp_atomic
     end
   end
 
-  assign o_pinned = hold_pins | upgrade_pins;
+  assign o_pinned       = hold_pins | upgrade_pins;
 
   assign o_upin_valid   = upin_valid_r;
   assign o_upin_set     = upin_set_r;

@@ -199,8 +199,9 @@ module sp_store_queue_head
 
   for (genvar k = 0; k < FREE_PER_CYCLE; k++) begin : g_free_range
     a_free_entry_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(step(entry_index(head_r.idx), k)) < SQ_ENTRIES);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(step(
+        entry_index(head_r.idx), k
+    )) < SQ_ENTRIES);
   end
 
   a_flush_tail_in_range :

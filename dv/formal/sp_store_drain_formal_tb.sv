@@ -46,31 +46,37 @@ module sp_store_drain_formal_tb;
     return word_addr_t'($urandom_range(15)) + word_addr_t'(32'h4000);
   endfunction
 
-  always @(negedge i_clk) begin
-    rst_n <= $urandom_range(1999) != 0;
-    watch <= LINE_OFF_W'($urandom_range(63));
-    for (int unsigned k = 0; k < 2; k++) begin
-      fresh[k].valid <= 1'($urandom_range(1));
-      fresh[k].sq_idx <= '0;
-      fresh[k].release_store <= $urandom_range(7) == 0;
-      fresh[k].split <= $urandom_range(3) == 0;
-      fresh[k].word_addr0 <= pool_word();
-      fresh[k].mask0 <= byte_mask_t'($urandom_range(1, 255));
-      fresh[k].data0 <= {$urandom, $urandom};
-      fresh[k].word_addr1 <= pool_word();
-      fresh[k].mask1 <= byte_mask_t'($urandom_range(1, 255));
-      fresh[k].data1 <= {$urandom, $urandom};
+  // Inputs change on the falling edge. The first draw is made at time zero,
+  // so that no input is unknown at the first rising edge in four states.
+  initial begin
+    rst_n = 1'b0;
+    forever begin
+      watch <= LINE_OFF_W'($urandom_range(63));
+      for (int unsigned k = 0; k < 2; k++) begin
+        fresh[k].valid <= 1'($urandom_range(1));
+        fresh[k].sq_idx <= '0;
+        fresh[k].release_store <= $urandom_range(7) == 0;
+        fresh[k].split <= $urandom_range(3) == 0;
+        fresh[k].word_addr0 <= pool_word();
+        fresh[k].mask0 <= byte_mask_t'($urandom_range(1, 255));
+        fresh[k].data0 <= {$urandom, $urandom};
+        fresh[k].word_addr1 <= pool_word();
+        fresh[k].mask1 <= byte_mask_t'($urandom_range(1, 255));
+        fresh[k].data1 <= {$urandom, $urandom};
+      end
+      dc_ready <= 1'($urandom_range(1));
+      rsp_req <= 1'($urandom_range(1));
+      rsp_entry <= WC_ID_W'($urandom_range(1));
+      rsp_result <= drain_result_e'($urandom_range(3));
+      rsp_way <= way_t'($urandom_range(7));
+      done_req <= 1'($urandom_range(1));
+      done_entry <= WC_ID_W'($urandom_range(1));
+      own_ack <= 1'($urandom_range(1));
+      own_fb_id <= fb_id_t'($urandom_range(15));
+      fb_busy <= FB_MAX'($urandom_range(65535));
+      @(negedge i_clk);
+      rst_n <= $urandom_range(1999) != 0;
     end
-    dc_ready <= 1'($urandom_range(1));
-    rsp_req <= 1'($urandom_range(1));
-    rsp_entry <= WC_ID_W'($urandom_range(1));
-    rsp_result <= drain_result_e'($urandom_range(3));
-    rsp_way <= way_t'($urandom_range(7));
-    done_req <= 1'($urandom_range(1));
-    done_entry <= WC_ID_W'($urandom_range(1));
-    own_ack <= 1'($urandom_range(1));
-    own_fb_id <= fb_id_t'($urandom_range(15));
-    fb_busy <= FB_MAX'($urandom_range(65535));
   end
 
   // Answers seen, to show the checks were not idle
@@ -84,11 +90,11 @@ module sp_store_drain_formal_tb;
   end
 
   initial begin
-    rst_n = 1'b0;
     repeat (CYCLES) @(posedge i_clk);
     $display("sp_store_drain_formal_tb: %0d cycles, %0d entries written, %0d halves merged",
              CYCLES, written, merged);
     if (written == 0 || merged == 0) $fatal(1, "stimulus never reached a check");
+    $display("PASS sp_store_drain_formal_tb: %0d cycles", CYCLES);
     $finish;
   end
 

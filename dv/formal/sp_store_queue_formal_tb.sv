@@ -72,36 +72,42 @@ module sp_store_queue_formal_tb;
     return word_addr_t'($urandom_range(3)) + word_addr_t'(32'h1000);
   endfunction
 
-  always @(negedge i_clk) begin
-    i_rst_n <= $urandom_range(999) != 0;
-    for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-      alloc_req[k] <= $urandom_range(2) == 0;
-      alloc_kind[k] <= ($urandom_range(7) == 0) ? mem_kind_e'($urandom_range(2, 4)) : KIND_STORE;
-      alloc_size[k] <= mem_size_e'($urandom_range(3));
-      alloc_release[k] <= $urandom_range(1);
+  // Inputs change on the falling edge. The first draw is made at time zero,
+  // so that no input is unknown at the first rising edge in four states.
+  initial begin
+    i_rst_n = 1'b0;
+    forever begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        alloc_req[k] <= $urandom_range(2) == 0;
+        alloc_kind[k] <= ($urandom_range(7) == 0) ? mem_kind_e'($urandom_range(2, 4)) : KIND_STORE;
+        alloc_size[k] <= mem_size_e'($urandom_range(3));
+        alloc_release[k] <= $urandom_range(1);
+      end
+      flush_req <= $urandom_range(19) == 0;
+      flush_offset <= AGE_W'($urandom_range(5));
+      retire_step <= 3'($urandom_range(7));
+      addr_req <= $urandom_range(1);
+      addr_entry <= 2'($urandom_range(3));
+      addr_fault <= $urandom_range(31) == 0;
+      addr_offset <= 3'($urandom_range(7));
+      addr_word <= pool_word();
+      done_req <= $urandom_range(1);
+      done_entry <= 2'($urandom_range(3));
+      std_req <= $urandom_range(1);
+      std_entry <= 2'($urandom_range(3));
+      std_data <= {$urandom, $urandom};
+      atomic_done_req <= $urandom_range(3) == 0;
+      drain_ready <= 2'($urandom_range(3));
+      drain_slot[0] <= drain_slot_t'($urandom_range(63));
+      drain_slot[1] <= drain_slot_t'($urandom_range(63));
+      wc_done <= WC_MAX'($urandom_range(255)) & {WC_MAX{$urandom_range(3) == 0}};
+      load_req <= $urandom_range(1);
+      load_offset <= 3'($urandom_range(4));
+      load_word <= pool_word();
+      load_mask <= byte_mask_t'($urandom_range(255));
+      @(negedge i_clk);
+      i_rst_n <= $urandom_range(999) != 0;
     end
-    flush_req <= $urandom_range(19) == 0;
-    flush_offset <= AGE_W'($urandom_range(5));
-    retire_step <= 3'($urandom_range(7));
-    addr_req <= $urandom_range(1);
-    addr_entry <= 2'($urandom_range(3));
-    addr_fault <= $urandom_range(31) == 0;
-    addr_offset <= 3'($urandom_range(7));
-    addr_word <= pool_word();
-    done_req <= $urandom_range(1);
-    done_entry <= 2'($urandom_range(3));
-    std_req <= $urandom_range(1);
-    std_entry <= 2'($urandom_range(3));
-    std_data <= {$urandom, $urandom};
-    atomic_done_req <= $urandom_range(3) == 0;
-    drain_ready <= 2'($urandom_range(3));
-    drain_slot[0] <= drain_slot_t'($urandom_range(63));
-    drain_slot[1] <= drain_slot_t'($urandom_range(63));
-    wc_done <= WC_MAX'($urandom_range(255)) & {WC_MAX{$urandom_range(3) == 0}};
-    load_req <= $urandom_range(1);
-    load_offset <= 3'($urandom_range(4));
-    load_word <= pool_word();
-    load_mask <= byte_mask_t'($urandom_range(255));
   end
 
   // Answers seen, to show the checks were not idle
@@ -120,7 +126,6 @@ module sp_store_queue_formal_tb;
   end
 
   initial begin
-    i_rst_n = 1'b0;
     repeat (CYCLES) @(posedge i_clk);
     $display(
         "sp_store_queue_formal_tb: %0d cycles, %0d loads forwarded, %0d waited, %0d stores handed over",
@@ -130,6 +135,7 @@ module sp_store_queue_formal_tb;
     if (forwarded == 0 || waited == 0 || handed == 0 || atomics == 0 || held == 0) begin
       $fatal(1, "stimulus never reached a check");
     end
+    $display("PASS sp_store_queue_formal_tb: %0d cycles", CYCLES);
     $finish;
   end
 

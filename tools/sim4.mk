@@ -1,6 +1,6 @@
-# Four-state runs of the top-level testbench, and gate-level runs, in Poppy.
-# Neither joins make test. make ci runs make sim4 on every core after coverage,
-# and make gls runs alone, two at a time.
+# Four-state runs of the top-level testbench and of the formal harnesses, and
+# gate-level runs, in Poppy. None of them joins make test. make ci runs make
+# sim4 on every core after coverage, and make gls runs alone, two at a time.
 
 SIM4_BUILDS := large min
 SIM4_DIR := build/sim4
@@ -32,6 +32,27 @@ $(foreach t,$(TOP_DIRECTED_SOME) $(TOP_DIRECTED_CEX) $(TOP_DIRECTED_ACK) $(TOP_D
 $(foreach b,$(SIM4_BUILDS),$(eval $(call sim4_test,top_random_$(b)_s1_4state,$(b),random,1)))
 $(foreach b,$(SIM4_BUILDS),\
   $(eval $(call sim4_test,top_reset_mid_strict_$(b)_4state,$(b),reset_mid,1,+x_strict)))
+
+# Formal harnesses under random stimulus, with the sources, top and seed of
+# make formal-sim. The first failed assertion ends the run. A run passes only
+# when its status file reads "ran 0" and "finish TIME" (a $finish with no
+# error) and the harness printed its pass line.
+FORMAL_SIM4_TIMEOUT ?= 300
+
+define sim4_formal
+SIM4_TESTS += formal_$(1)_4state
+run-formal_$(1)_4state: $(FORMAL_SIM_SOURCES_$(1))
+	@mkdir -p $(SIM4_DIR)/formal_$(1)
+	@rm -f $(SIM4_DIR)/formal_$(1)/status
+	cd $(SIM4_DIR)/formal_$(1) && timeout --kill-after=10 $(FORMAL_SIM4_TIMEOUT) \
+	  $(POPPY) sim --top $(FORMAL_SIM_TOP_$(1)) --seed $(SEED) --stop-after-errors 1 \
+	  --status status --status-ended $(addprefix $(CURDIR)/,$(FORMAL_SIM_SOURCES_$(1))) | tee run.log
+	@grep -q '^PASS $(FORMAL_SIM_TOP_$(1)):' $(SIM4_DIR)/formal_$(1)/run.log
+	@[[ "$$$$(tr '\n' ' ' < $(SIM4_DIR)/formal_$(1)/status)" =~ ^'ran 0 finish '[0-9]+' '$$$$ ]] || \
+	  { echo "formal_$(1)_4state: ended as $$$$(tr '\n' ' ' < $(SIM4_DIR)/formal_$(1)/status)"; exit 1; }
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call sim4_formal,$(proof))))
 
 # One result: log, exit code and wall-clock seconds
 define timed_run

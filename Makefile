@@ -1,4 +1,4 @@
-# Saltpan-LSU lint, test and elaboration
+# Saltpan-LSU build, test and sign-off targets
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c

@@ -414,8 +414,9 @@ release order at 2 write-combine entries. *Formal proofs* gives the
 harnesses, their properties, depths and limits. CI runs the proofs.
 ``make formal-sim-<name>`` runs a harness once in the two-state simulator,
 so that the concurrent forms of its properties and the unit's own assertions
-run too. It is not part of CI, and no harness runs in the four-state
-simulator.
+run too, and ``make sim4`` runs each harness the same way in the four-state
+simulator (``formal_<name>_4state``). The two-state runs are not part of CI,
+and the four-state runs are, with ``make sim4``.
 
 Protocol models
 ---------------
@@ -499,7 +500,8 @@ than ``target_throughput`` on the large and min builds, with
 ``late_sta_head``, ``miss_sleep``, ``coh_upgrade_flush`` and
 ``drain_refused_fill`` where they apply, ``random`` with seed 1 on both
 builds, and ``reset_mid`` once more on both builds under the strict check
-below (``top_reset_mid_strict_<build>_4state``). The directed tests that run
+below (``top_reset_mid_strict_<build>_4state``). It also runs the two formal
+harnesses (see Formal proofs). The directed tests that run
 on some builds only (``sta_park_starve``, ``fence_after_atomic``,
 ``hold_counter_own_install``, ``held_line_victim``, ``held_line_lru_victim``,
 ``compack_wait`` and ``atomic_refused``) run where their build is large or

@@ -216,26 +216,24 @@ stream.
 | Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the proof recorded for this RTL (*Mutants*, section Recording a proof) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, both strict reset runs included, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run`, in a clean clone of this RTL and its tests,
-passed in 2,849 s with 10,258 s of CPU in its jobs and a pool peak of
-6.2 GB (6,310 MiB). It shared the eight-core machine with the equivalence
-proofs of the layouts and ran at a lower priority, so its wall clock is longer
-than that of a run alone. The stages before coverage overlap in one job pool,
-so their wall clocks add up to more than the whole, and the compiler cache
-starts empty in a clean clone. `.ci/times` prints this table at the end of
-`make ci`.
+The last whole `bash .ci/run`, in a clean clone of this RTL and its tests on
+the eight-core machine alone, passed in 1,292 s with 9,585 s of CPU in its
+jobs and a pool peak of 6.9 GB (7,028 MiB). The stages before coverage
+overlap in one job pool, so their wall clocks add up to more than the whole,
+and the compiler cache starts empty in a clean clone. `.ci/times` prints this
+table at the end of `make ci`.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 18 | 25 |
+| Lint | 1 | 12 | 23 |
 | Elaboration | 1 | 2 | 1 |
-| Proofs | 1 | 113 | 161 |
-| Simulator builds | 37 | 1,900 | 5,225 |
-| Test runs | 522 | 997 | 3,035 |
-| Planted-fault rows | 37 | 1,470 | 1,146 |
-| Coverage | 1 | 4 | 11 |
-| Four-state runs | 1 | 100 | 650 |
-| All jobs | 601 | 2,847 | 10,258 |
+| Proofs | 1 | 109 | 172 |
+| Simulator builds | 37 | 785 | 4,894 |
+| Test runs | 522 | 440 | 2,860 |
+| Planted-fault rows | 37 | 635 | 1,048 |
+| Coverage | 1 | 3 | 12 |
+| Four-state runs | 1 | 74 | 570 |
+| All jobs | 601 | 1,291 | 9,585 |
 
 ### Layout
 

@@ -23,6 +23,7 @@ module sp_fifo #(
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
   logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] mem_nxt[DEPTH];
   logic [PTR_W-1:0] head_r;
   logic [PTR_W-1:0] head_nxt;
   logic [PTR_W-1:0] tail_r;
@@ -69,10 +70,16 @@ module sp_fifo #(
   end
 
   // Storage
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    mem_nxt = mem_r;
+
     if (push) begin
-      mem_r[tail_r] <= i_wdata;
+      mem_nxt[tail_r] = i_wdata;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mem_r <= mem_nxt;
   end
 
   assign o_rdata = mem_r[head_r];

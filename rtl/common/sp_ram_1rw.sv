@@ -35,16 +35,26 @@ module sp_ram_1rw #(
   if (USE_FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_nxt[DEPTH];
     logic [WIDTH-1:0] rdata_r;
+    logic [WIDTH-1:0] rdata_nxt;
 
-    always_ff @(posedge i_clk) begin
+    always_comb begin
+      mem_nxt   = mem_r;
+      rdata_nxt = rdata_r;
+
       if (i_en) begin
         if (i_we) begin
-          mem_r[i_addr] <= i_wdata;
+          mem_nxt[i_addr] = i_wdata;
         end else begin
-          rdata_r <= mem_r[i_addr];
+          rdata_nxt = mem_r[i_addr];
         end
       end
+    end
+
+    always_ff @(posedge i_clk) begin
+      mem_r   <= mem_nxt;
+      rdata_r <= rdata_nxt;
     end
 
     assign o_rdata = rdata_r;
@@ -105,12 +115,19 @@ module sp_ram_1rw #(
     // Read select
     if (DEPTH_TILES > 1) begin : g_read_mux
       logic [TILE_W-1:0] tile_r;
+      logic [TILE_W-1:0] tile_nxt;
+
+      always_comb begin
+        tile_nxt = tile_r;
+
+        if (i_en && !i_we) begin
+          tile_nxt = tile;
+        end
+      end
 
       // Steers read data only, so it needs no reset
       always_ff @(posedge i_clk) begin
-        if (i_en && !i_we) begin
-          tile_r <= tile;
-        end
+        tile_r <= tile_nxt;
       end
 
       assign o_rdata = rdata_row[tile_r][WIDTH-1:0];

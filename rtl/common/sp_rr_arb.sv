@@ -18,6 +18,7 @@ module sp_rr_arb #(
 
   logic [N-1:0] above_r;
   logic [N-1:0] above_nxt;
+  logic [N-1:0] grant_above;
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
   logic masked_valid;
@@ -49,12 +50,20 @@ module sp_rr_arb #(
   );
 
   // Priority mask: every position above the accepted grant
-  assign above_nxt = ~((o_grant << 1) - 1'b1);
+  assign grant_above = ~((o_grant << 1) - 1'b1);
+
+  always_comb begin
+    above_nxt = above_r;
+
+    if (i_accept && o_valid) begin
+      above_nxt = grant_above;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       above_r <= '0;
-    end else if (i_accept && o_valid) begin
+    end else begin
       above_r <= above_nxt;
     end
   end
@@ -75,14 +84,25 @@ module sp_rr_arb #(
 
   // Fairness: a waiting request sees fewer than N accepted grants go elsewhere
   logic [N-1:0][INDEX_W:0] passed_r;
+  logic [N-1:0][INDEX_W:0] passed_nxt;
+
+  always_comb begin
+    passed_nxt = passed_r;
+
+    for (int unsigned i = 0; i < N; i++) begin
+      if (!i_req[i] || (i_accept && o_grant[i])) begin
+        passed_nxt[i] = '0;
+      end else if (i_accept && o_valid) begin
+        passed_nxt[i] = passed_r[i] + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned i = 0; i < N; i++) begin
-      if (!i_rst_n || !i_req[i] || (i_accept && o_grant[i])) begin
-        passed_r[i] <= '0;
-      end else if (i_accept && o_valid) begin
-        passed_r[i] <= passed_r[i] + 1'b1;
-      end
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      passed_r <= passed_nxt;
     end
   end
 

@@ -125,6 +125,7 @@ module sp_sta_pipe
   logic                        half1_valid_nxt;
   op_t                         half1_r;
   op_t                         half1_nxt;
+  op_t                         half1_op;
 
   logic       [PARK_SLOTS-1:0] park_valid_r;
   logic       [PARK_SLOTS-1:0] park_valid_nxt;
@@ -190,7 +191,8 @@ module sp_sta_pipe
   assign o_issue_ready = ready_r;
   assign o_sq_rd_idx = i_issue_sq_idx;
 
-  op_t park_op_r[PARK_SLOTS];
+  op_t park_op_r  [PARK_SLOTS];
+  op_t park_op_nxt[PARK_SLOTS];
 
   always_comb begin
     if (s0_half1) begin
@@ -210,10 +212,10 @@ module sp_sta_pipe
 
   // The second half needs no adder of its own
   always_comb begin
-    half1_nxt      = s0_op;
-    half1_nxt.addr = {s0_op.next_word, 3'b000};
-    half1_nxt.half = 1'b1;
-    half1_nxt.mask = s0_op.mask1;
+    half1_op      = s0_op;
+    half1_op.addr = {s0_op.next_word, 3'b000};
+    half1_op.half = 1'b1;
+    half1_op.mask = s0_op.mask1;
   end
 
   //--------------------------------------------------------------------
@@ -221,7 +223,9 @@ module sp_sta_pipe
   //--------------------------------------------------------------------
 
   logic         s1_valid_r;
+  logic         s1_valid_nxt;
   op_t          s1_r;
+  op_t          s1_nxt;
   logic         s1_kill;
   logic         s1_range_ok;
   logic   [2:0] s1_align_mask;
@@ -284,7 +288,9 @@ module sp_sta_pipe
   logic     [PARK_SLOTS-1:0]                 park_woken_r;
   logic     [PARK_SLOTS-1:0]                 park_woken_nxt;
   logic     [PARK_SLOTS-1:0]                 park_any_r;
+  logic     [PARK_SLOTS-1:0]                 park_any_nxt;
   ptw_id_t  [PARK_SLOTS-1:0]                 park_walk_r;
+  ptw_id_t  [PARK_SLOTS-1:0]                 park_walk_nxt;
   logic     [PARK_SLOTS-1:0]                 park_walk_done;
   logic     [PARK_SLOTS-1:0]                 park_flushed;
   logic     [PARK_SLOTS-1:0]                 park_free;
@@ -406,12 +412,22 @@ module sp_sta_pipe
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    park_op_nxt   = park_op_r;
+    park_any_nxt  = park_any_r;
+    park_walk_nxt = park_walk_r;
+
     if (s1_park) begin
-      park_op_r[park_slot]   <= s1_r;
-      park_any_r[park_slot]  <= !i_tlb_rsp.miss || i_tlb_rsp.miss_full;
-      park_walk_r[park_slot] <= i_tlb_rsp.miss_id;
+      park_op_nxt[park_slot]   = s1_r;
+      park_any_nxt[park_slot]  = !i_tlb_rsp.miss || i_tlb_rsp.miss_full;
+      park_walk_nxt[park_slot] = i_tlb_rsp.miss_id;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    park_op_r   <= park_op_nxt;
+    park_any_r  <= park_any_nxt;
+    park_walk_r <= park_walk_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,10 +465,16 @@ module sp_sta_pipe
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    half1_nxt = half1_r;
+
     if (half1_valid_nxt) begin
-      half1_r <= half1_nxt;
+      half1_nxt = half1_op;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    half1_r <= half1_nxt;
   end
 
   //--------------------------------------------------------------------
@@ -460,7 +482,9 @@ module sp_sta_pipe
   //--------------------------------------------------------------------
 
   logic   s2_valid_r;
+  logic   s2_valid_nxt;
   write_t s2_r;
+  write_t s2_nxt;
   logic   s2_kill;
 
   assign s2_kill = flushed(i_flush_valid, i_flush_age, s2_r.age);
@@ -481,7 +505,9 @@ module sp_sta_pipe
   //--------------------------------------------------------------------
 
   logic    s3_valid_r;
+  logic    s3_valid_nxt;
   search_t s3_r;
+  search_t s3_nxt;
   logic    s3_kill;
 
   assign s3_kill = flushed(i_flush_valid, i_flush_age, s3_r.age);
@@ -500,37 +526,47 @@ module sp_sta_pipe
   // Stage registers
   //--------------------------------------------------------------------
 
+  assign s1_valid_nxt = s0_valid && !s0_kill && !s0_drop;
+  assign s2_valid_nxt = s1_valid_r && !s1_kill && !s1_wait;
+  assign s3_valid_nxt = s2_valid_r && !s2_kill;
+
+  assign s1_nxt = s0_op;
+
+  always_comb begin
+    s2_nxt.pos   = s1_r.pos;
+    s2_nxt.age   = s1_r.age;
+    s2_nxt.va    = s1_r.addr[VA_W-1:0];
+    s2_nxt.split = s1_r.split;
+    s2_nxt.half  = s1_r.half;
+    s2_nxt.mask  = s1_r.mask;
+    s2_nxt.xlate = s1_xlate;
+  end
+
+  always_comb begin
+    s3_nxt.pos       = s2_r.pos;
+    s3_nxt.age       = s2_r.age;
+    s3_nxt.mask      = s2_r.mask;
+    s3_nxt.fault     = s2_r.xlate.fault;
+    s3_nxt.last      = s2_r.xlate.last;
+    s3_nxt.word_addr = s2_r.xlate.word_addr;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= s0_valid && !s0_kill && !s0_drop;
-      s2_valid_r <= s1_valid_r && !s1_kill && !s1_wait;
-      s3_valid_r <= s2_valid_r && !s2_kill;
+      s1_valid_r <= s1_valid_nxt;
+      s2_valid_r <= s2_valid_nxt;
+      s3_valid_r <= s3_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r <= s0_op;
-    s2_r <= '{
-        pos: s1_r.pos,
-        age: s1_r.age,
-        va: s1_r.addr[VA_W-1:0],
-        split: s1_r.split,
-        half: s1_r.half,
-        mask: s1_r.mask,
-        xlate: s1_xlate
-    };
-    s3_r <= '{
-        pos: s2_r.pos,
-        age: s2_r.age,
-        mask: s2_r.mask,
-        fault: s2_r.xlate.fault,
-        last: s2_r.xlate.last,
-        word_addr: s2_r.xlate.word_addr
-    };
+    s1_r <= s1_nxt;
+    s2_r <= s2_nxt;
+    s3_r <= s3_nxt;
   end
 
   //--------------------------------------------------------------------

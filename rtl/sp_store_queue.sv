@@ -140,23 +140,26 @@ module sp_store_queue
     return index;
   endfunction
 
-  entry_ctrl_t ctrl_r      [SQ_ENTRIES];
-  entry_info_t info_r      [SQ_ENTRIES];
-  xdata_t      data_r      [SQ_ENTRIES];
+  entry_ctrl_t ctrl_r        [SQ_ENTRIES];
+  entry_info_t info_r        [SQ_ENTRIES];
+  xdata_t      data_r        [SQ_ENTRIES];
 
   //--------------------------------------------------------------------
   // Ready and pointers
   //--------------------------------------------------------------------
 
   logic        std_ready_r;
+  logic        std_ready_nxt;
   sq_pos_t     head;
 
   // Ready rises in the second cycle after reset
+  assign std_ready_nxt = 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       std_ready_r <= 1'b0;
     end else begin
-      std_ready_r <= 1'b1;
+      std_ready_r <= std_ready_nxt;
     end
   end
 

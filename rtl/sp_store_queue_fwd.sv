@@ -87,9 +87,10 @@ module sp_store_queue_fwd
   entry_vec_t older;
   entry_vec_t writes_nxt[WORD_BYTES];
   entry_vec_t writes_r[WORD_BYTES];
-  logic any_write;
   sq_pos_t req_pos_r;
+  sq_pos_t req_pos_nxt;
   logic hit_r;
+  logic hit_nxt;
 
   assign lap_now = below(i_req.sq_pos.idx);
 
@@ -117,8 +118,8 @@ module sp_store_queue_fwd
   end
 
   always_comb begin
-    any_write = 1'b0;
-    for (int unsigned b = 0; b < WORD_BYTES; b++) any_write = any_write || (writes_nxt[b] != '0);
+    hit_nxt = 1'b0;
+    for (int unsigned b = 0; b < WORD_BYTES; b++) hit_nxt = hit_nxt || (writes_nxt[b] != '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -126,13 +127,15 @@ module sp_store_queue_fwd
       hit_r    <= 1'b0;
       writes_r <= '{default: '0};
     end else begin
-      hit_r    <= any_write;
+      hit_r    <= hit_nxt;
       writes_r <= writes_nxt;
     end
   end
 
+  assign req_pos_nxt = i_req.sq_pos;
+
   always_ff @(posedge i_clk) begin
-    req_pos_r <= i_req.sq_pos;
+    req_pos_r <= req_pos_nxt;
   end
 
   assign o_hit = hit_r;
@@ -194,6 +197,7 @@ module sp_store_queue_fwd
   end
 
   logic load_wrap_r;
+  logic load_wrap_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,8 +207,10 @@ module sp_store_queue_fwd
     end
   end
 
+  assign load_wrap_nxt = req_pos_r.wrap;
+
   always_ff @(posedge i_clk) begin
-    load_wrap_r <= req_pos_r.wrap;
+    load_wrap_r <= load_wrap_nxt;
   end
 
   //--------------------------------------------------------------------

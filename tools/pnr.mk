@@ -225,3 +225,12 @@ UNIT_EQ_RSS ?=
 unit-equiv:
 	tools/unit_equiv.sh -b $(BUILD) -w $(UNIT_EQ_WALL) -t $(PNR_THREADS) \
 	  $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) $(UNITS)
+
+# Each named unit of the working tree against the same unit at revision OLD,
+# RTL against RTL through the working tree's netlist
+OLD ?= HEAD
+RTL_EQ_OUT ?= build/rtl_equiv/$(BUILD)-$(subst $(eval) ,-,$(strip $(UNITS)))
+.PHONY: rtl-equiv
+rtl-equiv:
+	tools/unit_equiv.sh -b $(BUILD) -O $(OLD) -o $(RTL_EQ_OUT) -w $(UNIT_EQ_WALL) \
+	  -t $(PNR_THREADS) $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) $(UNITS)

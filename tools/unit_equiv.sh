@@ -6,7 +6,7 @@ usage() {
   cat >&2 << 'EOF'
 usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
                      [-n NETLIST [-T TOP] [-s DIR] [-u UNIT=MODULE]..] [-r RESET]
-                     [UNIT..]
+                     [-O REV] [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
   large), and proves the netlist equal to the unit's RTL with eqcheck, as
@@ -34,6 +34,9 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
   which is held low for one cycle before the comparison, so that a pass
   holds from reset only, not from every power-up state. -S synthesizes
   each unit and keeps its stages, for -s of a later run, and proves nothing.
+  -O REV compares RTL with RTL: the reference is the unit's RTL at git
+  revision REV, and the candidate is the netlist of the working tree's RTL,
+  so a pass says that the working tree's unit does what it did at REV.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -49,9 +52,10 @@ netlist=
 netlist_top=sp_lsu
 stage_dirs=()
 reset=
+old_rev=
 synth_only=0
 declare -A unit_netlist_module
-while getopts "b:o:w:m:t:n:T:s:u:r:Sh" opt; do
+while getopts "b:o:w:m:t:n:T:s:u:r:O:Sh" opt; do
   case $opt in
     b) build=$OPTARG ;;
     o) out=$OPTARG ;;
@@ -63,6 +67,7 @@ while getopts "b:o:w:m:t:n:T:s:u:r:Sh" opt; do
     s) stage_dirs+=("$(realpath "$OPTARG")") ;;
     u) unit_netlist_module[${OPTARG%%=*}]=${OPTARG#*=} ;;
     r) reset=$OPTARG ;;
+    O) old_rev=$OPTARG ;;
     S) synth_only=1 ;;
     *) usage ;;
   esac
@@ -183,6 +188,17 @@ for macro in $macros; do
 done
 quoted_libs=$(printf "'%s', " "${libs[@]}")
 rtl_dir=$root/rtl
+ref_rtl_dir=$rtl_dir
+if [[ -n $old_rev ]]; then
+  [[ -z $netlist ]] || { echo "unit_equiv: -O and -n exclude each other" >&2; exit 4; }
+  old_tree=$(realpath -m "$out")/rtl_at_rev
+  rm -rf "$old_tree"
+  mkdir -p "$old_tree"
+  git archive "$old_rev" rtl | tar -x -C "$old_tree" ||
+    { echo "unit_equiv: no rtl/ at revision $old_rev" >&2; exit 4; }
+  git rev-parse "$old_rev" > "$old_tree/revision"
+  ref_rtl_dir=$old_tree/rtl
+fi
 
 verdict() {
   case $1 in
@@ -291,7 +307,7 @@ for unit in "${units[@]}"; do
   cells=
   (cd "$work" && gatesyn ref --top "$module" "${params[@]}" "${unit_box_args[@]}" \
     "${lib_args[@]}" -o in/ref.v --findings ref.findings \
-    -F "$rtl_dir/sp_lsu.f" -F "$rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
+    -F "$ref_rtl_dir/sp_lsu.f" -F "$ref_rtl_dir/macros.f") > "$work/ref.log" 2>&1 || rc=5
   if [[ $rc -eq 0 && -n $netlist ]]; then
     candidate=${unit_netlist_module[$unit]:-}
     if [[ -z $candidate && $module == "$netlist_top" ]]; then

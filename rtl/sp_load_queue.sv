@@ -94,8 +94,11 @@ module sp_load_queue
 
   // Entry contents, in flops
   lq_static_t   [N-1:0]                info_r;
+  lq_static_t   [N-1:0]                info_nxt;
   logic         [N-1:0]                wrap_r;
+  logic         [N-1:0]                wrap_nxt;
   logic         [N-1:0][VA_KEEP_W-1:0] va_r;
+  logic         [N-1:0][VA_KEEP_W-1:0] va_nxt;
 
   // Head
   lq_pos_t                             head_r;
@@ -304,12 +307,16 @@ module sp_load_queue
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    info_nxt = info_r;
+    wrap_nxt = wrap_r;
+    va_nxt   = va_r;
+
     for (int unsigned i = 0; i < N; i++) begin
       for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
         if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
-          info_r[i] <= i_alloc[k].info;
-          wrap_r[i] <= i_alloc[k].pos.wrap;
+          info_nxt[i] = i_alloc[k].info;
+          wrap_nxt[i] = i_alloc[k].pos.wrap;
         end
       end
 
@@ -317,11 +324,17 @@ module sp_load_queue
         if (i_exec[p].valid && 32'(i_exec[p].lq_idx) == i) begin
           // Replays start again from the address of the first half
           if (!i_exec[p].half) begin
-            va_r[i] <= i_exec[p].va;
+            va_nxt[i] = i_exec[p].va;
           end
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    info_r <= info_nxt;
+    wrap_r <= wrap_nxt;
+    va_r   <= va_nxt;
   end
 
   assign o_head = head_r;

@@ -59,9 +59,13 @@ module sp_load_queue_viol
 
   // Search fields, in flops
   word_addr_t [N-1:0][HALVES-1:0] word_addr_r;
+  word_addr_t [N-1:0][HALVES-1:0] word_addr_nxt;
   byte_mask_t [N-1:0][HALVES-1:0] mask_r;
+  byte_mask_t [N-1:0][HALVES-1:0] mask_nxt;
   sq_pos_t    [N-1:0]             src_oldest_r;
+  sq_pos_t    [N-1:0]             src_oldest_nxt;
   va_t        [N-1:0]             pc_r;
+  va_t        [N-1:0]             pc_nxt;
   logic       [N-1:0]             marked_r;
   logic       [N-1:0]             marked_nxt;
 
@@ -84,24 +88,36 @@ module sp_load_queue_viol
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    pc_nxt         = pc_r;
+    word_addr_nxt  = word_addr_r;
+    mask_nxt       = mask_r;
+    src_oldest_nxt = src_oldest_r;
+
     for (int unsigned i = 0; i < N; i++) begin
       for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
         if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
-          pc_r[i] <= i_alloc[k].pc;
+          pc_nxt[i] = i_alloc[k].pc;
         end
       end
 
       for (int unsigned p = 0; p < LD_PIPES; p++) begin
         if (i_exec[p].valid && 32'(i_exec[p].lq_idx) == i) begin
-          word_addr_r[i][i_exec[p].half] <= i_exec[p].word_addr;
-          mask_r[i][i_exec[p].half] <= i_exec[p].mask;
+          word_addr_nxt[i][i_exec[p].half] = i_exec[p].word_addr;
+          mask_nxt[i][i_exec[p].half] = i_exec[p].mask;
         end
         if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
-          src_oldest_r[i] <= i_report[p].src_oldest;
+          src_oldest_nxt[i] = i_report[p].src_oldest;
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pc_r         <= pc_nxt;
+    word_addr_r  <= word_addr_nxt;
+    mask_r       <= mask_nxt;
+    src_oldest_r <= src_oldest_nxt;
   end
 
   //--------------------------------------------------------------------
@@ -221,15 +237,18 @@ module sp_load_queue_viol
   //--------------------------------------------------------------------
 
   logic         reexec_ready_r;
+  logic         reexec_ready_nxt;
   logic [N-1:0] reexec_hit;
 
   // Ready is registered and low in reset and in the cycle after it. Every
   // request is answered in its own cycle, so it stays high after that.
+  assign reexec_ready_nxt = 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reexec_ready_r <= 1'b0;
     end else begin
-      reexec_ready_r <= 1'b1;
+      reexec_ready_r <= reexec_ready_nxt;
     end
   end
 
@@ -252,6 +271,7 @@ module sp_load_queue_viol
   logic       [N-1:0] store_grant;
   logic               store_any;
   logic               viol_valid_r;
+  logic               viol_valid_nxt;
   age_t               viol_age_r;
   age_t               viol_age_nxt;
   mdp_train_t         train_r;
@@ -284,6 +304,8 @@ module sp_load_queue_viol
       .o_valid    (store_any)
   );
 
+  assign viol_valid_nxt = viol_any;
+
   always_comb begin
     viol_age_nxt = '0;
     train_nxt = '0;
@@ -300,7 +322,7 @@ module sp_load_queue_viol
       viol_valid_r  <= 1'b0;
       train_r.valid <= 1'b0;
     end else begin
-      viol_valid_r  <= viol_any;
+      viol_valid_r  <= viol_valid_nxt;
       train_r.valid <= train_nxt.valid;
     end
   end

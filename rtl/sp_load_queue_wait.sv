@@ -44,13 +44,19 @@ module sp_load_queue_wait
   localparam int unsigned N = LQ_ENTRIES;
 
   wait_e   [N-1:0]               reason_r;
+  wait_e   [N-1:0]               reason_nxt;
   logic    [N-1:0][SQ_IDX_W-1:0] wait_id_r;
+  logic    [N-1:0][SQ_IDX_W-1:0] wait_id_nxt;
   logic    [N-1:0]               dep_wait_r;
   logic    [N-1:0]               dep_wait_nxt;
+  logic    [N-1:0]               dep_wait_kept;
   sq_pos_t [N-1:0]               dep_pos_r;
+  sq_pos_t [N-1:0]               dep_pos_nxt;
   logic    [N-1:0]               rel_wait_r;
   logic    [N-1:0]               rel_wait_nxt;
+  logic    [N-1:0]               rel_wait_kept;
   sq_pos_t [N-1:0]               rel_pos_r;
+  sq_pos_t [N-1:0]               rel_pos_nxt;
   logic    [N-1:0]               held_nxt;
 
   // Levels a sleeping load waits on, true when it may replay. The dependence
@@ -92,10 +98,29 @@ module sp_load_queue_wait
   // by a younger store whose address is not known yet.
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      dep_wait_nxt[i] = dep_wait_r[i] && !i_sq_addr_valid[dep_pos_r[i].idx] &&
+      dep_wait_kept[i] = dep_wait_r[i] && !i_sq_addr_valid[dep_pos_r[i].idx] &&
           !sq_older(dep_pos_r[i], i_sq_head);
-      rel_wait_nxt[i] = rel_wait_r[i] && !sq_older(rel_pos_r[i], i_sq_head);
-      held_nxt[i] = dep_wait_nxt[i] || rel_wait_nxt[i];
+      rel_wait_kept[i] = rel_wait_r[i] && !sq_older(rel_pos_r[i], i_sq_head);
+      held_nxt[i] = dep_wait_kept[i] || rel_wait_kept[i];
+    end
+  end
+
+  // Allocation sets both waits anew
+  always_comb begin
+    dep_wait_nxt = dep_wait_kept;
+    rel_wait_nxt = rel_wait_kept;
+    dep_pos_nxt  = dep_pos_r;
+    rel_pos_nxt  = rel_pos_r;
+
+    for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
+          dep_wait_nxt[i] = i_alloc_dep[k].valid;
+          rel_wait_nxt[i] = i_alloc[k].rel_wait;
+          dep_pos_nxt[i]  = i_alloc_dep[k].pos;
+          rel_pos_nxt[i]  = i_alloc[k].rel_pos;
+        end
+      end
     end
   end
 
@@ -104,28 +129,14 @@ module sp_load_queue_wait
       dep_wait_r <= '0;
       rel_wait_r <= '0;
     end else begin
-      for (int unsigned i = 0; i < N; i++) begin
-        dep_wait_r[i] <= dep_wait_nxt[i];
-        rel_wait_r[i] <= rel_wait_nxt[i];
-        for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-          if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
-            dep_wait_r[i] <= i_alloc_dep[k].valid;
-            rel_wait_r[i] <= i_alloc[k].rel_wait;
-          end
-        end
-      end
+      dep_wait_r <= dep_wait_nxt;
+      rel_wait_r <= rel_wait_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned i = 0; i < N; i++) begin
-      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-        if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
-          dep_pos_r[i] <= i_alloc_dep[k].pos;
-          rel_pos_r[i] <= i_alloc[k].rel_pos;
-        end
-      end
-    end
+    dep_pos_r <= dep_pos_nxt;
+    rel_pos_r <= rel_pos_nxt;
   end
 
   // Hold for a load the core issues. A wait only ever clears after
@@ -152,15 +163,23 @@ module sp_load_queue_wait
   // Sleep reasons
   //--------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    reason_nxt  = reason_r;
+    wait_id_nxt = wait_id_r;
+
     for (int unsigned i = 0; i < N; i++) begin
       for (int unsigned p = 0; p < LD_PIPES; p++) begin
         if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
-          reason_r[i]  <= i_report[p].reason;
-          wait_id_r[i] <= i_report[p].wait_id;
+          reason_nxt[i]  = i_report[p].reason;
+          wait_id_nxt[i] = i_report[p].wait_id;
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reason_r  <= reason_nxt;
+    wait_id_r <= wait_id_nxt;
   end
 
   // Wake-up, from levels every cycle and at the report itself. The atomic
@@ -229,10 +248,10 @@ module sp_load_queue_wait
 
   // A wait set at dispatch only clears
   a_dep_only_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dep_wait_nxt & ~dep_wait_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dep_wait_kept & ~dep_wait_r) == '0);
 
   a_rel_only_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel_wait_nxt & ~rel_wait_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel_wait_kept & ~rel_wait_r) == '0);
 
   // A prediction comes only with a load, and names an older store
   logic [DISP_SLOTS-1:0] dep_bad;

@@ -61,6 +61,7 @@ module sp_mdp
   logic        [SSIT_ENTRIES-1:0] ssit_valid_r;
   logic        [SSIT_ENTRIES-1:0] ssit_valid_nxt;
   store_set_t  [SSIT_ENTRIES-1:0] ssit_set_r;
+  store_set_t  [SSIT_ENTRIES-1:0] ssit_set_nxt;
 
   logic        [LFST_ENTRIES-1:0] lfst_valid_r;
   logic        [LFST_ENTRIES-1:0] lfst_valid_nxt;
@@ -70,12 +71,17 @@ module sp_mdp
   // SSIT index of the store in each store-queue entry, for training, and
   // whether the entry holds a plain store rather than an LR, SC or AMO
   ssit_index_t [  SQ_ENTRIES-1:0] store_index_r;
+  ssit_index_t [  SQ_ENTRIES-1:0] store_index_nxt;
   logic        [  SQ_ENTRIES-1:0] store_plain_r;
+  logic        [  SQ_ENTRIES-1:0] store_plain_nxt;
 
   // Violation waiting for its table reads
   logic                           train_valid_r;
+  logic                           train_valid_nxt;
   ssit_index_t                    train_load_index_r;
+  ssit_index_t                    train_load_index_nxt;
   ssit_index_t                    train_store_index_r;
+  ssit_index_t                    train_store_index_nxt;
 
   //--------------------------------------------------------------------
   // Lookup
@@ -154,18 +160,23 @@ module sp_mdp
   // leaves no time for 128 position compares. Nothing is dispatched in the
   // cycle after a flush, so no lookup sees the entries it drops.
   logic    flush_hit_r;
+  logic    flush_hit_nxt;
   sq_pos_t flush_tail_r;
+  sq_pos_t flush_tail_nxt;
+
+  assign flush_hit_nxt  = i_flush_valid && i_sq_flush_hit;
+  assign flush_tail_nxt = i_sq_flush_tail;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_hit_r <= 1'b0;
     end else begin
-      flush_hit_r <= i_flush_valid && i_sq_flush_hit;
+      flush_hit_r <= flush_hit_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    flush_tail_r <= i_sq_flush_tail;
+    flush_tail_r <= flush_tail_nxt;
   end
 
   // An entry is dropped when its store resolves its address or is flushed. The
@@ -207,23 +218,29 @@ module sp_mdp
   end
 
   // Store PCs by queue entry
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    store_index_nxt = store_index_r;
+    store_plain_nxt = store_plain_r;
+
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       if (is_store[k]) begin
-        store_index_r[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] <= slot_index[k];
+        store_index_nxt[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] = slot_index[k];
+      end
+      if (i_sq_alloc[k].valid) begin
+        store_plain_nxt[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] = is_store[k];
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    store_index_r <= store_index_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       store_plain_r <= '0;
     end else begin
-      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
-        if (i_sq_alloc[k].valid) begin
-          store_plain_r[i_sq_alloc[k].pos.idx[ENTRY_W-1:0]] <= is_store[k];
-        end
-      end
+      store_plain_r <= store_plain_nxt;
     end
   end
 
@@ -232,17 +249,26 @@ module sp_mdp
   //--------------------------------------------------------------------
 
   logic [CLEAR_W-1:0] clear_count_r;
+  logic [CLEAR_W-1:0] clear_count_nxt;
   logic               clear_now;
 
   assign clear_now = clear_count_r == CLEAR_W'(CLEAR_PERIOD - 1);
 
+  always_comb begin
+    clear_count_nxt = clear_count_r;
+
+    if (clear_now) begin
+      clear_count_nxt = '0;
+    end else begin
+      clear_count_nxt = clear_count_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_count_r <= '0;
-    end else if (clear_now) begin
-      clear_count_r <= '0;
     end else begin
-      clear_count_r <= clear_count_r + 1'b1;
+      clear_count_r <= clear_count_nxt;
     end
   end
 
@@ -267,19 +293,28 @@ module sp_mdp
 
   // A violation found by an LR, SC or AMO trains nothing, because the
   // predictor never makes a load wait for one
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      train_valid_r <= 1'b0;
-    end else begin
-      train_valid_r <= i_train.valid && train_plain;
+  always_comb begin
+    train_valid_nxt       = i_train.valid && train_plain;
+    train_load_index_nxt  = train_load_index_r;
+    train_store_index_nxt = train_store_index_r;
+
+    if (i_train.valid) begin
+      train_load_index_nxt  = pc_index(i_train.load_pc);
+      train_store_index_nxt = train_store_index;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_train.valid) begin
-      train_load_index_r  <= pc_index(i_train.load_pc);
-      train_store_index_r <= train_store_index;
+    if (!i_rst_n) begin
+      train_valid_r <= 1'b0;
+    end else begin
+      train_valid_r <= train_valid_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    train_load_index_r  <= train_load_index_nxt;
+    train_store_index_r <= train_store_index_nxt;
   end
 
   logic       load_in_set;
@@ -288,6 +323,7 @@ module sp_mdp
   store_set_t store_set;
   store_set_t train_set;
   store_set_t next_set_r;
+  store_set_t next_set_nxt;
   logic       new_set;
 
   // A training in the clearing cycle finds the table already empty
@@ -312,11 +348,19 @@ module sp_mdp
     end
   end
 
+  always_comb begin
+    next_set_nxt = next_set_r;
+
+    if (new_set) begin
+      next_set_nxt = next_set_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_set_r <= '0;
-    end else if (new_set) begin
-      next_set_r <= next_set_r + 1'b1;
+    end else begin
+      next_set_r <= next_set_nxt;
     end
   end
 
@@ -341,11 +385,17 @@ module sp_mdp
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    ssit_set_nxt = ssit_set_r;
+
     if (train_valid_r) begin
-      ssit_set_r[train_load_index_r]  <= train_set;
-      ssit_set_r[train_store_index_r] <= train_set;
+      ssit_set_nxt[train_load_index_r]  = train_set;
+      ssit_set_nxt[train_store_index_r] = train_set;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ssit_set_r <= ssit_set_nxt;
   end
 
 `ifndef SYNTHESIS
@@ -383,12 +433,17 @@ module sp_mdp
   // Entries left at or younger than the last flush's rollback tail, once
   // the flush has been applied
   logic    flush_seen_r;
+  logic    flush_seen_nxt;
   sq_pos_t flush_tail_seen_r;
+  sq_pos_t flush_tail_seen_nxt;
   logic    lfst_left_behind;
 
+  assign flush_seen_nxt      = i_rst_n && flush_hit_r;
+  assign flush_tail_seen_nxt = flush_tail_r;
+
   always_ff @(posedge i_clk) begin
-    flush_seen_r <= i_rst_n && flush_hit_r;
-    flush_tail_seen_r <= flush_tail_r;
+    flush_seen_r      <= flush_seen_nxt;
+    flush_tail_seen_r <= flush_tail_seen_nxt;
   end
 
   always_comb begin

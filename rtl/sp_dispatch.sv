@@ -183,6 +183,7 @@ module sp_dispatch
       o_lq_alloc[k].info.sign = i_disp_op[k].sign;
       o_lq_alloc[k].info.ord = i_disp_op[k].ord;
       o_lq_alloc[k].info.rd = i_disp_op[k].rd;
+      o_lq_alloc[k].info.pc_hash = pc_hash(i_disp_op[k].pc);
       o_lq_alloc[k].info.sq_pos = sq_add(sq_tail_r, int'(stores_before[k]), SQ_ENTRIES);
       o_lq_alloc[k].pc = i_disp_op[k].pc;
       o_lq_alloc[k].rel_wait    = rel_valid_slot[k] &&

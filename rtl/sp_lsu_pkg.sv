@@ -231,6 +231,16 @@ package sp_lsu_pkg;
   //--------------------------------------------------------------------
 
   // Fields a load keeps from dispatch, read by the load pipe
+  // Hash of a load's PC that the load queue keeps for the prefetcher's
+  // training
+  localparam int unsigned PC_HASH_W = 12;
+  typedef logic [PC_HASH_W-1:0] pc_hash_t;
+
+  function automatic pc_hash_t pc_hash(va_t pc);
+    return pc[PC_HASH_W-1:0] ^ pc[2*PC_HASH_W-1:PC_HASH_W] ^ pc[3*PC_HASH_W-1:2*PC_HASH_W]
+        ^ PC_HASH_W'(pc[VA_W-1:3*PC_HASH_W]);
+  endfunction
+
   typedef struct packed {
     age_t       age;
     mem_kind_e  kind;
@@ -239,6 +249,7 @@ package sp_lsu_pkg;
     ord_class_e ord;
     rd_t        rd;
     sq_pos_t    sq_pos;
+    pc_hash_t   pc_hash;
   } lq_static_t;
 
   // Dispatch to load queue, one per slot. An RCsc acquire load records the

@@ -370,10 +370,13 @@ package sp_lsu_pkg;
   } viol_search_t;
 
   // DTLB lookup, stage 1
+  // A probe is a prefetch: it may start a walk only while two walk slots are
+  // free, and its walk reports nothing
   typedef struct packed {
     logic valid;
     va_t  va;
     logic store;
+    logic probe;
   } tlb_req_t;
 
   typedef struct packed {
@@ -416,6 +419,7 @@ package sp_lsu_pkg;
     logic       has_data;
     logic       hold;
     way_t       way;
+    logic       prefetch;
     line_data_t data;
   } install_req_t;
 
@@ -464,24 +468,33 @@ package sp_lsu_pkg;
   } pin_t;
 
   // Load pipe stage 1 to the data cache
+  // A probe reads the tag copy only, takes no bank and never counts as a
+  // demand use of a prefetched line
   typedef struct packed {
     logic              valid;
     set_t              set;
     logic [BANK_W-1:0] bank;
     logic [VA_W-1:3]   va_word;
+    logic              probe;
   } dc_ld_req_t;
 
+  // pf_first: a demand hit on a line that a prefetch brought in, the first
+  // since its install
   typedef struct packed {
     logic   hit;
     way_t   way;
     mesi_e  state;
     xdata_t data;
+    logic   pf_first;
   } dc_ld_rsp_t;
 
   // Miss request from load pipe stage 3
+  // A prefetch allocates only within the prefetch budget, merges into
+  // nothing and ends on a write-back buffer match
   typedef struct packed {
     logic       valid;
     line_addr_t line;
+    logic       prefetch;
   } ld_miss_req_t;
 
   typedef struct packed {
@@ -489,6 +502,8 @@ package sp_lsu_pkg;
     logic   full;
     logic   installed;
     fb_id_t fb_id;
+    logic   wb_match;
+    logic   pf_merge;
   } ld_miss_rsp_t;
 
   // Completion report to the core
@@ -665,6 +680,62 @@ package sp_lsu_pkg;
     cause_e cause;
     va_t    tval;
   } atomic_wb_t;
+
+  //--------------------------------------------------------------------
+  // Stride prefetcher
+  //--------------------------------------------------------------------
+
+  localparam int unsigned PF_ENTRIES_MAX = 32;
+  localparam int unsigned PF_QUEUE_MAX = 8;
+  localparam int unsigned PF_QIDX_W = 3;
+  localparam int unsigned PF_EPOCH_W = 4;
+
+  typedef logic [VA_W-1:LINE_OFF_W] va_line_t;
+  typedef logic [PF_EPOCH_W-1:0] pf_epoch_t;
+
+  // A load leaving load stage 3 with a TLB hit and no fault. miss is set
+  // when it allocated or merged into a fill buffer.
+  typedef struct packed {
+    logic valid;
+    va_t  pc;
+    va_t  va;
+    age_t age;
+    logic miss;
+  } pf_train_t;
+
+  // Probe offered to load stage 0
+  typedef struct packed {
+    logic                 valid;
+    va_line_t             line;
+    logic [PF_QIDX_W-1:0] qidx;
+    pf_epoch_t            epoch;
+  } pf_probe_t;
+
+  // How a probe ended. PF_DONE frees its queue entry, whatever the reason
+  // (L1 hit, fill-buffer or write-back match, permission failure, fill
+  // buffer allocated). PF_RETRY sends it again (tag port lost, budget spent,
+  // TLB miss with no walk). PF_WALK waits for walk walk_id to end.
+  typedef enum logic [1:0] {
+    PF_DONE  = 2'd0,
+    PF_RETRY = 2'd1,
+    PF_WALK  = 2'd2
+  } pf_result_e;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PF_QIDX_W-1:0] qidx;
+    pf_epoch_t            epoch;
+    pf_result_e           result;
+    ptw_id_t              walk_id;
+    logic                 alloc;
+  } pf_done_t;
+
+  // A walk that ended, from the DTLB
+  typedef struct packed {
+    logic    valid;
+    ptw_id_t id;
+    logic    fault;
+  } walk_end_t;
 
   //--------------------------------------------------------------------
   // Age and position compares

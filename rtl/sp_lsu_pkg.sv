@@ -696,11 +696,11 @@ package sp_lsu_pkg;
   // A load leaving load stage 3 with a TLB hit and no fault. miss is set
   // when it allocated or merged into a fill buffer.
   typedef struct packed {
-    logic valid;
-    va_t  pc;
-    va_t  va;
-    age_t age;
-    logic miss;
+    logic     valid;
+    pc_hash_t pc_hash;
+    va_t      va;
+    age_t     age;
+    logic     miss;
   } pf_train_t;
 
   // Probe offered to load stage 0

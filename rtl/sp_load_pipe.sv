@@ -151,6 +151,7 @@ module sp_load_pipe
   logic                  half1_valid_r;
   logic                  half1_valid_nxt;
   op_t                   half1_r;
+  op_t                   half1_nxt;
 
   logic                  s0_half1;
   logic                  s0_replay;
@@ -158,7 +159,7 @@ module sp_load_pipe
   logic                  s0_valid;
   logic                  s0_kill;
   op_t                   s0_op;
-  op_t                   half1_nxt;
+  op_t                   s0_half1_op;
   logic       [XLEN-4:0] s0_next_word;
   byte_mask_t            s0_mask1;
   xdata_t                replay_base;
@@ -266,10 +267,10 @@ module sp_load_pipe
 
   // The second half starts from a register and needs no adder of its own
   always_comb begin
-    half1_nxt      = s0_op;
-    half1_nxt.addr = {s0_next_word, 3'b000};
-    half1_nxt.half = 1'b1;
-    half1_nxt.mask = s0_mask1;
+    s0_half1_op      = s0_op;
+    s0_half1_op.addr = {s0_next_word, 3'b000};
+    s0_half1_op.half = 1'b1;
+    s0_half1_op.mask = s0_mask1;
   end
 
   assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age);
@@ -286,10 +287,15 @@ module sp_load_pipe
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    half1_nxt = half1_r;
     if (half1_valid_nxt) begin
-      half1_r <= half1_nxt;
+      half1_nxt = s0_half1_op;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    half1_r <= half1_nxt;
   end
 
   //--------------------------------------------------------------------
@@ -513,6 +519,44 @@ module sp_load_pipe
   // Stage registers
   //--------------------------------------------------------------------
 
+  logic       s1_valid_nxt;
+  logic       s2_valid_nxt;
+  logic       s3_valid_nxt;
+  logic       s4_valid_nxt;
+  op_t        s1_nxt;
+  op_t        s2_nxt;
+  xlate_t     s2_xlate_nxt;
+  op_t        s3_nxt;
+  xlate_t     s3_xlate_nxt;
+  cache_t     s3_cache_nxt;
+  logic       s3_marked_nxt;
+  op_t        s4_nxt;
+  status_t    s4_status_nxt;
+  cache_t     s4_cache_nxt;
+  late_t      s4_late_nxt;
+  line_addr_t s4_line_nxt;
+  logic       s4_marked_nxt;
+
+  always_comb begin
+    s1_valid_nxt  = s0_valid && !s0_kill;
+    s2_valid_nxt  = s1_valid_r && !s1_kill;
+    s3_valid_nxt  = s2_valid_r && !s2_kill;
+    s4_valid_nxt  = s3_valid_r && !s3_kill;
+    s1_nxt        = s0_op;
+    s2_nxt        = s1_r;
+    s2_xlate_nxt  = s1_xlate;
+    s3_nxt        = s2_r;
+    s3_xlate_nxt  = s2_xlate_r;
+    s3_cache_nxt  = s2_cache;
+    s3_marked_nxt = s2_mark;
+    s4_nxt        = s3_r;
+    s4_status_nxt = s3_xlate_r.status;
+    s4_cache_nxt  = s3_cache_r;
+    s4_late_nxt   = s3_late;
+    s4_line_nxt   = s3_line;
+    s4_marked_nxt = s3_mark;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -520,27 +564,27 @@ module sp_load_pipe
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= s0_valid && !s0_kill;
-      s2_valid_r <= s1_valid_r && !s1_kill;
-      s3_valid_r <= s2_valid_r && !s2_kill;
-      s4_valid_r <= s3_valid_r && !s3_kill;
+      s1_valid_r <= s1_valid_nxt;
+      s2_valid_r <= s2_valid_nxt;
+      s3_valid_r <= s3_valid_nxt;
+      s4_valid_r <= s4_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r        <= s0_op;
-    s2_r        <= s1_r;
-    s2_xlate_r  <= s1_xlate;
-    s3_r        <= s2_r;
-    s3_xlate_r  <= s2_xlate_r;
-    s3_cache_r  <= s2_cache;
-    s3_marked_r <= s2_mark;
-    s4_r        <= s3_r;
-    s4_status_r <= s3_xlate_r.status;
-    s4_cache_r  <= s3_cache_r;
-    s4_late_r   <= s3_late;
-    s4_line_r   <= s3_line;
-    s4_marked_r <= s3_mark;
+    s1_r        <= s1_nxt;
+    s2_r        <= s2_nxt;
+    s2_xlate_r  <= s2_xlate_nxt;
+    s3_r        <= s3_nxt;
+    s3_xlate_r  <= s3_xlate_nxt;
+    s3_cache_r  <= s3_cache_nxt;
+    s3_marked_r <= s3_marked_nxt;
+    s4_r        <= s4_nxt;
+    s4_status_r <= s4_status_nxt;
+    s4_cache_r  <= s4_cache_nxt;
+    s4_late_r   <= s4_late_nxt;
+    s4_line_r   <= s4_line_nxt;
+    s4_marked_r <= s4_marked_nxt;
   end
 
   //--------------------------------------------------------------------

@@ -75,8 +75,11 @@ module sp_load_pipe_result
   logic                      h0_valid_r;
   logic                      h0_valid_nxt;
   logic       [LQ_IDX_W-1:0] h0_lq_idx_r;
+  logic       [LQ_IDX_W-1:0] h0_lq_idx_nxt;
   line_addr_t                h0_line_r;
+  line_addr_t                h0_line_nxt;
   result_t                   h0_r;
+  result_t                   h0_nxt;
   logic                      h0_mark;
 
   assign fwd_mask = i_fwd_hit ? i_fwd_rsp.fwd_mask : '0;
@@ -191,12 +194,21 @@ module sp_load_pipe_result
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    h0_nxt        = h0_r;
+    h0_lq_idx_nxt = h0_lq_idx_r;
+    h0_line_nxt   = h0_line_r;
     if (h0_valid_nxt) begin
-      h0_r        <= half;
-      h0_lq_idx_r <= i_lq_idx;
-      h0_line_r   <= i_line;
+      h0_nxt        = half;
+      h0_lq_idx_nxt = i_lq_idx;
+      h0_line_nxt   = i_line;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    h0_r        <= h0_nxt;
+    h0_lq_idx_r <= h0_lq_idx_nxt;
+    h0_line_r   <= h0_line_nxt;
   end
 
   //--------------------------------------------------------------------

@@ -102,75 +102,112 @@ module sp_load_pipe_wb
   );
 
   // Register
-  logic       wb_valid_r;
-  logic       wb_atomic_r;
-  line_addr_t wb_line_r;
-  logic       wb_split_r;
-  logic       wb_acquire_r;
+  logic                  wb_valid_r;
+  logic                  wb_valid_nxt;
+  logic                  wb_atomic_r;
+  logic                  wb_atomic_nxt;
+  line_addr_t            wb_line_r;
+  line_addr_t            wb_line_nxt;
+  logic                  wb_split_r;
+  logic                  wb_split_nxt;
+  logic                  wb_acquire_r;
+  logic                  wb_acquire_nxt;
+  logic   [LQ_IDX_W-1:0] wb_lq_idx_r;
+  logic   [LQ_IDX_W-1:0] wb_lq_idx_nxt;
+  age_t                  wb_age_r;
+  age_t                  wb_age_nxt;
+  rd_t                   wb_rd_r;
+  rd_t                   wb_rd_nxt;
+  xdata_t                wb_data_r;
+  xdata_t                wb_data_nxt;
+  logic                  wb_fault_r;
+  logic                  wb_fault_nxt;
+  cause_e                wb_cause_r;
+  cause_e                wb_cause_nxt;
+  va_t                   wb_tval_r;
+  va_t                   wb_tval_nxt;
+
+  assign wb_valid_nxt  = o_s3_wb || i_s4_wb || o_atomic_wb_ack;
+  assign wb_atomic_nxt = o_atomic_wb_ack;
+
+  // Line and class for the load queue's searches, beside the data path
+  always_comb begin
+    wb_line_nxt    = wb_line_r;
+    wb_split_nxt   = wb_split_r;
+    wb_acquire_nxt = wb_acquire_r;
+    if (i_s4_wb) begin
+      wb_line_nxt    = i_s4_line;
+      wb_split_nxt   = i_s4_split;
+      wb_acquire_nxt = acquire_class(i_s4_info.ord);
+    end else if (o_s3_wb) begin
+      wb_line_nxt    = i_s3_line;
+      wb_split_nxt   = i_s3_split;
+      wb_acquire_nxt = acquire_class(i_s3_info.ord);
+    end
+  end
+
+  always_comb begin
+    wb_lq_idx_nxt = wb_lq_idx_r;
+    wb_age_nxt    = wb_age_r;
+    wb_rd_nxt     = wb_rd_r;
+    wb_data_nxt   = wb_data_r;
+    wb_fault_nxt  = wb_fault_r;
+    wb_cause_nxt  = wb_cause_r;
+    wb_tval_nxt   = wb_tval_r;
+    if (i_s4_wb) begin
+      wb_lq_idx_nxt = i_s4_lq_idx;
+      wb_age_nxt    = i_s4_info.age;
+      wb_rd_nxt     = i_s4_info.rd;
+      wb_data_nxt   = i_s4_data;
+      wb_fault_nxt  = i_s4_fault;
+      wb_cause_nxt  = i_s4_cause;
+      wb_tval_nxt   = i_s4_tval;
+    end else if (o_atomic_wb_ack) begin
+      wb_lq_idx_nxt = '0;
+      wb_age_nxt    = i_atomic_wb.age;
+      wb_rd_nxt     = i_atomic_wb.rd;
+      wb_data_nxt   = i_atomic_wb.data;
+      wb_fault_nxt  = i_atomic_wb.fault;
+      wb_cause_nxt  = i_atomic_wb.cause;
+      wb_tval_nxt   = i_atomic_wb.tval;
+    end else if (o_s3_wb) begin
+      wb_lq_idx_nxt = i_s3_lq_idx;
+      wb_age_nxt    = i_s3_info.age;
+      wb_rd_nxt     = i_s3_info.rd;
+      wb_data_nxt   = s3_data;
+      if (i_s3_split && s3_h0_fault) begin
+        wb_fault_nxt = 1'b1;
+        wb_cause_nxt = i_h0_cause;
+        wb_tval_nxt  = i_h0_tval;
+      end else begin
+        wb_fault_nxt = i_s3_fault;
+        wb_cause_nxt = i_s3_cause;
+        wb_tval_nxt  = i_s3_tval;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_valid_r  <= 1'b0;
       wb_atomic_r <= 1'b0;
     end else begin
-      wb_valid_r  <= o_s3_wb || i_s4_wb || o_atomic_wb_ack;
-      wb_atomic_r <= o_atomic_wb_ack;
+      wb_valid_r  <= wb_valid_nxt;
+      wb_atomic_r <= wb_atomic_nxt;
     end
   end
 
-  // Line and class for the load queue's searches, beside the data path
   always_ff @(posedge i_clk) begin
-    if (i_s4_wb) begin
-      wb_line_r    <= i_s4_line;
-      wb_split_r   <= i_s4_split;
-      wb_acquire_r <= acquire_class(i_s4_info.ord);
-    end else if (o_s3_wb) begin
-      wb_line_r    <= i_s3_line;
-      wb_split_r   <= i_s3_split;
-      wb_acquire_r <= acquire_class(i_s3_info.ord);
-    end
-  end
-
-  logic   [LQ_IDX_W-1:0] wb_lq_idx_r;
-  age_t                  wb_age_r;
-  rd_t                   wb_rd_r;
-  xdata_t                wb_data_r;
-  logic                  wb_fault_r;
-  cause_e                wb_cause_r;
-  va_t                   wb_tval_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_s4_wb) begin
-      wb_lq_idx_r <= i_s4_lq_idx;
-      wb_age_r    <= i_s4_info.age;
-      wb_rd_r     <= i_s4_info.rd;
-      wb_data_r   <= i_s4_data;
-      wb_fault_r  <= i_s4_fault;
-      wb_cause_r  <= i_s4_cause;
-      wb_tval_r   <= i_s4_tval;
-    end else if (o_atomic_wb_ack) begin
-      wb_lq_idx_r <= '0;
-      wb_age_r    <= i_atomic_wb.age;
-      wb_rd_r     <= i_atomic_wb.rd;
-      wb_data_r   <= i_atomic_wb.data;
-      wb_fault_r  <= i_atomic_wb.fault;
-      wb_cause_r  <= i_atomic_wb.cause;
-      wb_tval_r   <= i_atomic_wb.tval;
-    end else if (o_s3_wb) begin
-      wb_lq_idx_r <= i_s3_lq_idx;
-      wb_age_r    <= i_s3_info.age;
-      wb_rd_r     <= i_s3_info.rd;
-      wb_data_r   <= s3_data;
-      if (i_s3_split && s3_h0_fault) begin
-        wb_fault_r <= 1'b1;
-        wb_cause_r <= i_h0_cause;
-        wb_tval_r  <= i_h0_tval;
-      end else begin
-        wb_fault_r <= i_s3_fault;
-        wb_cause_r <= i_s3_cause;
-        wb_tval_r  <= i_s3_tval;
-      end
-    end
+    wb_line_r    <= wb_line_nxt;
+    wb_split_r   <= wb_split_nxt;
+    wb_acquire_r <= wb_acquire_nxt;
+    wb_lq_idx_r  <= wb_lq_idx_nxt;
+    wb_age_r     <= wb_age_nxt;
+    wb_rd_r      <= wb_rd_nxt;
+    wb_data_r    <= wb_data_nxt;
+    wb_fault_r   <= wb_fault_nxt;
+    wb_cause_r   <= wb_cause_nxt;
+    wb_tval_r    <= wb_tval_nxt;
   end
 
   // Ports

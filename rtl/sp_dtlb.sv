@@ -75,19 +75,24 @@ module sp_dtlb
   endfunction
 
   entry_vec_t valid_r;
+  entry_vec_t valid_nxt;
   tlb_entry_t entry_r[TLB_ENTRIES];
+  tlb_entry_t entry_nxt[TLB_ENTRIES];
 
   logic ready_r;
+  logic ready_nxt;
   logic translate;
   logic tlbi_take;
   logic rsp_take;
 
   // Readies rise in the second cycle after reset
+  assign ready_nxt = 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
     end else begin
-      ready_r <= 1'b1;
+      ready_r <= ready_nxt;
     end
   end
 
@@ -189,10 +194,15 @@ module sp_dtlb
   //--------------------------------------------------------------------
 
   logic [PTW_SLOTS-1:0] busy_r;
+  logic [PTW_SLOTS-1:0] busy_nxt;
   logic [PTW_SLOTS-1:0] sent_r;
+  logic [PTW_SLOTS-1:0] sent_nxt;
   logic [PTW_SLOTS-1:0] stale_r;
+  logic [PTW_SLOTS-1:0] stale_nxt;
   vpn_t [PTW_SLOTS-1:0] slot_vpn_r;
+  vpn_t [PTW_SLOTS-1:0] slot_vpn_nxt;
   logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_r;
+  logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_nxt;
 
   logic [PORTS-1:0] port_new;
   logic [PORTS-1:0][PTW_ID_W:0] port_room;
@@ -257,7 +267,9 @@ module sp_dtlb
   logic [PTW_SLOTS-1:0] unsent;
   logic [PTW_SLOTS-1:0] send_now;
   logic held_r;
+  logic held_nxt;
   ptw_id_t held_id_r;
+  ptw_id_t held_id_nxt;
 
   assign unsent = busy_r & ~sent_r;
 
@@ -269,13 +281,16 @@ module sp_dtlb
     if (held_r) o_ptw_req_id = held_id_r;
   end
 
+  assign held_nxt = o_ptw_req_valid && !i_ptw_req_ready;
+  assign held_id_nxt = o_ptw_req_id;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= 1'b0;
       held_id_r <= '0;
     end else begin
-      held_r <= o_ptw_req_valid && !i_ptw_req_ready;
-      held_id_r <= o_ptw_req_id;
+      held_r <= held_nxt;
+      held_id_r <= held_id_nxt;
     end
   end
 
@@ -292,26 +307,40 @@ module sp_dtlb
   // behind a late response id did not fit in one cycle. The slot stays busy
   // until the install, so its waiters wake up to a filled entry.
   logic       rsp_take_r;
+  logic       rsp_take_nxt;
   logic       rsp_good_r;
+  logic       rsp_good_nxt;
   ptw_id_t    rsp_id_r;
+  ptw_id_t    rsp_id_nxt;
   tlb_entry_t fill;
   tlb_entry_t fill_r;
+  tlb_entry_t fill_nxt;
+
+  assign rsp_take_nxt = rsp_take;
+  assign rsp_good_nxt = rsp_take && !stale_r[i_ptw_rsp_id] && !tlbi_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_take_r <= 1'b0;
       rsp_good_r <= 1'b0;
     end else begin
-      rsp_take_r <= rsp_take;
-      rsp_good_r <= rsp_take && !stale_r[i_ptw_rsp_id] && !tlbi_take;
+      rsp_take_r <= rsp_take_nxt;
+      rsp_good_r <= rsp_good_nxt;
+    end
+  end
+
+  always_comb begin
+    rsp_id_nxt = rsp_id_r;
+    fill_nxt   = fill_r;
+    if (rsp_take) begin
+      rsp_id_nxt = i_ptw_rsp_id;
+      fill_nxt   = fill;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rsp_take) begin
-      rsp_id_r <= i_ptw_rsp_id;
-      fill_r   <= fill;
-    end
+    rsp_id_r <= rsp_id_nxt;
+    fill_r   <= fill_nxt;
   end
 
   // Walks already with the walker when an invalidation is taken go stale. A
@@ -323,36 +352,52 @@ module sp_dtlb
     rsp_free[rsp_id_r] = rsp_take_r;
   end
 
+  always_comb begin
+    busy_nxt  = busy_r;
+    sent_nxt  = sent_r;
+    stale_nxt = stale_r;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      if (rsp_free[s]) begin
+        busy_nxt[s]  = 1'b0;
+        sent_nxt[s]  = 1'b0;
+        stale_nxt[s] = 1'b0;
+      end else if (slot_new[s]) begin
+        busy_nxt[s]  = 1'b1;
+        sent_nxt[s]  = 1'b0;
+        stale_nxt[s] = 1'b0;
+      end else begin
+        if (send_now[s]) sent_nxt[s] = 1'b1;
+        if (tlbi_take && (sent_r[s] || send_now[s])) stale_nxt[s] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r  <= '0;
       sent_r  <= '0;
       stale_r <= '0;
     end else begin
-      for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
-        if (rsp_free[s]) begin
-          busy_r[s]  <= 1'b0;
-          sent_r[s]  <= 1'b0;
-          stale_r[s] <= 1'b0;
-        end else if (slot_new[s]) begin
-          busy_r[s]  <= 1'b1;
-          sent_r[s]  <= 1'b0;
-          stale_r[s] <= 1'b0;
-        end else begin
-          if (send_now[s]) sent_r[s] <= 1'b1;
-          if (tlbi_take && (sent_r[s] || send_now[s])) stale_r[s] <= 1'b1;
-        end
+      busy_r  <= busy_nxt;
+      sent_r  <= sent_nxt;
+      stale_r <= stale_nxt;
+    end
+  end
+
+  always_comb begin
+    slot_vpn_nxt  = slot_vpn_r;
+    slot_asid_nxt = slot_asid_r;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      if (slot_new[s]) begin
+        slot_vpn_nxt[s]  = slot_new_vpn[s];
+        slot_asid_nxt[s] = i_xlate.asid;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
-      if (slot_new[s]) begin
-        slot_vpn_r[s]  <= slot_new_vpn[s];
-        slot_asid_r[s] <= i_xlate.asid;
-      end
-    end
+    slot_vpn_r  <= slot_vpn_nxt;
+    slot_asid_r <= slot_asid_nxt;
   end
 
   assign o_miss_busy = busy_r;
@@ -366,6 +411,7 @@ module sp_dtlb
   entry_vec_t target;
   logic [ENTRY_W-1:0] victim_r;
   logic [ENTRY_W-1:0] victim_nxt;
+  logic [ENTRY_W-1:0] victim_step;
   logic use_victim;
 
   // A walk answered after an invalidation was taken is dropped, also one
@@ -412,7 +458,7 @@ module sp_dtlb
     if (install) target = same_page != '0 ? same_page : spare;
   end
 
-  assign victim_nxt = (victim_r == ENTRY_W'(TLB_ENTRIES - 1)) ? '0 : victim_r + 1'b1;
+  assign victim_step = (victim_r == ENTRY_W'(TLB_ENTRIES - 1)) ? '0 : victim_r + 1'b1;
 
   //--------------------------------------------------------------------
   // Invalidation
@@ -441,21 +487,32 @@ module sp_dtlb
   // Entry registers
   //--------------------------------------------------------------------
 
+  always_comb begin
+    victim_nxt = victim_r;
+    if (tlbi_take) valid_nxt = valid_r & ~tlbi_hit;
+    else valid_nxt = valid_r | target;
+    if (install && use_victim) victim_nxt = victim_step;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
       victim_r <= '0;
     end else begin
-      if (tlbi_take) valid_r <= valid_r & ~tlbi_hit;
-      else valid_r <= valid_r | target;
-      if (install && use_victim) victim_r <= victim_nxt;
+      valid_r  <= valid_nxt;
+      victim_r <= victim_nxt;
+    end
+  end
+
+  always_comb begin
+    entry_nxt = entry_r;
+    for (int unsigned e = 0; e < TLB_ENTRIES; e++) begin
+      if (target[e]) entry_nxt[e] = fill_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned e = 0; e < TLB_ENTRIES; e++) begin
-      if (target[e]) entry_r[e] <= fill_r;
-    end
+    entry_r <= entry_nxt;
   end
 
   //--------------------------------------------------------------------

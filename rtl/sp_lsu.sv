@@ -143,12 +143,15 @@ module sp_lsu
 
   // Reset status: high in reset and in the cycle after it
   logic rst_seen_r;
+  logic rst_seen_nxt;
+
+  assign rst_seen_nxt = 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rst_seen_r <= 1'b0;
     end else begin
-      rst_seen_r <= 1'b1;
+      rst_seen_r <= rst_seen_nxt;
     end
   end
 
@@ -860,11 +863,17 @@ module sp_lsu
   // The core never flushes an SC or AMO while o_amo_busy is high. The op's
   // age is the retire pointer of the cycle before busy rises.
   age_t amo_age_r;
+  age_t amo_age_nxt;
+
+  always_comb begin
+    amo_age_nxt = amo_age_r;
+    if (!o_amo_busy) begin
+      amo_age_nxt = i_retire_age;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!o_amo_busy) begin
-      amo_age_r <= i_retire_age;
-    end
+    amo_age_r <= amo_age_nxt;
   end
 
   a_amo_busy_no_flush :

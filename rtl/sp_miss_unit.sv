@@ -112,12 +112,15 @@ module sp_miss_unit
 
   // Reset status: readies stay low in reset and the cycle after
   logic rst_seen_r;
+  logic rst_seen_nxt;
+
+  assign rst_seen_nxt = 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rst_seen_r <= 1'b0;
     end else begin
-      rst_seen_r <= 1'b1;
+      rst_seen_r <= rst_seen_nxt;
     end
   end
 
@@ -125,12 +128,19 @@ module sp_miss_unit
   fb_state_e  [FILL_BUFFERS-1:0] state_r;
   fb_state_e  [FILL_BUFFERS-1:0] state_nxt;
   line_addr_t [FILL_BUFFERS-1:0] line_r;
+  line_addr_t [FILL_BUFFERS-1:0] line_nxt;
   l2_req_op_e [FILL_BUFFERS-1:0] op_r;
+  l2_req_op_e [FILL_BUFFERS-1:0] op_nxt;
   way_t       [FILL_BUFFERS-1:0] way_r;
+  way_t       [FILL_BUFFERS-1:0] way_nxt;
   mesi_e      [FILL_BUFFERS-1:0] grant_r;
+  mesi_e      [FILL_BUFFERS-1:0] grant_nxt;
   logic       [FILL_BUFFERS-1:0] has_data_r;
+  logic       [FILL_BUFFERS-1:0] has_data_nxt;
   logic       [FILL_BUFFERS-1:0] drain_own_r;
+  logic       [FILL_BUFFERS-1:0] drain_own_nxt;
   line_data_t [FILL_BUFFERS-1:0] data_r;
+  line_data_t [FILL_BUFFERS-1:0] data_nxt;
 
   // Write-back buffer
   logic       [  WB_ENTRIES-1:0] wb_held;
@@ -434,44 +444,72 @@ module sp_miss_unit
 
   // A buffer that the drain asked for, by allocation or merge, holds its
   // line after the install until the drain has written
+  always_comb begin
+    drain_own_nxt = drain_own_r;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (alloc[r]) begin
+        drain_own_nxt[alloc_id[r]] = 1'b0;
+      end
+    end
+    if (o_own_ack) begin
+      drain_own_nxt[FB_W'(o_own_fb_id)] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_own_r <= '0;
     end else begin
-      for (int unsigned r = 0; r < REQUESTERS; r++) begin
-        if (alloc[r]) begin
-          drain_own_r[alloc_id[r]] <= 1'b0;
-        end
-      end
-      if (o_own_ack) begin
-        drain_own_r[FB_W'(o_own_fb_id)] <= 1'b1;
-      end
+      drain_own_r <= drain_own_nxt;
     end
   end
 
   // Buffer fields, meaningful only while the buffer is live
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    grant_nxt    = grant_r;
+    has_data_nxt = has_data_r;
+    data_nxt     = data_r;
+    way_nxt      = way_r;
+
     for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
       if (rsp_take && rsp_to_fb && rsp_fb == FB_W'(f)) begin
-        grant_r[f]    <= (i_l2_rsp_op == L2_UPGRADE_ACK) ? MESI_M : i_l2_rsp_state;
-        has_data_r[f] <= i_l2_rsp_op == L2_DATA;
+        grant_nxt[f]    = (i_l2_rsp_op == L2_UPGRADE_ACK) ? MESI_M : i_l2_rsp_state;
+        has_data_nxt[f] = i_l2_rsp_op == L2_DATA;
         if (state_r[f] == FB_WAIT) begin
-          data_r[f][BEAT_W-1:0] <= i_l2_rsp_data;
+          data_nxt[f][BEAT_W-1:0] = i_l2_rsp_data;
         end else begin
-          data_r[f][LINE_W-1:BEAT_W] <= i_l2_rsp_data;
+          data_nxt[f][LINE_W-1:BEAT_W] = i_l2_rsp_data;
         end
       end
     end
 
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       if (alloc[r]) begin
-        way_r[alloc_id[r]] <= alloc_way[r];
+        way_nxt[alloc_id[r]] = alloc_way[r];
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    grant_r    <= grant_nxt;
+    has_data_r <= has_data_nxt;
+    data_r     <= data_nxt;
+    way_r      <= way_nxt;
+  end
+
   // The request channel shows buffer zero's line and opcode after reset, so
   // both are reset
+  always_comb begin
+    line_nxt = line_r;
+    op_nxt   = op_r;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (alloc[r]) begin
+        line_nxt[alloc_id[r]] = alloc_line[r];
+        op_nxt[alloc_id[r]]   = alloc_op[r];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
@@ -479,12 +517,8 @@ module sp_miss_unit
         op_r[f]   <= L2_GETS;
       end
     end else begin
-      for (int unsigned r = 0; r < REQUESTERS; r++) begin
-        if (alloc[r]) begin
-          line_r[alloc_id[r]] <= alloc_line[r];
-          op_r[alloc_id[r]]   <= alloc_op[r];
-        end
-      end
+      line_r <= line_nxt;
+      op_r   <= op_nxt;
     end
   end
 
@@ -603,20 +637,23 @@ module sp_miss_unit
   end
 
   // A freed buffer reads not busy before it can be taken again
-  fb_vec_t fb_free_q;
+  fb_vec_t fb_free_q_r;
+  fb_vec_t fb_free_q_nxt;
+
+  assign fb_free_q_nxt = fb_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fb_free_q <= '1;
+      fb_free_q_r <= '1;
     end else begin
-      fb_free_q <= fb_free;
+      fb_free_q_r <= fb_free_q_nxt;
     end
   end
 
   for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_busy
     a_busy_from_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !fb_busy[f] ##1 fb_busy[f] |-> fb_free_q[f]);
+        !fb_busy[f] ##1 fb_busy[f] |-> fb_free_q_r[f]);
   end
 `endif
 

@@ -37,19 +37,25 @@ module sp_miss_unit_ack
   // cycles after its install and a load that read the tags just before the
   // install merges instead of sending a second Get.
   logic                    ack_valid_r;
+  logic                    ack_valid_nxt;
   logic                    ack_snoop_r;
+  logic                    ack_snoop_nxt;
   logic                    ack_high_r;
+  logic                    ack_high_nxt;
   logic [        FB_W-1:0] ack_fb_r;
+  logic [        FB_W-1:0] ack_fb_nxt;
   logic                    ack_done;
   logic                    ack_comp_load;
   logic                    ack_snoop_load;
   logic                    ack_load;
   logic                    ack_answer_ready;
   logic                    ack_comp_turn_r;
+  logic                    ack_comp_turn_nxt;
   logic                    ack_pick_valid;
   logic [FILL_BUFFERS-1:0] ack_cand;
   logic [FILL_BUFFERS-1:0] ack_grant;
   logic [FILL_BUFFERS-1:0] ack_onehot_r;
+  logic [FILL_BUFFERS-1:0] ack_onehot_nxt;
   logic [        FB_W-1:0] ack_grant_index;
 
   assign ack_cand = i_comp_ready & ~ack_onehot_r;
@@ -60,13 +66,20 @@ module sp_miss_unit_ack
 
   // The grant is kept with the register, so that its sent vector needs no decode
 
+  always_comb begin
+    ack_onehot_nxt = ack_onehot_r;
+    if (ack_comp_load) begin
+      ack_onehot_nxt = ack_grant;
+    end else if (ack_done) begin
+      ack_onehot_nxt = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_onehot_r <= '0;
-    end else if (ack_comp_load) begin
-      ack_onehot_r <= ack_grant;
-    end else if (ack_done) begin
-      ack_onehot_r <= '0;
+    end else begin
+      ack_onehot_r <= ack_onehot_nxt;
     end
   end
 
@@ -81,11 +94,18 @@ module sp_miss_unit_ack
   assign ack_load = ack_snoop_load || ack_comp_load;
 
   // Turn: a CompAck after each snoop answer, a snoop answer after each CompAck
+  always_comb begin
+    ack_comp_turn_nxt = ack_comp_turn_r;
+    if (ack_load) begin
+      ack_comp_turn_nxt = ack_snoop_load;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_comp_turn_r <= 1'b0;
-    end else if (ack_load) begin
-      ack_comp_turn_r <= ack_snoop_load;
+    end else begin
+      ack_comp_turn_r <= ack_comp_turn_nxt;
     end
   end
 
@@ -101,23 +121,36 @@ module sp_miss_unit_ack
       .o_valid      (ack_pick_valid)
   );
 
+  always_comb begin
+    ack_valid_nxt = ack_valid_r;
+    ack_snoop_nxt = ack_snoop_r;
+    ack_high_nxt  = ack_high_r;
+    ack_fb_nxt    = ack_fb_r;
+    if (ack_load) begin
+      ack_valid_nxt = 1'b1;
+      ack_snoop_nxt = ack_snoop_load;
+      ack_high_nxt  = 1'b0;
+      ack_fb_nxt    = ack_grant_index;
+    end else if (ack_done) begin
+      ack_valid_nxt = 1'b0;
+      ack_snoop_nxt = 1'b0;
+      ack_high_nxt  = 1'b0;
+    end else if (ack_valid_r && i_l2_ack_ready) begin
+      ack_high_nxt = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_valid_r <= 1'b0;
       ack_snoop_r <= 1'b0;
       ack_high_r  <= 1'b0;
       ack_fb_r    <= '0;
-    end else if (ack_load) begin
-      ack_valid_r <= 1'b1;
-      ack_snoop_r <= ack_snoop_load;
-      ack_high_r  <= 1'b0;
-      ack_fb_r    <= ack_grant_index;
-    end else if (ack_done) begin
-      ack_valid_r <= 1'b0;
-      ack_snoop_r <= 1'b0;
-      ack_high_r  <= 1'b0;
-    end else if (ack_valid_r && i_l2_ack_ready) begin
-      ack_high_r <= 1'b1;
+    end else begin
+      ack_valid_r <= ack_valid_nxt;
+      ack_snoop_r <= ack_snoop_nxt;
+      ack_high_r  <= ack_high_nxt;
+      ack_fb_r    <= ack_fb_nxt;
     end
   end
 
@@ -173,14 +206,24 @@ module sp_miss_unit_ack
   localparam int unsigned ACK_PASS_W = $clog2(2 * FILL_BUFFERS + 1);
 
   logic [FILL_BUFFERS-1:0][ACK_PASS_W-1:0] ack_passed_r;
+  logic [FILL_BUFFERS-1:0][ACK_PASS_W-1:0] ack_passed_nxt;
+
+  always_comb begin
+    ack_passed_nxt = ack_passed_r;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      if (!ack_cand[f] || (ack_comp_load && ack_grant[f])) begin
+        ack_passed_nxt[f] = '0;
+      end else if (ack_load && ack_passed_r[f] <= ACK_PASS_W'(ACK_PASS_LIMIT)) begin
+        ack_passed_nxt[f] = ack_passed_r[f] + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-      if (!i_rst_n || !ack_cand[f] || (ack_comp_load && ack_grant[f])) begin
-        ack_passed_r[f] <= '0;
-      end else if (ack_load && ack_passed_r[f] <= ACK_PASS_W'(ACK_PASS_LIMIT)) begin
-        ack_passed_r[f] <= ack_passed_r[f] + 1'b1;
-      end
+    if (!i_rst_n) begin
+      ack_passed_r <= '0;
+    end else begin
+      ack_passed_r <= ack_passed_nxt;
     end
   end
 

@@ -40,7 +40,9 @@ module sp_miss_unit_install
 );
 
   logic            valid_r;
+  logic            valid_nxt;
   logic [FB_W-1:0] fb_r;
+  logic [FB_W-1:0] fb_nxt;
   logic            load;
   logic            pick_valid;
   logic [FB_W-1:0] grant_index;
@@ -67,15 +69,24 @@ module sp_miss_unit_install
       .o_valid      (pick_valid)
   );
 
+  always_comb begin
+    valid_nxt = valid_r;
+    fb_nxt    = fb_r;
+    if (load) begin
+      valid_nxt = 1'b1;
+      fb_nxt    = grant_index;
+    end else if (i_install_ready) begin
+      valid_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       fb_r    <= '0;
-    end else if (load) begin
-      valid_r <= 1'b1;
-      fb_r    <= grant_index;
-    end else if (i_install_ready) begin
-      valid_r <= 1'b0;
+    end else begin
+      valid_r <= valid_nxt;
+      fb_r    <= fb_nxt;
     end
   end
 

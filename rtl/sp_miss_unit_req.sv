@@ -44,10 +44,15 @@ module sp_miss_unit_req
   localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
 
   logic                              req_valid_r;
+  logic                              req_valid_nxt;
   logic                              req_put_r;
+  logic                              req_put_nxt;
   logic                              req_high_r;
+  logic                              req_high_nxt;
   logic [                  FB_W-1:0] req_fb_r;
+  logic [                  FB_W-1:0] req_fb_nxt;
   logic [                  WB_W-1:0] req_wb_r;
+  logic [                  WB_W-1:0] req_wb_nxt;
   logic                              req_done;
   logic                              req_load;
   logic                              req_pick_valid;
@@ -76,6 +81,25 @@ module sp_miss_unit_req
   assign o_load  = req_load;
   assign o_grant = req_grant;
 
+  always_comb begin
+    req_valid_nxt = req_valid_r;
+    req_put_nxt   = req_put_r;
+    req_high_nxt  = req_high_r;
+    req_fb_nxt    = req_fb_r;
+    req_wb_nxt    = req_wb_r;
+    if (req_load) begin
+      req_valid_nxt = 1'b1;
+      req_put_nxt   = req_grant[FILL_BUFFERS];
+      req_high_nxt  = 1'b0;
+      req_fb_nxt    = req_grant_index[FB_W-1:0];
+      req_wb_nxt    = i_put_id;
+    end else if (req_done) begin
+      req_valid_nxt = 1'b0;
+    end else if (req_valid_r && i_l2_req_ready) begin
+      req_high_nxt = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
@@ -83,16 +107,12 @@ module sp_miss_unit_req
       req_high_r  <= 1'b0;
       req_fb_r    <= '0;
       req_wb_r    <= '0;
-    end else if (req_load) begin
-      req_valid_r <= 1'b1;
-      req_put_r   <= req_grant[FILL_BUFFERS];
-      req_high_r  <= 1'b0;
-      req_fb_r    <= req_grant_index[FB_W-1:0];
-      req_wb_r    <= i_put_id;
-    end else if (req_done) begin
-      req_valid_r <= 1'b0;
-    end else if (req_valid_r && i_l2_req_ready) begin
-      req_high_r <= 1'b1;
+    end else begin
+      req_valid_r <= req_valid_nxt;
+      req_put_r   <= req_put_nxt;
+      req_high_r  <= req_high_nxt;
+      req_fb_r    <= req_fb_nxt;
+      req_wb_r    <= req_wb_nxt;
     end
   end
 

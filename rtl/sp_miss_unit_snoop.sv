@@ -56,19 +56,29 @@ module sp_miss_unit_snoop
   logic                                       take;
   logic       [   SNP_ID_W-1:0]               take_id;
   logic       [    COUNT_W-1:0]               pending_r;
+  logic       [    COUNT_W-1:0]               pending_nxt;
 
   // Delay line of the ids in P1 to P4
   logic       [PIPE_STAGES-1:0]               stage_valid_r;
+  logic       [PIPE_STAGES-1:0]               stage_valid_nxt;
   logic       [PIPE_STAGES-1:0][SNP_ID_W-1:0] stage_id_r;
+  logic       [PIPE_STAGES-1:0][SNP_ID_W-1:0] stage_id_nxt;
   line_addr_t [PIPE_STAGES-1:0]               stage_line_r;
+  line_addr_t [PIPE_STAGES-1:0]               stage_line_nxt;
 
   // Answer buffer
   logic       [    COUNT_W-1:0]               answer_count_r;
+  logic       [    COUNT_W-1:0]               answer_count_nxt;
   logic       [   ANSWER_W-1:0]               head_r;
+  logic       [   ANSWER_W-1:0]               head_nxt;
   logic       [   ANSWER_W-1:0]               tail_r;
+  logic       [   ANSWER_W-1:0]               tail_nxt;
   logic       [    ANSWERS-1:0]               answer_data_r;
+  logic       [    ANSWERS-1:0]               answer_data_nxt;
   logic       [    ANSWERS-1:0][SNP_ID_W-1:0] answer_id_r;
+  logic       [    ANSWERS-1:0][SNP_ID_W-1:0] answer_id_nxt;
   line_data_t [    ANSWERS-1:0]               answer_line_r;
+  line_data_t [    ANSWERS-1:0]               answer_line_nxt;
   logic                                       answer_load;
 
   sp_miss_unit_snoop_queue #(
@@ -94,26 +104,32 @@ module sp_miss_unit_snoop
   // Answer slots
   assign room = int'(pending_r) < int'(ANSWERS);
 
+  assign pending_nxt = pending_r + COUNT_W'(take) - COUNT_W'(i_answer_done);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
     end else begin
-      pending_r <= pending_r + COUNT_W'(take) - COUNT_W'(i_answer_done);
+      pending_r <= pending_nxt;
     end
   end
 
   // Ids down the pipe
+  assign stage_valid_nxt = {stage_valid_r[PIPE_STAGES-2:0], take};
+  assign stage_id_nxt    = {stage_id_r[PIPE_STAGES-2:0], take_id};
+  assign stage_line_nxt  = {stage_line_r[PIPE_STAGES-2:0], o_snoop.line};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
     end else begin
-      stage_valid_r <= {stage_valid_r[PIPE_STAGES-2:0], take};
+      stage_valid_r <= stage_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_id_r   <= {stage_id_r[PIPE_STAGES-2:0], take_id};
-    stage_line_r <= {stage_line_r[PIPE_STAGES-2:0], o_snoop.line};
+    stage_id_r   <= stage_id_nxt;
+    stage_line_r <= stage_line_nxt;
   end
 
   // Only a line the cache did not hold can be in the write-back buffer
@@ -121,28 +137,45 @@ module sp_miss_unit_snoop
   assign o_wb_lookup_valid = answer_load && !i_snoop_rsp.hit;
   assign o_wb_lookup_line  = stage_line_r[PIPE_STAGES-1];
 
+  always_comb begin
+    answer_count_nxt = answer_count_r + COUNT_W'(answer_load) - COUNT_W'(i_answer_done);
+    head_nxt         = head_r;
+    tail_nxt         = tail_r;
+    if (answer_load) begin
+      tail_nxt = (int'(tail_r) == int'(ANSWERS) - 1) ? '0 : tail_r + 1'b1;
+    end
+    if (i_answer_done) begin
+      head_nxt = (int'(head_r) == int'(ANSWERS) - 1) ? '0 : head_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       answer_count_r <= '0;
       head_r         <= '0;
       tail_r         <= '0;
     end else begin
-      answer_count_r <= answer_count_r + COUNT_W'(answer_load) - COUNT_W'(i_answer_done);
-      if (answer_load) begin
-        tail_r <= (int'(tail_r) == int'(ANSWERS) - 1) ? '0 : tail_r + 1'b1;
-      end
-      if (i_answer_done) begin
-        head_r <= (int'(head_r) == int'(ANSWERS) - 1) ? '0 : head_r + 1'b1;
-      end
+      answer_count_r <= answer_count_nxt;
+      head_r         <= head_nxt;
+      tail_r         <= tail_nxt;
+    end
+  end
+
+  always_comb begin
+    answer_data_nxt = answer_data_r;
+    answer_id_nxt   = answer_id_r;
+    answer_line_nxt = answer_line_r;
+    if (answer_load) begin
+      answer_data_nxt[tail_r] = i_snoop_rsp.dirty || (!i_snoop_rsp.hit && i_wb_hit);
+      answer_id_nxt[tail_r]   = stage_id_r[PIPE_STAGES-1];
+      answer_line_nxt[tail_r] = i_snoop_rsp.dirty ? i_snoop_rsp.data : i_wb_data;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (answer_load) begin
-      answer_data_r[tail_r] <= i_snoop_rsp.dirty || (!i_snoop_rsp.hit && i_wb_hit);
-      answer_id_r[tail_r]   <= stage_id_r[PIPE_STAGES-1];
-      answer_line_r[tail_r] <= i_snoop_rsp.dirty ? i_snoop_rsp.data : i_wb_data;
-    end
+    answer_data_r <= answer_data_nxt;
+    answer_id_r   <= answer_id_nxt;
+    answer_line_r <= answer_line_nxt;
   end
 
   // An answer that arrives from P4 counts in its own cycle, so that the

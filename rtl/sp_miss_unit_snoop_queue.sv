@@ -36,13 +36,20 @@ module sp_miss_unit_snoop_queue
   typedef logic [ENTRIES-1:0] entry_vec_t;
 
   entry_vec_t                             valid_r;
+  entry_vec_t                             valid_nxt;
   line_addr_t [ENTRIES-1:0]               line_r;
+  line_addr_t [ENTRIES-1:0]               line_nxt;
   logic       [ENTRIES-1:0]               unique_r;
+  logic       [ENTRIES-1:0]               unique_nxt;
   logic       [ENTRIES-1:0][SNP_ID_W-1:0] id_r;
+  logic       [ENTRIES-1:0][SNP_ID_W-1:0] id_nxt;
   entry_vec_t [ENTRIES-1:0]               older_r;
+  entry_vec_t [ENTRIES-1:0]               older_nxt;
   entry_vec_t [ENTRIES-1:0]               same_line_r;
+  entry_vec_t [ENTRIES-1:0]               same_line_nxt;
   entry_vec_t                             select_r;
   logic                                   select_valid_r;
+  logic                                   select_valid_nxt;
 
   entry_vec_t                             insert;
   logic                                   insert_valid;
@@ -112,6 +119,23 @@ module sp_miss_unit_snoop_queue
   assign select_nxt = o_take ? oldest_after : oldest;
 
   // Entries
+  always_comb begin
+    valid_nxt        = (valid_r & ~taken) | (arrive ? insert : '0);
+    select_valid_nxt = select_nxt != '0;
+    older_nxt        = older_r;
+    same_line_nxt    = same_line_r;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      older_nxt[e]     = older_r[e] & ~taken;
+      same_line_nxt[e] = same_line_r[e] & ~taken;
+      if (arrive && insert[e]) begin
+        older_nxt[e] = valid_r & ~taken;
+        for (int f = 0; f < int'(ENTRIES); f++) begin
+          same_line_nxt[e][f] = valid_r[f] && !taken[f] && line_r[f] == i_l2_snp_line;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r        <= '0;
@@ -120,30 +144,31 @@ module sp_miss_unit_snoop_queue
       older_r        <= '0;
       same_line_r    <= '0;
     end else begin
-      valid_r        <= (valid_r & ~taken) | (arrive ? insert : '0);
+      valid_r        <= valid_nxt;
       select_r       <= select_nxt;
-      select_valid_r <= select_nxt != '0;
-      for (int e = 0; e < int'(ENTRIES); e++) begin
-        older_r[e]     <= older_r[e] & ~taken;
-        same_line_r[e] <= same_line_r[e] & ~taken;
-        if (arrive && insert[e]) begin
-          older_r[e] <= valid_r & ~taken;
-          for (int f = 0; f < int'(ENTRIES); f++) begin
-            same_line_r[e][f] <= valid_r[f] && !taken[f] && line_r[f] == i_l2_snp_line;
-          end
-        end
+      select_valid_r <= select_valid_nxt;
+      older_r        <= older_nxt;
+      same_line_r    <= same_line_nxt;
+    end
+  end
+
+  always_comb begin
+    line_nxt   = line_r;
+    unique_nxt = unique_r;
+    id_nxt     = id_r;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (arrive && insert[e]) begin
+        line_nxt[e]   = i_l2_snp_line;
+        unique_nxt[e] = i_l2_snp_op == L2_SNP_UNIQUE;
+        id_nxt[e]     = i_l2_snp_id;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < int'(ENTRIES); e++) begin
-      if (arrive && insert[e]) begin
-        line_r[e]   <= i_l2_snp_line;
-        unique_r[e] <= i_l2_snp_op == L2_SNP_UNIQUE;
-        id_r[e]     <= i_l2_snp_id;
-      end
-    end
+    line_r   <= line_nxt;
+    unique_r <= unique_nxt;
+    id_r     <= id_nxt;
   end
 
 `ifndef SYNTHESIS

@@ -54,7 +54,9 @@ module sp_miss_unit_wb
   wb_state_e  [WB_ENTRIES-1:0] state_r;
   wb_state_e  [WB_ENTRIES-1:0] state_nxt;
   line_addr_t [WB_ENTRIES-1:0] line_r;
+  line_addr_t [WB_ENTRIES-1:0] line_nxt;
   line_data_t [WB_ENTRIES-1:0] data_r;
+  line_data_t [WB_ENTRIES-1:0] data_nxt;
 
   logic                        alloc;
   entry_t                      alloc_id;
@@ -131,11 +133,18 @@ module sp_miss_unit_wb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    line_nxt = line_r;
+    data_nxt = data_r;
     if (alloc) begin
-      line_r[alloc_id] <= i_evict.line;
-      data_r[alloc_id] <= i_evict.data;
+      line_nxt[alloc_id] = i_evict.line;
+      data_nxt[alloc_id] = i_evict.data;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    line_r <= line_nxt;
+    data_r <= data_nxt;
   end
 
   // Outputs

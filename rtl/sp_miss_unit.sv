@@ -8,7 +8,9 @@
 // the write-back buffer, and a Get for a line that sits there waits in its
 // fill buffer until the PutAck. Snoops wait in the snoop queue and go down
 // the line pipe back to back. A line the cache no longer holds is answered
-// from the write-back buffer or with SnoopAck.
+// from the write-back buffer or with SnoopAck. A buffer that a prefetch
+// allocated carries a mark until a demand load merges into it or it frees,
+// and installs its line as prefetched while the mark is still set.
 module sp_miss_unit
   import sp_lsu_pkg::*;
 #(
@@ -16,7 +18,9 @@ module sp_miss_unit
     parameter int unsigned WB_ENTRIES    = 4,
     parameter int unsigned LD_PIPES      = 2,
     parameter int unsigned SNOOP_ENTRIES = 4,
-    parameter int unsigned HOLDS         = 3
+    parameter int unsigned HOLDS         = 3,
+    parameter int unsigned PF_FB_MAX     = 8,
+    parameter int unsigned PF_FB_FREE    = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,7 +86,10 @@ module sp_miss_unit
     output l2_ack_op_e               o_l2_ack_op,
     output logic       [L2_ID_W-1:0] o_l2_ack_id,
     output beat_t                    o_l2_ack_data,
-    output logic                     o_l2_ack_last
+    output logic                     o_l2_ack_last,
+
+    // Prefetch fill sent
+    output logic o_pf_fill
 );
 
   localparam int unsigned FB_W = $clog2(FILL_BUFFERS);
@@ -139,6 +146,8 @@ module sp_miss_unit
   logic       [FILL_BUFFERS-1:0] has_data_nxt;
   logic       [FILL_BUFFERS-1:0] drain_own_r;
   logic       [FILL_BUFFERS-1:0] drain_own_nxt;
+  logic       [FILL_BUFFERS-1:0] pf_mark_r;
+  logic       [FILL_BUFFERS-1:0] pf_mark_nxt;
   line_data_t [FILL_BUFFERS-1:0] data_r;
   line_data_t [FILL_BUFFERS-1:0] data_nxt;
 
@@ -158,6 +167,7 @@ module sp_miss_unit
   fb_vec_t                       fb_installed;
   fb_vec_t                       fb_free;
   fb_vec_t                       fb_wb_hold;
+  fb_vec_t                       fb_pf_open;
   logic       [  FB_COUNT_W-1:0] installs_out;
 
   always_comb begin
@@ -168,6 +178,10 @@ module sp_miss_unit
       fb_busy[f]      = fb_live[f] && state_r[f] != FB_ACK;
       fb_installed[f] = state_r[f] == FB_ACK;
       installs_out    = installs_out + FB_COUNT_W'(state_r[f] == FB_INSTALL);
+
+      // Once the install is under way, the line pipe takes the mark with the
+      // line, and a demand's first hit reports the use
+      fb_pf_open[f]   = pf_mark_r[f] && fb_busy[f] && state_r[f] != FB_INSTALL;
 
       fb_wb_hold[f]   = 1'b0;
       for (int unsigned w = 0; w < WB_ENTRIES; w++) begin
@@ -183,11 +197,15 @@ module sp_miss_unit
   line_addr_t [REQUESTERS-1:0] alloc_line;
   l2_req_op_e [REQUESTERS-1:0] alloc_op;
   way_t       [REQUESTERS-1:0] alloc_way;
+  logic       [REQUESTERS-1:0] alloc_prefetch;
+  fb_vec_t                     pf_clear;
 
   sp_miss_unit_alloc #(
       .FILL_BUFFERS(FILL_BUFFERS),
       .WB_ENTRIES  (WB_ENTRIES),
-      .LD_PIPES    (LD_PIPES)
+      .LD_PIPES    (LD_PIPES),
+      .PF_FB_MAX   (PF_FB_MAX),
+      .PF_FB_FREE  (PF_FB_FREE)
   ) u_alloc (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -203,6 +221,8 @@ module sp_miss_unit
       .i_fb_free         (fb_free),
       .i_fb_installed    (fb_installed),
       .i_fb_line         (line_r),
+      .i_fb_prefetch     (pf_mark_r),
+      .i_fb_pf_open      (fb_pf_open),
       .i_wb_held         (wb_held),
       .i_wb_line         (wb_line),
       .i_evict_dirty     (i_evict.valid && i_evict.dirty),
@@ -212,7 +232,9 @@ module sp_miss_unit
       .o_alloc_hold      (alloc_hold),
       .o_alloc_line      (alloc_line),
       .o_alloc_op        (alloc_op),
-      .o_alloc_way       (alloc_way)
+      .o_alloc_way       (alloc_way),
+      .o_alloc_prefetch  (alloc_prefetch),
+      .o_pf_clear        (pf_clear)
   );
 
   // Request channel: one Get or one two-beat PutM at a time
@@ -294,6 +316,7 @@ module sp_miss_unit
       .i_op           (op_r),
       .i_has_data     (has_data_r),
       .i_drain_own    (drain_own_r),
+      .i_prefetch     (pf_mark_r),
       .i_way          (way_r),
       .i_data         (data_r),
       .o_load         (inst_load),
@@ -464,6 +487,30 @@ module sp_miss_unit
     end
   end
 
+  // Prefetch marks: set by a prefetch's allocation, cleared by a demand
+  // load's merge and when the buffer frees
+  always_comb begin
+    pf_mark_nxt = pf_mark_r & ~ack_sent;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (alloc[r]) begin
+        pf_mark_nxt[alloc_id[r]] = alloc_prefetch[r];
+      end
+    end
+    pf_mark_nxt = pf_mark_nxt & ~pf_clear;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_mark_r <= '0;
+    end else begin
+      pf_mark_r <= pf_mark_nxt;
+    end
+  end
+
+  // A GetS of a marked buffer taken by the L2
+  assign o_pf_fill = o_l2_req_valid && i_l2_req_ready && o_l2_req_op == L2_GETS &&
+      pf_mark_r[FB_W'(o_l2_req_id)];
+
   // Buffer fields, meaningful only while the buffer is live
   always_comb begin
     grant_nxt    = grant_r;
@@ -567,6 +614,12 @@ module sp_miss_unit
   if (LD_PIPES < 1 || LD_PIPES > LD_PIPES_MAX) begin : g_bad_pipes
     $error("sp_miss_unit: LD_PIPES %0d outside 1..%0d", LD_PIPES, LD_PIPES_MAX);
   end
+  if (PF_FB_MAX < 1 || PF_FB_MAX > FILL_BUFFERS - 1) begin : g_bad_pf_max
+    $error("sp_miss_unit: PF_FB_MAX %0d outside 1..%0d", PF_FB_MAX, FILL_BUFFERS - 1);
+  end
+  if (PF_FB_FREE < 1 || PF_FB_FREE > FILL_BUFFERS - PF_FB_MAX) begin : g_bad_pf_free
+    $error("sp_miss_unit: PF_FB_FREE %0d outside 1..%0d", PF_FB_FREE, FILL_BUFFERS - PF_FB_MAX);
+  end
 
   // Reset: no transfer accepted or offered in reset and the cycle after
   a_quiet_after_reset :
@@ -654,6 +707,50 @@ module sp_miss_unit
     a_busy_from_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !fb_busy[f] ##1 fb_busy[f] |-> fb_free_q_r[f]);
+  end
+
+  // Prefetch budget
+  int unsigned marked_count;
+  int unsigned free_count;
+  int unsigned alloc_count;
+  logic        pf_alloc;
+
+  always_comb begin
+    marked_count = 0;
+    free_count   = 0;
+    alloc_count  = 0;
+    pf_alloc     = 1'b0;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      marked_count += int'(pf_mark_r[f]);
+      free_count += int'(fb_free[f]);
+    end
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      alloc_count += int'(alloc[r]);
+      pf_alloc = pf_alloc || (alloc[r] && alloc_prefetch[r]);
+    end
+  end
+
+  a_pf_marked_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marked_count <= PF_FB_MAX);
+
+  a_pf_alloc_leaves_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pf_alloc |-> free_count >= alloc_count + PF_FB_FREE);
+
+  // A mark appears only on a buffer that a prefetch takes from the free
+  // ones, and only GetS buffers carry it
+  for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_mark
+    a_pf_mark_new_buffer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !pf_mark_r[f] && pf_mark_nxt[f] |-> fb_free[f]);
+
+    a_pf_mark_gets :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pf_mark_r[f] |-> fb_live[f] && op_r[f] == L2_GETS);
+
+    a_pf_mark_clear_cause :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pf_mark_r[f] && !pf_mark_nxt[f] |-> pf_clear[f] || ack_sent[f]);
   end
 `endif
 

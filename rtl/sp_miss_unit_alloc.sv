@@ -6,13 +6,17 @@
 // of the two free buffers a cycle, loads first, then the drain and the
 // atomics unit in turns. An atomic request that finds its line's buffer
 // already installed is refused, because it would wait for an install that
-// has passed.
+// has passed. A prefetch from a load pipe merges into nothing: it ends on
+// any buffer of its line, stops on the write-back buffer, and takes a free
+// buffer last of all and only within its budget.
 module sp_miss_unit_alloc
   import sp_lsu_pkg::*;
 #(
     parameter int unsigned FILL_BUFFERS = 16,
     parameter int unsigned WB_ENTRIES = 4,
     parameter int unsigned LD_PIPES = 2,
+    parameter int unsigned PF_FB_MAX = 8,
+    parameter int unsigned PF_FB_FREE = 2,
     localparam int unsigned FB_W = $clog2(FILL_BUFFERS),
     localparam int unsigned REQUESTERS = LD_PIPES + 2
 ) (
@@ -34,6 +38,8 @@ module sp_miss_unit_alloc
     input logic       [FILL_BUFFERS-1:0] i_fb_free,
     input logic       [FILL_BUFFERS-1:0] i_fb_installed,
     input line_addr_t [FILL_BUFFERS-1:0] i_fb_line,
+    input logic       [FILL_BUFFERS-1:0] i_fb_prefetch,
+    input logic       [FILL_BUFFERS-1:0] i_fb_pf_open,
     input logic       [  WB_ENTRIES-1:0] i_wb_held,
     input line_addr_t [  WB_ENTRIES-1:0] i_wb_line,
     input logic                          i_evict_dirty,
@@ -45,15 +51,23 @@ module sp_miss_unit_alloc
     output logic       [REQUESTERS-1:0]           o_alloc_hold,
     output line_addr_t [REQUESTERS-1:0]           o_alloc_line,
     output l2_req_op_e [REQUESTERS-1:0]           o_alloc_op,
-    output way_t       [REQUESTERS-1:0]           o_alloc_way
+    output way_t       [REQUESTERS-1:0]           o_alloc_way,
+    output logic       [REQUESTERS-1:0]           o_alloc_prefetch,
+
+    // Prefetch marks that a demand load's merge clears
+    output logic [FILL_BUFFERS-1:0] o_pf_clear
 );
 
   localparam int unsigned OWN = LD_PIPES;
   localparam int unsigned ATOMIC = LD_PIPES + 1;
+  localparam int unsigned FB_COUNT_W = $clog2(FILL_BUFFERS + 1);
+  // Wide enough for a count plus a rank without wrapping
+  localparam int unsigned BUDGET_W = FB_COUNT_W + 2;
 
   typedef logic [FB_W-1:0] fb_idx_t;
 
   logic       [REQUESTERS-1:0]                   rq_valid;
+  logic       [REQUESTERS-1:0]                   rq_pf;
   line_addr_t [REQUESTERS-1:0]                   rq_line;
   logic       [REQUESTERS-1:0][FILL_BUFFERS-1:0] rq_match;
   logic       [REQUESTERS-1:0]                   rq_share;
@@ -66,13 +80,22 @@ module sp_miss_unit_alloc
   fb_idx_t    [REQUESTERS-1:0]                   rq_own_id;
   fb_idx_t    [REQUESTERS-1:0]                   rq_id;
   logic       [REQUESTERS-1:0]                   rq_wb_hold;
+  logic       [REQUESTERS-1:0]                   rq_wb_stop;
+  logic       [REQUESTERS-1:0]                   rq_stop;
+  logic       [REQUESTERS-1:0]                   rq_pf_merge;
+  logic       [REQUESTERS-1:0]                   pf_budget;
+  logic       [  BUDGET_W-1:0]                   pf_allocs;
+  logic       [FB_COUNT_W-1:0]                   free_count;
+  logic       [FB_COUNT_W-1:0]                   mark_count;
   logic                                          atomic_first_r;
   logic                                          atomic_first_nxt;
 
   always_comb begin
+    rq_pf = '0;
     for (int unsigned r = 0; r < LD_PIPES; r++) begin
       rq_valid[r] = i_ld_miss[r].valid;
       rq_line[r]  = i_ld_miss[r].line;
+      rq_pf[r]    = i_ld_miss[r].valid && i_ld_miss[r].prefetch;
     end
     rq_valid[OWN]    = i_own_req.valid;
     rq_line[OWN]     = i_own_req.line;
@@ -102,13 +125,31 @@ module sp_miss_unit_alloc
     alloc_avail[1] = alloc_avail[0] && (alloc_id[1] != alloc_id[0]);
   end
 
-  // Order for free buffers: loads, then the drain and the atomics unit in
-  // the order of the turn bit
+  // Buffers free now, and buffers that prefetches hold
+  always_comb begin
+    free_count = '0;
+    mark_count = '0;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      free_count = free_count + FB_COUNT_W'(i_fb_free[f]);
+      mark_count = mark_count + FB_COUNT_W'(i_fb_prefetch[f]);
+    end
+  end
+
+  // Order for free buffers: demand loads, then the drain and the atomics
+  // unit in the order of the turn bit, then prefetches
   always_comb begin
     rq_ahead = '0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       for (int unsigned j = 0; j < LD_PIPES; j++) begin
-        rq_ahead[r][j] = j < r;
+        if (rq_pf[j]) begin
+          rq_ahead[r][j] = rq_pf[r] && j < r;
+        end else begin
+          rq_ahead[r][j] = rq_pf[r] || j < r;
+        end
+      end
+      if (rq_pf[r]) begin
+        rq_ahead[r][OWN]    = 1'b1;
+        rq_ahead[r][ATOMIC] = 1'b1;
       end
     end
     rq_ahead[OWN][ATOMIC] = atomic_first_r;
@@ -125,30 +166,54 @@ module sp_miss_unit_alloc
       // A requester on the line of an earlier one in this cycle shares its
       // answer. An idle requester shares nothing, or a load on the line it
       // last showed would acknowledge it and mark a buffer as the drain's.
+      // A demand never shares a prefetch's answer, and a prefetch shares a
+      // demand's answer wherever that demand stands.
       rq_share[r]     = 1'b0;
       rq_share_src[r] = '0;
       for (int j = int'(r) - 1; j >= 0; j--) begin
-        if (rq_valid[r] && rq_valid[j] && rq_line[j] == rq_line[r]) begin
+        if (rq_valid[r] && rq_valid[j] && rq_line[j] == rq_line[r] && (rq_pf[r] || !rq_pf[j])) begin
           rq_share[r]     = 1'b1;
           rq_share_src[r] = 2'(j);
         end
       end
-
-      rq_need[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]);
+      if (rq_pf[r]) begin
+        for (int j = int'(REQUESTERS) - 1; j > int'(r); j--) begin
+          if (rq_valid[j] && !rq_pf[j] && rq_line[j] == rq_line[r]) begin
+            rq_share[r]     = 1'b1;
+            rq_share_src[r] = 2'(j);
+          end
+        end
+      end
 
       rq_wb_hold[r] = i_evict_dirty && i_evict_line == rq_line[r];
       for (int unsigned w = 0; w < WB_ENTRIES; w++) begin
         rq_wb_hold[r] = rq_wb_hold[r] || (i_wb_held[w] && i_wb_line[w] == rq_line[r]);
       end
+
+      // A prefetch on a line in the write-back buffer stops there
+      rq_wb_stop[r] = rq_pf[r] && !rq_share[r] && !(|rq_match[r]) && rq_wb_hold[r];
+      rq_need[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]) && !rq_wb_stop[r];
+
+      // A demand load's merge into a prefetch's buffer, before its install,
+      // is the first use of that prefetch
+      rq_pf_merge[r] = r < LD_PIPES && rq_valid[r] && !rq_pf[r] && !rq_share[r] &&
+          (rq_match[r] & i_fb_pf_open) != '0;
     end
 
+    // A prefetch takes a buffer only while fewer than PF_FB_MAX are marked
+    // and PF_FB_FREE stay free after every allocation of this cycle. Every
+    // demand ranks ahead of it, so the rank counts them all.
+    pf_allocs = '0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       rq_rank[r] = '0;
       for (int unsigned j = 0; j < REQUESTERS; j++) begin
         rq_rank[r] = rq_rank[r] + 2'(rq_need[j] && rq_ahead[r][j]);
       end
-      rq_alloc[r] = rq_need[r] && ((rq_rank[r] == 2'd0) ? alloc_avail[0] :
-                                   (rq_rank[r] == 2'd1) ? alloc_avail[1] : 1'b0);
+      pf_budget[r] = BUDGET_W'(mark_count) + pf_allocs < BUDGET_W'(PF_FB_MAX) &&
+          BUDGET_W'(free_count) >= BUDGET_W'(PF_FB_FREE) + BUDGET_W'(rq_rank[r]) + 1'b1;
+      rq_alloc[r] = rq_need[r] && (!rq_pf[r] || pf_budget[r]) &&
+          ((rq_rank[r] == 2'd0) ? alloc_avail[0] : (rq_rank[r] == 2'd1) ? alloc_avail[1] : 1'b0);
+      pf_allocs = pf_allocs + BUDGET_W'(rq_alloc[r] && rq_pf[r]);
 
       rq_own_id[r] = (rq_rank[r] == 2'd0) ? alloc_id[0] : alloc_id[1];
       for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
@@ -158,13 +223,17 @@ module sp_miss_unit_alloc
       end
     end
 
+    // A prefetch may share the answer of a later demand, whose own answer
+    // never depends on it
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      rq_ok[r] = rq_valid[r] && (|rq_match[r] || rq_alloc[r]);
-      rq_id[r] = rq_own_id[r];
-      for (int unsigned j = 0; j < r; j++) begin
-        if (rq_share[r] && rq_share_src[r] == 2'(j)) begin
-          rq_ok[r] = |rq_match[j] || rq_alloc[j];
-          rq_id[r] = rq_own_id[j];
+      rq_ok[r]   = rq_valid[r] && (|rq_match[r] || rq_alloc[r]);
+      rq_stop[r] = rq_wb_stop[r];
+      rq_id[r]   = rq_own_id[r];
+      for (int unsigned j = 0; j < REQUESTERS; j++) begin
+        if (j != r && rq_share[r] && rq_share_src[r] == 2'(j)) begin
+          rq_ok[r]   = |rq_match[j] || rq_alloc[j];
+          rq_stop[r] = rq_wb_stop[j];
+          rq_id[r]   = rq_own_id[j];
         end
       end
     end
@@ -172,11 +241,17 @@ module sp_miss_unit_alloc
 
   // Answers
   always_comb begin
+    o_pf_clear = '0;
     for (int unsigned r = 0; r < LD_PIPES; r++) begin
       o_ld_miss_rsp[r].ack       = rq_ok[r];
-      o_ld_miss_rsp[r].full      = rq_valid[r] && !rq_ok[r];
+      o_ld_miss_rsp[r].full      = rq_valid[r] && !rq_ok[r] && !rq_stop[r];
       o_ld_miss_rsp[r].installed = rq_ok[r] && i_fb_installed[rq_id[r]];
       o_ld_miss_rsp[r].fb_id     = FB_ID_W'(rq_id[r]);
+      o_ld_miss_rsp[r].wb_match  = rq_stop[r];
+      o_ld_miss_rsp[r].pf_merge  = rq_pf_merge[r];
+      if (rq_pf_merge[r]) begin
+        o_pf_clear[rq_own_id[r]] = 1'b1;
+      end
     end
   end
 
@@ -212,6 +287,7 @@ module sp_miss_unit_alloc
       o_alloc_line[r] = rq_line[r];
       o_alloc_op[r]   = L2_GETS;
       o_alloc_way[r]  = '0;
+      o_alloc_prefetch[r] = rq_pf[r];
     end
     o_alloc_op[OWN]     = i_own_req.upgrade ? L2_UPGRADE : L2_GETM;
     o_alloc_way[OWN]    = i_own_req.way;
@@ -220,6 +296,14 @@ module sp_miss_unit_alloc
   end
 
 `ifndef SYNTHESIS
+  if (PF_FB_MAX < 1 || PF_FB_MAX > FILL_BUFFERS - 1) begin : g_bad_pf_max
+    $error("sp_miss_unit_alloc: PF_FB_MAX %0d outside 1..%0d", PF_FB_MAX, FILL_BUFFERS - 1);
+  end
+  if (PF_FB_FREE < 1 || PF_FB_FREE > FILL_BUFFERS - PF_FB_MAX) begin : g_bad_pf_free
+    $error("sp_miss_unit_alloc: PF_FB_FREE %0d outside 1..%0d", PF_FB_FREE,
+           FILL_BUFFERS - PF_FB_MAX);
+  end
+
   // An Upgrade is asked only for a line that is not in the write-back buffer
   a_upgrade_not_in_writeback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -233,6 +317,32 @@ module sp_miss_unit_alloc
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_answer
     a_ok_needs_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_ok[r] |-> rq_valid[r]);
+  end
+
+  // A prefetch merges into nothing: it takes a free buffer of its own or
+  // names one of its line, and never clears a mark
+  for (genvar r = 0; r < LD_PIPES; r++) begin : g_prefetch
+    a_prefetch_alloc_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rq_alloc[r] && rq_pf[r] |-> i_fb_free[rq_own_id[r]]);
+
+    a_prefetch_not_merge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rq_pf[r] |-> !o_ld_miss_rsp[r].pf_merge);
+
+    a_prefetch_answer_own_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rq_pf[r] && rq_ok[r] && !rq_alloc[r] |->
+        (i_fb_live[rq_id[r]] && i_fb_line[rq_id[r]] == rq_line[r]) || rq_share[r]);
+
+    a_answer_one_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rq_valid[r] |-> $onehot({o_ld_miss_rsp[r].ack, o_ld_miss_rsp[r].full,
+                                 o_ld_miss_rsp[r].wb_match}));
+
+    a_wb_match_prefetch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ld_miss_rsp[r].wb_match |-> rq_pf[r]);
   end
 
   // Two new buffers a cycle at most, and never the same one twice

@@ -24,6 +24,7 @@ module sp_miss_unit_install
     input l2_req_op_e [FILL_BUFFERS-1:0] i_op,
     input logic       [FILL_BUFFERS-1:0] i_has_data,
     input logic       [FILL_BUFFERS-1:0] i_drain_own,
+    input logic       [FILL_BUFFERS-1:0] i_prefetch,
     input way_t       [FILL_BUFFERS-1:0] i_way,
     input line_data_t [FILL_BUFFERS-1:0] i_data,
 
@@ -103,6 +104,7 @@ module sp_miss_unit_install
   assign o_install.has_data = i_has_data[fb_r];
   assign o_install.hold     = i_drain_own[fb_r];
   assign o_install.way      = i_way[fb_r];
+  assign o_install.prefetch = i_prefetch[fb_r];
   assign o_install.data     = i_data[fb_r];
 
 `ifndef SYNTHESIS

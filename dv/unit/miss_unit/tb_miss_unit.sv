@@ -11,7 +11,9 @@ module tb_miss_unit
     parameter int unsigned FILL_BUFFERS = 16,
     parameter int unsigned WB_ENTRIES   = 4,
     parameter int unsigned LD_PIPES     = 2,
-    parameter int unsigned SNOOP_ENTRIES = 4
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned PF_FB_MAX     = 8,
+    parameter int unsigned PF_FB_FREE    = 2
 );
 
   localparam int unsigned HOLDS = 3;
@@ -98,13 +100,16 @@ module tb_miss_unit
   logic         [ L2_ID_W-1:0] ack_id;
   beat_t                       ack_data;
   logic                        ack_last;
+  logic                        pf_fill;
 
   sp_miss_unit #(
       .FILL_BUFFERS(FILL_BUFFERS),
       .WB_ENTRIES  (WB_ENTRIES),
       .LD_PIPES     (LD_PIPES),
       .SNOOP_ENTRIES(SNOOP_ENTRIES),
-      .HOLDS        (HOLDS)
+      .HOLDS        (HOLDS),
+      .PF_FB_MAX    (PF_FB_MAX),
+      .PF_FB_FREE   (PF_FB_FREE)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -152,7 +157,8 @@ module tb_miss_unit
       .o_l2_ack_op         (ack_op),
       .o_l2_ack_id         (ack_id),
       .o_l2_ack_data       (ack_data),
-      .o_l2_ack_last       (ack_last)
+      .o_l2_ack_last       (ack_last),
+      .o_pf_fill           (pf_fill)
   );
 
   // Model and testbench state

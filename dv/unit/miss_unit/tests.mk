@@ -8,8 +8,10 @@ MISS_UNIT_SOURCES := rtl/sp_lsu_pkg.sv rtl/common/sp_prio_pick.sv rtl/common/sp_
                      rtl/sp_miss_unit.sv \
                      dv/unit/miss_unit/tb_miss_unit.sv
 
-MISS_UNIT_PARAMS_large := -GLD_PIPES=2 -GFILL_BUFFERS=16 -GWB_ENTRIES=4 -GSNOOP_ENTRIES=4
-MISS_UNIT_PARAMS_min   := -GLD_PIPES=1 -GFILL_BUFFERS=4 -GWB_ENTRIES=2 -GSNOOP_ENTRIES=2
+MISS_UNIT_PARAMS_large := -GLD_PIPES=2 -GFILL_BUFFERS=16 -GWB_ENTRIES=4 -GSNOOP_ENTRIES=4 \
+                          -GPF_FB_MAX=8 -GPF_FB_FREE=2
+MISS_UNIT_PARAMS_min   := -GLD_PIPES=1 -GFILL_BUFFERS=4 -GWB_ENTRIES=2 -GSNOOP_ENTRIES=2 \
+                          -GPF_FB_MAX=1 -GPF_FB_FREE=1
 
 TESTS += $(addprefix miss_unit_,$(MISS_UNIT_BUILDS))
 TEST_PREREQS += $(foreach b,$(MISS_UNIT_BUILDS),build/miss_unit_$(b)/Vtb_miss_unit)

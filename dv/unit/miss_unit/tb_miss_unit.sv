@@ -19,6 +19,8 @@ module tb_miss_unit
   localparam int unsigned HOLDS = 3;
 
   localparam int unsigned TIMEOUT = 200;
+  // The second load pipe, where there is one
+  localparam int unsigned PIPE1 = (LD_PIPES > 1) ? 1 : 0;
   localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
 
   typedef struct {
@@ -31,6 +33,7 @@ module tb_miss_unit
     line_addr_t line;
     logic [L2_ID_W-1:0] id;
     line_data_t data;
+    bit pf;
   } req_msg_t;
 
   typedef struct {
@@ -181,6 +184,16 @@ module tb_miss_unit
   int unsigned     cases_run;
   int              seed;
 
+  // Fill-buffer model of the prefetch cases: the buffer of each live line,
+  // its prefetch mark, whether a merge can still clear it (no install yet),
+  // the lines in the write-back buffer, and the mark each install carried
+  int              model_buffer       [line_addr_t];
+  bit              model_mark         [int];
+  bit              model_open         [int];
+  line_addr_t      model_wb           [          $];
+  bit              install_pf         [line_addr_t];
+  int unsigned     pf_fill_count;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -227,12 +240,24 @@ module tb_miss_unit
         if (snoop_flights.size() > snoops_in_pipe_most) snoops_in_pipe_most = snoop_flights.size();
       end
 
+      // Prefetch fills: only with a GetS that the L2 takes
+      if (pf_fill) begin
+        pf_fill_count++;
+        if (!(req_valid && req_ready && req_op == L2_GETS)) fail("prefetch fill without a GetS taken");
+      end
+
+      // An install under way takes the mark with it
+      if (install.valid && model_open.exists(int'(install.fb_id))) begin
+        model_open[int'(install.fb_id)] = 1'b0;
+      end
+
       // Requests
       if (req_valid && req_ready) begin
         if (!req_high) begin
           req_partial.op = req_op;
           req_partial.line = req_line;
           req_partial.id = req_id;
+          req_partial.pf = pf_fill;
           req_partial.data = '0;
           req_partial.data[BEAT_W-1:0] = req_data;
         end else begin
@@ -322,6 +347,7 @@ module tb_miss_unit
         end else begin
           cache[line].state = flight.req.state;
           cache[line].data  = flight.req.data;
+          install_pf[line]  = flight.req.prefetch;
         end
       end
       if (snoop_flights.size() != 0 && snoop_flights[0].done_cycle == int'(cycle)) begin
@@ -367,6 +393,12 @@ module tb_miss_unit
     cache.delete();
     req_log.delete();
     ack_log.delete();
+    model_buffer.delete();
+    model_mark.delete();
+    model_open.delete();
+    model_wb.delete();
+    install_pf.delete();
+    pf_fill_count = 0;
     repeat (3) step();
     rst_n = 1'b1;
     // No transfer in the cycle after reset
@@ -532,6 +564,150 @@ module tb_miss_unit
 
   function automatic line_addr_t some_line(int k);
     return line_addr_t'({$urandom_range(0, 'hffff), 4'(k)});
+  endfunction
+
+
+  //--------------------------------------------------------------------
+  // Prefetch model
+  //--------------------------------------------------------------------
+
+  function automatic int model_free();
+    return int'(FILL_BUFFERS) - model_buffer.num();
+  endfunction
+
+  function automatic int model_marks();
+    int marks = 0;
+    foreach (model_mark[fb]) marks += int'(model_mark[fb]);
+    return marks;
+  endfunction
+
+  function automatic bit model_in_wb(line_addr_t line);
+    foreach (model_wb[i]) if (model_wb[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The model's answer to one request, given the buffers that requests
+  // ranked ahead of it take in the same cycle, checked against the answer
+  // seen; the model then takes the request. A prefetch ranks after every
+  // demand.
+  function automatic void model_answer(line_addr_t line, bit prefetch, int ahead, int pf_ahead,
+                                       ld_miss_rsp_t rsp, string what);
+    bit exp_ack = 1'b0;
+    bit exp_full = 1'b0;
+    bit exp_wb = 1'b0;
+    bit exp_merge = 1'b0;
+    bit exp_alloc = 1'b0;
+    checks++;
+    if (model_buffer.exists(line)) begin
+      int fb = model_buffer[line];
+      exp_ack = 1'b1;
+      exp_merge = !prefetch && model_mark[fb] && model_open[fb];
+      if (int'(rsp.fb_id) != fb) fail($sformatf("%s: buffer %0d, the line's is %0d", what, rsp.fb_id, fb));
+      if (exp_merge) model_mark[fb] = 1'b0;
+    end else if (prefetch && model_in_wb(line)) begin
+      exp_wb = 1'b1;
+    end else if (model_free() - ahead > 0 &&
+                 (!prefetch || (model_marks() + pf_ahead < int'(PF_FB_MAX) &&
+                                model_free() - ahead - 1 >= int'(PF_FB_FREE)))) begin
+      exp_ack = 1'b1;
+      exp_alloc = 1'b1;
+    end else begin
+      exp_full = 1'b1;
+    end
+    if (rsp.ack != exp_ack || rsp.full != exp_full || rsp.wb_match != exp_wb ||
+        rsp.pf_merge != exp_merge) begin
+      fail($sformatf("%s: ack %0d full %0d wb_match %0d pf_merge %0d, model %0d %0d %0d %0d", what,
+                     rsp.ack, rsp.full, rsp.wb_match, rsp.pf_merge, exp_ack, exp_full, exp_wb,
+                     exp_merge));
+    end
+    if (exp_alloc && rsp.ack) begin
+      int fb = int'(rsp.fb_id);
+      foreach (model_buffer[l]) begin
+        if (model_buffer[l] == fb) fail($sformatf("%s: buffer %0d is still live", what, fb));
+      end
+      model_buffer[line] = fb;
+      model_mark[fb] = prefetch;
+      model_open[fb] = 1'b1;
+    end
+  endfunction
+
+  // One miss request on one pipe, answered in its cycle
+  task automatic miss_request(int pipe, line_addr_t line, bit prefetch, output ld_miss_rsp_t rsp);
+    ld_miss[pipe].valid    = 1'b1;
+    ld_miss[pipe].line     = line;
+    ld_miss[pipe].prefetch = prefetch;
+    #1;
+    rsp = ld_miss_rsp[pipe];
+    step();
+    ld_miss = '0;
+  endtask
+
+  task automatic pf_request(int pipe, line_addr_t line, bit prefetch, string what);
+    ld_miss_rsp_t rsp;
+    miss_request(pipe, line, prefetch, rsp);
+    model_answer(line, prefetch, 0, 0, rsp, what);
+  endtask
+
+  // Every live buffer whose Get has not gone sends it, marked as the model
+  // says
+  task automatic model_expect_gets(int count);
+    for (int k = 0; k < count; k++) begin
+      int unsigned start = cycle;
+      req_msg_t msg;
+      while (req_log.size() == 0 && cycle - start < TIMEOUT) step();
+      checks++;
+      if (req_log.size() == 0) begin
+        fail($sformatf("%0d of %0d GetS arrived", k, count));
+        return;
+      end
+      msg = req_log.pop_front();
+      if (msg.op != L2_GETS || !model_buffer.exists(msg.line)) begin
+        fail($sformatf("request %s %0h, expected a GetS of a live buffer", msg.op.name(), msg.line));
+      end else begin
+        int fb = model_buffer[msg.line];
+        if (int'(msg.id) != fb) fail($sformatf("GetS id %0d, buffer %0d", msg.id, fb));
+        if (msg.pf != model_mark[fb]) begin
+          fail($sformatf("GetS %0h: prefetch fill %0d, mark %0d", msg.line, msg.pf, model_mark[fb]));
+        end
+      end
+    end
+  endtask
+
+  // Fill one live buffer to its CompAck and check the mark its install
+  // carried
+  task automatic model_complete(line_addr_t line);
+    int fb = model_buffer[line];
+    bit mark = model_mark[fb];
+    ack_msg_t ack;
+    respond(L2_DATA, fb, MESI_E, random_line());
+    expect_ack(L2_COMP_ACK, fb, ack);
+    checks++;
+    if (!install_pf.exists(line)) fail($sformatf("line %0h never installed", line));
+    else if (install_pf[line] != mark) begin
+      fail($sformatf("install of %0h carried prefetch %0d, mark %0d", line, install_pf[line], mark));
+    end
+    model_release(line);
+  endtask
+
+  function automatic void model_release(line_addr_t line);
+    int fb = model_buffer[line];
+    model_buffer.delete(line);
+    model_mark.delete(fb);
+    model_open.delete(fb);
+  endfunction
+
+  task automatic model_complete_all();
+    line_addr_t lines[$];
+    foreach (model_buffer[l]) lines.push_back(l);
+    foreach (lines[i]) model_complete(lines[i]);
+  endtask
+
+  function automatic line_addr_t pf_line(int k);
+    return line_addr_t'({16'(k + 'h300), 4'(k)});
+  endfunction
+
+  function automatic int min_int(int a, int b);
+    return a < b ? a : b;
   endfunction
 
   //--------------------------------------------------------------------
@@ -1177,6 +1353,258 @@ module tb_miss_unit
     cases_run++;
   endtask
 
+
+  // Prefetches take buffers until PF_FB_MAX are marked or PF_FB_FREE would
+  // be left, demand loads then take the rest, and every prefetch's GetS is
+  // a prefetch fill
+  task automatic case_pf_budget();
+    int allowed = min_int(int'(PF_FB_MAX), int'(FILL_BUFFERS) - int'(PF_FB_FREE));
+    int fills;
+    ld_miss_rsp_t rsp;
+    do_reset();
+    for (int k = 0; k <= allowed; k++) begin
+      miss_request(0, pf_line(k), 1'b1, rsp);
+      model_answer(pf_line(k), 1'b1, 0, 0, rsp, $sformatf("prefetch %0d", k));
+      checks++;
+      if (rsp.ack != (k < allowed)) fail($sformatf("prefetch %0d of a budget of %0d: ack %0d", k, allowed, rsp.ack));
+    end
+    model_expect_gets(allowed);
+    fills = int'(pf_fill_count);
+    for (int k = 0; k <= int'(FILL_BUFFERS) - allowed; k++) begin
+      pf_request(0, pf_line(k + 32), 1'b0, $sformatf("demand %0d after the prefetches", k));
+    end
+    checks++;
+    if (!fb_full) fail("buffers not full after the demand loads");
+    model_expect_gets(int'(FILL_BUFFERS) - allowed);
+    checks++;
+    if (fills != allowed || int'(pf_fill_count) != allowed) begin
+      fail($sformatf("%0d then %0d prefetch fills for %0d prefetches", fills, pf_fill_count, allowed));
+    end
+    model_complete_all();
+    pf_request(0, pf_line(60), 1'b1, "prefetch after the buffers freed");
+    model_expect_gets(1);
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // A prefetch takes a buffer only if PF_FB_FREE others stay free, and the
+  // demand loads still find them
+  task automatic case_pf_free();
+    int demands = int'(FILL_BUFFERS) - int'(PF_FB_FREE) - 1;
+    ld_miss_rsp_t rsp;
+    do_reset();
+    for (int k = 0; k < demands; k++) pf_request(0, pf_line(k), 1'b0, $sformatf("demand %0d", k));
+    miss_request(0, pf_line(20), 1'b1, rsp);
+    model_answer(pf_line(20), 1'b1, 0, 0, rsp, "prefetch leaving PF_FB_FREE free");
+    checks++;
+    if (!rsp.ack) fail("prefetch refused with PF_FB_FREE + 1 buffers free");
+    miss_request(0, pf_line(21), 1'b1, rsp);
+    model_answer(pf_line(21), 1'b1, 0, 0, rsp, "prefetch leaving fewer than PF_FB_FREE");
+    checks++;
+    if (!rsp.full) fail("prefetch took one of the last PF_FB_FREE buffers");
+    for (int k = 0; k <= int'(PF_FB_FREE); k++) begin
+      pf_request(0, pf_line(k + 24), 1'b0, $sformatf("demand %0d into the last buffers", k));
+    end
+    model_expect_gets(demands + 1 + int'(PF_FB_FREE));
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // A demand load that merges into a prefetch's buffer before its install
+  // clears the mark once, which frees the budget; a merge once the install
+  // is under way leaves the mark to the install; a fill counts when the L2
+  // takes the GetS
+  task automatic case_pf_merge();
+    line_addr_t x = pf_line(1);
+    line_addr_t y = pf_line(2);
+    line_addr_t z = pf_line(3);
+    line_addr_t w = pf_line(4);
+    int fills;
+    int stalled;
+    ld_miss_rsp_t rsp;
+    ack_msg_t ack;
+    do_reset();
+    // Fill the budget, then merge into the first prefetch
+    pf_request(0, x, 1'b1, "prefetch x");
+    for (int k = 1; k < int'(PF_FB_MAX); k++) begin
+      pf_request(0, pf_line(8 + k), 1'b1, $sformatf("prefetch %0d to the budget", k));
+    end
+    model_expect_gets(int'(PF_FB_MAX));
+    pf_request(0, z, 1'b1, "prefetch z over the budget");
+    pf_request(0, x, 1'b0, "demand merging into prefetch x");
+    pf_request(0, x, 1'b0, "second demand on x");
+    pf_request(0, z, 1'b1, "prefetch z after the merge");
+    model_expect_gets(1);
+    model_complete_all();
+
+    // The install holds its mark against a late merge
+    pf_request(0, y, 1'b1, "prefetch y");
+    model_expect_gets(1);
+    install_block = 1'b1;
+    respond(L2_DATA, model_buffer[y], MESI_E, random_line());
+    stalled = 0;
+    while (model_open[model_buffer[y]] && stalled < TIMEOUT) begin
+      step();
+      stalled++;
+    end
+    checks++;
+    if (stalled >= TIMEOUT) fail("install of y never offered");
+    pf_request(0, y, 1'b0, "demand on y with its install under way");
+    install_block = 1'b0;
+    expect_ack(L2_COMP_ACK, model_buffer[y], ack);
+    checks++;
+    if (!install_pf.exists(y) || !install_pf[y]) fail("install of y lost its mark");
+    model_release(y);
+
+    // The L2 holds the GetS back: no fill until it takes it, then one
+    req_ready = 1'b0;
+    pf_request(0, w, 1'b1, "prefetch w");
+    fills = int'(pf_fill_count);
+    expect_quiet(6);
+    checks++;
+    if (int'(pf_fill_count) != fills) fail("prefetch fill before the L2 took the GetS");
+    req_ready = 1'b1;
+    model_expect_gets(1);
+    checks++;
+    if (int'(pf_fill_count) != fills + 1) fail("not one prefetch fill for the GetS taken");
+
+    // A merge ahead of the GetS makes it a demand fill
+    req_ready = 1'b0;
+    pf_request(0, x, 1'b1, "prefetch x again");
+    pf_request(0, x, 1'b0, "demand on x before its GetS");
+    req_ready = 1'b1;
+    model_expect_gets(1);
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // A prefetch ends on a line in the write-back buffer, also in the cycle
+  // the victim arrives, and sends nothing; once PutAck has come it fetches
+  task automatic case_pf_writeback();
+    line_addr_t x = some_line(10);
+    line_addr_t y = some_line(11);
+    req_msg_t req;
+    req_msg_t req2;
+    ld_miss_rsp_t rsp;
+    do_reset();
+    fill_dirty(x, random_line());
+    fill_dirty(y, random_line());
+    req_ready = 1'b0;
+    evict_line(x);
+    model_wb.push_back(x);
+    pf_request(0, x, 1'b1, "prefetch of a line in the write-back buffer");
+
+    // Victim and prefetch in one cycle
+    evict.valid = 1'b1;
+    evict.line  = y;
+    evict.dirty = 1'b1;
+    evict.data  = cache[y].data;
+    cache.delete(y);
+    model_wb.push_back(y);
+    ld_miss[0].valid    = 1'b1;
+    ld_miss[0].line     = y;
+    ld_miss[0].prefetch = 1'b1;
+    #1;
+    rsp = ld_miss_rsp[0];
+    step();
+    evict   = '0;
+    ld_miss = '0;
+    model_answer(y, 1'b1, 0, 0, rsp, "prefetch in the victim's cycle");
+    req_ready = 1'b1;
+    expect_req(L2_PUTM, x, req);
+    expect_req(L2_PUTM, y, req2);
+    expect_quiet(10);
+    checks++;
+    if (fb_busy != '0) fail("a prefetch on the write-back buffer took a fill buffer");
+    respond(L2_PUT_ACK, int'(req.id), MESI_I, '0);
+    respond(L2_PUT_ACK, int'(req2.id), MESI_I, '0);
+    model_wb.delete();
+    pf_request(0, x, 1'b1, "prefetch after PutAck");
+    model_expect_gets(1);
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // Two requests in one cycle: a prefetch shares a demand's new buffer
+  // unmarked, two demands merging into a marked buffer report one use, a
+  // demand ranks ahead of a prefetch for the last buffers, and two
+  // prefetches share the budget
+  task automatic case_pf_two_pipes();
+    ld_miss_rsp_t rsp0;
+    ld_miss_rsp_t rsp1;
+    line_addr_t x = pf_line(1);
+    line_addr_t y = pf_line(2);
+    int demands;
+    do_reset();
+
+    ld_miss[0] = '{valid: 1'b1, line: x, prefetch: 1'b1};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: x, prefetch: 1'b0};
+    #1;
+    rsp0 = ld_miss_rsp[0];
+    rsp1 = ld_miss_rsp[PIPE1];
+    step();
+    ld_miss = '0;
+    model_answer(x, 1'b0, 0, 0, rsp1, "demand beside a prefetch of its line");
+    checks++;
+    if (!rsp0.ack || rsp0.fb_id != rsp1.fb_id || rsp0.pf_merge || rsp0.full || rsp0.wb_match) begin
+      fail("prefetch beside a demand of its line did not end on the demand's buffer");
+    end
+
+    pf_request(0, y, 1'b1, "prefetch y");
+    ld_miss[0] = '{valid: 1'b1, line: y, prefetch: 1'b0};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: y, prefetch: 1'b0};
+    #1;
+    rsp0 = ld_miss_rsp[0];
+    rsp1 = ld_miss_rsp[PIPE1];
+    step();
+    ld_miss = '0;
+    model_answer(y, 1'b0, 0, 0, rsp0, "first of two demands on prefetch y");
+    model_answer(y, 1'b0, 0, 0, rsp1, "second of two demands on prefetch y");
+    model_expect_gets(2);
+    model_complete_all();
+
+    // Demand on pipe 1 and prefetch on pipe 0 for the last buffers
+    demands = int'(FILL_BUFFERS) - int'(PF_FB_FREE) - 1;
+    for (int k = 0; k < demands; k++) pf_request(0, pf_line(k + 8), 1'b0, $sformatf("demand %0d", k));
+    ld_miss[0] = '{valid: 1'b1, line: pf_line(40), prefetch: 1'b1};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(41), prefetch: 1'b0};
+    #1;
+    rsp0 = ld_miss_rsp[0];
+    rsp1 = ld_miss_rsp[PIPE1];
+    step();
+    ld_miss = '0;
+    model_answer(pf_line(41), 1'b0, 0, 0, rsp1, "demand on pipe 1 beside a prefetch");
+    model_answer(pf_line(40), 1'b1, 1, 0, rsp0, "prefetch on pipe 0 behind a demand");
+    checks++;
+    if (!rsp0.full || !rsp1.ack) fail("the prefetch took a buffer ahead of the demand");
+    model_expect_gets(demands + 1);
+    model_complete_all();
+
+    // Two prefetches with room for one more mark
+    for (int k = 0; k < int'(PF_FB_MAX) - 1; k++) begin
+      pf_request(0, pf_line(k + 8), 1'b1, $sformatf("prefetch %0d", k));
+    end
+    ld_miss[0] = '{valid: 1'b1, line: pf_line(42), prefetch: 1'b1};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(43), prefetch: 1'b1};
+    #1;
+    rsp0 = ld_miss_rsp[0];
+    rsp1 = ld_miss_rsp[PIPE1];
+    step();
+    ld_miss = '0;
+    model_answer(pf_line(42), 1'b1, 0, 0, rsp0, "first of two prefetches at the budget");
+    model_answer(pf_line(43), 1'b1, 1, 1, rsp1, "second of two prefetches at the budget");
+    checks++;
+    if (!rsp0.ack || !rsp1.full) fail("two prefetches at the budget edge not answered one and one");
+    model_expect_gets(int'(PF_FB_MAX));
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1204,6 +1632,7 @@ module tb_miss_unit
     snp_line = '0;
     snp_id = '0;
     req_ready = 1'b1;
+    pf_fill_count = 0;
 
     for (int round = 0; round < 2; round++) begin
       // The second round adds acknowledge back-pressure throughout
@@ -1225,11 +1654,16 @@ module tb_miss_unit
     case_same_line_order();
     case_queue_full();
     case_reset_parked();
+    case_pf_budget();
+    case_pf_free();
+    case_pf_merge();
+    case_pf_writeback();
+    if (LD_PIPES > 1) case_pf_two_pipes();
 
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 23 || checks < 75) fail("the run missed a case");
+    if (cases_run != 27 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

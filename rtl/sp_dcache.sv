@@ -150,10 +150,15 @@ module sp_dcache
   logic       [      BANKS-1:0]                             ld_use;
   logic       [      BANKS-1:0][SET_BITS-1:0]               ld_bank_set;
   logic       [   LD_PIPES-1:0][SET_BITS-1:0]               s2_set_r;
+  logic       [   LD_PIPES-1:0][SET_BITS-1:0]               s2_set_nxt;
   logic       [   LD_PIPES-1:0][  BANK_W-1:0]               s2_bank_r;
+  logic       [   LD_PIPES-1:0][  BANK_W-1:0]               s2_bank_nxt;
   logic       [   LD_PIPES-1:0]                             hit_touch_r;
+  logic       [   LD_PIPES-1:0]                             hit_touch_nxt;
   logic       [   LD_PIPES-1:0][SET_BITS-1:0]               hit_set_r;
+  logic       [   LD_PIPES-1:0][SET_BITS-1:0]               hit_set_nxt;
   logic       [   LD_PIPES-1:0][WAY_BITS-1:0]               hit_way_r;
+  logic       [   LD_PIPES-1:0][WAY_BITS-1:0]               hit_way_nxt;
 
   //--------------------------------------------------------------------
   // Bank arbitration
@@ -287,6 +292,23 @@ module sp_dcache
   // Load stage 2
   //--------------------------------------------------------------------
 
+  always_comb begin
+    s2_set_nxt    = s2_set_r;
+    s2_bank_nxt   = s2_bank_r;
+    hit_touch_nxt = hit_touch_r;
+    hit_set_nxt   = hit_set_r;
+    hit_way_nxt   = hit_way_r;
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      if (o_ld_grant[p]) begin
+        s2_set_nxt[p]  = ld_set[p];
+        s2_bank_nxt[p] = ld_bank[p];
+      end
+      hit_touch_nxt[p] = o_ld_rsp[p].hit;
+      hit_set_nxt[p]   = s2_set_r[p];
+      hit_way_nxt[p]   = WAY_BITS'(o_ld_rsp[p].way);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_set_r    <= '0;
@@ -295,15 +317,11 @@ module sp_dcache
       hit_set_r   <= '0;
       hit_way_r   <= '0;
     end else begin
-      for (int p = 0; p < int'(LD_PIPES); p++) begin
-        if (o_ld_grant[p]) begin
-          s2_set_r[p]  <= ld_set[p];
-          s2_bank_r[p] <= ld_bank[p];
-        end
-        hit_touch_r[p] <= o_ld_rsp[p].hit;
-        hit_set_r[p]   <= s2_set_r[p];
-        hit_way_r[p]   <= WAY_BITS'(o_ld_rsp[p].way);
-      end
+      s2_set_r    <= s2_set_nxt;
+      s2_bank_r   <= s2_bank_nxt;
+      hit_touch_r <= hit_touch_nxt;
+      hit_set_r   <= hit_set_nxt;
+      hit_way_r   <= hit_way_nxt;
     end
   end
 

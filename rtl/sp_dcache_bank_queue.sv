@@ -83,7 +83,9 @@ module sp_dcache_bank_queue
   logic   [  WAIT_W-1:0] wait_r;
   logic   [  WAIT_W-1:0] wait_nxt;
   logic                  return_valid_r;
+  logic                  return_valid_nxt;
   logic   [   IDX_W-1:0] return_idx_r;
+  logic   [   IDX_W-1:0] return_idx_nxt;
 
   logic   [   DEPTH-1:0] free_vec;
   logic   [   DEPTH-1:0] read_ready;
@@ -248,6 +250,10 @@ module sp_dcache_bank_queue
     end
   end
 
+  // Bank read in flight
+  assign return_valid_nxt = i_grant && !o_op_write;
+  assign return_idx_nxt   = op_idx;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r         <= '0;
@@ -257,8 +263,8 @@ module sp_dcache_bank_queue
     end else begin
       wait_r         <= wait_nxt;
       entry_r        <= entry_nxt;
-      return_valid_r <= i_grant && !o_op_write;
-      return_idx_r   <= op_idx;
+      return_valid_r <= return_valid_nxt;
+      return_idx_r   <= return_idx_nxt;
     end
   end
 

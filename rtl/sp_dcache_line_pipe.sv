@@ -153,16 +153,19 @@ module sp_dcache_line_pipe
   stage_t                                  p1_r;
   stage_t                                  p1_nxt;
   stage_t                                  p2_r;
+  stage_t                                  p2_nxt;
   stage_t                                  p3_r;
   stage_t                                  p3_nxt;
   // The victim and drain fields are done with by P4
   /* verilator lint_off UNUSEDSIGNAL */
   stage_t                                  p4_r;
+  stage_t                                  p4_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [   SLOTS-1:0]               slot_busy_r;
   logic       [   SLOTS-1:0]               slot_busy_nxt;
   line_data_t [   SLOTS-1:0]               slot_data_r;
+  line_data_t [   SLOTS-1:0]               slot_data_nxt;
 
   logic       [  WC_MAX-1:0]               upin_valid;
   logic       [  WC_MAX-1:0][SET_BITS-1:0] upin_set;
@@ -172,7 +175,9 @@ module sp_dcache_line_pipe
   logic       [   BANKS-1:0]               urgent_r;
   logic       [   BANKS-1:0]               urgent_nxt;
   logic                                    install_done_valid_r;
+  logic                                    install_done_valid_nxt;
   fb_id_t                                  install_done_id_r;
+  fb_id_t                                  install_done_id_nxt;
 
   // P0 install
   logic       [SET_BITS-1:0]               install_set;
@@ -644,12 +649,17 @@ module sp_dcache_line_pipe
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    slot_data_nxt = slot_data_r;
     for (int s = 0; s < int'(SLOTS); s++) begin
       if (take_install && slot_pick[s]) begin
-        slot_data_r[s] <= i_install.data;
+        slot_data_nxt[s] = i_install.data;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_data_r <= slot_data_nxt;
   end
 
   // Drain completion and upgrade pins
@@ -679,6 +689,11 @@ module sp_dcache_line_pipe
   );
 
   // Pipe registers
+  assign p2_nxt                 = p1_r;
+  assign p4_nxt                 = p3_r;
+  assign install_done_valid_nxt = p4_r.valid && p4_r.install;
+  assign install_done_id_nxt    = p4_r.fb_id;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_r                 <= '0;
@@ -691,13 +706,13 @@ module sp_dcache_line_pipe
       install_done_id_r    <= '0;
     end else begin
       p1_r                 <= p1_nxt;
-      p2_r                 <= p1_r;
+      p2_r                 <= p2_nxt;
       p3_r                 <= p3_nxt;
-      p4_r                 <= p3_r;
+      p4_r                 <= p4_nxt;
       slot_busy_r          <= slot_busy_nxt;
       urgent_r             <= urgent_nxt;
-      install_done_valid_r <= p4_r.valid && p4_r.install;
-      install_done_id_r    <= p4_r.fb_id;
+      install_done_valid_r <= install_done_valid_nxt;
+      install_done_id_r    <= install_done_id_nxt;
     end
   end
 

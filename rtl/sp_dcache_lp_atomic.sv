@@ -67,26 +67,40 @@ module sp_dcache_lp_atomic
   } line_way_t;
 
   mem_kind_e                     kind_r;
+  mem_kind_e                     kind_nxt;
   amo_op_e                       amo_op_r;
+  amo_op_e                       amo_op_nxt;
   mem_size_e                     size_r;
+  mem_size_e                     size_nxt;
   word_addr_t                    word_addr_r;
+  word_addr_t                    word_addr_nxt;
   byte_mask_t                    mask_r;
+  byte_mask_t                    mask_nxt;
   xdata_t                        operand_r;
+  xdata_t                        operand_nxt;
+  atomic_result_e                p2_result;
   atomic_result_e                result_r;
   atomic_result_e                result_nxt;
   logic                          write_r;
+  logic                          write_nxt;
   xdata_t                        old_r;
+  xdata_t                        old_nxt;
   xdata_t                        new_r;
+  xdata_t                        new_nxt;
   xdata_t                        new_word;
   logic           [  BANK_W-1:0] bank;
   logic                          owned;
 
   line_way_t                     recent_atomic_r;
+  line_way_t                     recent_atomic_nxt;
   line_way_t                     recent_install_r;
+  line_way_t                     recent_install_nxt;
   logic                          upin_valid_r;
   logic                          upin_valid_nxt;
   logic           [SET_BITS-1:0] upin_set_r;
+  logic           [SET_BITS-1:0] upin_set_nxt;
   logic           [WAY_BITS-1:0] upin_way_r;
+  logic           [WAY_BITS-1:0] upin_way_nxt;
   logic                          hold_set;
   logic                          hold_atomic;
   logic                          hold_install;
@@ -99,19 +113,19 @@ module sp_dcache_lp_atomic
   assign owned = i_p2_hit && (i_p2_state == MESI_E || i_p2_state == MESI_M);
 
   always_comb begin
-    result_nxt = ATOMIC_DONE;
+    p2_result = ATOMIC_DONE;
     if (kind_r == KIND_SC) begin
       if (!owned || !i_resv) begin
-        result_nxt = ATOMIC_SC_FAIL;
+        p2_result = ATOMIC_SC_FAIL;
       end
     end else if (!i_p2_hit) begin
-      result_nxt = ATOMIC_NEED_GETM;
+      p2_result = ATOMIC_NEED_GETM;
     end else if (!owned) begin
-      result_nxt = ATOMIC_NEED_UPGRADE;
+      p2_result = ATOMIC_NEED_UPGRADE;
     end
   end
 
-  assign o_p2_write = result_nxt == ATOMIC_DONE && kind_r != KIND_LR;
+  assign o_p2_write = p2_result == ATOMIC_DONE && kind_r != KIND_LR;
 
   // P3 new word
   sp_atomic_alu u_alu (
@@ -124,23 +138,46 @@ module sp_dcache_lp_atomic
       .o_new    (new_word)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    kind_nxt      = kind_r;
+    amo_op_nxt    = amo_op_r;
+    size_nxt      = size_r;
+    word_addr_nxt = word_addr_r;
+    mask_nxt      = mask_r;
+    operand_nxt   = operand_r;
+    old_nxt       = old_r;
+    result_nxt    = result_r;
+    write_nxt     = write_r;
+    new_nxt       = new_r;
     if (i_take) begin
-      kind_r      <= i_atomic.kind;
-      amo_op_r    <= i_atomic.amo_op;
-      size_r      <= i_atomic.size;
-      word_addr_r <= i_atomic.word_addr;
-      mask_r      <= i_atomic.mask;
-      operand_r   <= i_atomic.data;
+      kind_nxt      = i_atomic.kind;
+      amo_op_nxt    = i_atomic.amo_op;
+      size_nxt      = i_atomic.size;
+      word_addr_nxt = i_atomic.word_addr;
+      mask_nxt      = i_atomic.mask;
+      operand_nxt   = i_atomic.data;
     end
     if (i_p2_valid) begin
-      old_r    <= i_bank_rdata[bank][i_p2_way];
-      result_r <= result_nxt;
-      write_r  <= o_p2_write;
+      old_nxt    = i_bank_rdata[bank][i_p2_way];
+      result_nxt = p2_result;
+      write_nxt  = o_p2_write;
     end
     if (i_p3_valid) begin
-      new_r <= new_word;
+      new_nxt = new_word;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kind_r      <= kind_nxt;
+    amo_op_r    <= amo_op_nxt;
+    size_r      <= size_nxt;
+    word_addr_r <= word_addr_nxt;
+    mask_r      <= mask_nxt;
+    operand_r   <= operand_nxt;
+    old_r       <= old_nxt;
+    result_r    <= result_nxt;
+    write_r     <= write_nxt;
+    new_r       <= new_nxt;
   end
 
   // P4 answer and write
@@ -181,6 +218,27 @@ module sp_dcache_lp_atomic
   // performed or of the install it has just waited for, so the last atomic
   // hit or the last install gives its way. When neither matches, the whole
   // set is closed to victims.
+  always_comb begin
+    recent_atomic_nxt  = recent_atomic_r;
+    recent_install_nxt = recent_install_r;
+    upin_set_nxt       = upin_set_r;
+    upin_way_nxt       = upin_way_r;
+    if (i_p4_valid) begin
+      recent_atomic_nxt.valid = i_p4_hit;
+      recent_atomic_nxt.line  = word_addr_r[WORD_ADDR_W-1:BANK_W];
+      recent_atomic_nxt.way   = i_p4_way;
+    end
+    if (i_install_done) begin
+      recent_install_nxt.valid = 1'b1;
+      recent_install_nxt.line  = i_install_line;
+      recent_install_nxt.way   = i_install_way;
+    end
+    if (i_p4_valid) begin
+      upin_set_nxt = i_p4_set;
+      upin_way_nxt = i_p4_way;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       recent_atomic_r  <= '0;
@@ -189,21 +247,11 @@ module sp_dcache_lp_atomic
       upin_set_r       <= '0;
       upin_way_r       <= '0;
     end else begin
-      if (i_p4_valid) begin
-        recent_atomic_r.valid <= i_p4_hit;
-        recent_atomic_r.line  <= word_addr_r[WORD_ADDR_W-1:BANK_W];
-        recent_atomic_r.way   <= i_p4_way;
-      end
-      if (i_install_done) begin
-        recent_install_r.valid <= 1'b1;
-        recent_install_r.line  <= i_install_line;
-        recent_install_r.way   <= i_install_way;
-      end
-      upin_valid_r <= upin_valid_nxt;
-      if (i_p4_valid) begin
-        upin_set_r <= i_p4_set;
-        upin_way_r <= i_p4_way;
-      end
+      recent_atomic_r  <= recent_atomic_nxt;
+      recent_install_r <= recent_install_nxt;
+      upin_valid_r     <= upin_valid_nxt;
+      upin_set_r       <= upin_set_nxt;
+      upin_way_r       <= upin_way_nxt;
     end
   end
 

@@ -66,7 +66,9 @@ module sp_dcache_lp_lookup
   evict_t                    evict_nxt;
   evict_t                    evict_r;
   line_data_t                snoop_data_p3_r;
+  line_data_t                snoop_data_p3_nxt;
   line_data_t                snoop_data_p4_r;
+  line_data_t                snoop_data_p4_nxt;
 
   function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
     logic [WAY_BITS-1:0] result;
@@ -158,15 +160,22 @@ module sp_dcache_lp_lookup
 
   // Snoop data, carried to the answer in P4. Snoops come back to back, so
   // each stage keeps its own copy.
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    snoop_data_p3_nxt = snoop_data_p3_r;
+    snoop_data_p4_nxt = snoop_data_p4_r;
     if (i_valid && i_snoop) begin
       for (int b = 0; b < int'(BANKS); b++) begin
-        snoop_data_p3_r[b*XLEN+:XLEN] <= i_bank_rdata[b][hit_way];
+        snoop_data_p3_nxt[b*XLEN+:XLEN] = i_bank_rdata[b][hit_way];
       end
     end
     if (i_p3_snoop) begin
-      snoop_data_p4_r <= snoop_data_p3_r;
+      snoop_data_p4_nxt = snoop_data_p3_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    snoop_data_p3_r <= snoop_data_p3_nxt;
+    snoop_data_p4_r <= snoop_data_p4_nxt;
   end
 
   assign o_snoop_data = snoop_data_p4_r;

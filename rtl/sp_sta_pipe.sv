@@ -246,6 +246,7 @@ module sp_sta_pipe
   assign o_tlb_req.valid = s1_valid_r && !s1_kill && s1_range_ok && !s1_misaligned;
   assign o_tlb_req.va = s1_r.addr[VA_W-1:0];
   assign o_tlb_req.store = !s1_load_perm;
+  assign o_tlb_req.probe = 1'b0;
 
   always_comb begin
     s1_xlate.fault = s1_misaligned || !s1_range_ok || i_tlb_rsp.fault;

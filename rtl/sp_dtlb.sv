@@ -4,7 +4,9 @@
 // the walker response is registered, then installs the translation and frees
 // the slot in the next cycle. An invalidation marks every walk already sent as
 // stale, so its answer is dropped and its waiters walk again. Each port is told
-// how many free slots it must leave to store halves that wait for one.
+// how many free slots it must leave to store halves that wait for one. A
+// prefetch probe opens a walk only while two slots are free, and a walk that
+// only probes wait on installs nothing when it faults.
 module sp_dtlb
   import sp_lsu_pkg::*;
 #(
@@ -19,6 +21,7 @@ module sp_dtlb
     input  tlb_req_t [    PORTS-1:0] i_req,
     output tlb_rsp_t [    PORTS-1:0] o_rsp,
     output logic     [PTW_SLOTS-1:0] o_miss_busy,
+    output walk_end_t                o_walk_end,
 
     // Free walk slots that a new walk of each port must leave
     input logic [PORTS-1:0][PTW_ID_W:0] i_walk_keep,
@@ -110,6 +113,13 @@ module sp_dtlb
   vpn_t [PORTS-1:0] port_vpn;
   logic [PORTS-1:0] port_full;
   ptw_id_t [PORTS-1:0] port_slot;
+  logic [PORTS-1:0][PTW_ID_W:0] port_keep;
+
+  // A probe leaves at least one slot free for demand walks
+  for (genvar k = 0; k < PORTS; k++) begin : g_keep
+    assign port_keep[k] = (i_req[k].probe && i_walk_keep[k] == '0) ? (PTW_ID_W + 1)'(1) :
+        i_walk_keep[k];
+  end
 
   for (genvar k = 0; k < PORTS; k++) begin : g_port
     vpn_t vpn;
@@ -203,6 +213,10 @@ module sp_dtlb
   vpn_t [PTW_SLOTS-1:0] slot_vpn_nxt;
   logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_r;
   logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_nxt;
+  logic [PTW_SLOTS-1:0] slot_probe_r;
+  logic [PTW_SLOTS-1:0] slot_probe_nxt;
+  logic [PTW_SLOTS-1:0] slot_new_probe;
+  logic [PTW_SLOTS-1:0] slot_demand;
 
   logic [PORTS-1:0] port_new;
   logic [PORTS-1:0][PTW_ID_W:0] port_room;
@@ -230,9 +244,13 @@ module sp_dtlb
     port_room = '0;
     slot_new = '0;
     slot_new_vpn = '0;
+    slot_new_probe = '0;
+    slot_demand = '0;
     for (int unsigned k = 0; k < PORTS; k++) begin
       logic merged;
+      logic merged_new;
       merged = 1'b0;
+      merged_new = 1'b0;
       for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
         if (!merged && busy_r[s] && !stale_r[s] && slot_vpn_r[s] == port_vpn[k] &&
             slot_asid_r[s] == i_xlate.asid) begin
@@ -243,12 +261,17 @@ module sp_dtlb
       for (int unsigned j = 0; j < k; j++) begin
         if (!merged && port_miss[j] && port_new[j] && port_vpn[j] == port_vpn[k]) begin
           merged = 1'b1;
+          merged_new = 1'b1;
           port_slot[k] = port_slot[j];
         end
       end
       port_room[k] = count_free(free);
+      if (port_miss[k] && merged && !i_req[k].probe) begin
+        if (merged_new) slot_new_probe[port_slot[k]] = 1'b0;
+        else slot_demand[port_slot[k]] = 1'b1;
+      end
       if (port_miss[k] && !merged) begin
-        if (port_room[k] <= i_walk_keep[k]) begin
+        if (port_room[k] <= port_keep[k]) begin
           port_full[k] = 1'b1;
         end else begin
           for (int s = PTW_SLOTS - 1; s >= 0; s--) begin
@@ -257,6 +280,7 @@ module sp_dtlb
           port_new[k] = 1'b1;
           slot_new[port_slot[k]] = 1'b1;
           slot_new_vpn[port_slot[k]] = port_vpn[k];
+          slot_new_probe[port_slot[k]] = i_req[k].probe;
           free[port_slot[k]] = 1'b0;
         end
       end
@@ -400,6 +424,26 @@ module sp_dtlb
     slot_asid_r <= slot_asid_nxt;
   end
 
+  // Walks that only probes wait on
+  always_comb begin
+    slot_probe_nxt = slot_probe_r;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      if (slot_new[s]) begin
+        slot_probe_nxt[s] = slot_new_probe[s];
+      end else if (slot_demand[s]) begin
+        slot_probe_nxt[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_probe_r <= '0;
+    end else begin
+      slot_probe_r <= slot_probe_nxt;
+    end
+  end
+
   assign o_miss_busy = busy_r;
 
   //--------------------------------------------------------------------
@@ -407,6 +451,8 @@ module sp_dtlb
   //--------------------------------------------------------------------
 
   logic install;
+  logic fill_fault;
+  logic probe_fault;
   entry_vec_t same_page;
   entry_vec_t target;
   logic [ENTRY_W-1:0] victim_r;
@@ -415,8 +461,19 @@ module sp_dtlb
   logic use_victim;
 
   // A walk answered after an invalidation was taken is dropped, also one
-  // that meets an invalidation in its install cycle
-  assign install = rsp_good_r && !tlbi_take;
+  // that meets an invalidation in its install cycle. A fault of a walk that
+  // only probes wait on is dropped too, because no load may see it.
+  assign fill_fault = fill_r.access_fault || !fill_r.perm.v;
+  assign probe_fault = slot_probe_r[rsp_id_r] && fill_fault;
+  assign install = rsp_good_r && !tlbi_take && !probe_fault;
+
+  // End of a walk, for the prefetcher. A dropped answer counts as a fault.
+  always_comb begin
+    o_walk_end       = '0;
+    o_walk_end.valid = rsp_take_r;
+    o_walk_end.id    = rsp_id_r;
+    o_walk_end.fault = fill_fault || !install;
+  end
 
   // An access fault is kept as a 4 KiB entry. An invalid PTE keeps the size
   // of the level it was found at, so that an invalidation of any address in
@@ -548,8 +605,17 @@ module sp_dtlb
   for (genvar k = 0; k < PORTS; k++) begin : g_keep_check
     a_walk_keep :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_new[k] |-> port_room[k] > i_walk_keep[k]);
+        port_new[k] |-> port_room[k] > port_keep[k]);
   end
+  // A probe opens a walk only while two slots are free
+  for (genvar k = 0; k < PORTS; k++) begin : g_probe_check
+    a_probe_walk_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_new[k] && i_req[k].probe |-> port_room[k] >= 2);
+  end
+  a_walk_end_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_end.valid |-> busy_r[o_walk_end.id]);
   a_victim_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(victim_r) < TLB_ENTRIES);
 `endif

@@ -43,6 +43,7 @@ module tb_dtlb;
       .i_req          (req),
       .o_rsp          (rsp),
       .o_miss_busy    (miss_busy),
+      .o_walk_end     (),
       .i_walk_keep    ('0),
       .i_tlbi_valid   (tlbi_valid),
       .o_tlbi_ready   (tlbi_ready),

@@ -86,6 +86,7 @@ module tb_walk_keep;
       .i_req          (req),
       .o_rsp          (rsp),
       .o_miss_busy    (miss_busy),
+      .o_walk_end     (),
       .i_walk_keep    (walk_keep),
       .i_tlbi_valid   (1'b0),
       .o_tlbi_ready   (),
@@ -283,6 +284,7 @@ module tb_walk_keep;
     for (int p = 0; p < int'(LD_PORTS); p++) begin
       req[p].valid = rst_n && $urandom_range(0, 99) < load_percent;
       req[p].store = 1'b0;
+      req[p].probe = 1'b0;
       req[p].va = va_t'(longint'(load_vpn) << PAGE_OFF_W);
       load_vpn++;
     end

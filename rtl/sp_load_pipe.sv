@@ -7,6 +7,9 @@
 // load queue. The pipe never stalls, so an op that cannot finish goes back to
 // the load queue. Pipe 0 also writes back the atomics unit's results, and
 // starts nothing new while one waits, so the writeback register frees soon.
+// A prefetch probe takes stage 0 only when nothing else wants it, looks up the
+// TLB and the tag copy, may ask the miss unit for its line in stage 3 and ends
+// there, with no load-queue event and no writeback.
 module sp_load_pipe
   import sp_lsu_pkg::*;
 #(
@@ -34,6 +37,15 @@ module sp_load_pipe
     output logic                      o_replay_take,
     output logic                      o_issue_valid_s0,
     output logic       [LQ_IDX_W-1:0] o_issue_idx_s0,
+
+    // Prefetch probes and training
+    input  pf_probe_t i_probe,
+    output logic      o_probe_take,
+    input  pf_epoch_t i_pf_epoch,
+    input  logic      i_pf_drop,
+    output pf_done_t  o_probe_done,
+    output pf_train_t o_train,
+    output logic      o_pf_use,
 
     // Flush and translation control
     input logic        i_flush_valid,
@@ -104,6 +116,10 @@ module sp_load_pipe
     logic                half;
     byte_mask_t          mask;
     wait_e               hold;
+    logic                probe;
+    logic                drop;
+    logic [PF_QIDX_W-1:0] qidx;
+    pf_epoch_t           epoch;
   } op_t;
 
   // Translation and bank grant, from stage 1
@@ -124,6 +140,7 @@ module sp_load_pipe
   // Cache read, from stage 2
   typedef struct packed {
     logic   hit;
+    logic   pf_first;
     xdata_t data;
   } cache_t;
 
@@ -156,6 +173,7 @@ module sp_load_pipe
   logic                  s0_half1;
   logic                  s0_replay;
   logic                  s0_core;
+  logic                  s0_probe;
   logic                  s0_valid;
   logic                  s0_kill;
   op_t                   s0_op;
@@ -163,6 +181,8 @@ module sp_load_pipe
   logic       [XLEN-4:0] s0_next_word;
   byte_mask_t            s0_mask1;
   xdata_t                replay_base;
+  ld_addr_t              replay_va;
+  mem_size_e             replay_size;
   xdata_t                core_addr;
   logic       [XLEN-4:0] core_next_word;
   logic                  core_split;
@@ -194,11 +214,15 @@ module sp_load_pipe
     atomic_wb_live.valid = atomic_wb.valid && !flushed(i_flush_valid, i_flush_age, atomic_wb.age);
   end
 
-  // Source select: second half, then replay, then the core
+  // Source select: second half, then replay, then the core, then a probe.
+  // The probe's choice uses the same registered ready as the core's issue,
+  // so it never takes a slot that a load could have had.
   assign s0_half1 = half1_valid_r;
   assign s0_replay = !half1_valid_r && i_replay.valid && !atomic_wait;
   assign s0_core = i_issue_valid && ready_r;
-  assign s0_valid = s0_half1 || s0_replay || s0_core;
+  assign s0_probe = i_probe.valid && !half1_valid_r && !i_replay.valid && !s0_core;
+  assign s0_valid = s0_half1 || s0_replay || s0_core || s0_probe;
+  assign o_probe_take = s0_probe;
 
   assign o_issue_ready = ready_r;
   assign o_replay_take = s0_replay;
@@ -206,10 +230,14 @@ module sp_load_pipe
   assign o_issue_valid_s0 = s0_core;
   assign o_issue_idx_s0 = i_issue_lq_idx;
 
+  // A probe shares the replay's adder, which keeps the core's path as it was
+  assign replay_va = i_replay.valid ? i_replay.va : ld_addr_t'({i_probe.line, LINE_OFF_W'(0)});
+  assign replay_size = i_replay.valid ? i_replay.info.size : SIZE_B;
+
   // Without translation a replay takes the address as the load queue kept
   // it. If the queue keeps only 39 bits, bit 39 reads as zero.
-  assign replay_base = xlate_on ? {{(XLEN - VA_W) {i_replay.va[VA_W-1]}}, i_replay.va[VA_W-1:0]}
-                                : XLEN'(i_replay.va);
+  assign replay_base = xlate_on ? {{(XLEN - VA_W) {replay_va[VA_W-1]}}, replay_va[VA_W-1:0]}
+                                : XLEN'(replay_va);
 
   // Addresses and split, for the core and for a replay
   sp_agen u_core_agen (
@@ -226,7 +254,7 @@ module sp_load_pipe
   sp_agen u_replay_agen (
       .i_base     (replay_base),
       .i_offset   (12'd0),
-      .i_size     (i_replay.info.size),
+      .i_size     (replay_size),
       .o_addr     (replay_addr),
       .o_next_word(replay_next_word),
       .o_split    (replay_split),
@@ -240,15 +268,19 @@ module sp_load_pipe
     s0_mask1 = '0;
     if (s0_half1) begin
       s0_op = half1_r;
-    end else if (s0_replay) begin
-      s0_op.lq_idx    = i_replay.lq_idx;
-      s0_op.info      = i_replay.info;
+    end else if (!s0_core) begin
+      s0_op.lq_idx    = i_replay.valid ? i_replay.lq_idx : '0;
+      s0_op.info      = i_replay.valid ? i_replay.info : '0;
       s0_op.addr      = replay_addr;
       s0_op.load_addr = PA_W'(replay_addr);
       s0_op.split     = replay_split;
       s0_op.half      = 1'b0;
       s0_op.mask      = replay_mask0;
       s0_op.hold      = WAIT_NONE;
+      s0_op.probe     = !i_replay.valid;
+      s0_op.drop      = 1'b0;
+      s0_op.qidx      = i_probe.qidx;
+      s0_op.epoch     = i_probe.epoch;
       s0_next_word    = replay_next_word;
       s0_mask1        = replay_mask1;
     end else begin
@@ -260,6 +292,10 @@ module sp_load_pipe
       s0_op.half      = 1'b0;
       s0_op.mask      = core_mask0;
       s0_op.hold      = i_lq_rd_hold;
+      s0_op.probe     = 1'b0;
+      s0_op.drop      = 1'b0;
+      s0_op.qidx      = '0;
+      s0_op.epoch     = '0;
       s0_next_word    = core_next_word;
       s0_mask1        = core_mask1;
     end
@@ -273,7 +309,8 @@ module sp_load_pipe
     s0_half1_op.mask = s0_mask1;
   end
 
-  assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age);
+  // A flush never removes a probe
+  assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age) && !s0_op.probe;
   assign half1_valid_nxt = s0_valid && !s0_kill && s0_op.split && !s0_op.half;
   assign ready_nxt = !i_replay_nxt_valid && !half1_valid_nxt && !atomic_wait;
 
@@ -305,20 +342,26 @@ module sp_load_pipe
   logic       s1_valid_r;
   op_t        s1_r;
   logic       s1_kill;
+  logic       s1_drop;
   logic       s1_range_ok;
   word_addr_t s1_word_addr;
   xlate_t     s1_xlate;
 
-  assign s1_kill = flushed(i_flush_valid, i_flush_age, s1_r.info.age);
+  assign s1_kill = flushed(i_flush_valid, i_flush_age, s1_r.info.age) && !s1_r.probe;
+
+  // A probe of an old epoch, or one met by a mode change or a disable, goes on
+  // to stage 3 only to report its end, and starts no walk and no miss
+  assign s1_drop = s1_r.probe && (s1_r.epoch != i_pf_epoch || i_pf_drop);
 
   // Address range: canonical with translation, 40 bits without
   assign s1_range_ok = xlate_on ? (&s1_r.addr[XLEN-1:VA_W-1] || ~|s1_r.addr[XLEN-1:VA_W-1])
                                 : ~|s1_r.addr[XLEN-1:PA_W];
 
   // Translation
-  assign o_tlb_req.valid = s1_valid_r && !s1_kill && s1_range_ok;
+  assign o_tlb_req.valid = s1_valid_r && !s1_kill && !s1_drop && s1_range_ok;
   assign o_tlb_req.va = s1_r.addr[VA_W-1:0];
   assign o_tlb_req.store = 1'b0;
+  assign o_tlb_req.probe = s1_r.probe;
 
   assign s1_word_addr = xlate_on ? {i_tlb_rsp.ppn, s1_r.addr[PAGE_OFF_W-1:3]} : s1_r.addr[PA_W-1:3];
 
@@ -327,6 +370,7 @@ module sp_load_pipe
   assign o_dc_req.set = SET_W'(s1_word_addr[LINE_OFF_W-3+:SET_BITS]);
   assign o_dc_req.bank = s1_r.addr[LINE_OFF_W-1:3];
   assign o_dc_req.va_word = s1_r.addr[VA_W-1:3];
+  assign o_dc_req.probe = s1_r.probe;
 
   always_comb begin
     s1_xlate.status.fault = !s1_range_ok || i_tlb_rsp.fault;
@@ -356,7 +400,7 @@ module sp_load_pipe
   line_addr_t s2_line;
   cache_t s2_cache;
 
-  assign s2_kill = flushed(i_flush_valid, i_flush_age, s2_r.info.age);
+  assign s2_kill = flushed(i_flush_valid, i_flush_age, s2_r.info.age) && !s2_r.probe;
   assign s2_read = s2_xlate_r.status.ok && s2_xlate_r.status.granted;
 
   // Tag compare in the cache
@@ -364,17 +408,18 @@ module sp_load_pipe
   assign o_dc_s2_tag = tag_t'(s2_xlate_r.word_addr[WORD_ADDR_W-1:TAG_LSB-3]);
 
   assign s2_cache.hit = i_dc_rsp.hit && s2_read;
+  assign s2_cache.pf_first = i_dc_rsp.pf_first && s2_read && !s2_r.probe;
   assign s2_cache.data = i_dc_rsp.data;
 
   // Store-queue search
-  assign o_fwd_req.valid = s2_valid_r && !s2_kill && s2_xlate_r.status.ok;
+  assign o_fwd_req.valid = s2_valid_r && !s2_kill && !s2_r.probe && s2_xlate_r.status.ok;
   assign o_fwd_req.sq_pos = s2_r.info.sq_pos;
   assign o_fwd_req.word_addr = s2_xlate_r.word_addr;
   assign o_fwd_req.mask = s2_r.mask;
 
   // A half without a physical address is recorded with an empty mask so that
   // no violation search can match it. So is a held load, which will sleep.
-  assign o_exec.valid = s2_valid_r && !s2_kill;
+  assign o_exec.valid = s2_valid_r && !s2_kill && !s2_r.probe;
   assign o_exec.lq_idx = s2_r.lq_idx;
   assign o_exec.half = s2_r.half;
   assign o_exec.split = s2_r.split;
@@ -396,6 +441,8 @@ module sp_load_pipe
   xlate_t s3_xlate_r;
   cache_t s3_cache_r;
   logic   s3_kill;
+  logic   s3_drop;
+  logic   s3_miss;
   logic   s3_marked_r;
   logic   s3_mark;
   line_addr_t s3_line;
@@ -405,16 +452,56 @@ module sp_load_pipe
   late_t  s3_late;
   logic   s4_wb;
 
-  assign s3_kill = flushed(i_flush_valid, i_flush_age, s3_r.info.age);
+  assign s3_kill = flushed(i_flush_valid, i_flush_age, s3_r.info.age) && !s3_r.probe;
+  assign s3_drop = s3_r.probe && (s3_r.drop || s3_r.epoch != i_pf_epoch || i_pf_drop);
   assign s3_fwd_hit = i_fwd_hit && s3_xlate_r.status.ok;
   assign s3_line = s3_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
   assign s3_mark = s3_marked_r || (i_mark.valid && i_mark.line == s3_line);
 
   // Miss request, also when stores may cover every byte
-  assign o_miss_req.valid = s3_valid_r && !s3_kill && s3_xlate_r.status.ok &&
+  assign o_miss_req.valid = s3_valid_r && !s3_kill && !s3_drop && s3_xlate_r.status.ok &&
                             s3_xlate_r.status.granted && !s3_cache_r.hit &&
                             s3_r.hold == WAIT_NONE;
   assign o_miss_req.line = s3_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
+  assign o_miss_req.prefetch = s3_r.probe;
+
+  assign s3_miss = o_miss_req.valid && i_miss_rsp.ack;
+
+  // How a probe ended. It never reaches stage 4.
+  always_comb begin
+    o_probe_done = '0;
+    o_probe_done.valid = s3_valid_r && s3_r.probe;
+    o_probe_done.qidx = s3_r.qidx;
+    o_probe_done.epoch = s3_r.epoch;
+    o_probe_done.walk_id = s3_xlate_r.status.miss_id;
+    if (s3_drop || s3_xlate_r.status.fault) begin
+      o_probe_done.result = PF_DONE;
+    end else if (s3_xlate_r.status.tlb_miss) begin
+      o_probe_done.result = PF_WALK;
+    end else if (!s3_xlate_r.status.ok || !s3_xlate_r.status.granted) begin
+      o_probe_done.result = PF_RETRY;
+    end else if (s3_cache_r.hit || i_miss_rsp.ack || i_miss_rsp.wb_match) begin
+      o_probe_done.result = PF_DONE;
+      o_probe_done.alloc = s3_miss;
+    end else begin
+      o_probe_done.result = PF_RETRY;
+    end
+  end
+
+  // Training: demand loads with a translation, once per load
+  always_comb begin
+    o_train = '0;
+    o_train.valid = s3_valid_r && !s3_kill && !s3_r.probe && s3_r.info.kind == KIND_LOAD &&
+                    !s3_r.half && s3_xlate_r.status.ok;
+    o_train.pc_hash = s3_r.info.pc_hash;
+    o_train.va = s3_r.addr[VA_W-1:0];
+    o_train.age = s3_r.info.age;
+    o_train.miss = s3_miss;
+  end
+
+  // First demand use of a prefetched line
+  assign o_pf_use = s3_valid_r && !s3_r.probe &&
+                    (s3_cache_r.pf_first || (o_miss_req.valid && i_miss_rsp.pf_merge));
 
   assign s3_late.fwd_hit = s3_fwd_hit;
   assign s3_late.wrote = s3_wb;
@@ -425,12 +512,16 @@ module sp_load_pipe
   //--------------------------------------------------------------------
 
   logic                       s4_valid_r;
+  // Probes end in stage 3, so the probe fields and the first-use bit are
+  // left unread here
+  /* verilator lint_off UNUSEDSIGNAL */
   op_t                        s4_r;
+  cache_t                     s4_cache_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_addr_t                 s4_line_r;
   logic                       s4_marked_r;
   logic                       s4_mark;
   status_t                    s4_status_r;
-  cache_t                     s4_cache_r;
   late_t                      s4_late_r;
   logic                       s4_kill;
   logic                       s4_last;
@@ -541,9 +632,10 @@ module sp_load_pipe
     s1_valid_nxt  = s0_valid && !s0_kill;
     s2_valid_nxt  = s1_valid_r && !s1_kill;
     s3_valid_nxt  = s2_valid_r && !s2_kill;
-    s4_valid_nxt  = s3_valid_r && !s3_kill;
+    s4_valid_nxt  = s3_valid_r && !s3_kill && !s3_r.probe;
     s1_nxt        = s0_op;
     s2_nxt        = s1_r;
+    s2_nxt.drop   = s1_drop;
     s2_xlate_nxt  = s1_xlate;
     s3_nxt        = s2_r;
     s3_xlate_nxt  = s2_xlate_r;
@@ -598,7 +690,7 @@ module sp_load_pipe
   sp_load_pipe_wb u_wb (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_s3_valid     (s3_valid_r && !s3_kill),
+      .i_s3_valid     (s3_valid_r && !s3_kill && !s3_r.probe),
       .i_s3_plain     (s3_plain),
       .i_s3_split     (s3_r.split),
       .i_s3_half      (s3_r.half),
@@ -686,8 +778,44 @@ module sp_load_pipe
   // The miss unit answers every miss
   a_miss_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_miss_req.valid |-> (i_miss_rsp.ack || i_miss_rsp.full))
+      o_miss_req.valid |-> (i_miss_rsp.ack || i_miss_rsp.full || i_miss_rsp.wb_match))
   else $error("load pipe %0d: a_miss_answers", PIPE_ID);
+
+  // A probe takes stage 0 only when no other source wants it
+  a_probe_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_probe |-> !s0_half1 && !s0_replay && !s0_core && !i_replay.valid)
+  else $error("load pipe %0d: a_probe_alone", PIPE_ID);
+
+  // A probe never writes the load queue, writes back or reports
+  a_probe_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_exec.valid && s2_r.probe) && !(o_fwd_req.valid && s2_r.probe) &&
+      !(s4_valid_r && s4_r.probe) && !(s3_wb && s3_r.probe))
+  else $error("load pipe %0d: a_probe_silent", PIPE_ID);
+
+  // One end per probe taken: every probe taken reaches stage 3 and reports
+  a_probe_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_probe |=> ##1 (s2_valid_r && s2_r.probe) ##1 o_probe_done.valid)
+  else $error("load pipe %0d: a_probe_done_once", PIPE_ID);
+
+  a_probe_done_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_probe_done.valid |-> $past(s0_probe, 3))
+  else $error("load pipe %0d: a_probe_done_taken", PIPE_ID);
+
+  // A dropped probe asks for nothing
+  a_probe_drop_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(s1_drop && o_tlb_req.valid) && !(s3_drop && o_miss_req.valid))
+  else $error("load pipe %0d: a_probe_drop_quiet", PIPE_ID);
+
+  // Probes and demand training never meet in one stage
+  a_train_not_probe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_train.valid && o_probe_done.valid))
+  else $error("load pipe %0d: a_train_not_probe", PIPE_ID);
 
   // The second half never comes from an adder
   a_half1_next_word :

@@ -35,7 +35,10 @@ module sp_load_pipe_result
     input xdata_t       i_cache_data,
     input logic         i_fwd_hit,
     input fwd_rsp_t     i_fwd_rsp,
+    // The prefetch fields of the miss answer matter only to stage 3
+    /* verilator lint_off UNUSEDSIGNAL */
     input ld_miss_rsp_t i_miss,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // This half alone
     output ld_outcome_e o_half_outcome,

@@ -1,5 +1,5 @@
 // Saltpan-LSU top: dispatch, address pipes, queues, TLB, data cache, miss
-// handling and store drain on one core clock.
+// handling, store drain and the stride prefetcher on one core clock.
 module sp_lsu
   import sp_lsu_pkg::*;
 #(
@@ -13,7 +13,12 @@ module sp_lsu
     parameter int unsigned WB_ENTRIES    = 4,
     parameter int unsigned BAR_ENTRIES   = 4,
     parameter int unsigned HOLD_CYCLES   = 64,
-    parameter int unsigned SNOOP_ENTRIES = 4
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned PF_ENTRIES    = 16,
+    parameter int unsigned PF_DEPTH      = 8,
+    parameter int unsigned PF_FB_MAX     = 8,
+    parameter int unsigned PF_FB_FREE    = 2,
+    parameter int unsigned PF_QUEUE      = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -78,6 +83,11 @@ module sp_lsu
 
     // Translation control
     input xlate_ctrl_t i_xlate,
+
+    // Prefetcher
+    input  logic                i_pf_enable,
+    output logic                o_pf_fill,
+    output logic [LD_PIPES-1:0] o_pf_use,
 
     // TLB invalidate
     input  logic                    i_tlbi_valid,
@@ -156,6 +166,41 @@ module sp_lsu
   end
 
   assign o_rst_status = !i_rst_n || !rst_seen_r;
+
+  // Prefetcher control. The enable is registered like a translation control.
+  // A mode change moves the prefetcher's epoch, and in its own cycle the pipes
+  // drop every probe in flight, because the epoch moves only at its end.
+  typedef struct packed {
+    logic              en;
+    logic [ASID_W-1:0] asid;
+    priv_e             priv;
+  } mode_t;
+
+  logic        pf_enable_r;
+  logic        pf_enable_nxt;
+  mode_t       mode_r;
+  mode_t       mode_nxt;
+  logic        tlbi_space;
+  logic        mode_change;
+  logic        pf_drop;
+
+  assign pf_enable_nxt = i_pf_enable;
+  assign mode_nxt      = '{en: i_xlate.en, asid: i_xlate.asid, priv: i_xlate.priv};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_enable_r <= 1'b0;
+      mode_r      <= '0;
+    end else begin
+      pf_enable_r <= pf_enable_nxt;
+      mode_r      <= mode_nxt;
+    end
+  end
+
+  assign tlbi_space = i_tlbi_valid && o_tlbi_ready &&
+      (i_tlbi_kind == TLBI_ALL || (i_tlbi_kind == TLBI_ASID && i_tlbi_asid == i_xlate.asid));
+  assign mode_change = tlbi_space || mode_nxt != mode_r;
+  assign pf_drop = mode_change || !pf_enable_r;
 
   // Dispatch and queue pointers
   lq_alloc_t    [DISP_SLOTS-1:0]               lq_alloc;
@@ -268,6 +313,16 @@ module sp_lsu
 
   // Dependence prediction
   mdp_train_t                                  mdp_train;
+
+  // Prefetcher
+  pf_probe_t    [  LD_PIPES-1:0]               pf_probe;
+  logic         [  LD_PIPES-1:0]               pf_probe_take;
+  pf_epoch_t                                   pf_epoch;
+  pf_done_t     [  LD_PIPES-1:0]               pf_done;
+  pf_train_t    [  LD_PIPES-1:0]               pf_train;
+  logic         [  LD_PIPES-1:0]               pf_use;
+  logic                                        pf_fill;
+  walk_end_t                                   walk_end;
 
   // Exclusives and atomics
   atomic_head_t                                atomic_head;
@@ -478,6 +533,13 @@ module sp_lsu
         .o_replay_take     (lq_replay_take[p]),
         .o_issue_valid_s0  (lq_issue_valid[p]),
         .o_issue_idx_s0    (lq_issue_idx[p]),
+        .i_probe           (pf_probe[p]),
+        .o_probe_take      (pf_probe_take[p]),
+        .i_pf_epoch        (pf_epoch),
+        .i_pf_drop         (pf_drop),
+        .o_probe_done      (pf_done[p]),
+        .o_train           (pf_train[p]),
+        .o_pf_use          (pf_use[p]),
         .i_flush_valid     (i_flush_valid),
         .i_flush_age       (i_flush_age),
         .i_xlate           (i_xlate),
@@ -557,6 +619,7 @@ module sp_lsu
       .i_req          (tlb_req),
       .o_rsp          (tlb_rsp),
       .o_miss_busy    (tlb_miss_busy),
+      .o_walk_end     (walk_end),
       .i_walk_keep    (walk_keep),
       .i_tlbi_valid   (i_tlbi_valid),
       .o_tlbi_ready   (o_tlbi_ready),
@@ -639,7 +702,9 @@ module sp_lsu
       .WB_ENTRIES   (WB_ENTRIES),
       .LD_PIPES     (LD_PIPES),
       .SNOOP_ENTRIES(SNOOP_ENTRIES),
-      .HOLDS        (DRAIN_HOLDS + 1)
+      .HOLDS        (DRAIN_HOLDS + 1),
+      .PF_FB_MAX    (PF_FB_MAX),
+      .PF_FB_FREE   (PF_FB_FREE)
   ) u_miss_unit (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -687,8 +752,55 @@ module sp_lsu
       .o_l2_ack_op         (o_l2_ack_op),
       .o_l2_ack_id         (o_l2_ack_id),
       .o_l2_ack_data       (o_l2_ack_data),
-      .o_l2_ack_last       (o_l2_ack_last)
+      .o_l2_ack_last       (o_l2_ack_last),
+      .o_pf_fill           (pf_fill)
   );
+
+  sp_prefetch #(
+      .LD_PIPES  (LD_PIPES),
+      .PF_ENTRIES(PF_ENTRIES),
+      .PF_DEPTH  (PF_DEPTH),
+      .PF_QUEUE  (PF_QUEUE)
+  ) u_prefetch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pf_enable   (pf_enable_r),
+      .i_xlate       (i_xlate),
+      .i_mode_change (mode_change),
+      .i_retire_age  (i_retire_age),
+      .i_flush_valid (i_flush_valid),
+      .i_flush_age   (i_flush_age),
+      .i_train       (pf_train),
+      .o_probe       (pf_probe),
+      .i_probe_take  (pf_probe_take),
+      .o_epoch       (pf_epoch),
+      .i_probe_done  (pf_done),
+      .i_walk_busy   (tlb_miss_busy),
+      .i_walk_end    (walk_end)
+  );
+
+  // Prefetch events for the core's counters, none in the first cycle after
+  // reset whatever the units show
+  logic                pf_fill_r;
+  logic                pf_fill_nxt;
+  logic [LD_PIPES-1:0] pf_use_r;
+  logic [LD_PIPES-1:0] pf_use_nxt;
+
+  assign pf_fill_nxt = pf_fill && rst_seen_r;
+  assign pf_use_nxt  = rst_seen_r ? pf_use : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_fill_r <= 1'b0;
+      pf_use_r  <= '0;
+    end else begin
+      pf_fill_r <= pf_fill_nxt;
+      pf_use_r  <= pf_use_nxt;
+    end
+  end
+
+  assign o_pf_fill = pf_fill_r;
+  assign o_pf_use  = pf_use_r;
 
   sp_store_drain #(
       .WC_ENTRIES(WC_ENTRIES)
@@ -772,6 +884,20 @@ module sp_lsu
   a_reset_no_valid :
   assert property (@(posedge i_clk) !i_rst_n |=> wb_any_valid == '0 && !cmpl_any_valid &&
       !o_viol_valid && !o_ptw_req_valid && !o_l2_req_valid && !o_l2_ack_valid && !o_amo_busy);
+
+  // Prefetch events are quiet in reset and in the cycle after it
+  a_reset_pf_events :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pf_fill && o_pf_use == '0);
+
+  a_reset_pf_events_after :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> !o_pf_fill && o_pf_use == '0);
+
+  // Probe handshake
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pf_check
+    a_pf_take_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pf_probe_take[p] |-> pf_probe[p].valid);
+  end
 
   a_reset_status :
   assert property (@(posedge i_clk) !i_rst_n |=> o_rst_status);

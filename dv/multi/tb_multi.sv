@@ -14,6 +14,11 @@ module tb_multi
     parameter int unsigned WB_ENTRIES = 4,
     parameter int unsigned HOLD_CYCLES = 64,
     parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned PF_ENTRIES = 16,
+    parameter int unsigned PF_DEPTH = 8,
+    parameter int unsigned PF_FB_MAX = 8,
+    parameter int unsigned PF_FB_FREE = 2,
+    parameter int unsigned PF_QUEUE = 4,
     // Snoop-queue depth (Q of the interface's progress bound)
     parameter int unsigned SNOOP_QUEUE = SNOOP_ENTRIES
 );
@@ -37,6 +42,9 @@ module tb_multi
 
   logic clk = 0;
   always #5 clk = ~clk;
+
+  // Prefetcher of every node: enabled unless a test drives it low
+  logic pf_enable = 1'b1;
   always @(posedge clk) now = now + 1;
 
   logic rst_n[NODES];
@@ -210,6 +218,9 @@ module tb_multi
 
     assign xlate = '{en: 0, asid: '0, priv: PRIV_M, sum: 0, mxr: 0};
 
+    logic pf_fill;
+    logic [LD_PIPES-1:0] pf_use;
+
     sp_lsu #(
         .LD_PIPES    (LD_PIPES),
         .LQ_ENTRIES  (LQ_ENTRIES),
@@ -220,7 +231,12 @@ module tb_multi
         .WC_ENTRIES  (WC_ENTRIES),
         .WB_ENTRIES  (WB_ENTRIES),
         .HOLD_CYCLES (HOLD_CYCLES),
-        .SNOOP_ENTRIES(SNOOP_ENTRIES)
+        .SNOOP_ENTRIES(SNOOP_ENTRIES),
+        .PF_ENTRIES  (PF_ENTRIES),
+        .PF_DEPTH    (PF_DEPTH),
+        .PF_FB_MAX   (PF_FB_MAX),
+        .PF_FB_FREE  (PF_FB_FREE),
+        .PF_QUEUE    (PF_QUEUE)
     ) u_lsu (
         .i_clk          (clk),
         .i_rst_n        (rst_n[n]),
@@ -261,6 +277,9 @@ module tb_multi
         .o_viol_valid   (viol_valid),
         .o_viol_age     (viol_age),
         .i_xlate        (xlate),
+        .i_pf_enable    (pf_enable),
+        .o_pf_fill      (pf_fill),
+        .o_pf_use       (pf_use),
         .i_tlbi_valid   (1'b0),
         .o_tlbi_ready   (tlbi_ready),
         .i_tlbi_kind    (TLBI_ALL),

@@ -11,7 +11,12 @@ module tb_top
     parameter int unsigned L1_WAYS      = 4,
     parameter int unsigned WC_ENTRIES   = 8,
     parameter int unsigned WB_ENTRIES   = 4,
-    parameter int unsigned SNOOP_ENTRIES = 4
+    parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned PF_ENTRIES   = 16,
+    parameter int unsigned PF_DEPTH     = 8,
+    parameter int unsigned PF_FB_MAX    = 8,
+    parameter int unsigned PF_FB_FREE   = 2,
+    parameter int unsigned PF_QUEUE     = 4
 );
 
   logic clk = 0;
@@ -110,6 +115,11 @@ module tb_top
   logic rst_status;
   logic rst_status_node[1];
 
+  // Prefetcher: enabled unless a test drives it low
+  logic pf_enable = 1'b1;
+  logic pf_fill;
+  logic [LD_PIPES-1:0] pf_use;
+
   assign rst_status_node[0] = rst_status;
 
   // A synthesized netlist has its build's parameters built in
@@ -125,7 +135,12 @@ module tb_top
       .L1_WAYS     (L1_WAYS),
       .WC_ENTRIES  (WC_ENTRIES),
       .WB_ENTRIES  (WB_ENTRIES),
-      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .PF_ENTRIES  (PF_ENTRIES),
+      .PF_DEPTH    (PF_DEPTH),
+      .PF_FB_MAX   (PF_FB_MAX),
+      .PF_FB_FREE  (PF_FB_FREE),
+      .PF_QUEUE    (PF_QUEUE)
   ) u_lsu (
 `endif
       .i_clk          (clk),
@@ -167,6 +182,9 @@ module tb_top
       .o_viol_valid   (viol_valid),
       .o_viol_age     (viol_age),
       .i_xlate        (xlate),
+      .i_pf_enable    (pf_enable),
+      .o_pf_fill      (pf_fill),
+      .o_pf_use       (pf_use),
       .i_tlbi_valid   (tlbi_valid),
       .o_tlbi_ready   (tlbi_ready),
       .i_tlbi_kind    (tlbi_kind),

@@ -41,6 +41,10 @@ sp_miss_unit_wb.sv
 sp_miss_unit_req.sv
 sp_miss_unit_ack.sv
 sp_ordering.sv
+sp_prefetch_window.sv
+sp_prefetch_table.sv
+sp_prefetch_queue.sv
+sp_prefetch.sv
 sp_sta_pipe.sv
 sp_store_drain.sv
 sp_store_queue.sv

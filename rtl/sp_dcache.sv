@@ -5,6 +5,8 @@
 // kept once per load pipe and once for the line pipe. In every bank the
 // line pipe's whole-line accesses come first, then a bank queue that must
 // drain, then the loads, then the bank queue's ordinary reads and writes.
+// A probe of the prefetcher reads its pipe's tag copy and no bank, so only
+// the line pipe's whole-line ops refuse it.
 module sp_dcache
   import sp_lsu_pkg::*;
 #(
@@ -82,10 +84,13 @@ module sp_dcache
   logic       [   RD_PORTS-1:0][SET_BITS-1:0]               rd_set;
   mesi_e      [   RD_PORTS-1:0][    WAYS-1:0]               rd_state;
   logic       [   RD_PORTS-1:0][    WAYS-2:0]               rd_plru;
+  logic       [   LD_PIPES-1:0][    WAYS-1:0]               rd_pf;
   logic                                                     state_wr_valid;
   logic       [   SET_BITS-1:0]                             state_wr_set;
   logic       [   WAY_BITS-1:0]                             state_wr_way;
   mesi_e                                                    state_wr_state;
+  logic                                                     state_wr_pf_valid;
+  logic                                                     state_wr_pf;
   logic       [TOUCH_PORTS-1:0]                             touch_valid;
   logic       [TOUCH_PORTS-1:0][SET_BITS-1:0]               touch_set;
   logic       [TOUCH_PORTS-1:0][WAY_BITS-1:0]               touch_way;
@@ -147,12 +152,20 @@ module sp_dcache
   // Load pipes
   logic       [   LD_PIPES-1:0][SET_BITS-1:0]               ld_set;
   logic       [   LD_PIPES-1:0][  BANK_W-1:0]               ld_bank;
+  logic       [   LD_PIPES-1:0]                             ld_bank_grant;
   logic       [      BANKS-1:0]                             ld_use;
   logic       [      BANKS-1:0][SET_BITS-1:0]               ld_bank_set;
   logic       [   LD_PIPES-1:0][SET_BITS-1:0]               s2_set_r;
   logic       [   LD_PIPES-1:0][SET_BITS-1:0]               s2_set_nxt;
   logic       [   LD_PIPES-1:0][  BANK_W-1:0]               s2_bank_r;
   logic       [   LD_PIPES-1:0][  BANK_W-1:0]               s2_bank_nxt;
+  logic       [   LD_PIPES-1:0]                             s2_probe_r;
+  logic       [   LD_PIPES-1:0]                             s2_probe_nxt;
+  logic       [   LD_PIPES-1:0]                             ld_hit;
+  logic       [   LD_PIPES-1:0][WAY_BITS-1:0]               ld_hit_way;
+  logic       [   LD_PIPES-1:0]                             ld_pf_first;
+  logic       [   LD_PIPES-1:0]                             pf_clear_r;
+  logic       [   LD_PIPES-1:0]                             pf_clear_nxt;
   logic       [   LD_PIPES-1:0]                             hit_touch_r;
   logic       [   LD_PIPES-1:0]                             hit_touch_nxt;
   logic       [   LD_PIPES-1:0][SET_BITS-1:0]               hit_set_r;
@@ -174,23 +187,34 @@ module sp_dcache
   // compared as well as the virtual words, because a load that a flush
   // removes in stage 1 skips its TLB lookup and still asks for its bank, so
   // its set can differ from that of a live load to the same virtual word.
+  // A probe is refused only while the line pipe has the arrays, so its
+  // refusal tells the pipe that it lost its tag copy.
   always_comb begin
     for (int p = 0; p < int'(LD_PIPES); p++) begin
-      o_ld_grant[p] = i_ld_req[p].valid && !line_busy && !bq_forced[ld_bank[p]];
-      if (p == 1) begin
-        if (i_ld_req[0].valid && ld_bank[0] == ld_bank[p]
-            && (i_ld_req[0].va_word != i_ld_req[p].va_word || ld_set[0] != ld_set[p])) begin
+      o_ld_grant[p] = i_ld_req[p].valid && !line_busy;
+      if (!i_ld_req[p].probe) begin
+        if (bq_forced[ld_bank[p]]) begin
           o_ld_grant[p] = 1'b0;
+        end
+        if (p == 1) begin
+          if (i_ld_req[0].valid && !i_ld_req[0].probe && ld_bank[0] == ld_bank[p]
+              && (i_ld_req[0].va_word != i_ld_req[p].va_word || ld_set[0] != ld_set[p])) begin
+            o_ld_grant[p] = 1'b0;
+          end
         end
       end
     end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_bank_grant
+    assign ld_bank_grant[p] = o_ld_grant[p] && !i_ld_req[p].probe;
   end
 
   always_comb begin
     ld_use      = '0;
     ld_bank_set = '0;
     for (int p = int'(LD_PIPES) - 1; p >= 0; p--) begin
-      if (o_ld_grant[p]) begin
+      if (ld_bank_grant[p]) begin
         ld_use[ld_bank[p]]      = 1'b1;
         ld_bank_set[ld_bank[p]] = ld_set[p];
       end
@@ -292,20 +316,29 @@ module sp_dcache
   // Load stage 2
   //--------------------------------------------------------------------
 
+  // A probe hit is no use of the line, and touches neither the replacement
+  // bits nor the prefetched bit. The clear of a first use is dropped when
+  // the line pipe writes the bit of that way in the same cycle, because the
+  // way then holds another line or none.
   always_comb begin
     s2_set_nxt    = s2_set_r;
     s2_bank_nxt   = s2_bank_r;
+    s2_probe_nxt  = s2_probe_r;
     hit_touch_nxt = hit_touch_r;
     hit_set_nxt   = hit_set_r;
     hit_way_nxt   = hit_way_r;
+    pf_clear_nxt  = pf_clear_r;
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       if (o_ld_grant[p]) begin
-        s2_set_nxt[p]  = ld_set[p];
-        s2_bank_nxt[p] = ld_bank[p];
+        s2_set_nxt[p]   = ld_set[p];
+        s2_bank_nxt[p]  = ld_bank[p];
+        s2_probe_nxt[p] = i_ld_req[p].probe;
       end
-      hit_touch_nxt[p] = o_ld_rsp[p].hit;
-      hit_set_nxt[p]   = s2_set_r[p];
-      hit_way_nxt[p]   = WAY_BITS'(o_ld_rsp[p].way);
+      hit_touch_nxt[p] = o_ld_rsp[p].hit && !s2_probe_r[p];
+      hit_set_nxt[p] = s2_set_r[p];
+      hit_way_nxt[p] = WAY_BITS'(o_ld_rsp[p].way);
+      pf_clear_nxt[p]  = ld_pf_first[p] && !(state_wr_valid && state_wr_pf_valid
+          && state_wr_set == s2_set_r[p] && state_wr_way == ld_hit_way[p]);
     end
   end
 
@@ -313,15 +346,19 @@ module sp_dcache
     if (!i_rst_n) begin
       s2_set_r    <= '0;
       s2_bank_r   <= '0;
+      s2_probe_r  <= '0;
       hit_touch_r <= '0;
       hit_set_r   <= '0;
       hit_way_r   <= '0;
+      pf_clear_r  <= '0;
     end else begin
       s2_set_r    <= s2_set_nxt;
       s2_bank_r   <= s2_bank_nxt;
+      s2_probe_r  <= s2_probe_nxt;
       hit_touch_r <= hit_touch_nxt;
       hit_set_r   <= hit_set_nxt;
       hit_way_r   <= hit_way_nxt;
+      pf_clear_r  <= pf_clear_nxt;
     end
   end
 
@@ -347,12 +384,34 @@ module sp_dcache
       end
     end
 
+    assign ld_hit[p]     = i_ld_s2_valid[p] && hit_ways != '0;
+    assign ld_hit_way[p] = hit_way;
+
     always_comb begin
-      o_ld_rsp[p]       = '0;
-      o_ld_rsp[p].hit   = i_ld_s2_valid[p] && hit_ways != '0;
-      o_ld_rsp[p].way   = way_t'(hit_way);
-      o_ld_rsp[p].state = o_ld_rsp[p].hit ? rd_state[p][hit_way] : MESI_I;
-      o_ld_rsp[p].data  = bank_words[hit_way];
+      o_ld_rsp[p]          = '0;
+      o_ld_rsp[p].hit      = ld_hit[p];
+      o_ld_rsp[p].way      = way_t'(hit_way);
+      o_ld_rsp[p].state    = ld_hit[p] ? rd_state[p][hit_way] : MESI_I;
+      o_ld_rsp[p].data     = bank_words[hit_way];
+      o_ld_rsp[p].pf_first = ld_pf_first[p];
+    end
+  end
+
+  // First demand use of a prefetched line. The bit is cleared a cycle after
+  // the hit, so a clear still on its way counts as done, and of two hits on
+  // one line in a cycle only the lower pipe's is the first.
+  always_comb begin
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      ld_pf_first[p] = ld_hit[p] && !s2_probe_r[p] && rd_pf[p][ld_hit_way[p]];
+      for (int q = 0; q < int'(LD_PIPES); q++) begin
+        if (pf_clear_r[q] && hit_set_r[q] == s2_set_r[p] && hit_way_r[q] == ld_hit_way[p]) begin
+          ld_pf_first[p] = 1'b0;
+        end
+        if (q < p && ld_pf_first[q] && s2_set_r[q] == s2_set_r[p]
+            && ld_hit_way[q] == ld_hit_way[p]) begin
+          ld_pf_first[p] = 1'b0;
+        end
+      end
     end
   end
 
@@ -370,20 +429,27 @@ module sp_dcache
       .SETS       (SETS),
       .WAYS       (WAYS),
       .RD_PORTS   (RD_PORTS),
-      .TOUCH_PORTS(TOUCH_PORTS)
+      .TOUCH_PORTS(TOUCH_PORTS),
+      .PF_PORTS   (LD_PIPES)
   ) u_state (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rd_set     (rd_set),
-      .o_rd_state   (rd_state),
-      .o_rd_plru    (rd_plru),
-      .i_wr_valid   (state_wr_valid),
-      .i_wr_set     (state_wr_set),
-      .i_wr_way     (state_wr_way),
-      .i_wr_state   (state_wr_state),
-      .i_touch_valid(touch_valid),
-      .i_touch_set  (touch_set),
-      .i_touch_way  (touch_way)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_set        (rd_set),
+      .o_rd_state      (rd_state),
+      .o_rd_plru       (rd_plru),
+      .o_rd_pf         (rd_pf),
+      .i_wr_valid      (state_wr_valid),
+      .i_wr_set        (state_wr_set),
+      .i_wr_way        (state_wr_way),
+      .i_wr_state      (state_wr_state),
+      .i_wr_pf_valid   (state_wr_pf_valid),
+      .i_wr_pf         (state_wr_pf),
+      .i_touch_valid   (touch_valid),
+      .i_touch_set     (touch_set),
+      .i_touch_way     (touch_way),
+      .i_pf_clear_valid(pf_clear_r),
+      .i_pf_clear_set  (hit_set_r),
+      .i_pf_clear_way  (hit_way_r)
   );
 
   sp_dcache_line_pipe #(
@@ -430,6 +496,8 @@ module sp_dcache
       .o_state_wr_set      (state_wr_set),
       .o_state_wr_way      (state_wr_way),
       .o_state_wr_state    (state_wr_state),
+      .o_state_wr_pf_valid (state_wr_pf_valid),
+      .o_state_wr_pf       (state_wr_pf),
       .o_tag_rd_en         (lp_tag_rd_en),
       .o_tag_rd_set        (lp_tag_rd_set),
       .i_tag_rdata         (tag_rdata[LP_COPY]),
@@ -529,9 +597,43 @@ module sp_dcache
   if (LD_PIPES > 1) begin : g_two_pipes
     a_shared_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_ld_grant[0] && o_ld_grant[1] && ld_bank[0] == ld_bank[1]
+        ld_bank_grant[0] && ld_bank_grant[1] && ld_bank[0] == ld_bank[1]
         |-> i_ld_req[0].va_word == i_ld_req[1].va_word && ld_set[0] == ld_set[1]);
+
+    // Two hits on one line in a cycle are never both its first use
+    a_pf_first_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ld_pf_first[0] && ld_pf_first[1] |-> s2_set_r[0] != s2_set_r[1]
+            || ld_hit_way[0] != ld_hit_way[1]);
   end
+
+  // A probe takes no bank: its grant waits on the line pipe alone, and every
+  // bank read of a load belongs to a granted demand load of that bank
+  logic [BANKS-1:0] demand_banks;
+
+  always_comb begin
+    demand_banks = '0;
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      if (o_ld_grant[p] && !i_ld_req[p].probe) begin
+        demand_banks[ld_bank[p]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_probe_check
+    a_probe_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ld_req[p].valid && i_ld_req[p].probe |-> o_ld_grant[p] == !line_busy);
+
+    // The first use is a demand hit of a line whose bit was set
+    a_pf_first_demand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ld_rsp[p].pf_first |-> o_ld_rsp[p].hit && !s2_probe_r[p]
+            && rd_pf[p][WAY_BITS'(o_ld_rsp[p].way)]);
+  end
+
+  a_probe_no_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ld_use & ~demand_banks) == '0);
 
   // Nothing touches the banks while the line pipe has them all
   a_line_exclusive :

@@ -71,6 +71,8 @@ module sp_dcache_line_pipe
     output logic  [SET_BITS-1:0] o_state_wr_set,
     output logic  [WAY_BITS-1:0] o_state_wr_way,
     output mesi_e                o_state_wr_state,
+    output logic                 o_state_wr_pf_valid,
+    output logic                 o_state_wr_pf,
 
     // Line-pipe tag copy read, and tag writes to every copy
     output logic                              o_tag_rd_en,
@@ -139,6 +141,7 @@ module sp_dcache_line_pipe
     logic [WAY_BITS-1:0] way;
     logic                upgrade;
     logic                hold;
+    logic                prefetch;
     logic                victim_valid;
     logic                victim_dirty;
     logic                line_write;
@@ -360,6 +363,7 @@ module sp_dcache_line_pipe
       p1_nxt.way          = victim_way;
       p1_nxt.upgrade      = i_install.upgrade;
       p1_nxt.hold         = i_install.hold;
+      p1_nxt.prefetch     = i_install.prefetch;
       p1_nxt.victim_valid = !i_install.upgrade && i_p0_state[victim_way] != MESI_I;
       p1_nxt.victim_dirty = !i_install.upgrade && i_p0_state[victim_way] == MESI_M;
       p1_nxt.line_write   = !i_install.upgrade || i_install.has_data;
@@ -535,6 +539,12 @@ module sp_dcache_line_pipe
   assign o_state_wr_set = p4_r.set;
   assign o_state_wr_way = p4_r.way;
   assign o_state_wr_state = (p4_r.install || p4_r.snoop) ? p4_r.new_state : MESI_M;
+
+  // The prefetched bit is written by an install of a new line, and cleared
+  // by a snoop that invalidates. An Upgrade keeps the line, and its bit.
+  assign o_state_wr_pf_valid = (p4_r.valid && p4_r.install && !p4_r.upgrade)
+      || (snoop_change && p4_r.new_state == MESI_I);
+  assign o_state_wr_pf = p4_r.install && p4_r.prefetch;
 
   assign o_touch_valid = (p4_r.valid && p4_r.install) || p4_written || atomic_write;
   assign o_touch_set = p4_r.set;

@@ -281,12 +281,12 @@ module sp_miss_unit_alloc
   // New buffers
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      o_alloc[r]      = rq_alloc[r];
-      o_alloc_id[r]   = rq_own_id[r];
-      o_alloc_hold[r] = rq_wb_hold[r];
-      o_alloc_line[r] = rq_line[r];
-      o_alloc_op[r]   = L2_GETS;
-      o_alloc_way[r]  = '0;
+      o_alloc[r]          = rq_alloc[r];
+      o_alloc_id[r]       = rq_own_id[r];
+      o_alloc_hold[r]     = rq_wb_hold[r];
+      o_alloc_line[r]     = rq_line[r];
+      o_alloc_op[r]       = L2_GETS;
+      o_alloc_way[r]      = '0;
       o_alloc_prefetch[r] = rq_pf[r];
     end
     o_alloc_op[OWN]     = i_own_req.upgrade ? L2_UPGRADE : L2_GETM;
@@ -300,8 +300,9 @@ module sp_miss_unit_alloc
     $error("sp_miss_unit_alloc: PF_FB_MAX %0d outside 1..%0d", PF_FB_MAX, FILL_BUFFERS - 1);
   end
   if (PF_FB_FREE < 1 || PF_FB_FREE > FILL_BUFFERS - PF_FB_MAX) begin : g_bad_pf_free
-    $error("sp_miss_unit_alloc: PF_FB_FREE %0d outside 1..%0d", PF_FB_FREE,
-           FILL_BUFFERS - PF_FB_MAX);
+    $error(
+        "sp_miss_unit_alloc: PF_FB_FREE %0d outside 1..%0d", PF_FB_FREE, FILL_BUFFERS - PF_FB_MAX
+    );
   end
 
   // An Upgrade is asked only for a line that is not in the write-back buffer
@@ -336,9 +337,9 @@ module sp_miss_unit_alloc
         (i_fb_live[rq_id[r]] && i_fb_line[rq_id[r]] == rq_line[r]) || rq_share[r]);
 
     a_answer_one_kind :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rq_valid[r] |-> $onehot({o_ld_miss_rsp[r].ack, o_ld_miss_rsp[r].full,
-                                 o_ld_miss_rsp[r].wb_match}));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_valid[r] |-> $onehot(
+        {o_ld_miss_rsp[r].ack, o_ld_miss_rsp[r].full, o_ld_miss_rsp[r].wb_match}
+    ));
 
     a_wb_match_prefetch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

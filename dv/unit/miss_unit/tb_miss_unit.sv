@@ -243,7 +243,9 @@ module tb_miss_unit
       // Prefetch fills: only with a GetS that the L2 takes
       if (pf_fill) begin
         pf_fill_count++;
-        if (!(req_valid && req_ready && req_op == L2_GETS)) fail("prefetch fill without a GetS taken");
+        if (!(req_valid && req_ready && req_op == L2_GETS)) begin
+          fail("prefetch fill without a GetS taken");
+        end
       end
 
       // An install under way takes the mark with it
@@ -602,7 +604,9 @@ module tb_miss_unit
       int fb = model_buffer[line];
       exp_ack = 1'b1;
       exp_merge = !prefetch && model_mark[fb] && model_open[fb];
-      if (int'(rsp.fb_id) != fb) fail($sformatf("%s: buffer %0d, the line's is %0d", what, rsp.fb_id, fb));
+      if (int'(rsp.fb_id) != fb) begin
+        fail($sformatf("%s: buffer %0d, the line's is %0d", what, rsp.fb_id, fb));
+      end
       if (exp_merge) model_mark[fb] = 1'b0;
     end else if (prefetch && model_in_wb(line)) begin
       exp_wb = 1'b1;
@@ -662,12 +666,14 @@ module tb_miss_unit
       end
       msg = req_log.pop_front();
       if (msg.op != L2_GETS || !model_buffer.exists(msg.line)) begin
-        fail($sformatf("request %s %0h, expected a GetS of a live buffer", msg.op.name(), msg.line));
+        fail($sformatf("request %s %0h, expected a GetS of a live buffer", msg.op.name(),
+                       msg.line));
       end else begin
         int fb = model_buffer[msg.line];
         if (int'(msg.id) != fb) fail($sformatf("GetS id %0d, buffer %0d", msg.id, fb));
         if (msg.pf != model_mark[fb]) begin
-          fail($sformatf("GetS %0h: prefetch fill %0d, mark %0d", msg.line, msg.pf, model_mark[fb]));
+          fail($sformatf("GetS %0h: prefetch fill %0d, mark %0d", msg.line, msg.pf,
+                         model_mark[fb]));
         end
       end
     end
@@ -684,7 +690,8 @@ module tb_miss_unit
     checks++;
     if (!install_pf.exists(line)) fail($sformatf("line %0h never installed", line));
     else if (install_pf[line] != mark) begin
-      fail($sformatf("install of %0h carried prefetch %0d, mark %0d", line, install_pf[line], mark));
+      fail($sformatf("install of %0h carried prefetch %0d, mark %0d", line, install_pf[line],
+                     mark));
     end
     model_release(line);
   endtask
@@ -1366,7 +1373,9 @@ module tb_miss_unit
       miss_request(0, pf_line(k), 1'b1, rsp);
       model_answer(pf_line(k), 1'b1, 0, 0, rsp, $sformatf("prefetch %0d", k));
       checks++;
-      if (rsp.ack != (k < allowed)) fail($sformatf("prefetch %0d of a budget of %0d: ack %0d", k, allowed, rsp.ack));
+      if (rsp.ack != (k < allowed)) begin
+        fail($sformatf("prefetch %0d of a budget of %0d: ack %0d", k, allowed, rsp.ack));
+      end
     end
     model_expect_gets(allowed);
     fills = int'(pf_fill_count);
@@ -1378,7 +1387,8 @@ module tb_miss_unit
     model_expect_gets(int'(FILL_BUFFERS) - allowed);
     checks++;
     if (fills != allowed || int'(pf_fill_count) != allowed) begin
-      fail($sformatf("%0d then %0d prefetch fills for %0d prefetches", fills, pf_fill_count, allowed));
+      fail($sformatf("%0d then %0d prefetch fills for %0d prefetches", fills, pf_fill_count,
+                     allowed));
     end
     model_complete_all();
     pf_request(0, pf_line(60), 1'b1, "prefetch after the buffers freed");
@@ -1569,7 +1579,9 @@ module tb_miss_unit
 
     // Demand on pipe 1 and prefetch on pipe 0 for the last buffers
     demands = int'(FILL_BUFFERS) - int'(PF_FB_FREE) - 1;
-    for (int k = 0; k < demands; k++) pf_request(0, pf_line(k + 8), 1'b0, $sformatf("demand %0d", k));
+    for (int k = 0; k < demands; k++) begin
+      pf_request(0, pf_line(k + 8), 1'b0, $sformatf("demand %0d", k));
+    end
     ld_miss[0] = '{valid: 1'b1, line: pf_line(40), prefetch: 1'b1};
     ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(41), prefetch: 1'b0};
     #1;

@@ -4,7 +4,9 @@
 // the walker response is registered, then installs the translation and frees
 // the slot in the next cycle. An invalidation marks every walk already sent as
 // stale, so its answer is dropped and its waiters walk again. Each port is told
-// how many free slots it must leave to store halves that wait for one.
+// how many free slots it must leave to store halves that wait for one. A
+// prefetch probe opens a walk only while two slots are free, and a walk that
+// only probes wait on installs nothing when it faults.
 module sp_dtlb
   import sp_lsu_pkg::*;
 #(
@@ -19,6 +21,7 @@ module sp_dtlb
     input  tlb_req_t [    PORTS-1:0] i_req,
     output tlb_rsp_t [    PORTS-1:0] o_rsp,
     output logic     [PTW_SLOTS-1:0] o_miss_busy,
+    output walk_end_t                o_walk_end,
 
     // Free walk slots that a new walk of each port must leave
     input logic [PORTS-1:0][PTW_ID_W:0] i_walk_keep,
@@ -75,19 +78,24 @@ module sp_dtlb
   endfunction
 
   entry_vec_t valid_r;
+  entry_vec_t valid_nxt;
   tlb_entry_t entry_r[TLB_ENTRIES];
+  tlb_entry_t entry_nxt[TLB_ENTRIES];
 
   logic ready_r;
+  logic ready_nxt;
   logic translate;
   logic tlbi_take;
   logic rsp_take;
 
   // Readies rise in the second cycle after reset
+  assign ready_nxt = 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
     end else begin
-      ready_r <= 1'b1;
+      ready_r <= ready_nxt;
     end
   end
 
@@ -105,6 +113,13 @@ module sp_dtlb
   vpn_t [PORTS-1:0] port_vpn;
   logic [PORTS-1:0] port_full;
   ptw_id_t [PORTS-1:0] port_slot;
+  logic [PORTS-1:0][PTW_ID_W:0] port_keep;
+
+  // A probe leaves at least one slot free for demand walks
+  for (genvar k = 0; k < PORTS; k++) begin : g_keep
+    assign port_keep[k] = (i_req[k].probe && i_walk_keep[k] == '0) ? (PTW_ID_W + 1)'(1) :
+        i_walk_keep[k];
+  end
 
   for (genvar k = 0; k < PORTS; k++) begin : g_port
     vpn_t vpn;
@@ -189,10 +204,19 @@ module sp_dtlb
   //--------------------------------------------------------------------
 
   logic [PTW_SLOTS-1:0] busy_r;
+  logic [PTW_SLOTS-1:0] busy_nxt;
   logic [PTW_SLOTS-1:0] sent_r;
+  logic [PTW_SLOTS-1:0] sent_nxt;
   logic [PTW_SLOTS-1:0] stale_r;
+  logic [PTW_SLOTS-1:0] stale_nxt;
   vpn_t [PTW_SLOTS-1:0] slot_vpn_r;
+  vpn_t [PTW_SLOTS-1:0] slot_vpn_nxt;
   logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_r;
+  logic [PTW_SLOTS-1:0][ASID_W-1:0] slot_asid_nxt;
+  logic [PTW_SLOTS-1:0] slot_probe_r;
+  logic [PTW_SLOTS-1:0] slot_probe_nxt;
+  logic [PTW_SLOTS-1:0] slot_new_probe;
+  logic [PTW_SLOTS-1:0] slot_demand;
 
   logic [PORTS-1:0] port_new;
   logic [PORTS-1:0][PTW_ID_W:0] port_room;
@@ -220,9 +244,13 @@ module sp_dtlb
     port_room = '0;
     slot_new = '0;
     slot_new_vpn = '0;
+    slot_new_probe = '0;
+    slot_demand = '0;
     for (int unsigned k = 0; k < PORTS; k++) begin
       logic merged;
+      logic merged_new;
       merged = 1'b0;
+      merged_new = 1'b0;
       for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
         if (!merged && busy_r[s] && !stale_r[s] && slot_vpn_r[s] == port_vpn[k] &&
             slot_asid_r[s] == i_xlate.asid) begin
@@ -233,12 +261,17 @@ module sp_dtlb
       for (int unsigned j = 0; j < k; j++) begin
         if (!merged && port_miss[j] && port_new[j] && port_vpn[j] == port_vpn[k]) begin
           merged = 1'b1;
+          merged_new = 1'b1;
           port_slot[k] = port_slot[j];
         end
       end
       port_room[k] = count_free(free);
+      if (port_miss[k] && merged && !i_req[k].probe) begin
+        if (merged_new) slot_new_probe[port_slot[k]] = 1'b0;
+        else slot_demand[port_slot[k]] = 1'b1;
+      end
       if (port_miss[k] && !merged) begin
-        if (port_room[k] <= i_walk_keep[k]) begin
+        if (port_room[k] <= port_keep[k]) begin
           port_full[k] = 1'b1;
         end else begin
           for (int s = PTW_SLOTS - 1; s >= 0; s--) begin
@@ -247,6 +280,7 @@ module sp_dtlb
           port_new[k] = 1'b1;
           slot_new[port_slot[k]] = 1'b1;
           slot_new_vpn[port_slot[k]] = port_vpn[k];
+          slot_new_probe[port_slot[k]] = i_req[k].probe;
           free[port_slot[k]] = 1'b0;
         end
       end
@@ -257,7 +291,9 @@ module sp_dtlb
   logic [PTW_SLOTS-1:0] unsent;
   logic [PTW_SLOTS-1:0] send_now;
   logic held_r;
+  logic held_nxt;
   ptw_id_t held_id_r;
+  ptw_id_t held_id_nxt;
 
   assign unsent = busy_r & ~sent_r;
 
@@ -269,13 +305,16 @@ module sp_dtlb
     if (held_r) o_ptw_req_id = held_id_r;
   end
 
+  assign held_nxt = o_ptw_req_valid && !i_ptw_req_ready;
+  assign held_id_nxt = o_ptw_req_id;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= 1'b0;
       held_id_r <= '0;
     end else begin
-      held_r <= o_ptw_req_valid && !i_ptw_req_ready;
-      held_id_r <= o_ptw_req_id;
+      held_r <= held_nxt;
+      held_id_r <= held_id_nxt;
     end
   end
 
@@ -292,26 +331,40 @@ module sp_dtlb
   // behind a late response id did not fit in one cycle. The slot stays busy
   // until the install, so its waiters wake up to a filled entry.
   logic       rsp_take_r;
+  logic       rsp_take_nxt;
   logic       rsp_good_r;
+  logic       rsp_good_nxt;
   ptw_id_t    rsp_id_r;
+  ptw_id_t    rsp_id_nxt;
   tlb_entry_t fill;
   tlb_entry_t fill_r;
+  tlb_entry_t fill_nxt;
+
+  assign rsp_take_nxt = rsp_take;
+  assign rsp_good_nxt = rsp_take && !stale_r[i_ptw_rsp_id] && !tlbi_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_take_r <= 1'b0;
       rsp_good_r <= 1'b0;
     end else begin
-      rsp_take_r <= rsp_take;
-      rsp_good_r <= rsp_take && !stale_r[i_ptw_rsp_id] && !tlbi_take;
+      rsp_take_r <= rsp_take_nxt;
+      rsp_good_r <= rsp_good_nxt;
+    end
+  end
+
+  always_comb begin
+    rsp_id_nxt = rsp_id_r;
+    fill_nxt   = fill_r;
+    if (rsp_take) begin
+      rsp_id_nxt = i_ptw_rsp_id;
+      fill_nxt   = fill;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rsp_take) begin
-      rsp_id_r <= i_ptw_rsp_id;
-      fill_r   <= fill;
-    end
+    rsp_id_r <= rsp_id_nxt;
+    fill_r   <= fill_nxt;
   end
 
   // Walks already with the walker when an invalidation is taken go stale. A
@@ -323,35 +376,71 @@ module sp_dtlb
     rsp_free[rsp_id_r] = rsp_take_r;
   end
 
+  always_comb begin
+    busy_nxt  = busy_r;
+    sent_nxt  = sent_r;
+    stale_nxt = stale_r;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      if (rsp_free[s]) begin
+        busy_nxt[s]  = 1'b0;
+        sent_nxt[s]  = 1'b0;
+        stale_nxt[s] = 1'b0;
+      end else if (slot_new[s]) begin
+        busy_nxt[s]  = 1'b1;
+        sent_nxt[s]  = 1'b0;
+        stale_nxt[s] = 1'b0;
+      end else begin
+        if (send_now[s]) sent_nxt[s] = 1'b1;
+        if (tlbi_take && (sent_r[s] || send_now[s])) stale_nxt[s] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r  <= '0;
       sent_r  <= '0;
       stale_r <= '0;
     end else begin
-      for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
-        if (rsp_free[s]) begin
-          busy_r[s]  <= 1'b0;
-          sent_r[s]  <= 1'b0;
-          stale_r[s] <= 1'b0;
-        end else if (slot_new[s]) begin
-          busy_r[s]  <= 1'b1;
-          sent_r[s]  <= 1'b0;
-          stale_r[s] <= 1'b0;
-        end else begin
-          if (send_now[s]) sent_r[s] <= 1'b1;
-          if (tlbi_take && (sent_r[s] || send_now[s])) stale_r[s] <= 1'b1;
-        end
+      busy_r  <= busy_nxt;
+      sent_r  <= sent_nxt;
+      stale_r <= stale_nxt;
+    end
+  end
+
+  always_comb begin
+    slot_vpn_nxt  = slot_vpn_r;
+    slot_asid_nxt = slot_asid_r;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      if (slot_new[s]) begin
+        slot_vpn_nxt[s]  = slot_new_vpn[s];
+        slot_asid_nxt[s] = i_xlate.asid;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    slot_vpn_r  <= slot_vpn_nxt;
+    slot_asid_r <= slot_asid_nxt;
+  end
+
+  // Walks that only probes wait on
+  always_comb begin
+    slot_probe_nxt = slot_probe_r;
     for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
       if (slot_new[s]) begin
-        slot_vpn_r[s]  <= slot_new_vpn[s];
-        slot_asid_r[s] <= i_xlate.asid;
+        slot_probe_nxt[s] = slot_new_probe[s];
+      end else if (slot_demand[s]) begin
+        slot_probe_nxt[s] = 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_probe_r <= '0;
+    end else begin
+      slot_probe_r <= slot_probe_nxt;
     end
   end
 
@@ -362,15 +451,29 @@ module sp_dtlb
   //--------------------------------------------------------------------
 
   logic install;
+  logic fill_fault;
+  logic probe_fault;
   entry_vec_t same_page;
   entry_vec_t target;
   logic [ENTRY_W-1:0] victim_r;
   logic [ENTRY_W-1:0] victim_nxt;
+  logic [ENTRY_W-1:0] victim_step;
   logic use_victim;
 
   // A walk answered after an invalidation was taken is dropped, also one
-  // that meets an invalidation in its install cycle
-  assign install = rsp_good_r && !tlbi_take;
+  // that meets an invalidation in its install cycle. A fault of a walk that
+  // only probes wait on is dropped too, because no load may see it.
+  assign fill_fault = fill_r.access_fault || !fill_r.perm.v;
+  assign probe_fault = slot_probe_r[rsp_id_r] && fill_fault;
+  assign install = rsp_good_r && !tlbi_take && !probe_fault;
+
+  // End of a walk, for the prefetcher. A dropped answer counts as a fault.
+  always_comb begin
+    o_walk_end       = '0;
+    o_walk_end.valid = rsp_take_r;
+    o_walk_end.id    = rsp_id_r;
+    o_walk_end.fault = fill_fault || !install;
+  end
 
   // An access fault is kept as a 4 KiB entry. An invalid PTE keeps the size
   // of the level it was found at, so that an invalidation of any address in
@@ -412,7 +515,7 @@ module sp_dtlb
     if (install) target = same_page != '0 ? same_page : spare;
   end
 
-  assign victim_nxt = (victim_r == ENTRY_W'(TLB_ENTRIES - 1)) ? '0 : victim_r + 1'b1;
+  assign victim_step = (victim_r == ENTRY_W'(TLB_ENTRIES - 1)) ? '0 : victim_r + 1'b1;
 
   //--------------------------------------------------------------------
   // Invalidation
@@ -441,21 +544,32 @@ module sp_dtlb
   // Entry registers
   //--------------------------------------------------------------------
 
+  always_comb begin
+    victim_nxt = victim_r;
+    if (tlbi_take) valid_nxt = valid_r & ~tlbi_hit;
+    else valid_nxt = valid_r | target;
+    if (install && use_victim) victim_nxt = victim_step;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
       victim_r <= '0;
     end else begin
-      if (tlbi_take) valid_r <= valid_r & ~tlbi_hit;
-      else valid_r <= valid_r | target;
-      if (install && use_victim) victim_r <= victim_nxt;
+      valid_r  <= valid_nxt;
+      victim_r <= victim_nxt;
+    end
+  end
+
+  always_comb begin
+    entry_nxt = entry_r;
+    for (int unsigned e = 0; e < TLB_ENTRIES; e++) begin
+      if (target[e]) entry_nxt[e] = fill_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned e = 0; e < TLB_ENTRIES; e++) begin
-      if (target[e]) entry_r[e] <= fill_r;
-    end
+    entry_r <= entry_nxt;
   end
 
   //--------------------------------------------------------------------
@@ -491,8 +605,17 @@ module sp_dtlb
   for (genvar k = 0; k < PORTS; k++) begin : g_keep_check
     a_walk_keep :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_new[k] |-> port_room[k] > i_walk_keep[k]);
+        port_new[k] |-> port_room[k] > port_keep[k]);
   end
+  // A probe opens a walk only while two slots are free
+  for (genvar k = 0; k < PORTS; k++) begin : g_probe_check
+    a_probe_walk_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_new[k] && i_req[k].probe |-> port_room[k] >= 2);
+  end
+  a_walk_end_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_end.valid |-> busy_r[o_walk_end.id]);
   a_victim_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(victim_r) < TLB_ENTRIES);
 `endif

@@ -95,6 +95,7 @@ module tb_core
     int attempts;
     longint unsigned ready_cycle;
     longint unsigned retire_cycle;
+    int pace;
   } prog_op_t;
 
   typedef struct {
@@ -143,6 +144,13 @@ module tb_core
   int viol_flush_delay_max = 3;
   int core_id = 0;
   int force_flush_prog = NONE;
+
+  // Paced loads issue in their own order, at most one every pace_cycles
+  // cycles, whatever the loads around them do
+  int pace_cycles = 0;
+  int paced_count = 0;
+  int paced_issued = 0;
+  longint unsigned paced_last = 0;
 
   // A forced flush with a delay waits until its op has been at the retire
   // pointer with every operand accepted for that many cycles. It is refused,
@@ -305,6 +313,7 @@ module tb_core
     op.attempts = 0;
     op.ready_cycle = 0;
     op.retire_cycle = 0;
+    op.pace = NONE;
     prog.push_back(op);
     return prog.size() - 1;
   endfunction
@@ -315,6 +324,15 @@ module tb_core
 
   function automatic int push_store(mem_size_e size, longint unsigned va, longint unsigned data);
     return push_op(1, size, 0, va, data);
+  endfunction
+
+  // One load of a stream: its own PC, no offset, and a place in the pace order
+  function automatic int push_paced_load(mem_size_e size, longint unsigned va, longint unsigned pc);
+    int p = push_load(size, 0, va);
+    prog[p].pc = longint'(pc);
+    prog[p].offset = '0;
+    prog[p].pace = paced_count++;
+    return p;
   endfunction
 
   function automatic int push_fence(rw_set_t pred, rw_set_t succ);
@@ -381,6 +399,10 @@ module tb_core
     prog[sc].ord = sc_ord;
     prog[sc].loop_lr = lr;
     return sc;
+  endfunction
+
+  function automatic int max_int(int a, int b);
+    return a > b ? a : b;
   endfunction
 
   function automatic mem_kind_e kind_of(int p);
@@ -624,6 +646,10 @@ module tb_core
                       inst[ld_sel[p]].prog
                   )
                   ));
+        if (prog[inst[ld_sel[p]].prog].pace != NONE) begin
+          paced_issued = max_int(paced_issued, prog[inst[ld_sel[p]].prog].pace + 1);
+          paced_last = now - 1;
+        end
         ld_sel[p] = NONE;
       end
     end
@@ -1429,6 +1455,9 @@ module tb_core
           for (int q = 0; q < LD_PIPES; q++) begin
             if (ld_sel[q] == int'(a)) ok = 0;
           end
+          if (prog[p].pace != NONE && (prog[p].pace > paced_issued ||
+              (paced_issued != 0 && now < paced_last + longint'(pace_cycles))))
+            ok = 0;
         end
         1:
         ok = (inst[a].store || inst[a].atomic) && !inst[a].sta_issued && inst[a].sta_at <= now &&

@@ -60,6 +60,16 @@ module tb_cover
     ATOMIC_AMO
   } atomic_e;
 
+  typedef enum int {
+    PF_FILL,
+    PF_FILL_LOAD_WAITING,
+    PF_USE,
+    PF_ENABLE_FELL_IN_FLIGHT,
+    PF_MODE_CHANGE_IN_FLIGHT,
+    PF_RESET_IN_FLIGHT,
+    PF_BURST_AT_BUDGET
+  } prefetch_e;
+
   int node = 0;
 
   covergroup cg_load with function sample (ord_class_e load_ord, outcome_e load_outcome);
@@ -229,7 +239,21 @@ module tb_cover
     x_kind_offset: cross cp_kind, cp_offset;
   endgroup
 
+  // Prefetcher events as the prefetch tests see them at the ports
+  covergroup cg_prefetch with function sample (prefetch_e prefetch_what);
+    cp_event: coverpoint prefetch_what {
+      bins fill = {PF_FILL};
+      bins fill_load_waiting = {PF_FILL_LOAD_WAITING};
+      bins first_use = {PF_USE};
+      bins enable_fell_in_flight = {PF_ENABLE_FELL_IN_FLIGHT};
+      bins mode_change_in_flight = {PF_MODE_CHANGE_IN_FLIGHT};
+      bins reset_in_flight = {PF_RESET_IN_FLIGHT};
+      bins burst_at_budget = {PF_BURST_AT_BUDGET};
+    }
+  endgroup
+
   cg_load cov_load = new;
+  cg_prefetch cov_prefetch = new;
   cg_merge cov_merge = new;
   cg_fence cov_fence = new;
   cg_snoop cov_snoop = new;
@@ -480,6 +504,30 @@ module tb_cover
 
   function automatic void sample_commit_sweep(bit amo, int offset);
     cov_commit.sample(amo, offset);
+  endfunction
+
+  function automatic void sample_pf_fill(bit load_waiting);
+    cov_prefetch.sample(load_waiting ? PF_FILL_LOAD_WAITING : PF_FILL);
+  endfunction
+
+  function automatic void sample_pf_use();
+    cov_prefetch.sample(PF_USE);
+  endfunction
+
+  function automatic void sample_pf_enable_fell();
+    cov_prefetch.sample(PF_ENABLE_FELL_IN_FLIGHT);
+  endfunction
+
+  function automatic void sample_pf_mode_change();
+    cov_prefetch.sample(PF_MODE_CHANGE_IN_FLIGHT);
+  endfunction
+
+  function automatic void sample_pf_reset();
+    cov_prefetch.sample(PF_RESET_IN_FLIGHT);
+  endfunction
+
+  function automatic void sample_pf_burst();
+    cov_prefetch.sample(PF_BURST_AT_BUDGET);
   endfunction
 
   function automatic void note_store(longint unsigned pa);

@@ -212,6 +212,24 @@ module tb_l2
   bit trace = 0;
   initial trace = $test$plusargs("l2trace");
 
+  // Every request and acknowledge taken at once, and each response sent
+  // whole, back to back, this many cycles after its request opened
+  function automatic void fixed_latency(int latency);
+    req_ready_percent = 100;
+    ack_ready_percent = 100;
+    beat_gap_percent = 0;
+    latency_min = latency;
+    latency_max = latency;
+  endfunction
+
+  function automatic void random_latency();
+    req_ready_percent = 85;
+    ack_ready_percent = 85;
+    beat_gap_percent = 20;
+    latency_min = 4;
+    latency_max = 30;
+  endfunction
+
   initial begin
     for (int n = 0; n < NODES; n++) begin
       hold_req[n] = 0;

@@ -2468,6 +2468,7 @@ endtask
 `include "tb_tests_full.svh"
 `include "tb_tests_order.svh"
 `include "tb_tests_spec.svh"
+`include "tb_tests_pf.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2555,6 +2556,24 @@ task automatic run_test(string name);
     "split_tlb_forward": fork test_split_tlb_forward(); join
     "spec_credits": fork test_spec_credits(); join
     "spec_reset": fork test_spec_reset(); join
+    "pf_stream_p8": fork test_pf_stream("pf_stream_p8", 8); join
+    "pf_stream_p24": fork test_pf_stream("pf_stream_p24", 24); join
+    "pf_stream_p64": fork test_pf_stream("pf_stream_p64", 64); join
+    "pf_stream_p192": fork test_pf_stream("pf_stream_p192", 192); join
+    "pf_stream_m64": fork test_pf_stream("pf_stream_m64", -64); join
+    "pf_stream_4k": fork test_pf_stream_4k(); join
+    "pf_off": fork test_pf_off(); join
+    "pf_sweep2": fork test_pf_sweep2(); join
+    "pf_random": fork test_pf_random(); join
+    "pf_streams8": fork test_pf_streams8(); join
+    "pf_streams_many": fork test_pf_streams_many(); join
+    "pf_perm_fault": fork test_pf_perm_fault(); join
+    "pf_xlate_off": fork test_pf_xlate_off(); join
+    "pf_toggle": fork test_pf_toggle(); join
+    "pf_asid": fork test_pf_asid(); join
+    "pf_budget": fork test_pf_budget(); join
+    "pf_split": fork test_pf_split(); join
+    "pf_reset": fork test_pf_reset(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -38,6 +38,16 @@ module tb_walker
   int responses = 0;
   int max_in_flight = 0;
 
+  // Walks per virtual page, for the tests that bound them
+  int page_walks[longint unsigned];
+
+  // Every request taken at once and answered after exactly this many cycles
+  function automatic void fixed_latency(int latency);
+    ready_percent = 100;
+    latency_min = latency;
+    latency_max = latency;
+  endfunction
+
   // Handshakes of the cycle that ends
   bit req_fire;
   bit rsp_fire;
@@ -93,6 +103,8 @@ module tb_walker
           result_fault[s_req_id] = fault;
           due[s_req_id] = now + longint'(rand_range(latency_min, latency_max));
           requests++;
+          if (page_walks.exists(longint'(s_req_vpn))) page_walks[longint'(s_req_vpn)]++;
+          else page_walks[longint'(s_req_vpn)] = 1;
           if (in_flight() > max_in_flight) max_in_flight = in_flight();
         end
       end

@@ -128,3 +128,9 @@ $(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
 $(foreach r,$(TOP_RANDOM_SOME),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
 $(eval $(call top_test,top_target_throughput_large,large,target_throughput,1))
 $(foreach t,$(TOP_INIT),$(eval $(call top_test_init,top_$(word 1,$(subst :, ,$(t)))_$(word 2,$(subst :, ,$(t)))_init$(word 3,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
+
+# Stride prefetcher: stream targets and functional cases on every build
+TOP_PF := pf_stream_p8 pf_stream_p24 pf_stream_p64 pf_stream_p192 pf_stream_m64 pf_stream_4k pf_off \
+          pf_sweep2 pf_random pf_streams8 pf_streams_many pf_perm_fault pf_xlate_off pf_toggle pf_asid \
+          pf_budget pf_split pf_reset
+$(foreach b,$(BUILDS),$(foreach t,$(TOP_PF),$(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))

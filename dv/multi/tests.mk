@@ -9,6 +9,7 @@ MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model
               $(RTL_SOURCES)
 MULTI_DEPS += dv/multi/tb_multi_tests_cex.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
+MULTI_DEPS += dv/multi/tb_multi_tests_pf.svh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
@@ -148,3 +149,6 @@ endef
 
 $(eval $(call l2_nodes_test,multi_l2_nodes,3))
 $(eval $(call l2_nodes_test,multi_l2_nodes_four,4))
+
+# Stride prefetcher against snoops and stores of another node
+$(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_pf_snoop_$(b),$(b)_n2,pf_snoop,1)))

@@ -411,8 +411,15 @@ module tb_core
     return prog[p].store ? KIND_STORE : KIND_LOAD;
   endfunction
 
+  // With pc_region_shift set, the loads of one naturally aligned region of
+  // that size share a PC, so that a stream written as plain loads trains the
+  // prefetcher like a loop would
+  int pc_region_shift = 0;
+
   function automatic va_t pc_of(int p);
     if (prog[p].pc != NONE) return va_t'(prog[p].pc);
+    if (pc_region_shift != 0 && !prog[p].store && !prog[p].fence && !prog[p].atomic)
+      return va_t'(39'h40_0000 + 39'h40 * 39'((prog[p].va >> pc_region_shift) & 64'h3f));
     return va_t'(39'h1000 + 39'(p) * 4);
   endfunction
 

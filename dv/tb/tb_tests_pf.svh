@@ -117,7 +117,7 @@ function automatic void pf_take_gets(bit prefetch);
   g.sent = pf_pending_sent;
   g.data = 0;
   g.prefetch = prefetch;
-  g.load_waiting = pf_load_waiting(g.line, g.sent);
+  g.load_waiting = (prefetch || pf_check_demand) && pf_load_waiting(g.line, g.sent);
   if (prefetch) begin
     pf_prefetch_gets++;
     pf_open_prefetch++;
@@ -465,6 +465,7 @@ task automatic pf_finish_streams();
   drain();
   pf_check_uses();
   pf_check_legal();
+  if (pf_prefetch_gets == 0) tb_error("no prefetch GetS for the streams");
   if (u_core.traps != 0) tb_error($sformatf("%0d loads took a fault", u_core.traps));
 endtask
 

@@ -2574,6 +2574,7 @@ task automatic run_test(string name);
     "pf_budget": fork test_pf_budget(); join
     "pf_split": fork test_pf_split(); join
     "pf_reset": fork test_pf_reset(); join
+    "pf_mix": fork test_pf_mix(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -1035,3 +1035,35 @@ function automatic void pf_check_after_reset(int s, longint unsigned released, i
              "reset %0d: prefetch GetS in cycle %0d before the third stream load after reset had passed stage 3",
              r, first_prefetch));
 endfunction
+
+// The random mix of every micro-op kind, with flushes and faults, around
+// three streams whose lines other ops also store to. The model checks every
+// load, so a prefetch that changed a value or lost a store would show.
+task automatic test_pf_mix();
+  longint strides[3] = '{8, 64, -192};
+  busy_core();
+  sp_model_resv_strict(0, 0);
+  space_paged(2);
+  set_xlate(1, TEST_ASID, PRIV_S, 1, 0);
+  pf_translate = 1;
+  for (int k = 0; k < 3; k++) begin
+    int s = pf_add_stream(PF_STREAM_VA + PF_REGION * longint'(k) + PF_REGION / 2, strides[k], 400, k);
+    pf_map_stream(s);
+  end
+  for (int k = 0; k < 400; k++) begin
+    for (int s = 0; s < 3; s++) begin
+      longint unsigned va = pf_stream_va(s, k);
+      int p = u_core.push_load(SIZE_D, 0, va);
+      u_core.prog[p].pc = longint'(pf_streams[s].pc);
+      u_core.prog[p].offset = '0;
+      if (chance(8))
+        void'(u_core.push_store(random_size(), pf_stream_va(s, k + rand_range(1, 12)), random_data()));
+    end
+    gen_program(3, 35, 15);
+  end
+  run_program();
+  drain();
+  $display("pf_mix: %0d prefetch fills, %0d demand GetS, %0d o_pf_use pulses, %0d traps",
+           pf_prefetch_gets, pf_demand_gets, pf_use_count, u_core.traps);
+  if (pf_prefetch_gets == 0) tb_error("no prefetch in the random mix");
+endtask

@@ -132,5 +132,5 @@ $(foreach t,$(TOP_INIT),$(eval $(call top_test_init,top_$(word 1,$(subst :, ,$(t
 # Stride prefetcher: stream targets and functional cases on every build
 TOP_PF := pf_stream_p8 pf_stream_p24 pf_stream_p64 pf_stream_p192 pf_stream_m64 pf_stream_4k pf_off \
           pf_sweep2 pf_random pf_streams8 pf_streams_many pf_perm_fault pf_xlate_off pf_toggle pf_asid \
-          pf_budget pf_split pf_reset
+          pf_budget pf_split pf_reset pf_mix
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_PF),$(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))

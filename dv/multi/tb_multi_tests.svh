@@ -677,9 +677,12 @@ task automatic test_writeback_passes();
   // A's GetS for Y, then loads whose installs evict every dirty line
   mark = u_l2.events.size();
   passed = u_l2.count_passed;
+  // The fresh loads go out only once the GetS for Y waits at the L2, because
+  // they would otherwise take every fill buffer first in the min build
   y_load = push_load(NODE_A, SIZE_D, y);
-  foreach (fresh[i]) void'(push_load(NODE_A, SIZE_D, fresh[i]));
   run_node[NODE_A] = 1;
+  wait_request(NODE_A, L2_GETS, y >> 6, 3000);
+  foreach (fresh[i]) void'(push_load(NODE_A, SIZE_D, fresh[i]));
   wait_event(NODE_A, "CompAck", fresh[0] >> 6, 3000);
   if (u_l2.requests[NODE_A].size() == 0 || u_l2.requests[NODE_A][0].line != y >> 6 ||
       u_l2.count_passed == passed)

@@ -2,6 +2,25 @@
 
 localparam longint unsigned PINS_BASE = DIRECTED_BASE + 64'h8_0000;
 
+// Waits until a request of node n for the line is queued at the L2
+task automatic wait_request(int n, l2_req_op_e op, longint unsigned line, int limit);
+  longint unsigned start = now;
+  bit found = 0;
+  while (!found) begin
+    foreach (u_l2.requests[n][k]) begin
+      if (u_l2.requests[n][k].op == op && u_l2.requests[n][k].line == line) found = 1;
+    end
+    if (found) break;
+    cycles(1);
+    if (errors != 0) finish(0);
+    if (now > start + longint'(limit)) begin
+      tb_error($sformatf("node %0d: no %s for line 0x%0h queued at the L2 within %0d cycles", n,
+                         op.name(), line, limit));
+      finish(0);
+    end
+  end
+endtask
+
 // Node A holds lines U in S and node B lines W in S, as many of each as a set
 // has ways, all in one set. Each node stores to its own lines and loads the
 // other's. The loads' GetS reach the L2 first and their data is held back, so
@@ -40,7 +59,12 @@ task automatic test_upgrade_pins_cross();
     end
     foreach (lines[1-n][w]) void'(push_load(n, SIZE_D, lines[1-n][w] + 8));
   end
+  // The L2 opens no Upgrade until every GetS of both nodes has opened, so
+  // that each Upgrade arrives behind the other node's GetS of its line
+  u_l2.defer_own = 1;
   for (int n = 0; n < 2; n++) run_node[n] = 1;
+  for (int n = 0; n < 2; n++) foreach (lines[1-n][w]) wait_event(n, "GetS", lines[1-n][w] >> 6, 3000);
+  u_l2.defer_own = 0;
   wait_cycles_checked(600);
 
   // The case: each node's first waiting request is an Upgrade of its own

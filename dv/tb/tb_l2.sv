@@ -147,6 +147,9 @@ module tb_l2
   // may. The node answers these snoops with SnoopAck.
   bit snoop_sharers = 0;
   bit snoop_unlisted = 0;
+  // GetM and Upgrade are taken but not opened, and do not hold back later
+  // requests for their line, so that a test can have them open after a GetS
+  bit defer_own = 0;
 
   // Memory and directory
   line_data_t mem[longint unsigned];
@@ -802,6 +805,7 @@ module tb_l2
   // Whether a Get or Upgrade can open its transaction now
   function automatic bit can_open(int n, request_t r);
     if (txn.exists(r.line)) return 0;
+    if (defer_own && r.op != L2_GETS) return 0;
     for (int m = 0; m < NODES; m++) begin
       if (((m != n && dir_of(r.line, m) != DIR_I) || snoops_node(r.op, r.line, n, m)) &&
           free_snoop_id(m) < 0)
@@ -812,7 +816,7 @@ module tb_l2
         if (m == n) continue;
         foreach (requests[m][i]) begin
           if (requests[m][i].op != L2_PUTM && requests[m][i].line == r.line &&
-              requests[m][i].arrival < r.arrival)
+              requests[m][i].arrival < r.arrival && !(defer_own && requests[m][i].op != L2_GETS))
             return 0;
         end
       end
@@ -878,6 +882,22 @@ module tb_l2
         queue_snoop(m, r.op == L2_GETS ? L2_SNP_SHARED : L2_SNP_UNIQUE, r.line);
     end
     if (txn[r.line].snoops_open == 0) grant(r.line);
+  endfunction
+
+  // A snoop from the home alone for one line, as in the collection below.
+  // Returns zero while the line has a transaction or the node no free id.
+  function automatic bit home_snoop(int n, l2_snp_op_e op, longint unsigned line);
+    txn_t t;
+    if (txn.exists(line) || free_snoop_id(n) < 0) return 0;
+    t.node = HOME;
+    t.id = 0;
+    t.op = op == L2_SNP_SHARED ? L2_GETS : L2_GETM;
+    t.await_ack = 0;
+    t.snoops_open = 0;
+    t.dropped = 0;
+    txn[line] = t;
+    queue_snoop(n, op, line);
+    return 1;
   endfunction
 
   // End of run: take every owned line back with SnpUnique

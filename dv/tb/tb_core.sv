@@ -221,6 +221,14 @@ module tb_core
   longint unsigned busy_rise_cycle = 0;
   bit busy_before = 0;
 
+  // A store at the retire pointer whose completion is on o_cmpl retires in
+  // that same cycle when this is set. The completion is then skipped when
+  // the snapshot brings it a cycle later.
+  bit retire_at_cmpl = 0;
+  int early_age = NONE;
+  longint unsigned early_cycle = 0;
+  int early_retires = 0;
+
   bit trace = 0;
   initial trace = $test$plusargs("coretrace");
 
@@ -798,6 +806,7 @@ module tb_core
       a = s_cmpl[k].age;
       if (trace) tb_note($sformatf("core: completion age %0d fault %0d", a, s_cmpl[k].fault));
       if (ignored_in_flush(a)) continue;
+      if (early_age == int'(a) && early_cycle == now - 1) continue;
       completions++;
       if (in_window(a) && inst[a].valid && inst[a].atomic) begin
         tb_error($sformatf("completion %0d for %s (age %0d)", k, op_text(inst[a].prog), a));
@@ -1072,6 +1081,36 @@ module tb_core
       if (prog[p].store) last_store_retire = now;
       retire_op(a, p);
     end
+  endfunction
+
+  // Same-cycle retirement of a store whose completion is on the port now
+  function automatic void retire_completing();
+    age_t a = ret_age;
+    int p, xl, exp_fault, exp_cause;
+    longint unsigned exp_tval, exp_pa;
+    if (!retire_at_cmpl || ret_age == next_age || !inst[a].valid || !inst[a].store || inst[a].done)
+      return;
+    if (pend_valid && !age_older(a, pend_age)) return;
+    p = inst[a].prog;
+    if (prog[p].hold_retire || !inst[a].sta_issued || !inst[a].std_issued) return;
+    if (!(i_cmpl[0].valid && i_cmpl[0].age == a && !i_cmpl[0].fault) &&
+        !(i_cmpl[1].valid && i_cmpl[1].age == a && !i_cmpl[1].fault))
+      return;
+    xl = pack_xlate(i_xlate);
+    exp_fault = sp_model_expect(xl, prog[p].va, int'(prog[p].size), 1, exp_cause, exp_tval, exp_pa);
+    if (exp_fault != 0) return;
+    inst[a].done = 1;
+    inst[a].done_cycle = now;
+    sp_model_store(core_id, longint'(p), now, xl, prog[p].va, int'(prog[p].size), prog[p].data,
+                   int'(prog[p].ord));
+    log_axiom(p, exp_pa, prog[p].data);
+    u_cover.note_store(exp_pa);
+    retired_stores++;
+    last_store_retire = now;
+    early_age = int'(a);
+    early_cycle = now;
+    early_retires++;
+    retire_op(a, p);
   endfunction
 
   // Returns zero when a failed SC of an increment loop restarts its pair
@@ -1554,6 +1593,7 @@ module tb_core
       check_credits();
       check_amo_busy();
       retire();
+      retire_completing();
       note_head();
       choose_flush();
       dispatch();

@@ -2555,6 +2555,15 @@ task automatic run_test(string name);
     "split_tlb_forward": fork test_split_tlb_forward(); join
     "spec_credits": fork test_spec_credits(); join
     "spec_reset": fork test_spec_reset(); join
+    "spec_first": fork test_spec_first(); join
+    "spec_fwd_deadline": fork test_spec_fwd_deadline(); join
+    "spec_mark_sweep": fork test_spec_mark_sweep(); join
+    "spec_bad_class": fork test_spec_bad_class(); join
+    "meet_retire_cmpl": fork test_meet_retire_cmpl(); join
+    "meet_flush_retire": fork test_meet_flush_retire(); join
+    "meet_std_lookup": fork test_meet_std_lookup(); join
+    "meet_sta_lookup": fork test_meet_sta_lookup(); join
+    "meet_sta_std": fork test_meet_sta_std(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

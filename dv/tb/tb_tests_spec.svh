@@ -476,3 +476,5 @@ task automatic test_spec_reset();
   if (spec_resets != 5) tb_error($sformatf("%0d of 5 resets done", spec_resets));
   spec_armed = 0;
 endtask
+
+`include "tb_tests_edge.svh"

@@ -128,3 +128,32 @@ $(foreach b,$(BUILDS),$(foreach r,$(TOP_RANDOM),\
 $(foreach r,$(TOP_RANDOM_SOME),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
 $(eval $(call top_test,top_target_throughput_large,large,target_throughput,1))
 $(foreach t,$(TOP_INIT),$(eval $(call top_test_init,top_$(word 1,$(subst :, ,$(t)))_$(word 2,$(subst :, ,$(t)))_init$(word 3,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
+
+# Transfers in the first cycle after reset, retirement and flush in the
+# completion cycle, forwarding deadlines, store-queue meetings and load marks
+TOP_DIRECTED_EDGE := spec_first spec_fwd_deadline spec_mark_sweep meet_retire_cmpl \
+                     meet_flush_retire meet_std_lookup meet_sta_lookup meet_sta_std
+$(foreach b,large small min,$(foreach t,$(TOP_DIRECTED_EDGE),\
+  $(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
+
+# A test that must end on a named assertion of the design: it passes only when
+# the run stops with a failure whose first error is that assertion, and fails
+# when the run ends normally or on another error. Name, build, test plusarg,
+# assertion.
+define top_test_assert
+TESTS += $(1)
+TEST_NEEDS_$(1) := build/tb_$(2)/Vtb_top
+run-$(1): build/tb_$(2)/Vtb_top
+	@mkdir -p build/tb_$(2)/$(1)
+	@cd build/tb_$(2)/$(1) && rm -f coverage.dat && rc=0 && \
+	  { ../Vtb_top +test=$(3) +seed=1 $(TB_FENCE_ARG) $(VERILATOR_RUN_FLAGS) \
+	      +verilator+coverage+file+coverage.dat > sim.log 2>&1 || rc=$$$$?; } && \
+	  cat sim.log && first=$$$$(grep -m1 -E '%Error|^ERROR|^FAIL|^PASS' sim.log || true) && \
+	  if [[ $$$$rc -ne 0 && $$$$first == *'Assertion failed'*$(4)* ]]; then \
+	    echo "PASS $(3): the run stopped on $(4) with exit code $$$$rc"; \
+	  else \
+	    echo "FAIL $(3): expected the run to stop on $(4), exit code $$$$rc, first error: $$$$first"; \
+	  fi | tee run.log
+	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
+endef
+$(foreach b,large small min,$(eval $(call top_test_assert,top_spec_bad_class_$(b),$(b),spec_bad_class,a_class_accepted)))

@@ -229,6 +229,25 @@ module tb_core
   longint unsigned early_cycle = 0;
   int early_retires = 0;
 
+  // A flush that removes an op whose operand the core has not yet sent
+  // presents that operand anyway in the flush cycle when this is set: the
+  // load issue on pipe 0, the store address or the store data. The test sets
+  // the ghost address and data apart from the op's own.
+  bit issue_in_flush = 0;
+  longint unsigned ghost_va_delta = 0;
+  longint unsigned ghost_data_flip = 0;
+  bit ghost_ld = 0;
+  bit ghost_sta = 0;
+  bit ghost_std = 0;
+  int ghost_lq_idx;
+  int ghost_sq_idx;
+  int ghost_std_idx;
+  longint unsigned ghost_ld_base;
+  longint unsigned ghost_sta_base;
+  longint unsigned ghost_std_data;
+  int ghosts_taken[3] = '{0, 0, 0};
+  bit [2:0] ghost_sent = '0;
+
   bit trace = 0;
   initial trace = $test$plusargs("coretrace");
 
@@ -535,6 +554,7 @@ module tb_core
     if (in_window(a)) begin
       for (age_t b = a; b != next_age; b++) begin
         if (inst[b].valid) begin
+          if (issue_in_flush) take_ghost(b);
           if (first == NONE) first = inst[b].prog;
           if (inst[b].atomic) flush_atomic(b);
           remove(b);
@@ -548,6 +568,26 @@ module tb_core
     flush_cycle = now;
     flush_age   = a;
     if (pend_valid && !age_older(pend_age, a)) pend_valid = 0;
+  endfunction
+
+  function automatic void take_ghost(age_t b);
+    int p = inst[b].prog;
+    if (inst[b].fence || inst[b].atomic) return;
+    if (!inst[b].store && !inst[b].ld_issued && !ghost_ld) begin
+      ghost_ld = 1;
+      ghost_lq_idx = inst[b].qidx;
+      ghost_ld_base = prog[p].va + ghost_va_delta;
+    end
+    if (inst[b].store && !inst[b].sta_issued && !ghost_sta) begin
+      ghost_sta = 1;
+      ghost_sq_idx = inst[b].qidx;
+      ghost_sta_base = prog[p].va + ghost_va_delta;
+    end
+    if (inst[b].store && !inst[b].std_issued && !ghost_std) begin
+      ghost_std = 1;
+      ghost_std_idx = inst[b].qidx;
+      ghost_std_data = prog[p].data ^ ghost_data_flip;
+    end
   endfunction
 
   // An SC that a flush removes at the retire pointer with its operands in is
@@ -619,6 +659,10 @@ module tb_core
   endfunction
 
   function automatic void take_handshakes();
+    if (ghost_sent[0] && s_ld_fire[0]) ghosts_taken[0]++;
+    if (ghost_sent[1] && s_sta_fire) ghosts_taken[1]++;
+    if (ghost_sent[2] && s_std_fire) ghosts_taken[2]++;
+    ghost_sent = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
       if (s_ld_fire[p] && ld_sel[p] != NONE) begin
         inst[ld_sel[p]].ld_issued = 1;
@@ -1272,6 +1316,9 @@ module tb_core
 
   function automatic void choose_flush();
     flush_now = 0;
+    ghost_ld  = 0;
+    ghost_sta = 0;
+    ghost_std = 0;
     if (restart_valid) begin
       restart_valid = 0;
       if (ret_age != next_age) apply_flush(ret_age, 0);
@@ -1546,6 +1593,27 @@ module tb_core
     o_retire_age = ret_age;
     o_flush_valid = flush_now;
     o_flush_age = flush_now ? flush_age : '0;
+    ghost_sent = '0;
+    if (flush_now && ghost_ld && ld_sel[0] == NONE) begin
+      o_ld_valid[0] = 1;
+      o_ld_lq_idx[0] = LQ_IDX_W'(ghost_lq_idx);
+      o_ld_base[0] = ghost_ld_base;
+      o_ld_offset[0] = '0;
+      ghost_sent[0] = 1;
+    end
+    if (flush_now && ghost_sta && sta_sel == NONE) begin
+      o_sta_valid = 1;
+      o_sta_sq_idx = SQ_IDX_W'(ghost_sq_idx);
+      o_sta_base = ghost_sta_base;
+      o_sta_offset = '0;
+      ghost_sent[1] = 1;
+    end
+    if (flush_now && ghost_std && std_sel == NONE) begin
+      o_std_valid = 1;
+      o_std_sq_idx = SQ_IDX_W'(ghost_std_idx);
+      o_std_data = ghost_std_data;
+      ghost_sent[2] = 1;
+    end
   endfunction
 
   function automatic void drive_idle();

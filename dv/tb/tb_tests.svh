@@ -2564,6 +2564,7 @@ task automatic run_test(string name);
     "meet_std_lookup": fork test_meet_std_lookup(); join
     "meet_sta_lookup": fork test_meet_sta_lookup(); join
     "meet_sta_std": fork test_meet_sta_std(); join
+    "meet_issue_flush": fork test_meet_issue_flush(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

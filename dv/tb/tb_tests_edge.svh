@@ -740,3 +740,67 @@ task automatic test_spec_bad_class();
   tb_error("a load with a release class was dispatched and no assertion stopped the run");
   finish(0);
 endtask
+
+//--------------------------------------------------------------------
+// Operand transfers in the cycle of the flush that removes their op
+//--------------------------------------------------------------------
+
+// A held op is flushed, and in the flush cycle the core presents its load
+// issue, store address or store data anyway, with an address on another
+// page or with inverted data. The op is dispatched again and kept waiting
+// for 20 cycles while a younger load of its bytes runs. The transfer must
+// leave no trace: no writeback or completion for the removed op (the core
+// model checks both), no request for the ghost line, and the model's values.
+task automatic test_meet_issue_flush();
+  longint unsigned base = 64'h4_db00_0000;
+  int missed = 0;
+  int taken_before[3];
+  watchdog = 3000;
+  spec_limit(60000);
+  calm_core();
+  u_core.age_gap_percent = 0;
+  u_l2.keep_events = 1;
+  warm(base, 2);
+  drain();
+  u_core.issue_in_flush = 1;
+  u_core.ghost_va_delta = 64'h1000;
+  u_core.ghost_data_flip = '1;
+  for (int t = 0; t < 30; t++) begin
+    int kind = t % 3;
+    longint unsigned x = base + 64'h40 * longint'(t % 2) + 64'h8 * longint'(t % 8);
+    longint unsigned ghost_line = (x + 64'h1000) >> 6;
+    int mark = u_l2.events.size();
+    int victim, check;
+    age_t victim_age;
+    foreach (taken_before[k]) taken_before[k] = u_core.ghosts_taken[k];
+    if (kind == 0) victim = u_core.push_load(SIZE_D, 0, x);
+    else victim = u_core.push_store(SIZE_D, x, random_data());
+    edge_delays(victim, 0, 0, 0);
+    u_core.prog[victim].hold_ld  = kind == 0;
+    u_core.prog[victim].hold_sta = kind == 1;
+    u_core.prog[victim].hold_std = kind == 2;
+    check = u_core.push_load(SIZE_D, 0, x);
+    edge_delays(check, 0, 0, 0);
+    u_core.run = 1;
+    edge_wait_age(victim, victim_age);
+    cycles(3);
+    u_core.force_flush_prog = victim;
+    cycles(22);
+    u_core.prog[victim].hold_ld  = 0;
+    u_core.prog[victim].hold_sta = 0;
+    u_core.prog[victim].hold_std = 0;
+    run_program();
+    drain();
+    if (u_core.ghosts_taken[kind] == taken_before[kind]) missed++;
+    foreach (u_l2.events[i]) begin
+      if (i >= mark && u_l2.events[i].node == 0 && u_l2.events[i].line == ghost_line)
+        tb_error($sformatf("trial %0d: '%s' for line 0x%0h, which only the flushed transfer named",
+                           t, u_l2.events[i].what, ghost_line));
+    end
+  end
+  u_core.issue_in_flush = 0;
+  $display("meet_issue_flush: %0d load issues, %0d store addresses and %0d store data taken in the cycle of the flush that removed their op, %0d trials without the transfer",
+           u_core.ghosts_taken[0], u_core.ghosts_taken[1], u_core.ghosts_taken[2], missed);
+  if (u_core.ghosts_taken[0] < 8 || u_core.ghosts_taken[1] < 8 || u_core.ghosts_taken[2] < 8)
+    tb_error("fewer than 8 transfers of a kind were taken in a flush cycle");
+endtask

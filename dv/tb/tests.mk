@@ -132,7 +132,8 @@ $(foreach t,$(TOP_INIT),$(eval $(call top_test_init,top_$(word 1,$(subst :, ,$(t
 # Transfers in the first cycle after reset, retirement and flush in the
 # completion cycle, forwarding deadlines, store-queue meetings and load marks
 TOP_DIRECTED_EDGE := spec_first spec_fwd_deadline spec_mark_sweep meet_retire_cmpl \
-                     meet_flush_retire meet_std_lookup meet_sta_lookup meet_sta_std
+                     meet_flush_retire meet_std_lookup meet_sta_lookup meet_sta_std \
+                     meet_issue_flush
 $(foreach b,large small min,$(foreach t,$(TOP_DIRECTED_EDGE),\
   $(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
 

@@ -2575,6 +2575,16 @@ task automatic run_test(string name);
     "pf_split": fork test_pf_split(); join
     "pf_reset": fork test_pf_reset(); join
     "pf_mix": fork test_pf_mix(); join
+    "spec_first": fork test_spec_first(); join
+    "spec_fwd_deadline": fork test_spec_fwd_deadline(); join
+    "spec_mark_sweep": fork test_spec_mark_sweep(); join
+    "spec_bad_class": fork test_spec_bad_class(); join
+    "meet_retire_cmpl": fork test_meet_retire_cmpl(); join
+    "meet_flush_retire": fork test_meet_flush_retire(); join
+    "meet_std_lookup": fork test_meet_std_lookup(); join
+    "meet_sta_lookup": fork test_meet_sta_lookup(); join
+    "meet_sta_std": fork test_meet_sta_std(); join
+    "meet_issue_flush": fork test_meet_issue_flush(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

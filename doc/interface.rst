@@ -67,6 +67,21 @@ sampled and driven on the rising edge of the clock.
    * - ``SNOOP_ENTRIES``
      - 2 to 8
      - Snoop-queue entries, for snoops taken but not yet in the cache pipeline
+   * - ``PF_ENTRIES``
+     - 4 to 32
+     - Stride-table entries of the prefetcher, one per load PC tracked
+   * - ``PF_DEPTH``
+     - 2 to 16, power of two
+     - Steps the prefetcher runs ahead of a stream
+   * - ``PF_FB_MAX``
+     - 1 to ``FILL_BUFFERS`` - 1
+     - Fill buffers that prefetches may hold at once
+   * - ``PF_FB_FREE``
+     - 1 to ``FILL_BUFFERS`` - ``PF_FB_MAX``
+     - Fill buffers that a prefetch leaves free for demand misses
+   * - ``PF_QUEUE``
+     - 2 to 8
+     - Prefetch-queue entries, lines waiting for an idle load-pipe slot
 
 The Makefile builds four parameter sets of the same top.
 
@@ -122,6 +137,42 @@ The Makefile builds four parameter sets of the same top.
      - 8
      - 8
      - 4
+     - 8
+
+The prefetcher's parameters of the four builds:
+
+.. list-table:: Prefetcher parameters of the builds
+   :header-rows: 1
+
+   * - Build
+     - ``PF_ENTRIES``
+     - ``PF_DEPTH``
+     - ``PF_FB_MAX``
+     - ``PF_FB_FREE``
+     - ``PF_QUEUE``
+   * - large
+     - 16
+     - 8
+     - 8
+     - 2
+     - 4
+   * - small
+     - 8
+     - 4
+     - 4
+     - 1
+     - 2
+   * - min
+     - 4
+     - 2
+     - 1
+     - 1
+     - 2
+   * - max
+     - 32
+     - 16
+     - 8
+     - 2
      - 8
 
 Fixed sizes: 64-byte lines in eight 8-byte banks, 39-bit virtual and 40-bit
@@ -318,6 +369,12 @@ Port summary
    * - Reset status
      - out
      - level
+   * - Prefetch enable
+     - in
+     - level
+   * - Prefetch events
+     - out
+     - registered pulses
 
 On every valid/ready channel a transfer takes place in a cycle in which valid
 and ready are both high at the rising edge. The LSU keeps valid and payload
@@ -1147,6 +1204,137 @@ page size the walker returns, so the retried access raises the fault. The
 walker must return the size of the level at which the walk ended, also for an
 invalid PTE. An invalidation removes fault entries like any other.
 
+Walks can also come from the prefetcher (see Stride prefetcher). The walker
+sees an ordinary request and answers it like any other. Such a walk is opened
+only while at least two of the four walk slots are free, so a prefetch never
+takes the last two slots from demand accesses. Its response installs a
+translation like any other, and an access fault installs nothing and raises
+no exception anywhere.
+
+Stride prefetcher
+-----------------
+
+The prefetcher watches the loads of each PC and, once it has seen a steady
+stride, brings the lines ahead of the stream into the L1. A prefetch uses only
+load-pipe slots that no load wants and a budget of fill buffers, so it never
+delays a load and never changes the value a load returns or any ordering rule
+of this page. What it changes is which lines are in the L1, and it adds GetS
+requests on the L2 request channel and walk requests on the walker port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``i_pf_enable``
+     - 1
+     - Prefetcher enable, sampled like the translation control. The shipped builds run with it high.
+   * - ``o_pf_fill``
+     - 1
+     - Registered. High for one cycle for every GetS of a prefetch that the L2 request channel accepts.
+   * - ``o_pf_use``
+     - ``LD_PIPES``
+     - Registered. Bit p is high for one cycle when a load on pipe p is the first demand use of a prefetched line: it merged into the line's fill buffer while the prefetch was outstanding, or it hit the line in the L1 for the first time since the prefetch installed it.
+
+Both event outputs are zero in reset and in the cycle after it. Between them
+they count the prefetches sent and the prefetches that loads used.
+
+Training
+~~~~~~~~
+
+Every load that leaves the load pipe's stage 3 with a TLB hit and no fault
+trains the stride table, whether it hit the L1 or missed it. A replayed load
+trains again each time it passes. LR, SC, AMO and stores never train. The
+table has ``PF_ENTRIES`` entries, tagged by a hash of the load's PC. A load
+whose PC has no entry takes one (the least recently allocated) only if it
+missed the L1, which means it allocated or merged into a fill buffer, so loads
+that always hit never take entries.
+
+An entry keeps the last virtual address and age it trained on, a stride of up
+to 32 KiB either way and a 2-bit confidence. It trains only on a load younger
+than the last one it trained on, while that one is still unretired. Once the
+retire pointer passes it or a flush removes it, any load counts as younger.
+Loads that execute out of order or replay therefore never train an entry
+backwards. A delta equal to the stride raises the confidence, and any other
+delta lowers it and replaces the stride when the confidence is zero. A delta
+of zero or beyond 32 KiB never becomes a stride. Two loads of one entry that
+train in one cycle, one per pipe, are applied in age order.
+
+Frontier and issue
+~~~~~~~~~~~~~~~~~~
+
+At confidence two or more, an entry keeps its frontier up to ``PF_DEPTH``
+steps ahead of its last trained address. A step is the stride, or one line in
+the stride's direction when the stride is under a line, so every step names a
+new line. After every trained load whose address is not within ``PF_DEPTH``
+steps behind the frontier, the frontier restarts one step ahead of that load.
+This catches a demand stream that overtakes its frontier and a stream that
+jumps back to the start of its buffer. For example, a PC that reads a buffer
+at +8 sets its frontier eight lines ahead in the large build, and when it
+starts the buffer again the frontier follows it back.
+
+Each cycle one entry that is behind its depth, chosen round robin, moves its
+frontier one step and puts that line into the prefetch queue of
+``PF_QUEUE`` entries, unless the queue already holds it. An entry that moved
+waits one cycle before it can move again. With translation off, the frontier
+never leaves the 4 KiB page of the entry's last trained address, because
+physical addresses past a buffer may not be memory.
+
+The queue offers a line to load stage 0 of a pipe in a cycle in which that
+stage takes no replay, no issue from the core and no second half of a split
+access. The line goes down the pipe as a probe, which looks up the DTLB with
+the permission checks of a load and the tag copy of the L1, and checks the
+fill buffers and the write-back buffer. It reads no data bank, so it causes
+no bank conflict, and it writes nothing into the load queue, reports nothing
+and writes nothing back.
+
+A probe ends without any request or exception when the page has no read
+permission for a load, when the line is in the L1, in a fill buffer or in the
+write-back buffer, or when a fill buffer is allocated for it. A miss allocates
+a fill buffer and sends GetS only while fewer than ``PF_FB_MAX`` fill buffers
+hold prefetches and at least ``PF_FB_FREE`` others stay free for loads. A TLB
+miss opens a walk only while at least two walk slots are free. The entry's
+frontier waits at that line until the walk ends, and if the walk ends in an
+access fault, it waits until the entry's loads reach that page. A queue
+entry stays until its probe ends, so a probe that finds no free fill buffer,
+no walk slot or no tag port is sent again later and never lost.
+
+What a prefetch may and may never do
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch sends GetS only, and the L2 serves it like a load miss: the
+response grants S or E, the node sends CompAck after the install, and snoops
+meet the fill and the line as for any other. The line is installed like a
+load's. A clean prefetched line is dropped silently when it is evicted. No
+prefetch sends GetM, Upgrade or PutM.
+
+A prefetch never sends GetS for a line that the node holds in the L1, in a
+fill buffer or in the write-back buffer, never holds more than ``PF_FB_MAX``
+fill buffers, and never takes a fill buffer while fewer than ``PF_FB_FREE``
+would stay free. With translation off it never asks for a line outside the
+4 KiB page of the last trained address of its entry.
+
+A load that misses on a line whose prefetch is outstanding merges into that
+fill buffer and waits for it as for any other, and the buffer no longer counts
+as a prefetch. A line installed for a prefetch carries a prefetched bit in the
+cache, which the first demand hit, an eviction and an invalidating snoop
+clear.
+
+Mode changes
+~~~~~~~~~~~~
+
+A change of ``i_xlate.asid``, ``i_xlate.priv`` or ``i_xlate.en``, and an
+accepted TLB invalidation of kind ALL or of kind ASID for the current ASID,
+empty the queue and clear the table. A probe that was in a load pipe at the
+change is dropped before it can open a walk or take a fill buffer, so no line
+of the old address space is requested from the cycle of the change on. When
+``i_pf_enable`` falls, the queue is emptied and nothing new issues, while
+training goes on. A probe already in a pipe may still take a fill buffer up to
+five cycles after the first cycle in which ``i_pf_enable`` is low, and its
+GetS then leaves as usual. A flush removes nothing from the prefetcher, and a
+reset clears it.
+
 L2 channels
 -----------
 
@@ -1307,6 +1495,14 @@ Where requests meet
      - They become visible in program order, at once when they merged into one entry. A store merges only into the youngest open write-combine entry of its line, and a new entry of a line drains after every older entry of that line. Stores to different lines can become visible out of program order, as far as *Saltpan-LSU memory model* allows. A release store, or a fence with W in its predecessor set, placed between them keeps them in order.
    * - Reset is asserted while transfers, walks and L2 transactions are in progress
      - A transfer in any cycle in which ``o_rst_status`` is high has no effect on either side (see Reset). The LSU forgets every op, walk and L2 transaction. The walker and the L2 drop this node's, and a snoop that the node had taken and not answered counts as answered without data (*L2 protocol*, section Reset of one node).
+   * - A prefetch probe and a load want load stage 0 of a pipe in one cycle
+     - The load goes. A probe enters only a stage that takes no replay, no issue and no second half, so it never costs a load its slot or its bank.
+   * - A load misses on a line whose prefetch is outstanding
+     - The load merges into the prefetch's fill buffer and is woken by its install. No second GetS is sent, the buffer stops counting as a prefetch, and ``o_pf_use`` reports the use.
+   * - A snoop meets a line that a prefetch is fetching or has installed
+     - As for a load's fill. An invalidating snoop also clears the line's prefetched bit, so a later demand hit on a line fetched again is not a prefetch use.
+   * - A mode change or ``i_pf_enable`` falling while probes are in the load pipes
+     - See Stride prefetcher, section Mode changes. No line of the old address space is requested after a mode change.
    * - An access is offered in the first cycle after reset
      - It is not taken. Every ready is low and every credit zero until ``o_rst_status`` falls, so the first transfer can happen in the second cycle after ``i_rst_n`` rises. That transfer is served like any other.
 

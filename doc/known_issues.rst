@@ -1,0 +1,273 @@
+Saltpan-LSU known issues
+========================
+
+This list holds every test that fails, every check that is not built or not
+run, and every weakness shown by a test, a probe, a review or a reading of the
+design, each with its reason. No target of the requirements is missed, and no
+test or run has shown a data corruption or a hang.
+
+Failing tests
+-------------
+
+The six tests of ``dv/known_failures.txt`` are seeds of two
+directed multi-node tests whose stimulus does not reach the case
+(*Verification*, section Known failures). They do not fail CI.
+
+- ``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``. Node 1's GetS and
+  node 0's Upgrade of one line reach the L2 model in the same cycle, and the
+  Upgrade opens first. The stimulus does not order them.
+- ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``.
+  Node A's first four GetS are for the fresh lines and take every fill buffer.
+  The test does not make sure that the load of Y takes one first.
+
+Checks not built or not run
+---------------------------
+
+- In the large build's whole layout every unit and the top's own logic are
+  proved except the store queue. Without a reset the checker finds no relation
+  between its registers, and the job stays undecided. The store queue is
+  proved in parts on its own layout from the same config and constraints,
+  which is a netlist of its own.
+- No whole routed netlist is proved in one job. The unit proofs are joined by
+  an argument that the checker does not check, and say nothing about reads
+  past the store queue's arrays (x in the RTL).
+- The proofs read ``6_final_joined.v``, not the router's own ``6_final.v``. In it
+  a script of ours joins the layout's unread unit inputs to their signals
+  (5 pins on the large build, 66 on the store queue alone).
+- No merged GDS (``make pnr-gds``) is made for these layouts. The platform has
+  no GDS of the SRAM macros. No DRC or LVS runs beyond the router's own check.
+- The gate-level runs, the proofs of each unit's own netlist and the soaks
+  predate the formatting of two RTL files and the move of the data cache's
+  assertions, which change no logic.
+- The four-state runs of the formal harnesses use one seed each.
+
+Weaknesses of the layout and timing
+-----------------------------------
+
+The layout settings behind these are described in *Saltpan-LSU layout*.
+
+- The neighbour's registers are taken to be flops at the ends of our tree's
+  spread among flops. The SRAM macros, which the clock reaches earlier, are
+  left out of the choice.
+- The reference flops are chosen for setup at WC and hold at BC, so hold at WC
+  and setup at BC can take flops a few picoseconds from the ends. The repair
+  after detailed routing keeps the choice made on global routes.
+- Setup repair aims 100 ps past zero on every path. A smaller margin might
+  save area and power but is untried.
+- Nothing is optimized across a unit's border and unread logic stays in the
+  layout. Cells that drive unit outputs as ties, feedthroughs or unread
+  outputs (listed per unit by ``make pnr``) may not be resized.
+- The flat layout (``PNR_HIER=0``) is not run on this RTL.
+- At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
+  timed, because the slow library that the cells are linked to has none.
+- Nine units have negative endpoint slack after synthesis (``make synth``),
+  which only layout repair closes. The worst include the AMO ALU in line-pipe
+  stage P3 and the unregistered atomic kill to the cache's write enables.
+
+Weaknesses of the design
+------------------------
+
+- The snoop path reads the whole line of every way even for a line it does not
+  hold, and refuses a snoop while any install of its set is in the line pipe.
+- With one atomic hold register, an LR or AMO that fetches ownership during an
+  LR window on another line ends the window early (the reservation stays). A
+  hold whose way the cache cannot tell closes the whole set to victims.
+- An atomic reads the whole line of every way, takes every bank in P1 and P4
+  and leaves P0 idle in its P3 cycle to write one word. Installs go ahead of
+  atomics, so installs into one set can delay an atomic to it.
+- An atomic's store queue entry is freed once the retire pointer leaves the
+  op, so loads, fences and release counters see it drained a few cycles after
+  it performs.
+- While the atomics unit offers a result, load pipe 0 takes no replay, and its
+  issue ready is low the next cycle.
+- The barrier counters rely on three rules (events only of stores older than
+  every pending fence, dispatch and store totals on one edge, no dispatch in a
+  flush cycle) that are asserted but not proved.
+- A fence with R in its successor set has one cycle of margin to the 6-cycle
+  completion bound of the interface.
+- Fences complete only from the head of the barrier table, and a release
+  closes every open write-combine entry, so coalescing drops around releases.
+- Training takes the predictor lookups of dispatch slots 2 and 3 in the cycle
+  after a violation, so an op there gets no prediction or last-store entry,
+  each time if the violation recurs at one point of a loop.
+- Store-set ids come from a 7-bit counter, so after 128 new sets unrelated
+  sets can merge until the next clearing.
+- The violation searches are conservative, which costs only extra flushes. The
+  same-address search counts a line-crossing load as touching both lines, and
+  the store-address search a load past stage 2 as having read the cache.
+- Back-to-back hits behind a forwarded load each slip by one cycle at the
+  writeback register until a gap in the issue stream.
+- A load whose bytes all come from stores still asks for a fill buffer when it
+  misses, and pipe 1 can lose a bank to a load that then misses the TLB.
+- Each parked store that returns through the store-address pipe costs the core
+  one issue cycle, and with three slots taken and an unparked store in stage 0
+  the port closes one store early.
+- While a walk slot is kept for a waiting store half, a load that missed on a
+  full table wakes on it and replays until the store takes it, a few cycles
+  per kept slot.
+- Credits run one cycle behind the queue heads, replay candidates are dropped
+  for one cycle after a flush, and a walk installs in the DTLB one cycle after
+  its response and frees its slot a cycle later.
+- The DTLB ORs multiple hits, wrong only if software changes a mapping without
+  an invalidation. Address-and-ASID invalidations also remove global entries.
+- A load that merged into a walk that ended before it slept can wait for a
+  later walk on that slot.
+- A drain fetch that installs while no hold is free (in the min build, during
+  an LR window) gets none, so its line can be taken first and the drain falls
+  outside the progress bound. The store is not lost (*Saltpan-LSU interface*,
+  section Forward progress).
+- A drain or atomic pins its way for an Upgrade only once the miss unit has
+  taken the request, and the tests that refused drains keep no set closed
+  catch a hang, not a slow case.
+- The cache counts Upgrade pins at P2 with the drain in P3 and the atomic in
+  P3 or P4 as pins whether or not they are taken, so it can refuse an Upgrade
+  that would have left a way open.
+- Pipe 1 shares pipe 0's bank read only for the same virtual word and set, so
+  a pair split by a flush in stage 1 costs pipe 1 a replay. The set compare
+  lies on the stage-1 path from the DTLB to the bank grant.
+- Installs count every install in flight against the free write-back entries,
+  which serializes installs when entries are few.
+- The cache refuses installs on a whole busy set, serializes drains to one
+  line, and updates pseudo-LRU on a hit one cycle late.
+- Some output bits have a path from an input within the cycle, through the
+  reset gating of ``o_cmpl``, ``o_ptw_req_valid``, ``o_ptw_req_vpn`` and
+  ``o_rst_status`` (*Saltpan-LSU interface*, section Port timing).
+- The LSU needs an L2 that serves each node's requests per line, makes a PutM
+  wait only for the answer to its own snoop of that line to the node, and
+  sends no PutAck for a line with such a snoop outstanding (*L2 protocol*,
+  section Normal operation).
+- An L2 that serves a node's requests strictly in order, or holds a PutM until
+  its line's transaction closes, can deadlock two nodes through their
+  write-back buffers (*L2 protocol*, section Per-line service and the PutM
+  rule). Installs that never wait for a PutAck are not built.
+- The progress bound (*Saltpan-LSU interface*, section Forward progress)
+  leaves out three waits: for a free write-back entry, for a victim kept by
+  another hold, and for other nodes' GetS taken ahead of the GetM.
+
+Weaknesses of the verification
+------------------------------
+
+*Verification*, section Limits, gives the details of these.
+
+- The core model's fence check in random programs treats an older LR or AMO as
+  a store only, so only ``top_fence_after_atomic_<build>`` and the ordering
+  unit's testbench check fences behind one.
+- The flush sweeps take an SC or AMO's commit point from a calibration run.
+  The core model cannot see that point, so it allows ``o_amo_busy`` early.
+- In random programs the core model lets any SC fail, since it cannot see
+  evictions. Only the directed tests require an SC after its LR to succeed.
+- The bounds of ``top_sta_park_starve_<build>`` (its last 12 cycles), of the
+  contention tests (40 cycles for the core model's next op) and of
+  ``miss_sleep`` (4 of 300 cycles) are the testbench's own, not the
+  specification's.
+- ``top_held_line_lru_victim_min`` reaches its case in only 4 of its 136 stimuli
+  (``make run-top_held_line_lru_victim_min`` prints the count), so a timing
+  change in the line pipe can leave the case unreached and fail the test.
+- With four and eight ways only directed tests reach the cache's early Upgrade
+  refusals. The wait of a refused op is bounded by reasoning in
+  *Saltpan-LSU interface*, not measured.
+- Elaboration (``make elab``) warns at 19 places on each of the large and min
+  builds that a read of a store-queue array, or of the predictor's copy of it,
+  can pass its end (any value in a netlist). Each index comes from a position
+  kept in range, as assertions check in simulation, and no warning is waived.
+- The second deadlock that the PutM rule removes is known only by reasoning,
+  because no test or model run reaches it. No RTL run takes a node out of its
+  16 snoop ids or has a requester's PutM ahead of its CompAck.
+- The contention tests check the progress bound only with the L2 model's fair
+  service, in arrival order and with its readies high.
+- The litmus format has only AMO swap and add, and its SCs store constants.
+  The checker needs unique written values, so it skips AMO min, max, and, or
+  and xor.
+- The testbench models of the ordering unit, and of the atomics unit's hold,
+  reservation and busy, were written with those units, so they are not
+  independent of them. Only the AMO ALU's reference is.
+- Coverage leaves out the four-node and litmus runs. The coverage tool never
+  counts an ``if`` or ``case`` arm inside a function that ends in ``return``, so
+  such arms show as missed however often they run.
+- The merged-stores bins count committed but undrained stores as cache bytes.
+  The ``cg_commit`` bins carry large counts in two-node runs that never sample
+  them, for an unknown reason.
+- The axiomatic checker models no dependencies, so it is more permissive than
+  RVWMO for code with them, and judges only aligned doublewords with unique
+  store values.
+- The checker, its brute-force model and the litmus labels come from one
+  reading of the model.
+- The multi-node L2 model reports only dirty words that differ from its copy
+  to the checker. The multi-node reset test checks shared words more weakly.
+- The litmus runner's initial cache states are only absent, shared, or owned
+  through a store to another word of the line.
+- Several outcomes that the model allows, the relaxed one of plain load
+  buffering among them, are never seen, so the litmus tests show that
+  forbidden outcomes do not occur, not that every allowed one can.
+- Every test starts from the simulator's random initial state of one seed,
+  except ``top_multi_reset_seeds_<build>`` (large and min), which runs one
+  two-node test under 200 reset seeds.
+- The program replays use the core model's PCs and issue timing, not the
+  program's, and only the linked-list program misses and evicts much.
+- The protocol models leave out load marks, two banks, the second load pipe
+  and silent evictions at any time, because runs with them do not finish. No
+  ``make model`` run with every rule in place allows evictions at any time, and
+  four rule switches have no case that turns them off.
+- The protocol cases of a snoop passing a parked snoop and of the hold limit
+  rest on their counterexample traces, because their size does not finish its
+  liveness proof with the rule on.
+- The rule of no Get while a line is in the write-back buffer shows no error
+  when switched off.
+- The protocol models check liveness as "every part can become idle", and the
+  progress bound only in its safety form.
+- Registered outputs are checked against the reset rules from the cycle after
+  the first reset edge, not in that first cycle, and no test checks outputs
+  before that edge. Payloads while idle after reset are checked only in the
+  strict reset runs of ``make sim4`` and ``make gls``. Stores never modify
+  page-table entries in the testbench.
+- The four-state checker sees only the top's ports, not internal control
+  registers. Gate-level runs use untimed cell models, on the large build only.
+- Two planted faults survive and are waived by argument (a reset value that
+  lasts only while every ready is low, and a default index that the miss unit
+  never uses), since an equivalence check against the unit proves neither.
+- The drain hold's own module (``sp_dcache_lp_hold.sv``) has no planted-fault
+  row (*Mutants*, section Rows m034 to m041, gives what those rows cover).
+- The proof of planted fault m035 covers the min build only and joins its
+  line-pipe and miss-unit parts by an argument, not a proof. It runs outside
+  CI, which checks only its record, so every RTL change calls for a new run.
+- A planted-fault row on a top-level build recompiles every generated group
+  that its fault touches, and each group also holds forked tests, so a row
+  compiles more than the changed logic alone.
+- Only ``top_lr_flush_sweep_<build>`` shows load pipe 0's drop of an atomic
+  result whose op the same cycle's flush removes.
+  ``top_multi_random_mixed_four_large`` reaches the case but passes without it.
+- The formal harnesses' induction invariants read internal registers, so
+  renaming them breaks the proofs. The store-queue proof has one load pipe and
+  no liveness, and the drain proof follows one byte per line with 2
+  write-combine entries.
+- *Saltpan-LSU interface* gives from the RTL the retire of a store in the
+  cycle in which ``o_cmpl`` reports it, the forwarding deadlines of a store's
+  address and data, and the cycles in which a snoop or an eviction marks a
+  load. No test drives those exact cycles, because the core model retires a
+  store one cycle after its completion and waits for completion before a load.
+- A response opcode of 3 is caught by an assertion on a write-back id, and on
+  a fill-buffer id only while the buffer waits for its second data beat.
+- The assertion ``a_class_accepted`` checks in every test that ordering classes
+  come only with the kinds that carry them, but no test drives an illegal
+  class, so the assertion is not seen to fire.
+- ``o_cmpl``'s cause and tval are checked to be zero without a fault only in the
+  strict reset runs of the large and min builds (``make sim4``), not on the
+  small build. No test checks that ``o_ld_ready`` and the snoop ready are high
+  after reset, or sends a snoop in the first cycle after reset.
+
+Style of the RTL
+----------------
+
+- ``sp_dcache_line_pipe.sv`` (824 lines), ``sp_load_pipe.sv`` (655),
+  ``sp_store_queue.sv`` (664), ``sp_miss_unit.sv`` (623), ``sp_sta_pipe.sv`` (621),
+  the top ``sp_lsu.sv`` (901, mostly port connections) and the package (725,
+  types) pass 600 lines with comments and assertions. The line pipe has about
+  580 lines of logic before its assertions, the next three 490 to 520. It
+  splits further only with a stage type shared across modules.
+- 85 of the 231 registers have a ``_nxt`` signal. The others compute their next
+  value inside their ``always_ff``.
+- Many modules declare local types: widths that follow the module's own
+  parameters, which the package cannot hold, and the records and states of
+  their own pipelines, which no other module uses.
+- The two SRAM macro models keep the PDK's names (``fakeram7_*``) without the
+  ``sp_`` prefix, because the layout binds the macros by those names.

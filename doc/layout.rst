@@ -1,0 +1,374 @@
+Saltpan-LSU layout
+==================
+
+Both shipped builds are laid out at 2.6 ns on ASAP7 in the stock OpenROAD
+flow, from one ``syn/config.mk`` and one set of constraints
+(``syn/constraints.sdc``). Each build is laid out whole. Its netlist keeps every
+unit instance as a module with the ports of its RTL, and the layout keeps
+those borders, so that the routed netlist can be proved unit by unit. The
+large build's store queue is also laid out alone from the same config and
+constraints, with its five parts kept as modules, because its module in the
+whole layout is too large to prove in one job. Setup is signed off at the
+slow corner (WC) and hold at the fast one (BC), after routing and extraction,
+and the two other checks are held to zero as well. Every port delay counts
+from the clock pin of one of our own flops at the conservative end of the
+tree's spread at each corner (*Saltpan-LSU interface*, section Port timing).
+
+Each figure of this page names the make target that printed it. The tool
+that runs each step, and the notes for running it, are in *Tools*.
+
+Port timing
+-----------
+
+The clock period is 2,600 ps, and ``syn/constraints.sdc`` gives every data
+port 780 ps of maximum delay, 50 ps of minimum input delay and -50 ps of
+minimum output delay, so outputs hold for 50 ps past the edge. The reset is
+left out of the SDC's input delays because it is unbuffered before
+placement.
+
+``syn/boundary.tcl`` takes over from clock-tree synthesis on. The registers
+beyond our ports sit on a clock tree balanced with ours (*Saltpan-LSU
+interface*, section Port timing), so a port delay should count from our own
+tree's arrival at each corner, not from the bare edge. Before the tree
+exists, the script sets the budget from the ideal edge with the reset
+included. Once the tree exists, it takes every port delay from the clock pin
+of one of our flops with ``-reference_pin``, at the conservative end of the
+tree's spread:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference flop
+   * - Input setup
+     - The flop that the clock reaches last at WC
+   * - Output setup
+     - The flop that the clock reaches first at WC
+   * - Input hold
+     - The flop that the clock reaches first at BC
+   * - Output hold
+     - The flop that the clock reaches last at BC
+
+A reference pin's arrival is timed at every corner, so the neighbour's tree
+follows ours through each repair. Which flops are first and last changes from
+placement estimates to routed wires, so the script wraps
+``estimate_parasitics`` and ``read_spef`` and picks the four flops again after
+every estimate or extraction of the wires. Each choice is logged with the
+tree's spread at both corners in ``reports/.../port_reference.log``, and the
+flow log names the four flops. The SRAM macros' clock pins are left out of
+the choice, because the neighbour's registers are flops. The final report
+prints the worst port path of each signed-off check in full
+(``6_setup_WC_input_path.rpt`` and the three like it), which shows the
+reference flop that launches or captures it.
+
+Hold repair aims 20 ps past zero on every path (``HOLD_SLACK_MARGIN``), for
+the drift of internal paths from estimated to extracted wires. The port paths
+get 20 ps more, because the minimum delays of ``boundary.tcl`` (30 ps at the
+inputs, -70 ps at the outputs) are stricter than the SDC's budget. We want
+that margin because the neighbour's tree and wires are not ours and can
+drift from them after extraction. Setup repair aims 100 ps past zero
+(``SETUP_SLACK_MARGIN``), and hold repair keeps that much setup slack.
+
+The store queue alone
+---------------------
+
+The large build's store queue is laid out alone from the same config and
+constraints (``make pnr BUILD=large PNR_UNIT=store_queue``), with its five
+parts (``sp_store_queue_data``, ``_head``, ``_cmpl``, ``_count`` and
+``_fwd``) kept as modules in the way the units are in the whole design.
+
+The store queue's ports get the whole design's port budget, which is not what
+its neighbours inside the LSU give it. The timing of this layout is therefore
+a figure of that layout alone, and its routed netlist is a netlist of its
+own, not the store queue module of the whole design's layout.
+
+Layout results
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build
+     - Small build
+     - Store queue alone, large build
+   * - Setup at WC, worst slack after route
+     - +67.9 ps, no failing endpoint
+     - +98.7 ps, no failing endpoint
+     - +82.2 ps, no failing endpoint
+   * - Hold at BC, worst slack after route
+     - +12.7 ps, no failing endpoint
+     - +10.7 ps, no failing endpoint
+     - +0.8 ps, no failing endpoint
+   * - Hold at WC and setup at BC, worst slack
+     - +34.5 ps and +585.9 ps
+     - +38.7 ps and +560.8 ps
+     - +40.1 ps and +564.8 ps
+   * - Port paths, setup at WC (from inputs, to outputs)
+     - +67.9 ps, +241.0 ps
+     - +98.7 ps, +98.7 ps
+     - +82.2 ps, +82.2 ps
+   * - Port paths, hold at BC (from inputs, to outputs)
+     - +12.7 ps, +25.6 ps
+     - +10.7 ps, +10.7 ps
+     - +26.5 ps, +0.8 ps
+   * - Nets routed, router DRC violations
+     - 600,823, 0
+     - 439,294, 0
+     - 125,198, 0
+   * - Standard cells, macros
+     - 611,692, 76 (27,327 um2)
+     - 447,142, 32 (11,557 um2)
+     - 127,931, none
+   * - Cells and macros, core
+     - 104,883 um2, 49% of a 213,741 um2 core
+     - 69,804 um2, 50% of a 139,496 um2 core
+     - 16,702 um2, 50% of a 33,739 um2 core
+   * - Hold buffers after clock-tree synthesis, after global routing
+     - 2,601, 8,208
+     - 20,896, 5,230
+     - 960, 1,515
+   * - Power at WC and BC, the flow's default activity
+     - 145.0 mW, 179.0 mW
+     - 84.6 mW, 114.0 mW
+     - 12.0 mW, 19.3 mW
+   * - Clock tree latency at WC, at BC
+     - 466.7 to 901.9 ps, 282.0 to 539.1 ps
+     - 324.7 to 874.6 ps, 200.1 to 502.0 ps
+     - 221.7 to 264.9 ps, 128.4 to 163.5 ps
+   * - Clock buffers
+     - 3,636
+     - 3,169
+     - 519
+   * - Units with the ports of their RTL module, unit outputs without a driver
+     - 13 of 13, none
+     - 12 of 12, none
+     - 6 of 6 part instances, none
+   * - Unread unit inputs joined to their signal after the layout (``6_final_joined.v``)
+     - 5
+     - none
+     - 66
+
+All figures are printed by ``make pnr BUILD=large``, ``make pnr BUILD=small`` and ``make pnr BUILD=large PNR_UNIT=store_queue``. Hold repair aims 20 ps past zero on every path and 20 ps more on the port paths, whose minimum delays are stricter than the budget (see Port timing). The store queue's ports get the whole design's port budget, not the timing that its neighbours inside the LSU give it, so its timing is a figure of that layout alone.
+
+Joining unit inputs after the layout
+------------------------------------
+
+A unit input that nothing inside its unit reads has no wire and no gate
+behind it, so the layout treats its net as dead. When the layout rebuilds
+the driver side of such a net, the pin can stay on the old net, which then
+has no driver, or on a net that now carries another value (for example,
+when one inverter of a pair was removed). The unit ignores the pin, so this
+changes nothing the chip does, but the proof of the top's own logic compares
+every unit input pin and would be refused or fail.
+
+``syn/border_joins.py`` repairs this in a copy of the routed netlist,
+``6_final_joined.v``, which the equivalence targets use. For every input pin
+of a unit instance that its unit does not read, it traces the pin's net in
+the synthesized netlist, through buffers and pairs of inverters, to a top
+input, a unit output or a gate of the top. It then finds the net of that
+source in the routed top (a gate must be the same instance with the same
+function, though it may have been resized). If the pin is not already on a
+net with that source, the pin is joined to it. Only the top module's text
+changes, and each join is printed.
+
+The script refuses, and ``make pnr`` fails without writing the file, when:
+
+- a pin that its unit reads is on an undriven net,
+- the signal of an unread pin cannot be traced to a source in the
+  synthesized netlist, or
+- the source has no driven net in the routed top.
+
+A pin that its unit reads and that sits on a driven net is left to the
+proofs, which catch a wrong connection.
+
+Equivalence of the routed netlists
+----------------------------------
+
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to the cells of each netlist (593,657 large, 435,319 small and 124,191 for the store queue alone). The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Large build
+     - Small build
+   * - top's own logic (glue)
+     - 8,578 cells, 2 s, 164 MB, proved
+     - 14,360 cells, 1 s, 165 MB, proved
+   * - dispatch
+     - 1,530 cells, 1 s, 166 MB, proved
+     - 2,009 cells, 1 s, 144 MB, proved
+   * - ordering unit
+     - 2,052 cells, 7 s, 167 MB, proved
+     - 2,066 cells, 5 s, 385 MB, proved
+   * - dependence predictor
+     - 77,285 cells, 815 s, 2,170 MB, proved
+     - 74,250 cells, 612 s, 1,964 MB, proved
+   * - load queue
+     - 138,669 cells, 1,882 s, 3,576 MB, proved with the stages of its own synthesis, after the layout's stages left it undecided at the wall budget of 1,800 s
+     - 41,359 cells, 24 s, 606 MB, proved
+   * - store queue
+     - 119,381 cells, undecided in 684 s at 3,683 MB (no relation between the registers found without a reset); proved part by part on its own layout, below
+     - 33,603 cells, 24 s, 983 MB, proved
+   * - store-address pipe
+     - 4,961 cells, 4 s, 503 MB, proved
+     - 5,000 cells, 3 s, 389 MB, proved
+   * - load pipe 0
+     - 6,262 cells, 9 s, 551 MB, proved
+     - 6,568 cells, 3 s, 460 MB, proved
+   * - load pipe 1
+     - 5,987 cells, 6 s, 533 MB, proved
+     - no such unit
+   * - DTLB
+     - 35,347 cells, 14 s, 607 MB, proved
+     - 32,435 cells, 10 s, 603 MB, proved
+   * - data cache
+     - 89,939 cells, 24 s, 1,444 MB, proved
+     - 166,499 cells, 53 s, 1,239 MB, proved
+   * - miss unit
+     - 66,888 cells, 28 s, 907 MB, proved
+     - 37,990 cells, 15 s, 626 MB, proved
+   * - store drain
+     - 35,036 cells, 25 s, 660 MB, proved
+     - 17,509 cells, 10 s, 572 MB, proved
+   * - atomics unit
+     - 1,742 cells, 2 s, 141 MB, proved
+     - 1,671 cells, 2 s, 423 MB, proved
+
+The store queue laid out alone (`make pnr-equiv-units BUILD=large
+PNR_UNIT=store_queue`):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Time
+     - Peak memory
+     - Verdict
+   * - data (``sp_store_queue_data``)
+     - 2,797
+     - 11 s
+     - 274 MB
+     - proved
+   * - head (``sp_store_queue_head``)
+     - 2,020
+     - 5 s
+     - 454 MB
+     - proved
+   * - completion (``sp_store_queue_cmpl``)
+     - 5,257
+     - 14 s
+     - 637 MB
+     - proved
+   * - counts (``sp_store_queue_count``)
+     - 940
+     - 3 s
+     - 361 MB
+     - proved
+   * - forwarding select, load pipe 0
+     - 16,519
+     - 13 s
+     - 1,380 MB
+     - proved
+   * - forwarding select, load pipe 1
+     - 16,245
+     - 15 s
+     - 1,378 MB
+     - proved
+   * - the rest of the store queue, parts as boxes
+     - 80,413
+     - 202 s
+     - 1,980 MB
+     - proved
+
+The data part was decided with the stages of its own synthesis. Each proof
+ran with two or three threads beside other jobs, so the times are those of a
+loaded eight-core machine.
+
+Joining the unit proofs
+-----------------------
+
+The equivalence checker proves each job on its own and does not join them,
+so we join them by hand. The netlist and the RTL are made of the same parts (the units and
+the glue, or the store queue's parts and ``sq_rest``), wired at the same
+pins. At power-up, each part's proof matches the netlist's state of that part
+with a state of its RTL from which both give the same outputs for every input
+sequence. No register belongs to two parts, so these states together form a
+power-up state of the whole RTL. From there, by induction over the cycles,
+each part sees the same inputs in both designs, so every pin carries the same
+value in both. This rests on the following, which the checker does not check:
+
+- The parts make up the whole netlist. The summary gives each candidate's
+  cell count, and these must add up to the netlist's own count. This is
+  compared by hand.
+- The module proved for a unit is the one that its instance in the top uses.
+  The script takes both from the same instance name.
+- A unit's reference has the parameters that the top gives that instance.
+  The script derives them from the build (*Tools*, section Unit by unit), and they are
+  compared by hand with the parameter sets that the glue's reference lists
+  for its boxes (``ref.v.boxes``).
+- No value depends on itself within a cycle through a unit and the glue. The
+  RTL has no combinational loop (``make elab``), and each part of the netlist
+  computes the same function of its inputs and state as its RTL, so the
+  netlist's parts put together have none either.
+- The script copies each module of the netlist line by line and changes
+  nothing but the module names of the glue's boxed instances.
+- ``6_final_joined.v`` differs from ``6_final.v`` only in the top's
+  connections of unit input pins that nothing inside their unit reads, as
+  the printed joins and a ``diff`` show. Such a pin cannot change a unit's
+  outputs, so a statement about the joined netlist holds for ``6_final.v``
+  as well.
+
+A unit is driven from free inputs, so its proof also covers inputs that the
+top never gives. The argument is for proofs without a reset. With
+``UNIT_EQ_RESET`` set, each proof holds only from the state after its reset,
+and the join then also needs every part to see its reset asserted in the
+same first cycle, which the scripts do not check.
+
+A proof of the store queue's own layout is a statement about that netlist.
+It says nothing of the store queue module inside the whole design's layout,
+which only that layout's own ``store_queue`` job can prove.
+
+To see that these jobs can fail, they were run on three deliberate test
+faults. None of them is in a source or in a switch of the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test fault
+     - Job
+     - Outcome
+   * - One input of the atomics unit connected to the reset in the top, in a
+       copy of a synthesized netlist
+     - ``glue``
+     - differs (exit 1)
+   * - One AND gate of the dispatch unit made an OR gate, in a copy of a
+       synthesized netlist
+     - ``dispatch``
+     - differs (exit 1)
+   * - The ordering unit's module given as the dispatch unit's candidate
+       (``-u dispatch=sp_ordering``)
+     - ``dispatch``
+     - refused for its ports (exit 3)
+
+Synthesis and gate-level runs
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Make target
+   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner
+     - 488,340 cells, 81,917 of them registers (93,881 um2). The layout estimate meets the clock with 42 ps to spare. Before any repair the worst endpoints are negative in nine units (-405 ps in the store queue)
+     - ``make synth``
+   * - Gate-level runs of the synthesized netlist from unknown values (``target_lat4``, ``random`` with seed 1, and ``reset_mid`` with every output checked known after reset and the strict value checks), run on the RTL before the formatting of two files and the move of the data cache's assertions, which leave the synthesized netlists of ``make pnr`` the same byte for byte
+     - large build (488,340 cells) 3 of 3 passed, small build (342,068 cells) 3 of 3 passed
+     - ``make gls``, ``make gls GLS_BUILD=small``
+   * - Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run on the RTL before the same formatting
+     - all 13 units proved. The predictor needed a wall budget of 2,400 s and the store queue 7 GB
+     - ``make unit-equiv``
+

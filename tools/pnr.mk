@@ -13,7 +13,7 @@ PYTHON ?= python3
 PNR_HIER ?= 1
 PNR_HIER_UNITS := sp_dispatch sp_ordering sp_mdp sp_load_queue sp_store_queue \
                   sp_load_pipe sp_sta_pipe sp_dtlb sp_dcache sp_miss_unit \
-                  sp_store_drain sp_atomic
+                  sp_store_drain sp_atomic sp_prefetch
 PNR_TOP := $(TOP)
 PNR_PARAMS := $(PARAMS_$(BUILD))
 

@@ -118,7 +118,7 @@ done
 # declarations say which of the build's parameters it takes.
 declare -A unit_module unit_extra unit_instance
 units_all=(dispatch ordering mdp load_queue store_queue sta_pipe dtlb dcache miss_unit
-  store_drain atomic)
+  store_drain atomic prefetch)
 for unit in "${units_all[@]}"; do
   unit_module[$unit]=sp_$unit
   unit_instance[$unit]=u_$unit

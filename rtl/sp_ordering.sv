@@ -127,6 +127,7 @@ module sp_ordering
 
   // Entries dispatched in the previous cycle, whose counters start now
   bar_vec_t                                     start_r;
+  bar_vec_t                                     start_nxt;
 
   //--------------------------------------------------------------------
   // Dispatch slots
@@ -179,15 +180,41 @@ module sp_ordering
   // registers and count one cycle late, because the dispatch slots and the
   // store queue's event counts arrive too late for the counter adders.
   logic [LD_PIPES-1:0] perf_valid_r;
+  logic [LD_PIPES-1:0] perf_valid_nxt;
   lq_pos_t [LD_PIPES-1:0] perf_pos_r;
+  lq_pos_t [LD_PIPES-1:0] perf_pos_nxt;
   logic flush_r;
+  logic flush_nxt;
   logic rd_done_r;
+  logic rd_done_nxt;
   logic [LD_CNT_W-1:0] disp_loads_r;
+  logic [LD_CNT_W-1:0] disp_loads_nxt;
   logic [ST_CNT_W-1:0] disp_reads_r;
+  logic [ST_CNT_W-1:0] disp_reads_nxt;
   logic [ST_CNT_W-1:0] disp_uncommitted_r;
+  logic [ST_CNT_W-1:0] disp_uncommitted_nxt;
   logic [ST_CNT_W-1:0] disp_undrained_r;
+  logic [ST_CNT_W-1:0] disp_undrained_nxt;
   lq_pos_t disp_lq_tail_r;
+  lq_pos_t disp_lq_tail_nxt;
   sq_pos_t disp_sq_tail_r;
+  sq_pos_t disp_sq_tail_nxt;
+
+  always_comb begin
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      perf_valid_nxt[p] = i_ld_perf[p].valid;
+      perf_pos_nxt[p]   = i_ld_perf[p].pos;
+    end
+  end
+
+  assign flush_nxt            = i_flush_valid;
+  assign rd_done_nxt          = i_rd_done;
+  assign disp_loads_nxt       = i_ld_unperf;
+  assign disp_reads_nxt       = i_rd_open;
+  assign disp_uncommitted_nxt = i_st_uncommitted;
+  assign disp_undrained_nxt   = i_st_undrained;
+  assign disp_lq_tail_nxt     = i_lq_tail;
+  assign disp_sq_tail_nxt     = i_sq_tail;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,24 +222,20 @@ module sp_ordering
       flush_r      <= 1'b0;
       rd_done_r    <= 1'b0;
     end else begin
-      for (int unsigned p = 0; p < LD_PIPES; p++) begin
-        perf_valid_r[p] <= i_ld_perf[p].valid;
-      end
-      flush_r   <= i_flush_valid;
-      rd_done_r <= i_rd_done;
+      perf_valid_r <= perf_valid_nxt;
+      flush_r      <= flush_nxt;
+      rd_done_r    <= rd_done_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      perf_pos_r[p] <= i_ld_perf[p].pos;
-    end
-    disp_loads_r       <= i_ld_unperf;
-    disp_reads_r       <= i_rd_open;
-    disp_uncommitted_r <= i_st_uncommitted;
-    disp_undrained_r   <= i_st_undrained;
-    disp_lq_tail_r     <= i_lq_tail;
-    disp_sq_tail_r     <= i_sq_tail;
+    perf_pos_r         <= perf_pos_nxt;
+    disp_loads_r       <= disp_loads_nxt;
+    disp_reads_r       <= disp_reads_nxt;
+    disp_uncommitted_r <= disp_uncommitted_nxt;
+    disp_undrained_r   <= disp_undrained_nxt;
+    disp_lq_tail_r     <= disp_lq_tail_nxt;
+    disp_sq_tail_r     <= disp_sq_tail_nxt;
   end
 
   // Commits and drains of the previous cycle, from the change of the store
@@ -245,15 +268,25 @@ module sp_ordering
   // Store-queue position of each fence and the LR and AMO ops ahead of it in
   // its group, for its starting counts
   sq_pos_t [BAR_ENTRIES-1:0] sq_pos_r;
+  sq_pos_t [BAR_ENTRIES-1:0] sq_pos_nxt;
   logic [BAR_ENTRIES-1:0][SLOT_CNT_W-1:0] reads_ahead_r;
+  logic [BAR_ENTRIES-1:0][SLOT_CNT_W-1:0] reads_ahead_nxt;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    sq_pos_nxt      = sq_pos_r;
+    reads_ahead_nxt = reads_ahead_r;
+
     for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
       if (is_fence[k]) begin
-        sq_pos_r[alloc_entry[k]]      <= i_bar_alloc[k].sq_pos;
-        reads_ahead_r[alloc_entry[k]] <= reads_before[k];
+        sq_pos_nxt[alloc_entry[k]]      = i_bar_alloc[k].sq_pos;
+        reads_ahead_nxt[alloc_entry[k]] = reads_before[k];
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sq_pos_r      <= sq_pos_nxt;
+    reads_ahead_r <= reads_ahead_nxt;
   end
 
   // Starting counts: the queue totals at the start of the dispatch cycle and
@@ -382,6 +415,8 @@ module sp_ordering
     free_nxt = i_flush_valid ? '0 : BAR_CNT_W'(BAR_ENTRIES) - used_nxt - BAR_CNT_W'(cmpl_now);
   end
 
+  assign start_nxt = alloc_hit;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -402,7 +437,7 @@ module sp_ordering
       used_r      <= used_nxt;
       free_r      <= free_nxt;
       req_valid_r <= req_valid_nxt;
-      start_r     <= alloc_hit;
+      start_r     <= start_nxt;
     end
   end
 
@@ -490,13 +525,20 @@ module sp_ordering
 
   // The derived events equal the store queue's own counts
   logic                history_r;
+  logic                history_nxt;
   logic [ST_CNT_W-1:0] commit_seen_r;
+  logic [ST_CNT_W-1:0] commit_seen_nxt;
   logic [ST_CNT_W-1:0] drain_seen_r;
+  logic [ST_CNT_W-1:0] drain_seen_nxt;
+
+  assign history_nxt     = i_rst_n;
+  assign commit_seen_nxt = i_st_commit_cnt;
+  assign drain_seen_nxt  = i_st_drain_cnt;
 
   always_ff @(posedge i_clk) begin
-    history_r     <= i_rst_n;
-    commit_seen_r <= i_st_commit_cnt;
-    drain_seen_r  <= i_st_drain_cnt;
+    history_r     <= history_nxt;
+    commit_seen_r <= commit_seen_nxt;
+    drain_seen_r  <= drain_seen_nxt;
   end
 
   a_events_derived :

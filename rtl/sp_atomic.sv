@@ -105,6 +105,7 @@ module sp_atomic
   logic       busy_r;
   logic       busy_nxt;
   logic       passed_r;
+  logic       passed_nxt;
 
   //--------------------------------------------------------------------
   // Events
@@ -359,6 +360,9 @@ module sp_atomic
     end
   end
 
+  // Retire pointer past a done op
+  assign passed_nxt = state_r == OP_DONE && !passed_r && i_retire_age != op_r.age && !flush_hit;
+
   //--------------------------------------------------------------------
   // Flops
   //--------------------------------------------------------------------
@@ -375,7 +379,7 @@ module sp_atomic
       kill_r     <= kill_nxt;
       finished_r <= finished_nxt;
       busy_r     <= busy_nxt;
-      passed_r   <= state_r == OP_DONE && !passed_r && i_retire_age != op_r.age && !flush_hit;
+      passed_r   <= passed_nxt;
     end
   end
 
@@ -427,15 +431,30 @@ module sp_atomic
 
 `ifndef SYNTHESIS
   logic reexec_taken_r;
+  logic reexec_taken_nxt;
   logic wb_taken_r;
+  logic wb_taken_nxt;
+
+  always_comb begin
+    reexec_taken_nxt = reexec_taken_r;
+    wb_taken_nxt     = wb_taken_r;
+
+    if (start) begin
+      reexec_taken_nxt = 1'b0;
+      wb_taken_nxt     = 1'b0;
+    end else begin
+      if (o_reexec.valid && i_reexec_ready) reexec_taken_nxt = 1'b1;
+      if (o_wb.valid && i_wb_ack) wb_taken_nxt = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n) begin
       reexec_taken_r <= 1'b0;
       wb_taken_r     <= 1'b0;
     end else begin
-      if (o_reexec.valid && i_reexec_ready) reexec_taken_r <= 1'b1;
-      if (o_wb.valid && i_wb_ack) wb_taken_r <= 1'b1;
+      reexec_taken_r <= reexec_taken_nxt;
+      wb_taken_r     <= wb_taken_nxt;
     end
   end
 

@@ -53,6 +53,9 @@ module tb_xcheck
 
     // Translation and walker
     input xlate_ctrl_t              i_xlate,
+    input logic                     i_pf_enable,
+    input logic                     i_pf_fill,
+    input logic        [LD_PIPES-1:0] i_pf_use,
     input logic                     i_tlbi_valid,
     input logic                     i_tlbi_ready,
     input tlbi_kind_e               i_tlbi_kind,
@@ -144,6 +147,8 @@ module tb_xcheck
   else report("i_retire_age");
   assert property (@(posedge i_clk) reset_seen |-> !$isunknown(i_xlate))
   else report("i_xlate");
+  assert property (@(posedge i_clk) reset_seen |-> !$isunknown({i_pf_enable, i_pf_fill, i_pf_use}))
+  else report("i_pf_enable, o_pf_fill or o_pf_use");
 
   // Valids and readies
   assert property (@(posedge i_clk)

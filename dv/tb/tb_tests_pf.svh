@@ -93,6 +93,10 @@ end
 
 always @(negedge clk) pf_monitor();
 
+final
+  $display("summary: prefetch GetS %0d, demand GetS %0d, o_pf_fill %0d, o_pf_use %0d", pf_prefetch_gets,
+           pf_demand_gets, pf_fill_count, pf_use_count);
+
 // Loads issued before a cycle and not yet written back, on a line
 function automatic bit pf_load_waiting(longint unsigned line, longint unsigned cycle);
   for (age_t a = u_core.ret_age; a != u_core.next_age; a++) begin
@@ -461,11 +465,11 @@ function automatic void pf_check_legal();
 endfunction
 
 // Stream tests end with the port checks and the figure
-task automatic pf_finish_streams();
+task automatic pf_finish_streams(bit need_prefetch = 1);
   drain();
   pf_check_uses();
   pf_check_legal();
-  if (pf_prefetch_gets == 0) tb_error("no prefetch GetS for the streams");
+  if (need_prefetch && pf_prefetch_gets == 0) tb_error("no prefetch GetS for the streams");
   if (u_core.traps != 0) tb_error($sformatf("%0d loads took a fault", u_core.traps));
 endtask
 
@@ -632,14 +636,19 @@ task automatic pf_streams_at_once(int streams, bit hold_target);
   pf_allow_filler();
   pf_push_streams(0, streams - 1, 0, 160, 3);
   run_program();
-  pf_finish_streams();
+  // The plan promises nothing for more streams than entries, and taken in
+  // turn they may push each other out of the table before any trains
+  pf_finish_streams(streams <= int'(PF_ENTRIES));
   for (int s = 0; s < streams; s++) begin
     int served, total;
     pf_count_served(s, PF_SKIP, pf_streams[s].count, served, total);
     $display("stream %0d stride %0d: %s", s, pf_streams[s].stride, pf_figure(served, total));
     if (total != 0 && 100 * served / total < worst) worst = 100 * served / total;
   end
-  if (pf_prefetch_gets == 0) tb_error("no prefetch with several streams at once");
+  if (streams <= int'(PF_ENTRIES) && pf_prefetch_gets == 0)
+    tb_error("no prefetch with several streams at once");
+  $display("pf_streams: %0d streams, %0d table entries, %0d prefetch fills", streams, PF_ENTRIES,
+           pf_prefetch_gets);
   if (hold_target) begin
     if (pf_large_or_small())
       report_target("pf_eight_streams", $sformatf("worst_stream_served=%0d%% required>=%0d%%", worst,

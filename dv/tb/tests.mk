@@ -134,3 +134,7 @@ TOP_PF := pf_stream_p8 pf_stream_p24 pf_stream_p64 pf_stream_p192 pf_stream_m64 
           pf_sweep2 pf_random pf_streams8 pf_streams_many pf_perm_fault pf_xlate_off pf_toggle pf_asid \
           pf_budget pf_split pf_reset pf_mix
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_PF),$(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
+# More seeds of the prefetch tests with random timing, as test:build:seed
+TOP_PF_SEEDS := pf_mix:large:2 pf_mix:large:3 pf_mix:min:2 pf_split:large:2 pf_split:min:2 \
+                pf_toggle:large:2 pf_reset:min:2
+$(foreach r,$(TOP_PF_SEEDS),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

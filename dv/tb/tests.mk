@@ -164,3 +164,8 @@ run-$(1): build/tb_$(2)/Vtb_top
 	@grep -q '^PASS $(3):' build/tb_$(2)/$(1)/run.log
 endef
 $(foreach b,large small min,$(eval $(call top_test_assert,top_spec_bad_class_$(b),$(b),spec_bad_class,a_class_accepted)))
+
+# More seeds of the prefetch tests with random timing, as test:build:seed
+TOP_PF_SEEDS := pf_mix:large:2 pf_mix:large:3 pf_mix:min:2 pf_split:large:2 pf_split:min:2 \
+                pf_toggle:large:2 pf_reset:min:2
+$(foreach r,$(TOP_PF_SEEDS),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

@@ -1090,13 +1090,14 @@ module tb_prefetch;
     default_env();
     tlb_all = 0;
     retry_pct = 20;
-    walk_len_max = 6;
-    probe_latency_max = 3;
-    stream(31, 64'h80_0000, 64, 300, 6, 16);
+    walk_len_max = 4;
+    probe_latency_max = 8;
+    stream(31, 64'h80_0000, 256, 400, 6, 16);
     stream(32, 64'h90_0000, 4096, 60, 8, 16);
     idle(40);
     `CHECK(n_walks > 10 && n_results[PF_WALK] > 10 && n_results[PF_RETRY] > 10,
            "walk: too few walks or refusals")
+    $display("  walk: %0d walks, %0d ends, %0d walk results, %0d in the end cycle", n_walks, n_walk_ends, n_results[PF_WALK], n_walk_same_cycle);
     `CHECK(n_walk_same_cycle > 0, "walk: no walk ended in the cycle of its probe's result")
   endtask
 

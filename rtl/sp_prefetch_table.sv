@@ -218,6 +218,9 @@ module sp_prefetch_table
   // Stage B registers, read by stage A for the write that lands this cycle
   logic [SLOTS-1:0] b_valid_r;
   slot_t [SLOTS-1:0] b_slot_r;
+  stride_t [SLOTS-1:0] b_stride_r;
+  stride_t [SLOTS-1:0] a_stride;
+  stride_t [SLOTS-1:0] w_stride;
   logic b_chain_r;
   delta_info_t b_pair_delta_r;
 
@@ -374,6 +377,18 @@ module sp_prefetch_table
     if (i_clear) a_slot_valid = '0;
   end
 
+  // Stride of each slot's entry for stage B, taking the stride that stage B
+  // writes this cycle. Stage B then starts its step and window thresholds
+  // from a register instead of a table mux.
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      a_stride[s] = stride_r[a_slot[s].idx];
+      for (int unsigned w = 0; w < SLOTS; w++) begin
+        if (b_write[w] && b_slot_r[w].idx == a_slot[s].idx) a_stride[s] = w_stride[w];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= '0;
@@ -386,6 +401,7 @@ module sp_prefetch_table
 
   always_ff @(posedge i_clk) begin
     b_slot_r <= a_slot;
+    b_stride_r <= a_stride;
     b_pair_delta_r <= a_pair_delta;
   end
 
@@ -394,6 +410,7 @@ module sp_prefetch_table
   //--------------------------------------------------------------------
 
   logic advance_any;
+  entry_vec_t advance_pick;
   entry_vec_t advance_grant;
   logic [ENTRY_W-1:0] advance_idx;
 
@@ -402,14 +419,17 @@ module sp_prefetch_table
   ) u_advance_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (eligible_r & {PF_ENTRIES{i_advance_enable && i_queue_room}}),
-      .i_accept     (1'b1),
-      .o_grant      (advance_grant),
+      .i_req        (eligible_r & {PF_ENTRIES{i_queue_room}}),
+      .i_accept     (i_advance_enable),
+      .o_grant      (advance_pick),
       .o_grant_index(advance_idx),
       .o_valid      (advance_any)
   );
 
-  assign o_advance_valid = advance_any;
+  // The enable gates the pick's result, not its requests, to keep the
+  // enable off the pick and line mux path
+  assign advance_grant = advance_pick & {PF_ENTRIES{i_advance_enable}};
+  assign o_advance_valid = advance_any && i_advance_enable;
   assign o_advance_line  = next_line_r[advance_idx];
   assign o_advance_src   = advance_idx;
 
@@ -427,7 +447,7 @@ module sp_prefetch_table
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      b_stride[s] = stride_r[b_slot_r[s].idx];
+      b_stride[s] = b_stride_r[s];
       b_conf[s] = conf_r[b_slot_r[s].idx];
       b_lead[s] = lead_r[b_slot_r[s].idx];
       b_stop[s] = stop_r[b_slot_r[s].idx];
@@ -584,7 +604,6 @@ module sp_prefetch_table
   // Entry update
   //--------------------------------------------------------------------
 
-  stride_t [SLOTS-1:0] w_stride;
   logic [SLOTS-1:0][1:0] w_conf;
   lead_t [SLOTS-1:0] w_lead;
   ahead_t [SLOTS-1:0] w_ahead;

@@ -22,7 +22,7 @@ module sp_prefetch_window #(
 
   always_comb begin
     for (int unsigned j = 0; j <= PF_DEPTH + 2; j++) begin
-      above[j] = i_dist > ($signed(LEAD_W'(j)) * $signed(i_step) - $signed(i_step));
+      above[j] = i_dist > $signed(LEAD_W'(j) - LEAD_W'(1)) * $signed(i_step);
     end
   end
 

@@ -17,6 +17,8 @@ module sp_prefetch_window #(
     output logic        [AHEAD_W-1:0] o_ahead
 );
 
+  typedef logic [AHEAD_W-1:0] ahead_t;
+
   // above[j]: distance beyond j-1 steps, for j-1 from -1 to PF_DEPTH+1
   logic [PF_DEPTH+2:0] above;
 
@@ -26,13 +28,31 @@ module sp_prefetch_window #(
     end
   end
 
+  // Steps ahead: the top of the thermometer, found by its top bit rather than
+  // by counting, for both frontiers, so that the advance picks late
+  logic [PF_DEPTH+2:0] top_bit;
+  ahead_t ahead_moved;
+  ahead_t ahead_kept;
+
+  always_comb begin
+    top_bit = above & ~(above >> 1);
+    ahead_moved = '0;
+    ahead_kept = '0;
+    for (int unsigned k = 1; k <= PF_DEPTH; k++) begin
+      if (top_bit[k]) ahead_moved |= AHEAD_W'(k);
+      if (top_bit[k+1]) ahead_kept |= AHEAD_W'(k);
+    end
+    if (above[PF_DEPTH+1]) ahead_moved = AHEAD_W'(PF_DEPTH);
+    if (above[PF_DEPTH+2]) ahead_kept = AHEAD_W'(PF_DEPTH);
+  end
+
   always_comb begin
     if (i_advanced) begin
       o_within = above[0] && !above[PF_DEPTH+1];
-      o_ahead  = AHEAD_W'($countones(above[PF_DEPTH:1]));
+      o_ahead  = ahead_moved;
     end else begin
       o_within = above[1] && !above[PF_DEPTH+2];
-      o_ahead  = AHEAD_W'($countones(above[PF_DEPTH+1:2]));
+      o_ahead  = ahead_kept;
     end
   end
 

@@ -12,7 +12,10 @@
 // P4 answer against the model's line at their P0 and a reference of the AMO
 // arithmetic, and their ownership misses go through the same installs. The
 // miss unit may refuse an ownership request (+refuse=<percent>), and the
-// drain or atomic then comes back for a new lookup.
+// drain or atomic then comes back for a new lookup. Fills may come from
+// prefetches: the model keeps each line's prefetched bit and expects the
+// first demand hit to report it, and some loads go as prefetch probes, which
+// read no bank and are refused only while the line pipe has the arrays.
 // Testbench integers index small arrays, so their upper bits go unused
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_dcache
@@ -41,6 +44,7 @@ module tb_dcache
     mesi_e      state;
     line_data_t data;
     int         way;
+    bit         pf;
   } model_line_t;
 
   typedef struct {
@@ -109,6 +113,8 @@ module tb_dcache
     xdata_t     word;
     xdata_t     earlier[4];
     int         earlier_count;
+    bit         probe;
+    bit         pf;
   } load_snap_t;
 
   logic                        clk;
@@ -308,6 +314,27 @@ module tb_dcache
   line_addr_t                   sweep_line;
   logic            [BANK_W-1:0] sweep_bank;
   bit                           sweep_granted;
+  int                           probe_percent;
+  int                           prefetch_percent;
+
+  // Loads of the directed cases, one per pipe
+  bit                           direct_valid       [   LD_PIPES];
+  line_addr_t                   direct_line        [   LD_PIPES];
+  bit                           direct_probe       [   LD_PIPES];
+  bit                           direct_granted     [   LD_PIPES];
+
+  // Prefetched lines and probes
+  int unsigned                  pf_installs;
+  int unsigned                  pf_firsts;
+  int unsigned                  pf_first_pairs;
+  int unsigned                  pf_evicted;
+  int unsigned                  pf_snoop_lost;
+  int unsigned                  pf_snoop_kept;
+  int unsigned                  pf_probes;
+  int unsigned                  pf_probes_lost;
+  int unsigned                  pf_probe_hits;
+  int unsigned                  pf_probe_misses;
+  int unsigned                  pf_probe_pairs;
 
   // Counters
   int unsigned                  load_requests;
@@ -562,6 +589,7 @@ module tb_dcache
         ld_req[p].set     = set_t'(set_of(line));
         ld_req[p].bank    = BANK_W'(bank);
         ld_req[p].va_word = (VA_W - 3)'({line, BANK_W'(bank)});
+        ld_req[p].probe   = $urandom_range(0, 99) < probe_percent;
       end
     end
 
@@ -570,6 +598,18 @@ module tb_dcache
       ld_req[0].set     = set_t'(set_of(sweep_line));
       ld_req[0].bank    = BANK_W'(sweep_bank);
       ld_req[0].va_word = (VA_W - 3)'({sweep_line, BANK_W'(sweep_bank)});
+    end
+
+    // Each pipe reads its own bank, so that directed loads never conflict
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      if (direct_valid[p]) begin
+        ld_req[p]         = '0;
+        ld_req[p].valid   = 1'b1;
+        ld_req[p].set     = set_t'(set_of(direct_line[p]));
+        ld_req[p].bank    = BANK_W'(p);
+        ld_req[p].va_word = (VA_W - 3)'({direct_line[p], BANK_W'(p)});
+        ld_req[p].probe   = direct_probe[p];
+      end
     end
 
     // Loads in stage 2
@@ -593,6 +633,7 @@ module tb_dcache
         job.req.valid    = 1'b1;
         job.req.line     = line;
         job.req.state    = ($urandom_range(0, 1) != 0) ? MESI_E : MESI_S;
+        job.req.prefetch = $urandom_range(0, 99) < prefetch_percent;
         job.req.has_data = 1'b1;
         job.req.data     = memory_line(line);
         job.wc           = -1;
@@ -792,6 +833,10 @@ module tb_dcache
           memory[line] = flight.data;
           snoops_dirty++;
         end
+        if (flight.hit && cache.exists(line) && cache[line].pf) begin
+          if (flight.invalidate) pf_snoop_lost++;
+          else pf_snoop_kept++;
+        end
         if (flight.hit) begin
           if (flight.invalidate) cache.delete(line);
           else cache[line].state = MESI_S;
@@ -956,6 +1001,69 @@ module tb_dcache
     endcase
   endfunction
 
+  // A demand hit reports the prefetched bit if no earlier demand hit took
+  // it, the lower pipe first, and a probe never does
+  function automatic void check_prefetched(int p);
+    line_addr_t line = snap[p].line;
+    bit expected = 1'b0;
+    if (snap[p].probe) begin
+      if (snap[p].present) pf_probe_hits++;
+      else pf_probe_misses++;
+    end else if (snap[p].present && snap[p].pf) begin
+      expected = !cache.exists(line) || cache[line].pf;
+    end
+    if (ld_rsp[p].pf_first != expected) begin
+      fail($sformatf(
+           "pipe %0d line %0h%s: first use %0b, model %0b",
+           p,
+           line,
+           snap[p].probe ? " (probe)" : "",
+           ld_rsp[p].pf_first,
+           expected
+           ));
+    end
+    if (expected) begin
+      pf_firsts++;
+      if (cache.exists(line)) cache[line].pf = 1'b0;
+    end
+    if (p != 0 && snap[0].valid && !snap[0].probe && !snap[p].probe && snap[0].line == line
+        && snap[0].pf && snap[p].pf) begin
+      pf_first_pairs++;
+    end
+    checks++;
+  endfunction
+
+  // A probe waits for the line pipe alone and never keeps a load of the
+  // other pipe from its bank
+  function automatic void check_probe_grants();
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      if (ld_req[p].valid && ld_req[p].probe) begin
+        pf_probes++;
+        if (ld_grant[p] == dut.line_busy) begin
+          fail($sformatf("probe on pipe %0d: grant %0b, line pipe busy %0b", p, ld_grant[p],
+                         dut.line_busy));
+        end
+        if (!ld_grant[p]) pf_probes_lost++;
+        checks++;
+      end
+    end
+    if (LD_PIPES > 1) begin
+      for (int p = 0; p < 2; p++) begin
+        int other = 1 - p;
+        if (ld_req[p].valid && !ld_req[p].probe && ld_req[other].valid && ld_req[other].probe)
+        begin
+          bit expected = !dut.line_busy && !dut.bq_forced[ld_req[p].bank];
+          if (ld_grant[p] != expected) begin
+            fail($sformatf("load on pipe %0d beside a probe: grant %0b, expected %0b", p,
+                           ld_grant[p], expected));
+          end
+          pf_probe_pairs++;
+          checks++;
+        end
+      end
+    end
+  endfunction
+
   function automatic void observe();
     observe_snoop();
     observe_atomic();
@@ -973,6 +1081,7 @@ module tb_dcache
             cache[line].state = MESI_M;
             cache[line].data  = flight.job.req.data;
             cache[line].way   = -1;
+            cache[line].pf    = 1'b0;
           end else if (!cache.exists(line)) fail("upgrade done for a line the model lost");
           else begin
             cache[line].state = MESI_M;
@@ -995,6 +1104,7 @@ module tb_dcache
               if (cache[flight.victim].state == MESI_M) begin
                 memory[flight.victim] = cache[flight.victim].data;
               end
+              if (cache[flight.victim].pf) pf_evicted++;
               cache.delete(flight.victim);
             end
           end else if (flight.set_lines >= int'(L1_WAYS)) begin
@@ -1003,6 +1113,8 @@ module tb_dcache
           cache[line].state = flight.job.req.state;
           cache[line].data  = flight.job.req.data;
           cache[line].way   = -1;
+          cache[line].pf    = flight.job.req.prefetch;
+          if (flight.job.req.prefetch) pf_installs++;
           line_before.delete(line);
           if (flight.job.kind == JOB_GETM) getms++;
         end
@@ -1159,7 +1271,7 @@ module tb_dcache
                ld_rsp[p].hit,
                snap[p].present
                ));
-        end else if (ld_rsp[p].hit) begin
+        end else if (ld_rsp[p].hit && !snap[p].probe) begin
           for (int i = 0; i < int'(WORD_BYTES); i++) begin
             logic [7:0] got = ld_rsp[p].data[8*i+:8];
             logic [7:0] now = snap[p].word[8*i+:8];
@@ -1180,6 +1292,8 @@ module tb_dcache
                    ));
             end
           end
+        end
+        if (ld_rsp[p].hit == snap[p].present && ld_rsp[p].hit) begin
           if (ld_rsp[p].state == MESI_I) fail("hit in state I");
           if (cache.exists(snap[p].line)) begin
             if (cache[snap[p].line].way < 0) cache[snap[p].line].way = int'(ld_rsp[p].way);
@@ -1193,6 +1307,7 @@ module tb_dcache
             end
           end
         end
+        if (ld_rsp[p].hit == snap[p].present) check_prefetched(p);
       end
     end
 
@@ -1202,6 +1317,7 @@ module tb_dcache
       if (ld_req[p].valid) load_requests++;
       if (ld_req[p].valid && ld_grant[p]) begin
         if (p == 0 && sweep_valid) sweep_granted = 1'b1;
+        if (direct_valid[p]) direct_granted[p] = 1'b1;
       end
       if (ld_req[p].valid && ld_grant[p]) begin
         line_addr_t line = line_addr_t'(ld_req[p].va_word >> BANK_W);
@@ -1211,6 +1327,8 @@ module tb_dcache
         snap[p].line    = line;
         snap[p].bank    = bank;
         snap[p].present = cache.exists(line);
+        snap[p].probe   = ld_req[p].probe;
+        snap[p].pf      = snap[p].present && cache[line].pf;
         if (snap[p].present) begin
           snap[p].word = cache[line].data[bank*XLEN+:XLEN];
           snap[p].earlier_count = 0;
@@ -1223,6 +1341,8 @@ module tb_dcache
         end
       end
     end
+
+    check_probe_grants();
 
     // Probe: the op presented in this cycle must be refused
     if (probe_cycle == int'(cycle)) begin
@@ -1431,6 +1551,7 @@ module tb_dcache
     foreach (wc[id]) wc[id].phase = WC_IDLE;
     foreach (snap[p]) snap[p].valid = 1'b0;
     foreach (fb_used[f]) fb_used[f] = 1'b0;
+    foreach (direct_valid[p]) direct_valid[p] = 1'b0;
     ld_req = '0;
     ld_s2_valid = '0;
     install = '0;
@@ -1501,13 +1622,14 @@ module tb_dcache
     return req;
   endfunction
 
-  function automatic void push_fill(line_addr_t line, mesi_e state);
+  function automatic void push_fill(line_addr_t line, mesi_e state, bit prefetch = 1'b0);
     install_job_t job;
     job.kind         = JOB_FILL;
     job.req          = '0;
     job.req.valid    = 1'b1;
     job.req.line     = line;
     job.req.state    = state;
+    job.req.prefetch = prefetch;
     job.req.has_data = 1'b1;
     job.req.data     = memory_line(line);
     job.wc           = -1;
@@ -1516,9 +1638,9 @@ module tb_dcache
     install_queue.push_back(job);
   endfunction
 
-  task automatic fill_line(string name, line_addr_t line, mesi_e state);
+  task automatic fill_line(string name, line_addr_t line, mesi_e state, bit prefetch = 1'b0);
     int unsigned start = cycle;
-    push_fill(line, state);
+    push_fill(line, state, prefetch);
     forever begin
       if (settled(line)) break;
       @(posedge clk);
@@ -2712,6 +2834,83 @@ module tb_dcache
     refuse_percent = saved;
   endtask
 
+  // Directed prefetched-bit case
+  //--------------------------------------------------------------------
+
+  // Loads on the pipes that use_pipe names, all to one line, each on the bank
+  // of its pipe number. They go again until all are granted in one cycle.
+  task automatic direct_loads(string name, logic [LD_PIPES-1:0] use_pipe, line_addr_t line,
+                              bit probe);
+    int tries = 0;
+    bit done;
+    do begin
+      for (int p = 0; p < int'(LD_PIPES); p++) begin
+        direct_valid[p]   = use_pipe[p];
+        direct_line[p]    = line;
+        direct_probe[p]   = probe;
+        direct_granted[p] = 1'b0;
+      end
+      step_cycle();
+      done = 1'b1;
+      for (int p = 0; p < int'(LD_PIPES); p++) begin
+        if (use_pipe[p] && !direct_granted[p]) done = 1'b0;
+      end
+      tries++;
+    end while (!done && tries < 100);
+    foreach (direct_valid[p]) direct_valid[p] = 1'b0;
+    if (!done) fail($sformatf("%s: directed loads never granted", name));
+  endtask
+
+  task automatic expect_first_uses(string name, string step, int unsigned expected);
+    step_cycle();
+    step_cycle();
+    checks++;
+    if (pf_firsts != expected) begin
+      fail($sformatf("%s: %s gave %0d first uses in all, expected %0d", name, step, pf_firsts,
+                     expected));
+    end
+  endtask
+
+  // Prefetched lines in sets of their own: probes and a SnpShared leave the
+  // bit, two demand hits in one cycle or in back-to-back cycles use it once,
+  // and a SnpUnique takes it with the line, so the line filled again by a
+  // demand miss has none
+  task automatic case_prefetched_bit();
+    string name = "prefetched bit";
+    logic [LD_PIPES-1:0] all_pipes = '1;
+    line_addr_t shared_line;
+    line_addr_t stream_line;
+    line_addr_t unique_line;
+    int unsigned base;
+    directed_begin(name);
+    shared_line = new_line(empty_set('0));
+    fill_line(name, shared_line, MESI_E, 1'b1);
+    stream_line = new_line(empty_set(set_of(shared_line)));
+    fill_line(name, stream_line, MESI_S, 1'b1);
+    unique_line = new_line(empty_set(set_of(stream_line)));
+    fill_line(name, unique_line, MESI_E, 1'b1);
+    base = pf_firsts;
+
+    direct_loads(name, all_pipes, shared_line, 1'b1);
+    expect_first_uses(name, "probes", base);
+    present_snoop(shared_line, 1'b0);
+    wait_snoop(name);
+    if (!cache[shared_line].pf) fail($sformatf("%s: SnpShared took the model's bit", name));
+    direct_loads(name, all_pipes, shared_line, 1'b0);
+    expect_first_uses(name, "hits in one cycle", base + 1);
+
+    direct_loads(name, 1, stream_line, 1'b0);
+    direct_loads(name, 1, stream_line, 1'b0);
+    expect_first_uses(name, "back-to-back hits", base + 2);
+
+    present_snoop(unique_line, 1'b1);
+    wait_snoop(name);
+    fill_line(name, unique_line, MESI_E);
+    direct_loads(name, all_pipes, unique_line, 1'b0);
+    expect_first_uses(name, "hits after SnpUnique", base + 2);
+    directed_end(name);
+  endtask
+
   string phase_names[5] = '{"conflict", "hot banks", "reset", "spread", "throughput"};
 
   task automatic make_pool(int sets_used, int tags_per_set);
@@ -2757,6 +2956,20 @@ module tb_dcache
     foreach (snap[p]) snap[p].valid = 1'b0;
     foreach (fb_used[f]) fb_used[f] = 1'b0;
     foreach (pin_wait[f]) pin_wait[f] = 0;
+    foreach (direct_valid[p]) direct_valid[p] = 1'b0;
+    probe_percent = 0;
+    prefetch_percent = 40;
+    pf_installs = 0;
+    pf_firsts = 0;
+    pf_first_pairs = 0;
+    pf_evicted = 0;
+    pf_snoop_lost = 0;
+    pf_snoop_kept = 0;
+    pf_probes = 0;
+    pf_probes_lost = 0;
+    pf_probe_hits = 0;
+    pf_probe_misses = 0;
+    pf_probe_pairs = 0;
     ld_req = '0;
     ld_s2_valid = '0;
     ld_s2_tag = '0;
@@ -2852,6 +3065,8 @@ module tb_dcache
       allow_atomics = phase != 4;
       hot_banks    = phase == 1;
       load_percent = (phase == 0) ? 60 : (phase == 3) ? 70 : (phase == 2) ? 80 : 100;
+      // The throughput phase measures demand loads alone
+      probe_percent = (phase == 4) ? 0 : 20;
       if (phase == 4) begin
         pool.delete();
         foreach (cache[line]) if (cache[line].state != MESI_S) pool.push_back(line);
@@ -2903,6 +3118,7 @@ module tb_dcache
     case_answer_beside_install();
     case_last_way_refused(1'b0);
     case_last_way_refused(1'b1);
+    case_prefetched_bit();
 
     $display("tb_dcache: %0d KiB %0d ways %0d load pipes, seed %0d", L1_KIB, L1_WAYS, LD_PIPES,
              seed);
@@ -2929,11 +3145,20 @@ module tb_dcache
              cache_refused_drains, cache_refused_atomics);
     $display("  installs beside refused or taken requests done within %0d cycles, bound %0d",
              refusal_longest_install, INSTALL_BOUND);
+    $display("  prefetched installs %0d, first uses %0d (%0d beside a hit of the other pipe)",
+             pf_installs, pf_firsts, pf_first_pairs);
+    $display("  prefetched lines evicted %0d, invalidated %0d, kept by SnpShared %0d", pf_evicted,
+             pf_snoop_lost, pf_snoop_kept);
+    $display("  prefetch probes %0d (hits %0d, misses %0d, tag port lost %0d, beside a load %0d)",
+             pf_probes, pf_probe_hits, pf_probe_misses, pf_probes_lost, pf_probe_pairs);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 43 || probes_refused != 3 || snoops_done < 50
+        || resets == 0 || directed_cases != 44 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
         || held_snoop_cycles == 0 || refusal_cases != 16
+        || pf_installs == 0 || pf_firsts == 0 || pf_evicted == 0 || pf_snoop_lost == 0
+        || pf_snoop_kept == 0 || pf_probe_hits == 0 || pf_probe_misses == 0
+        || pf_probes_lost == 0 || (LD_PIPES > 1 && (pf_first_pairs == 0 || pf_probe_pairs == 0))
         || (refuse_percent > 0 && (random_drains_refused == 0 || random_atomics_refused == 0))) begin
       fail("the run missed a main case");
     end

@@ -322,6 +322,9 @@ module tb_dcache
   line_addr_t                   direct_line        [   LD_PIPES];
   bit                           direct_probe       [   LD_PIPES];
   bit                           direct_granted     [   LD_PIPES];
+  bit                           victim_load_armed;
+  bit                           victim_load_sent;
+  bit                           victim_load_granted;
 
   // Prefetched lines and probes
   int unsigned                  pf_installs;
@@ -610,6 +613,18 @@ module tb_dcache
         ld_req[p].va_word = (VA_W - 3)'({direct_line[p], BANK_W'(p)});
         ld_req[p].probe   = direct_probe[p];
       end
+    end
+
+    // A demand load on pipe 0 to the victim in the cycle it is presented,
+    // which is the install's P3, so that its stage 2 meets the state write
+    victim_load_sent = 1'b0;
+    if (victim_load_armed && evict.valid) begin
+      ld_req[0]         = '0;
+      ld_req[0].valid   = 1'b1;
+      ld_req[0].set     = set_t'(set_of(evict.line));
+      ld_req[0].va_word = (VA_W - 3)'({evict.line, BANK_W'(0)});
+      victim_load_armed = 1'b0;
+      victim_load_sent  = 1'b1;
     end
 
     // Loads in stage 2
@@ -1318,6 +1333,7 @@ module tb_dcache
       if (ld_req[p].valid && ld_grant[p]) begin
         if (p == 0 && sweep_valid) sweep_granted = 1'b1;
         if (direct_valid[p]) direct_granted[p] = 1'b1;
+        if (p == 0 && victim_load_sent) victim_load_granted = 1'b1;
       end
       if (ld_req[p].valid && ld_grant[p]) begin
         line_addr_t line = line_addr_t'(ld_req[p].va_word >> BANK_W);
@@ -1552,6 +1568,8 @@ module tb_dcache
     foreach (snap[p]) snap[p].valid = 1'b0;
     foreach (fb_used[f]) fb_used[f] = 1'b0;
     foreach (direct_valid[p]) direct_valid[p] = 1'b0;
+    victim_load_armed = 1'b0;
+    victim_load_sent = 1'b0;
     ld_req = '0;
     ld_s2_valid = '0;
     install = '0;
@@ -2874,13 +2892,17 @@ module tb_dcache
   // Prefetched lines in sets of their own: probes and a SnpShared leave the
   // bit, two demand hits in one cycle or in back-to-back cycles use it once,
   // and a SnpUnique takes it with the line, so the line filled again by a
-  // demand miss has none
+  // demand miss has none. Last, a demand hit on a prefetched victim in the
+  // cycle of the state write of the prefetched line that replaces it uses
+  // the victim's bit and leaves the new line's.
   task automatic case_prefetched_bit();
     string name = "prefetched bit";
     logic [LD_PIPES-1:0] all_pipes = '1;
     line_addr_t shared_line;
     line_addr_t stream_line;
     line_addr_t unique_line;
+    line_addr_t incoming;
+    logic [SET_BITS-1:0] full_set;
     int unsigned base;
     directed_begin(name);
     shared_line = new_line(empty_set('0));
@@ -2908,6 +2930,18 @@ module tb_dcache
     fill_line(name, unique_line, MESI_E);
     direct_loads(name, all_pipes, unique_line, 1'b0);
     expect_first_uses(name, "hits after SnpUnique", base + 2);
+
+    full_set = empty_set(set_of(unique_line));
+    for (int w = 0; w < int'(L1_WAYS); w++) fill_line(name, new_line(full_set), MESI_E, 1'b1);
+    incoming = new_line(full_set);
+    victim_load_granted = 1'b0;
+    victim_load_armed = 1'b1;
+    fill_line(name, incoming, MESI_E, 1'b1);
+    victim_load_armed = 1'b0;
+    if (!victim_load_granted) fail($sformatf("%s: load to the victim not granted", name));
+    expect_first_uses(name, "hit on the victim", base + 3);
+    direct_loads(name, 1, incoming, 1'b0);
+    expect_first_uses(name, "hit on the line that replaced it", base + 4);
     directed_end(name);
   endtask
 
@@ -2957,6 +2991,9 @@ module tb_dcache
     foreach (fb_used[f]) fb_used[f] = 1'b0;
     foreach (pin_wait[f]) pin_wait[f] = 0;
     foreach (direct_valid[p]) direct_valid[p] = 1'b0;
+    victim_load_armed = 1'b0;
+    victim_load_sent = 1'b0;
+    victim_load_granted = 1'b0;
     probe_percent = 0;
     prefetch_percent = 40;
     pf_installs = 0;

@@ -19,8 +19,9 @@ module sp_miss_unit
     parameter int unsigned LD_PIPES      = 2,
     parameter int unsigned SNOOP_ENTRIES = 4,
     parameter int unsigned HOLDS         = 3,
-    parameter int unsigned PF_FB_MAX     = 8,
-    parameter int unsigned PF_FB_FREE    = 2
+    // Prefetch budget, by default the large build's, scaled to the buffers
+    parameter int unsigned PF_FB_MAX     = FILL_BUFFERS / 2,
+    parameter int unsigned PF_FB_FREE    = (FILL_BUFFERS >= 16) ? 2 : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -15,8 +15,8 @@ module sp_miss_unit_alloc
     parameter int unsigned FILL_BUFFERS = 16,
     parameter int unsigned WB_ENTRIES = 4,
     parameter int unsigned LD_PIPES = 2,
-    parameter int unsigned PF_FB_MAX = 8,
-    parameter int unsigned PF_FB_FREE = 2,
+    parameter int unsigned PF_FB_MAX = FILL_BUFFERS / 2,
+    parameter int unsigned PF_FB_FREE = (FILL_BUFFERS >= 16) ? 2 : 1,
     localparam int unsigned FB_W = $clog2(FILL_BUFFERS),
     localparam int unsigned REQUESTERS = LD_PIPES + 2
 ) (

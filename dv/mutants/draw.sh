@@ -60,6 +60,7 @@ case $unit in
   miss_unit) patterns="rtl/sp_miss_unit*.sv" ;;
   store_drain) patterns="rtl/sp_store_drain*.sv" ;;
   atomics) patterns="rtl/sp_atomic*.sv" ;;
+  prefetch) patterns="rtl/sp_prefetch*.sv" ;;
   ram)
     # Shared code, kept out of the project table
     if [[ $(realpath -m "$table") == $(realpath -m dv/mutants/table.tsv) ]]; then

@@ -1,7 +1,7 @@
 # Mutation runs over the table rows of the units whose own tests pass
 
 MUTANT_UNITS ?= dispatch address_pipes dtlb load_queue store_queue ordering predictor dcache miss_unit \
-                store_drain atomics
+                store_drain atomics prefetch
 MUTANT_TIMEOUT ?= 1800
 MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_OUT := build/mutants

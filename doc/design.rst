@@ -55,6 +55,9 @@ Units
    * - Exclusives and atomics
      - ``sp_atomic``
      - Reservation monitor, SC, AMOs in L1
+   * - Stride prefetcher
+     - ``sp_prefetch``
+     - Stride table by PC hash, frontier advance, prefetch queue, probes into idle load-pipe slots
 
 Larger units are split into modules that carry the unit's name as a prefix
 (for example ``sp_load_queue_pick`` and ``sp_dcache_line_pipe``), and the
@@ -524,6 +527,72 @@ as unretired. A flush that removes the LR or SC at the retire pointer clears
 the reservation even when the op has not reached the head yet (the entry ahead
 of it can still be freeing), and the store queue reports that case to the
 unit.
+
+Stride prefetcher
+-----------------
+
+The prefetcher learns a stride per load PC and keeps a frontier of lines
+ahead of each stream. It has three parts: the stride table
+(``sp_prefetch_table``), a small queue of lines (``sp_prefetch_queue``), and
+the probe path through the load pipes, the DTLB, the tag copies and the miss
+unit. Nothing in it is on a load's own path, so the load-to-use latency and
+the throughput of the load pipes are those without it.
+
+The load queue keeps a 12-bit hash of each load's PC from dispatch, and the
+load pipe hands every demand load that leaves stage 3 with a translation to
+the table, with its address, age and whether it took or merged into a fill
+buffer. Training takes two cycles. Stage A finds the entry by hash and forms
+the deltas, and stage B updates stride, confidence and frontier. When both
+pipes bring a load of one entry in one cycle, stage B applies them in age
+order, so a stream that runs two loads a cycle keeps its stride. An entry
+keeps the age of the load it last trained on and ignores an older load until
+the retire pointer or a flush has passed that age. A new PC takes an entry
+only when its load missed, first a free one and else the one at a
+replacement pointer.
+
+The frontier is kept as a lead over the last trained address, and the window
+module (``sp_prefetch_window``) decides for each trained load whether it is
+still within ``PF_DEPTH`` steps behind the frontier or the frontier restarts
+one step ahead of it. The advance is the path that would not fit in a cycle
+if it were done in one go (pick among 32 entries, mux, 39-bit add, compare),
+so each entry keeps its next frontier line and its steps ahead in registers,
+the round-robin pick uses registered eligibility, and an entry that advanced
+rests for a cycle. The picked line goes into the queue unless the queue
+already holds it. With translation off, an entry stops at the end of the
+4 KiB page of its last address.
+
+The queue offers its lines to the pipes from registered state, a distinct
+entry to each pipe. Stage 0 takes an offer only when it has no replay, no core
+issue and no second half, so a probe rides on the replay adder's idle slot and
+never takes a load's place. In stage 1 it looks up the DTLB with a load's read
+checks and its pipe's tag copy, without a bank. In stage 3 it asks the miss
+unit for the line as a prefetch and reports how it ended: done (hit, fill
+buffer or write-back match, no read permission, or a buffer taken), retry (no
+buffer within the budget, no walk slot, tag copy lost) or walk (wait until
+that walk slot is free). A queue entry stays until its probe is done. A
+probe makes no load-queue event, no writeback and no training, and a flush
+does not touch it.
+
+The miss unit marks a fill buffer taken by a prefetch. A prefetch allocates
+only while fewer than ``PF_FB_MAX`` buffers are marked and ``PF_FB_FREE``
+others stay free, and every demand request of the cycle ranks ahead of it. A
+demand load that merges into a marked buffer clears the mark. The install
+passes the mark into a prefetched bit beside the MESI state, which the first
+demand hit, an eviction and an invalidating snoop clear. These two points,
+the merge and the first hit, make ``o_pf_use``.
+
+The DTLB opens a walk for a probe only while two of its four slots are free.
+A walk that only probes wait on installs nothing when it faults, and every
+walk end goes to the queue with its slot and whether it faulted. A queue
+entry that waits for a walk holds back the table entry that made it, and a
+fault drops the queue entry and stops that table entry until its demand
+loads reach the faulted page.
+
+An epoch moves on every mode change (ASID, privilege, translation enable, an
+invalidation of all entries or of the current ASID) and when the enable
+falls. The table and queue are cleared on a mode change, and the pipes drop a
+probe of an old epoch, or any probe in the cycle of the change, before it can
+open a walk or take a fill buffer.
 
 Outputs after reset
 -------------------

@@ -1330,9 +1330,10 @@ empty the queue and clear the table. A probe that was in a load pipe at the
 change is dropped before it can open a walk or take a fill buffer, so no line
 of the old address space is requested from the cycle of the change on. When
 ``i_pf_enable`` falls, the queue is emptied and nothing new issues, while
-training goes on. A probe already in a pipe may still take a fill buffer up to
-five cycles after the first cycle in which ``i_pf_enable`` is low, and its
-GetS then leaves as usual. A flush removes nothing from the prefetcher, and a
+training goes on. A probe in a pipe in the first cycle in which
+``i_pf_enable`` is low may still take a fill buffer in that cycle, and its GetS
+then leaves as usual. From the next cycle on, no probe takes a fill buffer or
+opens a walk until the enable rises again. A flush removes nothing from the prefetcher, and a
 reset clears it.
 
 L2 channels

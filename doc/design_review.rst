@@ -181,3 +181,31 @@ those of ``make model``, which runs outside CI, and are described in
      - sign-off incomplete
      - Tie fan-out repair is off, and the ties, feedthrough buffers and drivers of unread outputs at unit outputs are kept through the layout. ``make pnr`` fails if any unit output has no driver after routing.
      - ``make pnr`` (driver check of every unit output of the routed netlist); ``make pnr-equiv-units``
+   * - One PC sums a 128 KiB buffer twice at +8. On the second sweep the jump of -128 KiB never becomes a stride, so the frontier stays far ahead of the demand, is never behind its depth and is never overtaken, and every line of every later sweep misses.
+     - target missed
+     - After every trained load that is not within ``PF_DEPTH`` steps behind the frontier, the frontier restarts one step ahead of that load.
+     - ``top_pf_sweep2_<build>`` (a stream swept twice over a buffer twice the L1's size, held to the stream target on its second sweep); ``unit_prefetch_<set>`` (a jump back)
+   * - A stream at +192 over 4 KiB pages that the 48-entry DTLB does not hold: if a probe's TLB miss were dropped, the probes of the first loads of every new page would find nothing, which gives about 62% coverage in the large build against a target of 90%.
+     - target missed
+     - A probe's TLB miss opens a walk while at least two of the four walk slots are free. The walk reports nothing, a fault only ends it, and the table entry waits for it.
+     - ``top_pf_stream_p192_<build>`` and the other stream targets (cold TLB, walker at 20 cycles, L2 at 30); ``top_pf_perm_fault_<build>`` (a walk that faults and a page without read permission)
+   * - A probe enters load stage 0 in the cycle that the second half of a crossing load needs it, so one of them is lost and the load waits for its second half for good.
+     - hang
+     - A probe enters stage 0 only when that stage takes no replay, no issue and no second half, decided from the registered state behind the issue ready. An assertion of the load pipe checks it.
+     - ``top_pf_split_<build>`` (crossing loads with the prefetch queue full) and its seeds; the load pipe's assertion, on in every test
+   * - The frontier advance (behind-depth compare, round-robin pick, 32:1 mux and 39-bit add) takes about 3.1 ns in one cycle.
+     - timing
+     - Each entry keeps its next frontier and its steps ahead in registers, the pick uses registered eligibility, and an entry that advanced rests for a cycle.
+     - ``make pnr`` of the large build at 2.6 ns (see the results in the README)
+   * - A probe leaves the queue, the ASID changes in the next cycle, and the probe translates in the new address space, or comes back to a queue that was cleared. In a two-entry queue a returning probe also finds no free slot and is lost.
+     - wrong address space, lost prefetch
+     - Queue entries stay until their probe ends, so nothing comes back. Entries and probes carry an epoch that moves on every mode change, and the pipes drop a probe of an old epoch, or any probe in the cycle of a change, before it takes a fill buffer or opens a walk.
+     - ``top_pf_asid_<build>`` (an ASID change and an invalidation of all entries with probes in flight); ``top_pf_toggle_<build>`` (the enable falling with probes in flight)
+   * - With translation off, the frontier runs up to 256 KiB past the end of a buffer in physical space, past the end of memory, where the L2 has no error response.
+     - minor
+     - Without translation the frontier never leaves the 4 KiB page of the entry's last trained address.
+     - ``top_pf_xlate_off_<build>`` (streams up and down to the ends of buffers with translation off)
+   * - The plan asked for a probe in the first cycle after reset, which cannot happen, because an entry needs three trained loads first.
+     - minor
+     - The reset test puts a demand load in the first cycle after reset and checks the first prefetch after it.
+     - ``top_pf_reset_<build>``

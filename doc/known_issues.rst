@@ -186,7 +186,9 @@ Weaknesses of the verification
   such arms show as missed however often they run.
 - The merged-stores bins count committed but undrained stores as cache bytes.
   The ``cg_commit`` bins carry large counts in two-node runs that never sample
-  them, for an unknown reason.
+  them, for an unknown reason. The counts differ between two runs of one
+  two-node binary with the same seeds, so they look like counters that were
+  never cleared, while every other coverage count of those runs is the same.
 - The axiomatic checker models no dependencies, so it is more permissive than
   RVWMO for code with them, and judges only aligned doublewords with unique
   store values.

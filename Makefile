@@ -125,6 +125,9 @@ TEST_PREREQS :=
 # Patterns of the longest test runs, which the pool starts ahead of the others
 # as soon as their builds are made, so that they do not end the run alone
 TESTS_FIRST :=
+# Patterns of the shared builds that spend longest on one core, which the pool
+# starts ahead of the others for the same reason
+TEST_BUILDS_FIRST :=
 RESULTS := build/results
 -include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
 
@@ -157,9 +160,11 @@ test_needs = $(if $(filter undefined,$(origin TEST_NEEDS_$(1))),$(TEST_PREREQS),
 test_ready = $(foreach build,$(call test_needs,$(1)),$(call test_build_rc,$(build)))
 
 # Make starts jobs in the order of the prerequisites, so the shared builds
-# come first, those that most tests wait for ahead of the others
-TEST_BUILD_ORDER = $(shell printf '%s\n' $(foreach test,$(TESTS),$(call test_needs,$(test))) \
-                     | sort | uniq -c | sort -k1,1nr -k2,2 | awk '{ print $$2 }')
+# come first, the longest of them and then those that most tests wait for
+TEST_BUILD_COUNTS = $(shell printf '%s\n' $(foreach test,$(TESTS),$(call test_needs,$(test))) \
+                      | sort | uniq -c | sort -k1,1nr -k2,2 | awk '{ print $$2 }')
+TEST_BUILD_ORDER = $(filter $(TEST_BUILDS_FIRST),$(TEST_BUILD_COUNTS)) \
+                   $(filter-out $(TEST_BUILDS_FIRST),$(TEST_BUILD_COUNTS))
 
 
 test-start:

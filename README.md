@@ -11,8 +11,9 @@ This is release 1.0. It has every feature that the requirements ask for and
 meets every target of the requirements in the tests. Both shipped builds are
 laid out at 2.6 ns on ASAP7 with no negative slack and no router DRC
 violation, and their routed netlists are proved equal to the RTL unit by
-unit. Every test passes except six seeds of two directed multi-node tests
-whose stimulus misses its case (see Known issues).
+unit, with the large build's store queue proved on a layout of its own
+(*Saltpan-LSU layout*). Every test passes except six seeds of two directed
+multi-node tests whose stimulus misses its case (see Known issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing

@@ -379,14 +379,23 @@ module sp_prefetch_table
 
   // Stride of each slot's entry for stage B, taking the stride that stage B
   // writes this cycle. Stage B then starts its step and window thresholds
-  // from a register instead of a table mux.
+  // from a register instead of a table mux. The read follows the match
+  // vector, because an allocated entry's old stride is never used.
+  stride_t [LD_PIPES-1:0] a_hit_stride;
+
   always_comb begin
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      a_stride[s] = stride_r[a_slot[s].idx];
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      a_hit_stride[p] = '0;
+      for (int unsigned i = 0; i < PF_ENTRIES; i++) begin
+        if (a_hit_vec[p][i]) a_hit_stride[p] |= stride_r[i];
+      end
       for (int unsigned w = 0; w < SLOTS; w++) begin
-        if (b_write[w] && b_slot_r[w].idx == a_slot[s].idx) a_stride[s] = w_stride[w];
+        if ((b_write_vec[w] & a_hit_vec[p]) != '0) a_hit_stride[p] = w_stride[w];
       end
     end
+    a_stride[0] = a_hit_stride[a_x];
+    a_stride[1] = '0;
+    if (LD_PIPES > 1) a_stride[1] = a_hit_stride[a_y];
   end
 
   always_ff @(posedge i_clk) begin

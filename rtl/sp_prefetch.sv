@@ -62,7 +62,8 @@ module sp_prefetch
 
   assign o_epoch = epoch_r;
 
-  // Table and queue
+  // Table and queue. An advance in the cycle of a mode change is lost with
+  // the table and the queue, so the change need not stop it.
   logic advance_valid;
   va_line_t advance_line;
   logic [ENTRY_W-1:0] advance_src;
@@ -79,7 +80,7 @@ module sp_prefetch
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (i_mode_change),
-      .i_advance_enable(i_pf_enable && !i_mode_change),
+      .i_advance_enable(i_pf_enable),
       .i_xlate_en      (i_xlate.en),
       .i_retire_age    (i_retire_age),
       .i_flush_valid   (i_flush_valid),

@@ -661,8 +661,7 @@ module tb_prefetch;
     if (!u_dut.u_table.o_advance_valid) return;
     i = int'(u_dut.u_table.o_advance_src);
     n_advances++;
-    `CHECK(pf_enable && !mode_change && mq.size() < PF_QUEUE,
-           "advance while disabled, on a mode change or with the queue full")
+    `CHECK(pf_enable && mq.size() < PF_QUEUE, "advance while disabled or with the queue full")
     `CHECK(eligible(i), $sformatf("entry %0d advanced, model: valid %0b conf %0d ahead %0d stop %0b held %0b",
            i, entry[i].valid, entry[i].conf, entry[i].ahead, entry[i].stop, held_last[i]))
     `CHECK(longint'(u_dut.u_table.o_advance_line) == line_of(entry[i].front),

@@ -141,7 +141,7 @@ module sp_prefetch
       !i_pf_enable || i_mode_change |-> offer_valid == '0);
 
   a_no_offer_after_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |-> offer_valid == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> offer_valid == '0);
 
   a_epoch_moves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -174,15 +174,15 @@ module sp_load_pipe
   logic                  s0_replay;
   logic                  s0_core;
   logic                  s0_probe;
-  logic                  s0_valid;
+  logic                  s0_load;
   logic                  s0_kill;
   op_t                   s0_op;
   op_t                   s0_half1_op;
   logic       [XLEN-4:0] s0_next_word;
   byte_mask_t            s0_mask1;
   xdata_t                replay_base;
-  ld_addr_t              replay_va;
-  mem_size_e             replay_size;
+  xdata_t                probe_addr;
+  op_t                   probe_op;
   xdata_t                core_addr;
   logic       [XLEN-4:0] core_next_word;
   logic                  core_split;
@@ -221,7 +221,7 @@ module sp_load_pipe
   assign s0_replay = !half1_valid_r && i_replay.valid && !atomic_wait;
   assign s0_core = i_issue_valid && ready_r;
   assign s0_probe = i_probe.valid && !half1_valid_r && !i_replay.valid && !s0_core;
-  assign s0_valid = s0_half1 || s0_replay || s0_core || s0_probe;
+  assign s0_load = s0_half1 || s0_replay || s0_core;
   assign o_probe_take = s0_probe;
 
   assign o_issue_ready = ready_r;
@@ -230,14 +230,10 @@ module sp_load_pipe
   assign o_issue_valid_s0 = s0_core;
   assign o_issue_idx_s0 = i_issue_lq_idx;
 
-  // A probe shares the replay's adder, which keeps the core's path as it was
-  assign replay_va = i_replay.valid ? i_replay.va : ld_addr_t'({i_probe.line, LINE_OFF_W'(0)});
-  assign replay_size = i_replay.valid ? i_replay.info.size : SIZE_B;
-
   // Without translation a replay takes the address as the load queue kept
   // it. If the queue keeps only 39 bits, bit 39 reads as zero.
-  assign replay_base = xlate_on ? {{(XLEN - VA_W) {replay_va[VA_W-1]}}, replay_va[VA_W-1:0]}
-                                : XLEN'(replay_va);
+  assign replay_base = xlate_on ? {{(XLEN - VA_W) {i_replay.va[VA_W-1]}}, i_replay.va[VA_W-1:0]}
+                                : XLEN'(i_replay.va);
 
   // Addresses and split, for the core and for a replay
   sp_agen u_core_agen (
@@ -254,7 +250,7 @@ module sp_load_pipe
   sp_agen u_replay_agen (
       .i_base     (replay_base),
       .i_offset   (12'd0),
-      .i_size     (replay_size),
+      .i_size     (i_replay.info.size),
       .o_addr     (replay_addr),
       .o_next_word(replay_next_word),
       .o_split    (replay_split),
@@ -268,19 +264,19 @@ module sp_load_pipe
     s0_mask1 = '0;
     if (s0_half1) begin
       s0_op = half1_r;
-    end else if (!s0_core) begin
-      s0_op.lq_idx    = i_replay.valid ? i_replay.lq_idx : '0;
-      s0_op.info      = i_replay.valid ? i_replay.info : '0;
+    end else if (s0_replay) begin
+      s0_op.lq_idx    = i_replay.lq_idx;
+      s0_op.info      = i_replay.info;
       s0_op.addr      = replay_addr;
       s0_op.load_addr = PA_W'(replay_addr);
       s0_op.split     = replay_split;
       s0_op.half      = 1'b0;
       s0_op.mask      = replay_mask0;
       s0_op.hold      = WAIT_NONE;
-      s0_op.probe     = !i_replay.valid;
+      s0_op.probe     = 1'b0;
       s0_op.drop      = 1'b0;
-      s0_op.qidx      = i_probe.qidx;
-      s0_op.epoch     = i_probe.epoch;
+      s0_op.qidx      = '0;
+      s0_op.epoch     = '0;
       s0_next_word    = replay_next_word;
       s0_mask1        = replay_mask1;
     end else begin
@@ -309,9 +305,25 @@ module sp_load_pipe
     s0_half1_op.mask = s0_mask1;
   end
 
-  // A flush never removes a probe
-  assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age) && !s0_op.probe;
-  assign half1_valid_nxt = s0_valid && !s0_kill && s0_op.split && !s0_op.half;
+  assign s0_kill = flushed(i_flush_valid, i_flush_age, s0_op.info.age);
+  assign half1_valid_nxt = s0_load && !s0_kill && s0_op.split && !s0_op.half;
+
+  // A probe needs no adder and joins behind the loads' select, so the core's
+  // issue valid reaches only the last mux before stage 1. A flush never
+  // removes a probe.
+  assign probe_addr = xlate_on ? {{(XLEN - VA_W) {i_probe.line[VA_W-1]}}, i_probe.line, LINE_OFF_W'(0)}
+                               : XLEN'({i_probe.line, LINE_OFF_W'(0)});
+
+  always_comb begin
+    probe_op           = '0;
+    probe_op.addr      = probe_addr;
+    probe_op.load_addr = PA_W'(probe_addr);
+    probe_op.mask      = 8'h01;
+    probe_op.hold      = WAIT_NONE;
+    probe_op.probe     = 1'b1;
+    probe_op.qidx      = i_probe.qidx;
+    probe_op.epoch     = i_probe.epoch;
+  end
   assign ready_nxt = !i_replay_nxt_valid && !half1_valid_nxt && !atomic_wait;
 
   always_ff @(posedge i_clk) begin
@@ -629,11 +641,11 @@ module sp_load_pipe
   logic       s4_marked_nxt;
 
   always_comb begin
-    s1_valid_nxt  = s0_valid && !s0_kill;
+    s1_valid_nxt  = (s0_load && !s0_kill) || s0_probe;
     s2_valid_nxt  = s1_valid_r && !s1_kill;
     s3_valid_nxt  = s2_valid_r && !s2_kill;
     s4_valid_nxt  = s3_valid_r && !s3_kill && !s3_r.probe;
-    s1_nxt        = s0_op;
+    s1_nxt        = s0_probe ? probe_op : s0_op;
     s2_nxt        = s1_r;
     s2_nxt.drop   = s1_drop;
     s2_xlate_nxt  = s1_xlate;

@@ -2531,7 +2531,7 @@ task automatic run_test(string name);
     "snoop_shared_states": fork test_snoop_shared_states(); join
     "snoop_shared_fill": fork test_snoop_shared_fill(); join
     "snoop_shared_hold": fork test_snoop_shared_hold(); join
-    "pf_snoop": fork test_pf_snoop(3); join
+    "pf_snoop": fork test_pf_snoop(2); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

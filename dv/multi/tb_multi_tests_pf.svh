@@ -11,10 +11,11 @@ always @(posedge clk) if (!rst_status[NODE_A] && g_node[NODE_A].u_lsu.o_pf_fill)
 // while a prefetch fetches them and after one has brought them in. The
 // axiomatic checker judges every value.
 task automatic test_pf_snoop(int rounds);
-  localparam int LINES = 64;
+  localparam int LINES = 128;
   setup_shared(PF_SHARED, PF_SHARED + 64 * LINES, 1);
   init_shared_words(PF_SHARED, LINES);
-  calm_node(NODE_A);
+  // Node A dispatches slowly, so that its prefetches run ahead of its loads
+  knobs[NODE_A] = '{0, 0, 0, 100, 6, 0};
   busy_node(NODE_B);
   g_node[NODE_A].u_core.pc_region_shift = 24;
   for (int r = 0; r < rounds; r++) begin

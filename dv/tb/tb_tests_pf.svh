@@ -41,6 +41,7 @@ int pf_fill_count = 0;
 int pf_use_count = 0;
 int pf_use_pipe[LD_PIPES];
 int pf_prefetch_gets = 0;
+int pf_prefetch_waited = 0;
 int pf_demand_gets = 0;
 int pf_open_prefetch = 0;
 int pf_open_demand = 0;
@@ -124,6 +125,7 @@ function automatic void pf_take_gets(bit prefetch);
   g.load_waiting = (prefetch || pf_check_demand) && pf_load_waiting(g.line, g.sent);
   if (prefetch) begin
     pf_prefetch_gets++;
+    pf_prefetch_waited += int'(g.load_waiting);
     pf_open_prefetch++;
     pf_last_prefetch = g.sent;
     if (pf_open_prefetch > pf_max_open_prefetch) pf_max_open_prefetch = pf_open_prefetch;
@@ -397,9 +399,9 @@ endfunction
 
 function automatic string pf_figure(int served, int total);
   return $sformatf(
-      "served=%0d/%0d (%0.1f%%) prefetch_fills=%0d demand_gets=%0d pf_use=%0d walks=%0d required>=%0d%%",
+      "served=%0d/%0d (%0.1f%%) prefetch_fills=%0d (%0d with a load waiting) demand_gets=%0d pf_use=%0d walks=%0d required>=%0d%%",
       served, total, total == 0 ? 0.0 : 100.0 * real'(served) / real'(total), pf_prefetch_gets,
-      pf_demand_gets, pf_use_count, u_walker.requests, PF_SERVED_PERCENT);
+      pf_prefetch_waited, pf_demand_gets, pf_use_count, u_walker.requests, PF_SERVED_PERCENT);
 endfunction
 
 function automatic bit pf_met(int served, int total);
@@ -662,7 +664,7 @@ task automatic test_pf_streams8();
 endtask
 
 task automatic test_pf_streams_many();
-  pf_streams_at_once(PF_ENTRIES + 4 > 20 ? 20 : PF_ENTRIES + 4, 0);
+  pf_streams_at_once(int'(PF_ENTRIES) + 4, 0);
 endtask
 
 // A page without read permission past the end of one stream, and a 2 MiB

@@ -62,14 +62,14 @@ module tb_load_mark;
   xlate_ctrl_t xlate;
 
   assign xlate  = '0;
-  assign dc_rsp = '{hit: 1'b1, way: '0, state: MESI_E, data: 64'h0123_4567_89ab_cdef};
+  assign dc_rsp = '{hit: 1'b1, way: '0, state: MESI_E, data: 64'h0123_4567_89ab_cdef, pf_first: 1'b0};
   always_comb begin
     fwd_rsp = '0;
     fwd_rsp.fwd_mask = 8'h0f;
     fwd_rsp.fwd_data = 64'h0000_0000_5555_5555;
     fwd_rsp.any_store = 1'b1;
   end
-  assign miss_rsp = '{ack: 1'b1, full: 1'b0, installed: 1'b0, fb_id: '0};
+  assign miss_rsp = '{ack: 1'b1, full: 1'b0, installed: 1'b0, fb_id: '0, wb_match: 1'b0, pf_merge: 1'b0};
 
   always_comb begin
     tlb_rsp = '0;
@@ -100,6 +100,13 @@ module tb_load_mark;
       .i_flush_valid     (1'b0),
       .i_flush_age       ('0),
       .i_xlate           (xlate),
+      .i_probe           ('0),
+      .o_probe_take      (),
+      .i_pf_epoch        ('0),
+      .i_pf_drop         (1'b0),
+      .o_probe_done      (),
+      .o_train           (),
+      .o_pf_use          (),
       .o_tlb_req         (tlb_req),
       .i_tlb_rsp         (tlb_rsp),
       .o_dc_req          (dc_req),

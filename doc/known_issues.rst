@@ -4,24 +4,48 @@ Saltpan-LSU known issues
 This list holds every test that fails, every check that is not built or not
 run, and every weakness shown by a test, a probe, a review or a reading of the
 design, each with its reason. No target of the requirements is missed, and no
-test or run has shown a data corruption or a hang.
+test or run has shown a data corruption or a hang. The stride prefetcher is
+built and tested, but its closure outside CI is not complete (see Checks not
+built or not run).
 
 Failing tests
 -------------
 
-The six tests of ``dv/known_failures.txt`` are seeds of two
-directed multi-node tests whose stimulus does not reach the case
-(*Verification*, section Known failures). They do not fail CI.
-
-- ``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``. Node 1's GetS and
-  node 0's Upgrade of one line reach the L2 model in the same cycle, and the
-  Upgrade opens first. The stimulus does not order them.
-- ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``.
-  Node A's first four GetS are for the fresh lines and take every fill buffer.
-  The test does not make sure that the load of Y takes one first.
+None. ``dv/known_failures.txt`` is empty. The six seeds of the two directed
+multi-node tests that used to miss their case
+(``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
+``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)
+now reach it and pass, because both tests wait on the L2 model for the order
+they need. Each of the two tests also passed on 200 further seeds per build
+outside CI.
 
 Checks not built or not run
 ---------------------------
+
+- The stride prefetcher's closure outside CI is partial. The large build was
+  laid out at 2.6 ns on a revision of the prefetcher RTL before its last
+  timing and training changes (setup and hold met, figures in the README),
+  and the small build's layout of the final RTL is the only one on this RTL.
+  Neither routed netlist is proved unit by unit, and no gate-level run,
+  ``make synth`` or soak was made on the final RTL. The figures of
+  *Saltpan-LSU layout* are those of release 1.0, without the prefetcher.
+- The prefetcher's own testbench (``unit_prefetch_<set>``) checks the unit
+  against a model written with its RTL, which shares its training latency and
+  its replacement rule. The top-level prefetch tests are written from the
+  specification alone.
+- The existing random, target and multi-node tests run with the prefetcher
+  enabled, but give every op its own PC, so nothing trains in them. Prefetches
+  under mixed traffic come only from ``top_pf_mix_<build>``,
+  ``top_pf_split_<build>`` and ``top_multi_pf_snoop_<build>``.
+- The prefetch tests do not judge the first eight cycles after the enable
+  falls or the mode changes, which is looser than the rule of
+  *Saltpan-LSU interface* (no fill buffer from the cycle after the enable is
+  first low). With more streams than ``PF_ENTRIES`` taken in turn, the small
+  and min builds prefetch nothing, and the test does not require it.
+- The stream targets are held on the large and small builds. On the min build
+  (one prefetch fill buffer against a 30-cycle L2) the streams reach about 70%,
+  and on the max build the +4 KiB stream 71%. These builds carry no prefetch
+  target and are reported only.
 
 - In the large build's whole layout every unit and the top's own logic are
   proved except the store queue. Without a reset the checker finds no relation
@@ -144,6 +168,22 @@ Weaknesses of the design
   leaves out three waits: for a free write-back entry, for a victim kept by
   another hold, and for other nodes' GetS taken ahead of the GetM.
 
+- Prefetcher counting: a demand hit that clears a line's prefetched bit is
+  not counted on ``o_pf_use`` when a flush removes the load in stage 2, and a
+  demand load that merges into a prefetch's fill buffer before its GetS has
+  left counts as a use while that GetS is not counted on ``o_pf_fill``. Both
+  affect the counters only.
+- The prefetch budget counts marked fill buffers from a register, so a mark
+  cleared in a cycle frees budget from the next cycle. Merges of the drain or
+  an atomic into a prefetch's fill buffer do not clear its mark.
+- A stride-table entry stopped by a walk fault restarts only when its loads
+  reach or pass the faulted page, so a buffer whose end faults gets no
+  prefetch on its next sweep until the loads get back there. A late fault can
+  stop an entry that was meanwhile given to another PC.
+- A probe dropped for its epoch still reads its pipe's tag copy in stage 1,
+  which keeps the drop off the stage-1 path. ``pf_done_t.alloc`` is also set
+  when a probe matches an existing fill buffer. No logic reads it.
+
 Weaknesses of the verification
 ------------------------------
 
@@ -242,32 +282,28 @@ Weaknesses of the verification
   renaming them breaks the proofs. The store-queue proof has one load pipe and
   no liveness, and the drain proof follows one byte per line with 2
   write-combine entries.
-- *Saltpan-LSU interface* gives from the RTL the retire of a store in the
-  cycle in which ``o_cmpl`` reports it, the forwarding deadlines of a store's
-  address and data, and the cycles in which a snoop or an eviction marks a
-  load. No test drives those exact cycles, because the core model retires a
-  store one cycle after its completion and waits for completion before a load.
+- The mark timing is swept with a snoop only (``top_spec_mark_sweep_<build>``).
+  No test drives an eviction against a load in flight at a chosen cycle.
 - A response opcode of 3 is caught by an assertion on a write-back id, and on
   a fill-buffer id only while the buffer waits for its second data beat.
-- The assertion ``a_class_accepted`` checks in every test that ordering classes
-  come only with the kinds that carry them, but no test drives an illegal
-  class, so the assertion is not seen to fire.
 - ``o_cmpl``'s cause and tval are checked to be zero without a fault only in the
   strict reset runs of the large and min builds (``make sim4``), not on the
-  small build. No test checks that ``o_ld_ready`` and the snoop ready are high
-  after reset, or sends a snoop in the first cycle after reset.
+  small build.
+- ``top_spec_first_<build>`` checks the first cycles after resets that the test
+  itself applies, not after the power-up reset.
 
 Style of the RTL
 ----------------
 
-- ``sp_dcache_line_pipe.sv`` (824 lines), ``sp_load_pipe.sv`` (655),
-  ``sp_store_queue.sv`` (664), ``sp_miss_unit.sv`` (623), ``sp_sta_pipe.sv`` (621),
-  the top ``sp_lsu.sv`` (901, mostly port connections) and the package (725,
-  types) pass 600 lines with comments and assertions. The line pipe has about
-  580 lines of logic before its assertions, the next three 490 to 520. It
-  splits further only with a stage type shared across modules.
-- 85 of the 231 registers have a ``_nxt`` signal. The others compute their next
-  value inside their ``always_ff``.
+- ``sp_dcache_line_pipe.sv`` (849 lines), ``sp_load_pipe.sv`` (839),
+  ``sp_miss_unit.sv`` (758), ``sp_store_queue.sv`` (667), ``sp_sta_pipe.sv``
+  (658), the top ``sp_lsu.sv`` (1,036, mostly port connections) and the
+  package (807, types) pass 600 lines with comments and assertions. Most of
+  the growth since release 1.0 is the ``_nxt`` form of every register and the
+  prefetcher's probe path. They split further only with stage types shared
+  across modules.
+- ``sp_prefetch_table.sv`` has about 640 lines of logic, past the 600-line
+  guide. Its second training stage could become a module of its own.
 - Many modules declare local types: widths that follow the module's own
   parameters, which the package cannot hold, and the records and states of
   their own pipelines, which no other module uses.

@@ -7,13 +7,15 @@ with per-byte forwarding from older stores, and keeps a 64 KiB non-blocking
 L1 data cache coherent with the L2 as a MESI request node. One RTL gives a
 large build for the big core and a small build for the efficiency cores.
 
-This is release 1.0. It has every feature that the requirements ask for and
-meets every target of the requirements in the tests. Both shipped builds are
-laid out at 2.6 ns on ASAP7 with no negative slack and no router DRC
-violation, and their routed netlists are proved equal to the RTL unit by
-unit, with the large build's store queue proved on a layout of its own
-(*Saltpan-LSU layout*). Every test passes except six seeds of two directed
-multi-node tests whose stimulus misses its case (see Known issues).
+This is release 1.0 with a stride prefetcher added. Release 1.0 has every
+feature that the requirements ask for and meets every target of the
+requirements in the tests. Its two shipped builds were laid out at 2.6 ns on
+ASAP7 with no negative slack and no router DRC violation, and their routed
+netlists proved equal to the RTL unit by unit (*Saltpan-LSU layout*). The
+prefetcher is built, meets its stream targets in the tests and keeps the
+release targets, but its layouts and proofs are not complete (see Known
+issues). Every register is now computed from a `_nxt` signal, and each unit
+so changed was proved equal to its release 1.0 RTL. Every test passes.
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -70,12 +72,17 @@ constraints and layout settings (`syn/`) and the tool scripts (`tools/`).
 - LR, SC and AMO in L1 under unique ownership with a bounded hold window, in a
   weak, other-multi-copy-atomic memory model like RVWMO
   (*Saltpan-LSU memory model*).
+- A stride prefetcher: a table of strides by load PC, a frontier up to
+  `PF_DEPTH` steps ahead of each stream, probes that use only idle load-pipe
+  slots, walks of their own while two walk slots are free, and a budget of
+  fill buffers, with an enable input and two event outputs for the core's
+  performance counters (*Saltpan-LSU interface*, section Stride prefetcher).
 
 *Saltpan-LSU design* describes each unit. Software sees no register of the
 LSU, so no register header is shipped (*Saltpan-LSU interface*, section
-Software view). The later work of the requirements (a stride prefetcher,
-vector loads, a walk cache and in-LSU walker, SECDED on the data arrays and
-a total-store-order mode) is not built.
+Software view). The rest of the later work of the requirements (vector
+loads, a walk cache and in-LSU walker, SECDED on the data arrays and a
+total-store-order mode) is not built.
 
 ## Builds
 
@@ -86,7 +93,14 @@ a total-store-order mode) is not built.
 | min | 1 | 16 | 12 | 4 | 16 KiB | 2 | 2 | 2 | 2 |
 | max | 2 | 96 | 64 | 16 | 64 KiB | 8 | 8 | 4 | 8 |
 
-The min and max builds are the smallest and largest legal corners. Every
+| Build | `PF_ENTRIES` | `PF_DEPTH` | `PF_FB_MAX` | `PF_FB_FREE` | `PF_QUEUE` |
+|---|---|---|---|---|---|
+| large | 16 | 8 | 8 | 2 | 4 |
+| small | 8 | 4 | 4 | 1 | 2 |
+| min | 4 | 2 | 1 | 1 | 2 |
+| max | 32 | 16 | 8 | 2 | 8 |
+
+Every build runs with the prefetcher enabled. The min and max builds are the smallest and largest legal corners. Every
 build has four barrier entries and a `HOLD_CYCLES` of 64. `make lint`,
 `make test` and `make elab` run every build, and `BUILD=` selects one where a
 target takes a single build.
@@ -103,7 +117,9 @@ an exit code and the times of every test and simulator build, and
 `.ci/times` prints the table of stage times below.
 
 Outside CI, `make synth` synthesizes a build, `make pnr` lays it out,
-`make pnr-equiv-units` proves its routed netlist unit by unit, `make gls`
+`make pnr-equiv-units` proves its routed netlist unit by unit,
+`make rtl-equiv OLD=<revision> UNITS="<unit> ..."` proves units of the working
+tree equal to the same units at an earlier revision, `make gls`
 runs the testbench on the synthesized netlist and `make model` runs the
 protocol model checks (*Saltpan-LSU layout*, *L2 protocol*). Which tool
 runs each step, and its version, is given in *Tools*

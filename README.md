@@ -23,8 +23,8 @@ constraints and layout settings (`syn/`) and the tool scripts (`tools/`).
 
 ```
  core: dispatch, issue, store data, retire pointer, flush
-   |
-   v
+   |                                               [prefetcher]
+   v                                                    | probes
  +----------+  loads   +-------------+  replay   +-------------+     +------------+
  | dispatch |--------->| load queue  |<--------->| load pipes  |---->| data cache |
  +----------+          +-------------+           | (1 or 2)    |     | and line   |

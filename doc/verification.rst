@@ -168,6 +168,28 @@ not.
      - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
    * - ``replay_<program>``
      - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (see *RV64 program replays*)
+   * - ``spec_first`` (large, small and min builds)
+     - Four one-cycle resets, idle and under traffic. Every ready must be low in the first cycle after reset and high in the second, and a snoop, an invalidation and a full dispatch group are offered in that second cycle and must be taken then.
+   * - ``meet_retire_cmpl``, ``meet_flush_retire`` (large, small and min builds)
+     - A store retired in the cycle its completion is on ``o_cmpl``, and a flush in that cycle or the next. A violation must come no later than the completion, and the store must stay.
+   * - ``spec_fwd_deadline`` (large, small and min builds)
+     - Store address and data swept around a load's issue, with one, a partial, a crossing or three stores. Every load must write back exactly 5 cycles after its issue when the deadlines of *Saltpan-LSU interface* are met.
+   * - ``meet_std_lookup``, ``meet_sta_lookup``, ``meet_sta_std``, ``meet_issue_flush`` (large, small and min builds)
+     - Store data and address swept around a load's store-queue read, and operand transfers taken in the cycle of the flush that removes their op. Each load must forward or be reported, and a removed op must leave no trace.
+   * - ``spec_mark_sweep`` (large, small and min builds)
+     - A snoop swept from 4 cycles before to 10 after a load's issue, behind an older acquire load or an older load of the same line. A load that read the line before the snoop took it must be reported.
+   * - ``spec_bad_class`` (large, small and min builds)
+     - A load dispatched with a release class. The test passes only when the run stops on the assertion ``a_class_accepted`` first.
+   * - ``pf_stream_p8``, ``_p24``, ``_p64``, ``_p192``, ``_m64``, ``pf_stream_4k``, ``pf_sweep2``
+     - The prefetcher's stream targets (see Targets). A GetS is a prefetch when ``o_pf_fill`` is high in the next cycle, and a demand load is served unless a demand GetS of its line was open between its issue and its writeback.
+   * - ``pf_off``, ``pf_random``
+     - The same streams with ``i_pf_enable`` low, which must miss on every new line, and random addresses from many PCs, whose prefetch fills must stay under 2% of the loads
+   * - ``pf_streams8``, ``pf_streams_many``
+     - Eight streams at once, and more streams than ``PF_ENTRIES``
+   * - ``pf_perm_fault``, ``pf_xlate_off``
+     - A page without read permission and a walk that faults (no request, no exception, bounded walks), and streams to the ends of buffers with translation off (no request outside the page of the last demand address)
+   * - ``pf_toggle``, ``pf_asid``, ``pf_budget``, ``pf_split``, ``pf_reset``, ``pf_mix``
+     - The enable falling and an ASID change or invalidation with probes in flight, a demand burst while prefetches hold their budget, crossing loads with the queue full, a reset in mid-stream with a load in the first cycle after it, and a random mix of every kind around three streams
 
 Multi-node testbench
 --------------------
@@ -357,6 +379,15 @@ target is missed. The figures in the README come from those lines.
    * - Ordering-violation flushes, 10% of loads aliasing a late store
      - Fewer than 2 per 1,000 loads after warm-up
      - ``top_target_mdp_<build>``, judged on the large build
+   * - Prefetch coverage of one stream, strides +8, +24, +64, +192 and -64 bytes, 2,000 loads, cold TLB over 4 KiB pages, L2 at 30 cycles and walker at 20, one load every 8 cycles (large) or 16 (small)
+     - At least 90% of the loads after the first 16 served by the L1 or a prefetch's fill buffer
+     - ``top_pf_stream_<stride>_<build>``, judged on the large and small builds
+   * - The same for 40 loads at +4 KiB over pages the TLB holds, and for a second sweep over a buffer larger than the L1
+     - As above
+     - ``top_pf_stream_4k_<build>``, ``top_pf_sweep2_<build>``, judged on the large and small builds
+   * - Random addresses from many PCs
+     - Prefetch fills under 2% of the loads
+     - ``top_pf_random_<build>``
 
 Random programs
 ---------------
@@ -597,50 +628,11 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-The six tests of ``dv/known_failures.txt`` are seeds of two directed
-multi-node tests on which the stimulus does not reach the test's case. The
-file gives the reason of each on its line. ``make run-<test>`` runs one of
-them alone and prints the cycle in which its check fails.
-
-In ``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``, node 1's GetS of
-one of node 0's lines and node 0's Upgrade of the same line reach the L2 model
-in the same cycle. The model numbers node 0's request first, so the Upgrade
-opens first, and when the test checks, node 1's first waiting request is that
-GetS rather than an Upgrade behind node 0's GetS. The stimulus does not make
-sure that the GetS arrives first. The test stops on this check, so it is not
-known whether both nodes would have finished. A seed gives other stimulus
-timing on a build with coverage than on one without it. Both seeds fail on
-the large two-node build without coverage (``build/multi_large_soak_n2``),
-on which these two tests run, and pass on the large two-node build with
-coverage.
-
-In ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and
-``_s724``, node A's first four GetS requests of the second step are all for
-the fresh lines and take every fill buffer of the min build. When the first
-fresh line's CompAck comes, no request has been served ahead of an older
-one, so the check fails. A has then sent no GetS for Y (line 0xc000840),
-except with seed 724, where it sends it with a freed request id two cycles
-before the check. The loads issue in random order, and the test does not
-make sure that the load of Y takes a fill buffer first. The seeds fail on the
-min two-node build with coverage and without it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failing check
-   * - ``top_multi_upgrade_pins_cross_large_s323``
-     - Cycle 733
-   * - ``top_multi_upgrade_pins_cross_large_s345``
-     - Cycle 723
-   * - ``top_multi_writeback_passes_min_s554``
-     - Cycle 195
-   * - ``top_multi_writeback_passes_min_s568``
-     - Cycle 207
-   * - ``top_multi_writeback_passes_min_s715``
-     - Cycle 192
-   * - ``top_multi_writeback_passes_min_s724``
-     - Cycle 187
+``dv/known_failures.txt`` is empty. The directed multi-node tests
+``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the
+order of requests that their case needs (the fresh-line loads start once
+node A's GetS for Y is queued, and the L2 holds GetM and Upgrade back until
+every GetS has opened), so every seed reaches the case.
 
 Limits
 ------

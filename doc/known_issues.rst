@@ -24,10 +24,10 @@ Checks not built or not run
 
 - The stride prefetcher's closure outside CI is partial. The large build was
   laid out at 2.6 ns on a revision of the prefetcher RTL before its last
-  timing and training changes (setup and hold met, figures in the README),
-  and the small build's layout of the final RTL is the only one on this RTL.
-  Neither routed netlist is proved unit by unit, and no gate-level run,
-  ``make synth`` or soak was made on the final RTL. The figures of
+  timing and training changes (setup and hold met, figures in the README).
+  The small build was not laid out again, no routed netlist with the
+  prefetcher is proved unit by unit, and no gate-level run, ``make synth`` or
+  soak was made on the final RTL. Its planted-fault rows run in CI. The figures of
   *Saltpan-LSU layout* are those of release 1.0, without the prefetcher.
 - The prefetcher's own testbench (``unit_prefetch_<set>``) checks the unit
   against a model written with its RTL, which shares its training latency and

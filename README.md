@@ -180,12 +180,29 @@ Outside CI:
 
 | Check | Result | Make target |
 |---|---|---|
-| Layout of the large and small builds at 2.6 ns | setup at WC +67.9 ps and +98.7 ps, hold at BC +12.7 ps and +10.7 ps, no failing endpoint, 600,823 and 439,294 nets routed with 0 router DRC violations | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Layout of the large build with the prefetcher at 2.6 ns, on a revision before its last timing and training changes | setup at WC +112.7 ps, hold at BC +8.7 ps (hold at WC +27.8 ps, setup at BC +641.2 ps), no failing endpoint, 628,986 nets routed with 0 router DRC violations, 637,450 cells, 109,135 um2 at 49%, 147.0 mW at WC, 14 units keep their borders. Not proved against its RTL | `make pnr BUILD=large` |
+| Layout of the large and small builds at 2.6 ns, release 1.0 without the prefetcher | setup at WC +67.9 ps and +98.7 ps, hold at BC +12.7 ps and +10.7 ps, no failing endpoint, 600,823 and 439,294 nets routed with 0 router DRC violations | `make pnr BUILD=large`, `make pnr BUILD=small` |
 | Routed netlists against the RTL, unit by unit | every unit and the glue proved on both builds, except the large build's store queue, which is proved part by part on its own layout | `make pnr-equiv-units` |
 | Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 202 s with two threads on a loaded machine), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |
 | Soak of 30 single-node and multi-node tests on the large, small and min builds and the two-node large and min builds, seeds 2000 to 2093 | 2,820 runs of 78.9 million cycles, all passed | the same simulator builds, run with other seeds |
+
+Every register now takes its next value from a `_nxt` signal. Each unit that
+this changed was proved equal to the same unit before the change, by
+synthesis of the new RTL and the equivalence checker against the old RTL
+(`make rtl-equiv`), with the build's parameters:
+
+| Unit | Large build | Min build |
+|---|---|---|
+| Load pipes (each instance), DTLB, the top's own logic | proved | not run |
+| Store-address pipe, store queue, load queue, ordering unit, atomics unit, predictor | proved | proved |
+| Miss unit, data cache (with the shared arbiter and RAM wrapper) | proved | proved |
+
+The FIFO, arbiter and RAM wrapper were also proved alone at several sizes.
+Dispatch, the store drain and the rest of the atomics unit already had the
+form and did not change. A planted one-line change gave a difference in each
+kind of run, so the proofs can fail.
 
 *Saltpan-LSU layout* gives every layout and proof figure, and the synthesis,
 gate-level and unit netlist results. The soaks ran on the RTL before the

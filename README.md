@@ -197,7 +197,9 @@ synthesis of the new RTL and the equivalence checker against the old RTL
 |---|---|---|
 | Load pipes (each instance), DTLB, the top's own logic | proved | not run |
 | Store-address pipe, store queue, load queue, ordering unit, atomics unit, predictor | proved | proved |
-| Miss unit, data cache (with the shared arbiter and RAM wrapper) | proved | proved |
+| Miss unit (its own change, and the shared arbiter's) | proved | proved |
+| Data cache (its own change) | proved | not run |
+| Data cache (the shared RAM wrapper's change) | proved | proved |
 
 The FIFO, arbiter and RAM wrapper were also proved alone at several sizes.
 Dispatch, the store drain and the rest of the atomics unit already had the

@@ -2165,6 +2165,7 @@ task automatic flush_sweep(bit amo);
   bit refused_at[int];
   atomic_core();
   warm(x, 1);
+  drain();
   sweep_trial(amo, x, -1, trial);
   if (trial.busy == 0) begin
     tb_error($sformatf("calibration: o_amo_busy never rose for the %s", name));
@@ -2261,6 +2262,7 @@ task automatic test_lr_flush_sweep();
   int made = 0;
   atomic_core();
   warm(x, 1);
+  drain();
   want = sp_model_mem_word(x);
   lr_sweep_trial(x, -1, flushed, result, word, wb_offset);
   writeback = int'(wb_offset);

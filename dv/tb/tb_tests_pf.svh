@@ -711,6 +711,27 @@ task automatic test_pf_perm_fault();
                          vpn, walks));
   end
   if (pf_prefetch_gets == 0) tb_error("no prefetch in the permission and fault test");
+
+  // A prefetch walk that faults installs nothing, so a demand load of that
+  // page walks again and takes the fault itself
+  begin
+    longint unsigned vpn = fault_va >> 12;
+    int walks_before = u_walker.page_walks.exists(vpn) ? u_walker.page_walks[vpn] : 0;
+    int walks_after;
+    int load;
+    if (walks_before == 0)
+      tb_error($sformatf("page 0x%0h, whose walk faults, was never walked by a prefetch", vpn));
+    load = u_core.push_load(SIZE_D, 0, fault_va);
+    run_program();
+    walks_after = u_walker.page_walks.exists(vpn) ? u_walker.page_walks[vpn] : 0;
+    $display("pf_perm_fault: demand load of page 0x%0h after its prefetch walks: %0d walk(s), %s",
+             vpn, walks_after - walks_before, u_core.prog[load].faulted ? "faulted" : "no fault");
+    if (walks_after != walks_before + 1)
+      tb_error($sformatf("demand load of page 0x%0h made %0d walks after the prefetch's faulting walk, expected 1",
+                         vpn, walks_after - walks_before));
+    if (!u_core.prog[load].faulted)
+      tb_error($sformatf("demand load of page 0x%0h, whose walk faults, did not fault", vpn));
+  end
 endtask
 
 // Translation off: prefetches never leave the page of the stream's last

@@ -67,7 +67,8 @@ printf '%s\n' o_snoop_ready o_bq_snoop_line snoop_set snoop_tag snoop_drain_held
   u_select.snoop_tag u_select.snoop_held u_select.snoop_can u_select.snoop_line_busy \
   u_select.o_snoop_ready u_hold.i_snoop_line u_hold.o_snoop_held > "$out/line_pipe.blacklist"
 printf '%s\n' o_snoop u_snoop.o_snoop u_snoop.u_queue.o_snoop u_snoop.i_snoop_ready \
-  u_snoop.u_queue.i_snoop_ready u_snoop.stage_line_r u_snoop.o_wb_lookup_line wb_lookup_line \
+  u_snoop.u_queue.i_snoop_ready u_snoop.stage_line_r u_snoop.stage_line_nxt u_snoop.o_wb_lookup_line \
+  wb_lookup_line \
   u_wb.i_snoop_line u_wb.snoop_match u_wb.o_snoop_hit u_wb.o_snoop_data wb_snoop_hit \
   wb_snoop_data u_snoop.i_wb_hit u_snoop.i_wb_data > "$out/miss_unit.blacklist"
 

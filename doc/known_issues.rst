@@ -304,6 +304,11 @@ Style of the RTL
   across modules.
 - ``sp_prefetch_table.sv`` has about 640 lines of logic, past the 600-line
   guide. Its second training stage could become a module of its own.
+- Every register of release 1.0 now takes its next value from a ``_nxt``
+  signal, but about a dozen pipeline and capture registers of the prefetcher
+  (the training stages of ``sp_prefetch_table``, the queue's insert fields
+  and the enable register of ``sp_prefetch``) still load a stage signal or an
+  input directly in their ``always_ff``.
 - Many modules declare local types: widths that follow the module's own
   parameters, which the package cannot hold, and the records and states of
   their own pipelines, which no other module uses.

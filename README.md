@@ -142,8 +142,19 @@ figure on a `TARGET` line.
 |---|---|---|---|
 | Load-to-use, aligned L1 and TLB hit | 4 cycles | 4 cycles on every build (48 loads each) | `top_target_lat4_<build>` |
 | Load-to-use, bytes from older stores (merges of one to four stores) | 5 cycles | 5 cycles on every build (24 loads each) | `top_target_lat5_<build>` |
-| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.881 loads and 0.942 stores a cycle (94.1% and 94.2%) | `top_target_throughput_large` |
-| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late | under 2 per 1,000 loads | 0.45 per 1,000 on the large build (87 flushes in 194,000 loads over 135,483 cycles, after a warm-up of 4,000 loads that saw 11). The small, min and max builds give 0.74, 0.70 and 0.39 | `top_target_mdp_<build>` |
+| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.888 loads and 0.945 stores a cycle (94.4% and 94.5%) | `top_target_throughput_large` |
+| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late | under 2 per 1,000 loads | 0.49 per 1,000 on the large build (96 flushes in 196,000 loads). The small, min and max builds give 0.79, 0.62 and 0.43 | `top_target_mdp_<build>` |
+| Prefetch: one stream of 2,000 loads, cold TLB over 4 KiB pages, L2 at 30 cycles, walker at 20 | 90% of the loads after the first 16 served by the L1 or a prefetch | large: +8 100%, +24 100%, +64 99.4%, +192 98.1%, -64 99.6%. small: 100% at every stride | `top_pf_stream_<stride>_<build>` |
+| Prefetch: 40 loads at +4 KiB, translations in the TLB | as above | large 91.7% (22 of 24), small 100% | `top_pf_stream_4k_<build>` |
+| Prefetch: second sweep over a buffer twice the L1's size | as above | large 100%, small 100% | `top_pf_sweep2_<build>` |
+| Prefetch: random addresses from many PCs | prefetch fills under 2% of the loads | no prefetch fill in 3,000 loads on every build | `top_pf_random_<build>` |
+
+The prefetch targets are the plan's, held on the large and small builds. The
+min build (one prefetch fill buffer) reaches about 70% on the +64, +192 and
+-64 streams, and the max build 70.8% at +4 KiB, which the tests report
+without a target. With the prefetcher disabled every stream misses on every
+new line (`top_pf_off_<build>`). The release targets above are measured with
+the prefetcher enabled.
 
 | Check | Result | Make target |
 |---|---|---|

@@ -10,7 +10,6 @@ MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model
 MULTI_DEPS += dv/multi/tb_multi_tests_cex.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pf.svh
-MULTI_DEPS += dv/tb/split_initial.sh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 

@@ -23,16 +23,14 @@ TB_FENCE_ARG := $(if $(filter 1,$(FENCES)),+fences)$(if $(filter 0,$(FENCES)),+n
 TB_COVERAGE ?= 1
 TB_COVERAGE_FLAGS := $(if $(filter 1,$(TB_COVERAGE)),--coverage-line --coverage-user \
                      dv/coverage/coverage.vlt)
-TB_DEPS += dv/coverage/coverage.vlt dv/tb/split_initial.sh
+TB_DEPS += dv/coverage/coverage.vlt
 
 # The design is linted by make lint; here only the testbench's own warnings are
 # left out, because it uses constructs the RTL rules forbid (delays, queues).
 # The run-time code is compiled at -O1 and the start-up code at -O0, because
 # the start-up code holds one call per coverage point, and -O1 on it made the
-# build with coverage much slower. The files that are nearly all initial
-# blocks (the test sequences) join the start-up code (dv/tb/split_initial.sh).
-# The precompiled header is left out as for every simulator build; here the
-# build took the same CPU time without it.
+# build with coverage much slower. The precompiled header is left out as for
+# every simulator build; here the build took the same CPU time without it.
 TB_MAKE_VARS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(VERILATOR_NO_PCH)
 # Eight groups each of fast and of start-up code keep every compile short, and
 # let a planted-fault copy take the groups that its fault leaves unchanged
@@ -49,8 +47,7 @@ TB_VERILATOR_FLAGS := --cc --exe --main --timing --timescale 1ns/1ps --assert --
 # pool, so that the compiles of all builds in CI share the pool's cores and
 # memory. A build made alone, or in a planted-fault copy, runs two compiles.
 TB_BUILD_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j2)
-tb_compile = dv/tb/split_initial.sh $(@D) $(1) $(TB_OUTPUT_GROUPS) >> $(@D)/build.log && \
-             $(MAKE) --no-print-directory -C $(@D) -f $(1).mk $(TB_BUILD_JOBS) $(TB_MAKE_VARS) \
+tb_compile = $(MAKE) --no-print-directory -C $(@D) -f $(1).mk $(TB_BUILD_JOBS) $(TB_MAKE_VARS) \
                >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to sp_lsu

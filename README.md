@@ -160,14 +160,14 @@ the prefetcher enabled.
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings listed in *Saltpan-LSU known issues* | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 522 tests: 516 passed, and the six known failures (*Saltpan-LSU known issues*) failed on their own checks, which does not fail CI | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 644 tests: 642 passed. The two others (`top_multi_upgrade_pins_cross_large_s323`, `_s345`) did not build in that run, because a change to the testbench builds' compile broke the link of the large two-node build without coverage. That change is taken back, and both tests then passed alone | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 99.1% of lines and 96.5% of branches, small 99.1% and 96.3%, min 99.0% and 96.5%, max 99.1% and 96.6%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.6% of branches, small 97.3% and 92.4%, min 97.3% and 92.6%, max 98.2% and 93.6%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
-| Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics) | 178 of 179 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
+| Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics, prefetcher) | 185 of 186 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the eleven units (deliberate test bugs, each in a copy) | 37 rows: 34 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 proved equal on the min build, in three parts joined by an argument, by the proof recorded for this RTL (*Mutants*, section Recording a proof) | `make mutants` |
+| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 45 rows: 42 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before. Its proof of equality on the min build, in three parts joined by an argument, was run again on this RTL and recorded after the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, both strict reset runs included, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
 The last whole `bash .ci/run`, in a clean clone on the eight-core machine

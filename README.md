@@ -170,22 +170,24 @@ the prefetcher enabled.
 | Planted faults of the twelve units (deliberate test bugs, each in a copy) | 45 rows: 42 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before. Its proof of equality on the min build, in three parts joined by an argument, was run again on this RTL and recorded after the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, both strict reset runs included, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run`, in a clean clone on the eight-core machine
-alone, passed in 1,292 s with 9,585 s of CPU in its jobs and a pool peak of
-6.9 GB (7,028 MiB). The stages before coverage share one job pool, so their
-wall clocks overlap.
+The last whole `bash .ci/run` of this revision, in a clean clone on the
+eight-core machine, took 1,644 s with 11,083 s of CPU in its jobs and a pool
+peak of 6.6 GB (6,760 MiB), with an equivalence proof running beside it for
+its first 18 minutes. It failed only on the two test builds and the m035 row
+named above, both put right after it. The stages before coverage share one
+job pool, so their wall clocks overlap.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 12 | 23 |
-| Elaboration | 1 | 2 | 1 |
-| Proofs | 1 | 109 | 172 |
-| Simulator builds | 37 | 785 | 4,894 |
-| Test runs | 522 | 440 | 2,860 |
-| Planted-fault rows | 37 | 635 | 1,048 |
-| Coverage | 1 | 3 | 12 |
-| Four-state runs | 1 | 74 | 570 |
-| All jobs | 601 | 1,291 | 9,585 |
+| Lint | 1 | 17 | 31 |
+| Elaboration | 1 | 3 | 2 |
+| Proofs | 1 | 119 | 178 |
+| Simulator builds | 42 | 847 | 4,718 |
+| Test runs | 642 | 669 | 3,880 |
+| Planted-fault rows | 45 | 810 | 1,631 |
+| Coverage | 1 | 4 | 15 |
+| Four-state runs | 1 | 82 | 625 |
+| All jobs | 734 | 1,642 | 11,083 |
 
 Outside CI:
 

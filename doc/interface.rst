@@ -235,7 +235,11 @@ reset values at the first clock edge that samples ``i_rst_n`` low. From the
 cycle after that edge until ``o_rst_status`` falls, every ready output is low,
 every credit output reads zero, and no valid output is asserted. The first
 transfer on any inbound channel can therefore happen in the second cycle after
-``i_rst_n`` rises. Two valids are also gated by ``i_rst_n`` itself, so they
+``i_rst_n`` rises. From that cycle the credits show every load queue, store
+queue and barrier entry free, unless ``i_flush_valid`` was high in the cycle
+before, which keeps them at zero for one more cycle. Both tails read zero from
+the first edge in reset until the first dispatch, and ``o_amo_busy`` is low
+from that edge on. Two valids are also gated by ``i_rst_n`` itself, so they
 fall in the cycle that reset is asserted, before the first edge:
 ``o_cmpl[j].valid`` and ``o_ptw_req_valid``. ``o_rst_status`` rises in that
 cycle too.
@@ -620,8 +624,10 @@ had its address accepted with a DTLB hit no later than cycle N-1 (N-2 for a
 store that crosses an 8-byte boundary), and its data accepted no later than
 cycle N+2.
 A hit that meets an older forwarded load at the writeback register of its pipe
-writes back one cycle later. Split accesses, misses and replayed loads write
-back later.
+writes back one cycle later, and so does each hit that follows it down the
+pipe one cycle apart. The slip ends at the first cycle in which the pipe takes
+no load, or takes one that does not write back from the pipe, such as a miss.
+Split accesses, misses and replayed loads write back later.
 
 Apart from these figures, the fence latency, the wait of a store half for a
 walk slot and the bound of Forward progress, the LSU guarantees no time from
@@ -659,7 +665,7 @@ Store-address issue and store data
      - Store queue index
    * - ``i_std_data``
      - 64
-     - Store data in the low 1, 2, 4 or 8 bytes
+     - Store data in the low 1, 2, 4 or 8 bytes. The bytes above the store's size are ignored.
 
 Each store gets exactly one address issue and one data transfer, in either
 order. The address checks and faults are those of loads, with store access
@@ -837,11 +843,11 @@ failed SC. A flush that removes the op (its age at or older than the op's)
 arriving in or before that cycle cancels it. Nothing is written and there is
 no writeback. A cancelled LR or SC clears the reservation unless it faulted,
 and a cancelled AMO leaves it as it is. For SC and AMO, ``o_amo_busy`` is high
-from the cycle after the commit point until the cycle after the retire pointer
-has moved past the op. While it is high the core must not flush at or older
-than the op's age, and a flush at or older than an SC or AMO in a cycle in
-which ``o_amo_busy`` is low cancels it. An LR that has performed can still be
-flushed, and is then simply not written back.
+from the cycle after the commit point until the retire pointer has passed the
+op, as section Reset status and atomic busy gives it. While it is high the
+core must not flush at or older than the op's age, and a flush at or older
+than an SC or AMO in a cycle in which ``o_amo_busy`` is low cancels it. An LR
+that has performed can still be flushed, and is then simply not written back.
 
 The commit point is not seen at the ports. The op's writeback comes no earlier
 than the third cycle after it, and one cycle later for each load that pipe 0
@@ -1002,13 +1008,19 @@ still waiting to send CompAck is refused. This happens when a load's fill
 brought the line in S, or when another install evicted the line again before
 that CompAck. The op goes down the line pipe again, once every five cycles
 while P0 takes it, and the first request it makes after that CompAck is taken
-like any other. The refusal adds no transaction. From the first refusal to
-that request it costs the CompAck's wait on the acknowledge channel, plus 6
-cycles, plus the cycles the last pass waits at P0 behind installs, snoops and
-held ops. The atomics unit's testbench checks this with the CompAck held back
-for as long as the ``D_fill`` acknowledge term ``3 * F * (1 + L_A)``
-allows, with ``L_A`` up to 24 (``make run-unit_atomic_refused``), and measures
-at most 5 cycles from the CompAck to the request when P0 is free.
+like any other. The refusal adds no transaction. While no other request
+waits for the request channel, the op's request is valid on it within 7
+cycles of the cycle in which the CompAck is accepted, plus the cycles that its
+last pass waits at P0 behind installs, snoops and held ops. Of the 7 cycles,
+up to 5 run to the cycle in which the miss unit takes the request, and the
+fill buffer and the request register add 2. The atomics unit's testbench
+(``make run-unit_atomic_refused``) holds the CompAck back for as long as the
+``D_fill`` acknowledge term ``3 * F * (1 + L_A)`` allows, with ``L_A`` up to
+24, and checks that the miss unit takes the request within the CompAck's wait
+on the acknowledge channel, plus 6 cycles and the waits at P0, of the first
+refusal. ``make run-top_atomic_refused_min`` measures at most 5 cycles from
+the CompAck's acceptance to the miss unit taking the request, besides the
+waits at P0.
 
 An Upgrade pins the way of its line from the cycle the miss unit takes the
 request until its install, and at most ``L1_WAYS - 1`` ways of one set are
@@ -1131,10 +1143,16 @@ Translation
      - 16, 39
      - Address space and virtual address to match
 
-Translation is on when ``en`` is set and the privilege is not M. The
+Translation is on when ``en`` is set and the privilege is not M. Pages are
+4 KiB, 2 MiB or 1 GiB, tagged with an ASID unless global.
+
+The walker request carries no ASID. The walker walks each request in the
+address space that ``i_xlate`` shows when it takes the request. The
 translation control inputs change only while no memory micro-op is in flight
-in the LSU. Pages are 4 KiB, 2 MiB or 1 GiB, tagged with an ASID unless
-global.
+in the LSU and no walk is outstanding. Note that a flush does not cancel a
+walk, so a walk can outlive the accesses that wait for it, and that prefetch
+walks open without any micro-op. ``i_pf_enable`` low keeps prefetch walks from
+opening (see Stride prefetcher, section Mode changes).
 
 A load needs R, or X when MXR is set. A store needs W and D. Every access
 needs A. A user page needs privilege U, or privilege S with SUM set, and a
@@ -1157,12 +1175,11 @@ again, so a translation read before the invalidation is never used after it.
 
 A walk is opened per 4 KiB virtual page and ASID, so misses to two 4 KiB pages
 of one larger page can open two walks. The entry that a walk installs is
-tagged with the ASID that ``i_xlate`` showed when the walk was opened, also
-when the response returns after ``i_xlate`` has changed. An install overwrites
-an entry of the same page and size that is global like it, or that is not
-global and has the same ASID, so the page keeps one entry. Software must
-invalidate a mapping before it changes it, because a lookup that matches two
-entries has no defined result.
+tagged with the ASID that ``i_xlate`` showed when the walk was opened. An
+install overwrites an entry of the same page and size that is global like it,
+or that is not global and has the same ASID, so the page keeps one entry.
+Software must invalidate a mapping before it changes it, because a lookup that
+matches two entries has no defined result.
 
 .. list-table:: Walker
    :header-rows: 1
@@ -1327,14 +1344,15 @@ Mode changes
 A change of ``i_xlate.asid``, ``i_xlate.priv`` or ``i_xlate.en``, and an
 accepted TLB invalidation of kind ALL or of kind ASID for the current ASID,
 empty the queue and clear the table. A probe that was in a load pipe at the
-change is dropped before it can open a walk or take a fill buffer, so no line
-of the old address space is requested from the cycle of the change on. When
-``i_pf_enable`` falls, the queue is emptied and nothing new issues, while
-training goes on. A probe in a pipe in the first cycle in which
-``i_pf_enable`` is low may still take a fill buffer in that cycle, and its GetS
-then leaves as usual. From the next cycle on, no probe takes a fill buffer or
-opens a walk until the enable rises again. A flush removes nothing from the prefetcher, and a
-reset clears it.
+change is dropped before it can open a walk or take a fill buffer, so from the
+cycle of the change on no probe takes a fill buffer or opens a walk. A GetS or
+walk request that a probe opened earlier still leaves, later if its channel is
+not ready. When ``i_pf_enable`` falls, the queue is emptied and nothing new
+issues, while training goes on. A probe in a pipe in the first cycle in which
+``i_pf_enable`` is low may still take a fill buffer in that cycle, and its
+GetS then leaves as usual. From the next cycle on, no probe takes a fill
+buffer or opens a walk until the enable rises again. A flush removes nothing
+from the prefetcher, and a reset clears it.
 
 L2 channels
 -----------
@@ -1408,7 +1426,7 @@ Reset status and atomic busy
      - High in reset and in the cycle after it
    * - ``o_amo_busy``
      - 1
-     - Registered. High from the cycle after an SC or AMO passes its commit point until the cycle after the retire pointer has moved past it
+     - Registered. High from the cycle after an SC or AMO passes its commit point through the first cycle in which ``i_retire_age`` is past it
 
 Where requests meet
 -------------------
@@ -1423,7 +1441,7 @@ Where requests meet
    * - A fill is installed, or a walk answered, while a load that needs it is between stage 2 and its sleep
      - As above. The load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
-     - Pipe 1 shares pipe 0's read when both loads read the same virtual 8-byte word, and replays otherwise. A pipe 0 load that a flush removes in stage 1 still takes its bank in that cycle, so pipe 1 can replay behind it even for the same word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full.
+     - Pipe 1 shares pipe 0's read when both loads read the same virtual 8-byte word, and replays otherwise. A pipe 0 load that a flush removes in stage 1 still takes its bank in that cycle, so pipe 1 can replay behind it even for the same word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full. A load that loses its bank so replays, unless older stores supply every byte it needs.
    * - Both load pipes write back, or both completion slots are valid, in one cycle
      - Order free. Each report carries its own index or age, and all of them are taken.
    * - Both load pipes issue the same load queue index in one cycle
@@ -1503,7 +1521,7 @@ Where requests meet
    * - A snoop meets a line that a prefetch is fetching or has installed
      - As for a load's fill. An invalidating snoop also clears the line's prefetched bit, so a later demand hit on a line fetched again is not a prefetch use.
    * - A mode change or ``i_pf_enable`` falling while probes are in the load pipes
-     - See Stride prefetcher, section Mode changes. No line of the old address space is requested after a mode change.
+     - See Stride prefetcher, section Mode changes. No probe takes a fill buffer or opens a walk from the cycle of a mode change on.
    * - An access is offered in the first cycle after reset
      - It is not taken. Every ready is low and every credit zero until ``o_rst_status`` falls, so the first transfer can happen in the second cycle after ``i_rst_n`` rises. That transfer is served like any other.
 
@@ -1528,6 +1546,6 @@ Errors
    * - Split access whose second half misses the DTLB
      - A load waits for the walk and replays both halves. A store writes its first half's address and parks the second half alone.
    * - Misaligned LR, SC or AMO
-     - Writeback with the fault, load address misaligned (4) for LR and store address misaligned (6) for SC and AMO, and the virtual address. No access.
+     - Writeback with the fault when the op reaches the retire pointer, load address misaligned (4) for LR and store address misaligned (6) for SC and AMO, and the virtual address. No access.
    * - Page or access fault on LR, SC or AMO
      - Writeback with the fault when the op reaches the retire pointer. LR checks load permissions and raises load faults (5, 13), SC and AMO check store permissions and raise store faults (7, 15). No access, and the reservation is left as it is.

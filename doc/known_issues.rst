@@ -120,7 +120,8 @@ Weaknesses of the design
   same-address search counts a line-crossing load as touching both lines, and
   the store-address search a load past stage 2 as having read the cache.
 - Back-to-back hits behind a forwarded load each slip by one cycle at the
-  writeback register until a gap in the issue stream.
+  writeback register, until the pipe has a cycle without a load or with a load
+  that does not write back from it.
 - A load whose bytes all come from stores still asks for a fill buffer when it
   misses, and pipe 1 can lose a bank to a load that then misses the TLB.
 - Each parked store that returns through the store-address pipe costs the core
@@ -263,7 +264,8 @@ Weaknesses of the verification
   strict reset runs of ``make sim4`` and ``make gls``. Stores never modify
   page-table entries in the testbench.
 - The four-state checker sees only the top's ports, not internal control
-  registers. Gate-level runs use untimed cell models, on the large build only.
+  registers. Gate-level runs use untimed cell models, on the large and small
+  builds only.
 - Two planted faults survive and are waived by argument (a reset value that
   lasts only while every ready is low, and a default index that the miss unit
   never uses), since an equivalence check against the unit proves neither.
@@ -291,6 +293,12 @@ Weaknesses of the verification
   small build.
 - ``top_spec_first_<build>`` checks the first cycles after resets that the test
   itself applies, not after the power-up reset.
+- The testbench changes ``i_xlate`` once the LSU has drained and no walk
+  response has been valid for 16 cycles, but does not wait for the walker to
+  answer every walk, and the prefetcher stays enabled. A test can therefore
+  change the translation control with a walk outstanding, which
+  *Saltpan-LSU interface*, section Translation, does not allow. No run was
+  checked for this case.
 
 Style of the RTL
 ----------------

@@ -225,9 +225,9 @@ formatting of two files, with the simulator seed equal to the test seed.
 
 ## Known issues
 
-*Saltpan-LSU known issues* lists the six failing test seeds (which do not
-fail CI), the checks not built or not run, and the known weaknesses of the
-design, the layout and the verification, each with its reason.
+*Saltpan-LSU known issues* lists the failing tests (there are none), the
+checks not built or not run, and the known weaknesses of the design, the
+layout and the verification, each with its reason.
 
 ## Documents
 

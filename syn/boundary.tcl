@@ -24,6 +24,14 @@ set ::port_max_delay 780
 set ::port_min_input_delay 30
 set ::port_min_output_delay -70
 
+# Port loads and input transitions, the same as in constraints.sdc
+proc port_environment {} {
+  set inputs [all_inputs -no_clocks]
+  set_input_transition -max 30 $inputs
+  set_input_transition -min 15 $inputs
+  set_load 6 [all_outputs]
+}
+
 # Port delays from four reference clock pins, or from the ideal clock edge
 proc port_delays {args} {
   set inputs [all_inputs -no_clocks]
@@ -40,6 +48,77 @@ proc port_delays {args} {
   set_input_delay -clock i_clk -min $::port_min_input_delay -reference_pin $input_hold $inputs
   set_output_delay -clock i_clk -max $::port_max_delay -reference_pin $output_setup $outputs
   set_output_delay -clock i_clk -min $::port_min_output_delay -reference_pin $output_hold $outputs
+}
+
+# Some timers keep one reference pin per port for -max and -min alike, the
+# last one set, and then time the setup checks of the ports from the hold
+# flops without a warning. We read every check's launch or capture back from a
+# timed port path and stop the flow where it is not the flop we set. Input
+# arrivals must match exactly. Output required times may differ from the
+# reference pin's arrival by the difference of its early and late arrival
+# within a corner and by the reconvergence credit, a few ps.
+set ::port_readback_tolerance 10
+
+proc port_first_path {delay scene direction ports} {
+  foreach port $ports {
+    set paths [find_timing_paths -path_delay $delay -scenes $scene -$direction $port]
+    if {[llength $paths] > 0} {
+      return [list [get_full_name $port] [lindex $paths 0]]
+    }
+  }
+  error "boundary: no $delay path at $scene $direction any port"
+}
+
+proc port_readback {input_setup output_setup input_hold output_hold} {
+  set period [get_property [get_clocks i_clk] period]
+  set inputs [all_inputs -no_clocks]
+  set outputs [all_outputs]
+  set checks [list \
+    "input setup" max WC from $input_setup \
+      [expr {[get_property $input_setup arrival_max_rise] + $::port_max_delay}] \
+    "input hold" min BC from $input_hold \
+      [expr {[get_property $input_hold arrival_min_rise] + $::port_min_input_delay}] \
+    "output setup" max WC to $output_setup \
+      [expr {$period + [get_property $output_setup arrival_max_rise] - $::port_max_delay}] \
+    "output hold" min BC to $output_hold \
+      [expr {[get_property $output_hold arrival_min_rise] - $::port_min_output_delay}]]
+  set lines {}
+  set failures {}
+  foreach {name delay scene direction reference expected} $checks {
+    if {$direction eq "from"} {
+      lassign [port_first_path $delay $scene from $inputs] port path
+      set point [lindex [get_property $path points] 0]
+      set found [get_property $point arrival]
+      set tolerance 0.5
+    } else {
+      lassign [port_first_path $delay $scene to $outputs] port path
+      set point [lindex [get_property $path points] end]
+      set arrival [get_property $point arrival]
+      set slack [get_property $path slack]
+      if {$delay eq "max"} {
+        set found [expr {$arrival + $slack}]
+      } else {
+        set found [expr {$arrival - $slack}]
+      }
+      set tolerance $::port_readback_tolerance
+    }
+    if {[get_full_name [get_property $point pin]] ne $port} {
+      error "boundary: $name path at $scene does not $direction $port"
+    }
+    set line [format "%s at %s on %s: %.1f ps read back, %.1f ps from %s" \
+      $name $scene $port $found $expected [get_full_name $reference]]
+    puts "boundary:   $line"
+    lappend lines $line
+    if {abs($found - $expected) > $tolerance} {
+      lappend failures $line
+    }
+  }
+  set handle [open [file join $::env(REPORTS_DIR) port_reference.log] a]
+  puts $handle [join $lines \n]
+  close $handle
+  if {[llength $failures] > 0} {
+    error "boundary: the timer does not time the port delays from their reference flops:\n[join $failures \n]"
+  }
 }
 
 # Flops at both ends of the tree's spread, for setup (latest arrival, taken
@@ -83,11 +162,14 @@ proc port_reference {step} {
   set handle [open [file join $::env(REPORTS_DIR) port_reference.log] a]
   puts $handle $line
   close $handle
+  port_readback $last_late $first_late $first_early $last_early
 }
 
 proc clock_propagated {} {
   return [get_property [get_clocks i_clk] is_propagated]
 }
+
+port_environment
 
 # Before the tree: the budget from the ideal edge, the reset included
 if {![clock_propagated]} {

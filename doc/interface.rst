@@ -213,6 +213,33 @@ drives ``o_rst_status`` without a register. The snoop ready
 (``o_l2_snp_ready``) is decoded from registers of the snoop queue, and every
 other ready and credit output comes straight from a register.
 
+Every port is also timed with the electrical environment of a neighbouring
+unit inside the core:
+
+.. list-table:: Port environment
+   :header-rows: 1
+
+   * - Group
+     - Input transition
+     - Load
+   * - Inputs, including ``i_rst_n``
+     - 30 ps in setup checks, 15 ps in hold checks
+     - our own pins and wires only
+   * - Outputs
+     - none
+     - 6 fF
+   * - ``i_clk``
+     - none, the root of the clock tree
+     - none
+
+The inputs are switched as if by a mid-size buffer (BUFx4) of the
+neighbour's register stage through a short wire, which gives these
+transitions into about 6 fF at the slow corner (WC) and at the fast corner
+(BC). We give a transition rather than a driving cell because the input
+budget is measured at our pin, and a driving cell would add its own delay to
+it. An output drives a few gate inputs of about 0.5 fF each and some 20 um
+of wire at about 0.17 fF/um, which is 6 fF in all.
+
 When the layout is timed, the neighbour's registers are taken at the
 conservative end of our own tree's spread at each corner. For setup at the
 slow corner the latest of our flops launches the inputs and the earliest
@@ -220,7 +247,11 @@ captures the outputs, and for hold at the fast corner it is the other way
 round. The spread is taken from the budget, so a path from an input straight
 to an output is checked against 1,040 ps less the spread at the slow
 corner. Hold is checked against limits 20 ps stricter than the budget (input
-data arriving 30 ps after the edge, outputs held 70 ps).
+data arriving 30 ps after the edge, outputs held 70 ps). The maximum and
+the minimum delay of a port therefore count from different registers, and a
+timer that keeps only one of the two references per port would time one
+check against the wrong edge. The layout stops when its timer does that
+(*Saltpan-LSU layout*, section Port timing).
 
 Reset
 ~~~~~

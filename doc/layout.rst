@@ -26,6 +26,12 @@ minimum output delay, so outputs hold for 50 ps past the edge. The reset is
 left out of the SDC's input delays because it is unbuffered before
 placement.
 
+Both scripts also give every input its transition and every output its load,
+as *Saltpan-LSU interface*, section Port timing, states them.
+``syn/constraints.sdc`` sets them for synthesis and the flow up to the tree,
+and ``syn/boundary.tcl`` sets them again with its delays. The inputs get a
+transition and no driving cell, so the input budget stays at our pin.
+
 ``syn/boundary.tcl`` takes over from clock-tree synthesis on. The registers
 beyond our ports sit on a clock tree balanced with ours (*Saltpan-LSU
 interface*, section Port timing), so a port delay should count from our own
@@ -60,6 +66,30 @@ the choice, because the neighbour's registers are flops. The final report
 prints the worst port path of each signed-off check in full
 (``6_setup_WC_input_path.rpt`` and the three like it), which shows the
 reference flop that launches or captures it.
+
+The ``-max`` and ``-min`` delay of each port name different reference pins,
+and not every timer keeps both. OpenROAD's own timer keeps the last one set
+for both delays, so it launches the input setup checks at the input hold
+flop and captures the output setup checks at the output hold flop. Every port
+setup check then gains up to the tree's spread, and nothing fails.
+After each choice of the four flops, ``boundary.tcl`` therefore reads the
+checks back from timed port paths. The arrival at an input must equal the
+reference flop's arrival plus the maximum delay in the setup check at WC, and
+plus the minimum delay in the hold check at BC. The required time at an
+output must equal the reference flop's arrival less the maximum delay, one
+period later, at WC and its arrival less the minimum delay at BC. Inputs must
+match to 0.5 ps. Outputs may differ by up to 10 ps, because the capture edge
+is the pin's early or late arrival less the reconvergence credit. Where a
+check differs, the script stops the flow with an error that lists it. Each
+reading is logged with the choice in ``port_reference.log``.
+
+We keep the reference pins rather than numbers from the ideal edge because
+a reference pin is timed at each corner. An SDC holds one number per delay,
+so the two checks that are not signed off would be timed against the other
+corner's tree. With the tree of the large build (clock latency 466.7 to
+901.9 ps at WC and 282.0 to 539.1 ps at BC, ``make pnr BUILD=large``), the
+input hold check at WC would launch 185 ps before the earliest flop at WC,
+and the output hold check at WC would capture 363 ps before the latest.
 
 Hold repair aims 20 ps past zero on every path (``HOLD_SLACK_MARGIN``), for
 the drift of internal paths from estimated to extracted wires. The port paths

@@ -78,10 +78,16 @@ reference flop's arrival plus the maximum delay in the setup check at WC, and
 plus the minimum delay in the hold check at BC. The required time at an
 output must equal the reference flop's arrival less the maximum delay, one
 period later, at WC and its arrival less the minimum delay at BC. Inputs must
-match to 0.5 ps. Outputs may differ by up to 10 ps, because the capture edge
-is the pin's early or late arrival less the reconvergence credit. Where a
-check differs, the script stops the flow with an error that lists it. Each
-reading is logged with the choice in ``port_reference.log``.
+match to 0.5 ps. At an output the timer captures with the pin's early arrival
+at WC and its late arrival at BC, corrected by the reconvergence credit, while
+the flops are chosen by the other arrival. The required time may therefore
+fall short of the expected one on the pessimistic side, by 4.3 ps in setup
+and 7.6 ps in hold after clock-tree synthesis of the large build. It must
+match to 0.5 ps on the optimistic side, where a capture at another flop
+would show, and to 100 ps on the other, which only a capture without a
+reference would miss. Where a check fails, the script stops the flow with an
+error that lists it. Each reading is logged with the choice in
+``port_reference.log``.
 
 We keep the reference pins rather than numbers from the ideal edge because
 a reference pin is timed at each corner. An SDC holds one number per delay,

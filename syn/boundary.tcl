@@ -53,11 +53,14 @@ proc port_delays {args} {
 # Some timers keep one reference pin per port for -max and -min alike, the
 # last one set, and then time the setup checks of the ports from the hold
 # flops without a warning. We read every check's launch or capture back from a
-# timed port path and stop the flow where it is not the flop we set. Input
-# arrivals must match exactly. Output required times may differ from the
-# reference pin's arrival by the difference of its early and late arrival
-# within a corner and by the reconvergence credit, a few ps.
-set ::port_readback_tolerance 10
+# timed port path and stop the flow where it is not the flop we set. An input
+# must match to rounding. At an output the capture edge is the pin's early
+# arrival at WC or its late arrival at BC, with the reconvergence credit, so
+# the required time may fall short of our expectation from the other arrival
+# on the pessimistic side. The bound there only catches a capture that has no
+# reference at all.
+set ::port_readback_rounding 0.5
+set ::port_readback_pessimism 100
 
 proc port_first_path {delay scene direction ports} {
   foreach port $ports {
@@ -89,7 +92,8 @@ proc port_readback {input_setup output_setup input_hold output_hold} {
       lassign [port_first_path $delay $scene from $inputs] port path
       set point [lindex [get_property $path points] 0]
       set found [get_property $point arrival]
-      set tolerance 0.5
+      set low $::port_readback_rounding
+      set high $::port_readback_rounding
     } else {
       lassign [port_first_path $delay $scene to $outputs] port path
       set point [lindex [get_property $path points] end]
@@ -97,10 +101,13 @@ proc port_readback {input_setup output_setup input_hold output_hold} {
       set slack [get_property $path slack]
       if {$delay eq "max"} {
         set found [expr {$arrival + $slack}]
+        set low $::port_readback_pessimism
+        set high $::port_readback_rounding
       } else {
         set found [expr {$arrival - $slack}]
+        set low $::port_readback_rounding
+        set high $::port_readback_pessimism
       }
-      set tolerance $::port_readback_tolerance
     }
     if {[get_full_name [get_property $point pin]] ne $port} {
       error "boundary: $name path at $scene does not $direction $port"
@@ -109,7 +116,7 @@ proc port_readback {input_setup output_setup input_hold output_hold} {
       $name $scene $port $found $expected [get_full_name $reference]]
     puts "boundary:   $line"
     lappend lines $line
-    if {abs($found - $expected) > $tolerance} {
+    if {$found < $expected - $low || $found > $expected + $high} {
       lappend failures $line
     }
   }

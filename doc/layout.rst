@@ -81,8 +81,9 @@ period later, at WC and its arrival less the minimum delay at BC. Inputs must
 match to 0.5 ps. At an output the timer captures with the pin's early arrival
 at WC and its late arrival at BC, corrected by the reconvergence credit, while
 the flops are chosen by the other arrival. The required time may therefore
-fall short of the expected one on the pessimistic side, by 4.3 ps in setup
-and 7.6 ps in hold after clock-tree synthesis of the large build. It must
+differ from the expected one on the pessimistic side, in the large build by
+up to 31.4 ps in setup and 11.0 ps in hold after extraction (``make pnr
+BUILD=large``). It must
 match to 0.5 ps on the optimistic side, where a capture at another flop
 would show, and to 100 ps on the other, which only a capture without a
 reference would miss. Where a check fails, the script stops the flow with an
@@ -92,10 +93,12 @@ error that lists it. Each reading is logged with the choice in
 We keep the reference pins rather than numbers from the ideal edge because
 a reference pin is timed at each corner. An SDC holds one number per delay,
 so the two checks that are not signed off would be timed against the other
-corner's tree. With the tree of the large build (clock latency 466.7 to
-901.9 ps at WC and 282.0 to 539.1 ps at BC, ``make pnr BUILD=large``), the
-input hold check at WC would launch 185 ps before the earliest flop at WC,
-and the output hold check at WC would capture 363 ps before the latest.
+corner's tree. In the large build after extraction the clock reaches the
+flops from 725.9 to 789.1 ps at WC and from 404.2 to 441.0 ps at BC
+(``port_reference.log`` of ``make pnr BUILD=large``). With numbers taken at
+BC for hold, the input hold check at WC would launch 322 ps before the
+earliest flop at WC, and the output hold check at WC would capture 348 ps
+before the latest.
 
 Hold repair aims 20 ps past zero on every path (``HOLD_SLACK_MARGIN``), for
 the drift of internal paths from estimated to extracted wires. The port paths

@@ -24,6 +24,10 @@ TOTAL_POWER_LINE = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 LATENCY_LINE = re.compile(r"^(-?\d+\.\d+)\s+(-?\d+\.\d+) latency$")
 SKEW_LINE = re.compile(r"^(-?\d+\.\d+) (setup|hold) skew$")
+READBACK_LINE = re.compile(
+    r"^(?P<check>(?:input|output) (?:setup|hold)) at (?P<corner>WC|BC) on (?P<port>\S+): "
+    r"(?P<found>-?\d+\.\d) ps read back, (?P<expected>-?\d+\.\d) ps from (?P<reference>\S+)$")
+READBACK_CHECKS = ("input setup", "input hold", "output setup", "output hold")
 
 
 class ReportError(Exception):
@@ -118,6 +122,23 @@ def clock_tree(path):
     return latencies[0], skews[0]
 
 
+def port_readback(path):
+    """The port delays as the timer read them back after the last extraction."""
+    lines = read(path).splitlines()
+    starts = [number for number, line in enumerate(lines) if line.startswith("read_spef:")]
+    if not starts:
+        raise ReportError(f"{path}: no choice of reference flops after extraction")
+    found = {}
+    for line in lines[starts[-1] + 1:starts[-1] + 1 + len(READBACK_CHECKS)]:
+        match = READBACK_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}: unparsed read-back line: {line}")
+        found[match["check"]] = match
+    if tuple(found) != READBACK_CHECKS:
+        raise ReportError(f"{path}: expected the read-back of {', '.join(READBACK_CHECKS)}")
+    return found
+
+
 def metric(metrics, path, key):
     if key not in metrics:
         raise ReportError(f"{path}: no {key}")
@@ -188,6 +209,11 @@ def main():
         where = "from the inputs" if side == "inputs" else "to the outputs"
         rows.append((f"Port paths {where}, {check}",
                      f"worst {worst:.1f} ps, {failing} of {count} endpoints failing"))
+    readback = port_readback(reports / "port_reference.log")
+    for check, match in readback.items():
+        rows.append((f"Port {check} at {match['corner']}, read back",
+                     f"{match['found']} ps on {match['port']}, {match['expected']} ps "
+                     f"from {match['reference']}"))
     rows += [
         ("Core area", f"{core_area:,.0f} um2 (die {die_area:,.0f} um2)"),
         ("Cell and macro area, utilization", f"{cell_area:,.0f} um2, {utilization:.0f}%"),

@@ -265,7 +265,14 @@ A load miss takes a fill buffer and sends GetS. A later load to the same line
 merges into that buffer and sleeps on its id. The drain sends GetM for an
 absent line and Upgrade for a line in S. The fill buffer collects two 256-bit
 beats in flops, asks the line pipe to install the line, and sends CompAck once
-the line is installed. An Upgrade's install goes into the way of the shared
+the line is installed. The ready buffers take turns in one install register.
+A refused install keeps its place in the register unless the line pipe
+reports that no way of its set is open (every way pinned by an Upgrade or
+held). The miss unit then offers the next ready buffer, because the install
+that releases the pins may wait behind it. Giving up the place on any other
+refusal would let later fills of a busy set go first again and again.
+
+An Upgrade's install goes into the way of the shared
 copy. Any other install takes an invalid way if there is one, else the
 pseudo-LRU way, else the lowest way that may go. A way with an Upgrade in
 flight or a held line is never chosen. Dirty victims go to the write-back

@@ -30,6 +30,7 @@ module sp_dcache
     // Installs and victims
     input  install_req_t              i_install,
     output logic                      o_install_ready,
+    output logic                      o_install_no_way,
     output logic                      o_install_done_valid,
     output fb_id_t                    o_install_done_id,
     output logic         [ FB_ID_W:0] o_install_now,
@@ -462,6 +463,7 @@ module sp_dcache
       .i_rst_n             (i_rst_n),
       .i_install           (i_install),
       .o_install_ready     (o_install_ready),
+      .o_install_no_way    (o_install_no_way),
       .o_install_done_valid(o_install_done_valid),
       .o_install_done_id   (o_install_done_id),
       .o_install_now       (o_install_now),

@@ -25,6 +25,7 @@ module sp_dcache_line_pipe
     // Installs from the miss unit
     input  install_req_t              i_install,
     output logic                      o_install_ready,
+    output logic                      o_install_no_way,
     output logic                      o_install_done_valid,
     output fb_id_t                    o_install_done_id,
     output logic         [ FB_ID_W:0] o_install_now,
@@ -277,6 +278,9 @@ module sp_dcache_line_pipe
       .o_found     (victim_found),
       .o_pinned    (pinned)
   );
+
+  // No open way for the offered install
+  assign o_install_no_way = !i_install.upgrade && !victim_found;
 
   sp_prio_pick #(
       .N(SLOTS)

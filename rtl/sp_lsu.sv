@@ -304,6 +304,7 @@ module sp_lsu
   pin_t         [    FB_MAX-1:0]               fb_pin;
   install_req_t                                install_req;
   logic                                        install_ready;
+  logic                                        install_no_way;
   logic                                        install_done_valid;
   fb_id_t                                      install_done_id;
   evict_t                                      evict;
@@ -661,6 +662,7 @@ module sp_lsu
       .o_ld_rsp            (dc_ld_rsp),
       .i_install           (install_req),
       .o_install_ready     (install_ready),
+      .o_install_no_way    (install_no_way),
       .o_install_done_valid(install_done_valid),
       .o_install_done_id   (install_done_id),
       .o_install_now       (install_now),
@@ -718,6 +720,7 @@ module sp_lsu
       .o_atomic_own_fb_id  (atomic_own_fb_id),
       .o_install           (install_req),
       .i_install_ready     (install_ready),
+      .i_install_no_way    (install_no_way),
       .i_install_done_valid(install_done_valid),
       .i_install_done_id   (install_done_id),
       .i_evict             (evict),

@@ -41,6 +41,7 @@ module sp_miss_unit
     // Line pipe
     output install_req_t o_install,
     input  logic         i_install_ready,
+    input  logic         i_install_no_way,
     input  logic         i_install_done_valid,
     input  fb_id_t       i_install_done_id,
     input  evict_t       i_evict,
@@ -307,26 +308,27 @@ module sp_miss_unit
   sp_miss_unit_install #(
       .FILL_BUFFERS(FILL_BUFFERS)
   ) u_install (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ready        (inst_cand),
-      .i_installs_out (installs_out),
-      .i_wb_free_count(wb_free_count),
-      .i_line         (line_r),
-      .i_grant        (grant_r),
-      .i_op           (op_r),
-      .i_has_data     (has_data_r),
-      .i_drain_own    (drain_own_r),
-      .i_prefetch     (pf_mark_r),
-      .i_way          (way_r),
-      .i_data         (data_r),
-      .o_load         (inst_load),
-      .o_grant        (inst_grant),
-      .o_switch       (inst_switch),
-      .o_valid        (inst_valid_r),
-      .o_fb           (inst_fb_r),
-      .o_install      (o_install),
-      .i_install_ready(i_install_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ready         (inst_cand),
+      .i_installs_out  (installs_out),
+      .i_wb_free_count (wb_free_count),
+      .i_line          (line_r),
+      .i_grant         (grant_r),
+      .i_op            (op_r),
+      .i_has_data      (has_data_r),
+      .i_drain_own     (drain_own_r),
+      .i_prefetch      (pf_mark_r),
+      .i_way           (way_r),
+      .i_data          (data_r),
+      .o_load          (inst_load),
+      .o_grant         (inst_grant),
+      .o_switch        (inst_switch),
+      .o_valid         (inst_valid_r),
+      .o_fb            (inst_fb_r),
+      .o_install       (o_install),
+      .i_install_ready (i_install_ready),
+      .i_install_no_way(i_install_no_way)
   );
 
   // Snoops

@@ -37,7 +37,8 @@ module sp_miss_unit_install
 
     // Line pipe
     output install_req_t o_install,
-    input  logic         i_install_ready
+    input  logic         i_install_ready,
+    input  logic         i_install_no_way
 );
 
   logic            valid_r;
@@ -52,10 +53,12 @@ module sp_miss_unit_install
 
   assign room = int'(i_installs_out) < int'(i_wb_free_count);
 
-  // An install the cache does not take (for example, every way of its set is
-  // pinned by an Upgrade) is swapped for another ready buffer, because the
-  // install that would release the pins may be waiting behind it.
-  assign switch_fb = valid_r && !i_install_ready && pick_valid;
+  // An install that finds no open way (every way of its set pinned by an
+  // Upgrade or held) is swapped for another ready buffer, because the install
+  // that would release the pins may be waiting behind it. An install refused
+  // for any other reason keeps its place, or a busy set would let later
+  // fills of that set go first.
+  assign switch_fb = valid_r && !i_install_ready && i_install_no_way && pick_valid;
   assign load = (((!valid_r || i_install_ready) && room) || switch_fb) && pick_valid;
 
   sp_rr_arb #(
@@ -116,9 +119,14 @@ module sp_miss_unit_install
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> valid_r);
 
   // A refused install keeps its buffer unless another ready buffer takes its
-  // place
+  // place, and only an install without an open way gives it up
   a_install_id_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall && !switch_fb |=> $stable(fb_r));
+
+  a_install_kept_with_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall && !i_install_no_way |=> $stable(
+      fb_r
+  ));
 
   a_ready_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (o_grant & i_ready) != '0);

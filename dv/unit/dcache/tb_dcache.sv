@@ -127,6 +127,7 @@ module tb_dcache
   dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp;
   install_req_t                install;
   logic                        install_ready;
+  logic                        install_no_way;
   logic                        install_done_valid;
   fb_id_t                      install_done_id;
   evict_t                      evict;
@@ -180,6 +181,7 @@ module tb_dcache
       .o_ld_rsp            (ld_rsp),
       .i_install           (install),
       .o_install_ready     (install_ready),
+      .o_install_no_way    (install_no_way),
       .o_install_done_valid(install_done_valid),
       .o_install_done_id   (install_done_id),
       .o_install_now       (install_now),
@@ -1382,6 +1384,9 @@ module tb_dcache
       install_flight[f].held         = snp_hold.valid;
       install_flight[f].held_line    = snp_hold.line;
       install_presenting             = 1'b0;
+      if (install_no_way) begin
+        fail($sformatf("install of line %0h taken without an open way", job.req.line));
+      end
       if (job.kind != JOB_UPGRADE && cache.exists(job.req.line)) begin
         fail($sformatf("install of line %0h that is present", job.req.line));
       end
@@ -2636,6 +2641,12 @@ module tb_dcache
       #2;
       if (install_queue.size() == 0 && !install_presenting) begin
         fail($sformatf("%s: install accepted with every way pinned or held", name));
+        break;
+      end
+
+      // The miss unit must learn that no way is open, so that it offers another fill
+      if (install_presenting && cycle - start >= 8 && !install_no_way) begin
+        fail($sformatf("%s: install refused without the no-way indication", name));
         break;
       end
     end

@@ -68,6 +68,7 @@ module tb_miss_unit
   fb_id_t                      atomic_own_fb_id;
   install_req_t                install;
   logic                        install_ready;
+  logic                        install_no_way;
   logic                        install_done_valid;
   fb_id_t                      install_done_id;
   evict_t                      evict;
@@ -126,6 +127,7 @@ module tb_miss_unit
       .o_atomic_own_fb_id  (atomic_own_fb_id),
       .o_install           (install),
       .i_install_ready     (install_ready),
+      .i_install_no_way    (install_no_way),
       .i_install_done_valid(install_done_valid),
       .i_install_done_id   (install_done_id),
       .i_evict             (evict),
@@ -177,6 +179,7 @@ module tb_miss_unit
   bit              ack_high;
   ack_msg_t        ack_partial;
   bit              install_block;
+  bit              install_no_way_block;
   int              ack_stall_percent;
   int unsigned     cycle;
   int unsigned     errors;
@@ -367,7 +370,8 @@ module tb_miss_unit
         end
       end
     end
-    install_ready = rst_n && !install_block && install_queue.size() < 2;
+    install_ready  = rst_n && !install_block && install_queue.size() < 2;
+    install_no_way = install_block && install_no_way_block;
     ack_ready     = $urandom_range(0, 99) >= ack_stall_percent;
   endfunction
 
@@ -867,6 +871,63 @@ module tb_miss_unit
     send_snoop(L2_SNP_SHARED, x, 8);
     expect_ack(L2_SNOOP_ACK, 8, ack);
     if (cache[x].state != MESI_S) fail("SnpShared left E");
+    cases_run++;
+  endtask
+
+  // Three fills wait to install. While the line pipe refuses the install for
+  // a busy set, the offered buffer must stay the same, so that later fills
+  // cannot pass it. Once it reports no open way, another buffer takes over.
+  task automatic case_install_order();
+    line_addr_t lines[3];
+    int fbs[3];
+    req_msg_t req;
+    ack_msg_t acks[$];
+    fb_id_t first;
+    bit swapped;
+    do_reset();
+    install_block = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      lines[k] = some_line(k + 1);
+      load_miss(lines[k], fbs[k]);
+      expect_req(L2_GETS, lines[k], req);
+    end
+    for (int k = 0; k < 3; k++) respond(L2_DATA, fbs[k], MESI_E, random_line());
+
+    // Busy set: the same buffer stays
+    step();
+    checks++;
+    if (!install.valid) fail("no install offered with three fills ready");
+    first = install.fb_id;
+    repeat (12) begin
+      step();
+      if (!install.valid || install.fb_id != first) begin
+        fail($sformatf("install of fill buffer %0d given up for a busy set", first));
+        break;
+      end
+    end
+
+    // No open way: another ready buffer is offered
+    install_no_way_block = 1'b1;
+    swapped = 1'b0;
+    repeat (4) begin
+      step();
+      if (install.valid && install.fb_id != first) swapped = 1'b1;
+    end
+    checks++;
+    if (!swapped) fail($sformatf("install of fill buffer %0d kept without an open way", first));
+    install_no_way_block = 1'b0;
+    install_block = 1'b0;
+
+    collect_acks(3, acks);
+    checks++;
+    foreach (acks[i]) begin
+      if (acks[i].op != L2_COMP_ACK) begin
+        fail($sformatf("acknowledge %s, expected CompAck", acks[i].op.name()));
+      end
+    end
+    foreach (lines[k]) begin
+      if (!cache.exists(lines[k])) fail($sformatf("fill of line %0h not installed", lines[k]));
+    end
     cases_run++;
   endtask
 
@@ -1625,6 +1686,7 @@ module tb_miss_unit
     checks = 0;
     cases_run = 0;
     install_block = 1'b0;
+    install_no_way_block = 1'b0;
     ack_stall_percent = 0;
     snoop_stall_percent = 33;
     holds = '0;
@@ -1658,6 +1720,7 @@ module tb_miss_unit
       case_reset_during_snoop();
     end
     case_ack_mix();
+    case_install_order();
     case_atomic_ownership();
     case_atomic_merge();
     case_atomic_turns();
@@ -1675,7 +1738,7 @@ module tb_miss_unit
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 27 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
+    if (cases_run != 28 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

@@ -223,7 +223,7 @@ The line pipe is the only writer of tags, state and data.
    * - Stage
      - Work
    * - P0
-     - Select by priority: a held op that is ready, an install, a snoop, an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1.
+     - Select by priority: a held op that is ready, an install, a snoop, an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Let an install and an unheld snoop of one set take turns. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1.
    * - P1
      - Read the line-pipe tag copy. Read the whole line for a snoop or an atomic, or the victim's way for a dirty victim.
    * - P2
@@ -236,6 +236,18 @@ The line pipe is the only writer of tags, state and data.
 Two installs to one set are never in the line pipe together. A free way has no
 line to compare, so comparing lines alone would let both installs pick the
 same invalid way.
+
+An install and a snoop of one set keep each other out of P0 while the other
+is in P1 to P4. With priority alone, fills of a busy set that become ready
+every five cycles would keep a snoop out for good, and snoops to other lines
+of the set would do the same to an install. P0 therefore keeps one turn bit
+between the install and an unheld snoop of the same set. When an install
+enters while such a snoop waits, the snoop goes next, and when the snoop
+enters while the install waits, the install goes next. A snoop defers only to
+an install that has an open way, because pins can last longer than a snoop
+may wait. For example, with fills of set 0x98 ready back to back and a
+SnpUnique to a line of that set waiting, P0 takes one install, then the snoop
+five cycles later, then the next install.
 
 Each bank is arbitrated on its own in every cycle. A whole-line access of the
 line pipe (a read in P1 or a write in P4) takes all eight banks and wins. A

@@ -3,8 +3,9 @@
 // P0 takes at most one op a cycle. A held op that is ready goes first, then
 // an install, then a snoop, then an atomic, then a drain. An install is
 // refused while anything of its set is in P1 to P4 or in a bank queue, and
-// every other op while its line is. A refused op pushes the bank queues that
-// hold its line, or that lack room for it.
+// every other op while its line is. An install and an unheld snoop of one set
+// take turns, so that neither can keep the other out. A refused op pushes the
+// bank queues that hold its line, or that lack room for it.
 module sp_dcache_lp_select
   import sp_lsu_pkg::*;
 #(
@@ -94,6 +95,13 @@ module sp_dcache_lp_select
   logic                      held_first;
   logic       [SET_BITS-1:0] held_set;
 
+  logic                      snoop_waits;
+  logic                      install_meets_snoop;
+  logic                      install_defers;
+  logic                      snoop_defers;
+  logic                      snoop_turn_r;
+  logic                      snoop_turn_nxt;
+
   assign install_set = i_install.line[SET_BITS-1:0];
 
   // Conflicts. An install conflicts with anything in its set, because its victim can
@@ -152,8 +160,37 @@ module sp_dcache_lp_select
   assign held_first = atomic_first || drain_first;
   assign held_set = atomic_first ? atomic_set : drain_set;
 
+  // Turns of one set. Once an install has passed an unheld snoop of its set,
+  // the next of the two to enter is the snoop, and after the snoop the install.
+  // Priority alone would let fills that arrive every five cycles keep the
+  // snoop out, and snoops to other lines of the set the install. A snoop
+  // defers only to an install with an open way, because pins can outlast it.
+  assign snoop_waits = i_snoop.valid && !snoop_held;
+  assign install_meets_snoop = i_install.valid && snoop_waits && install_set == snoop_set;
+  assign install_defers = install_meets_snoop && snoop_turn_r;
+  assign snoop_defers = install_meets_snoop && !snoop_turn_r
+      && (i_install.upgrade || i_victim_found);
+
+  always_comb begin
+    snoop_turn_nxt = snoop_turn_r;
+    if (take_install && install_meets_snoop) begin
+      snoop_turn_nxt = 1'b1;
+    end else if (take_snoop && install_meets_snoop) begin
+      snoop_turn_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_turn_r <= 1'b0;
+    end else begin
+      snoop_turn_r <= snoop_turn_nxt;
+    end
+  end
+
   assign install_can = i_rst_n && !i_bubble && i_slot_free && !install_set_busy
-      && (i_install.upgrade || i_victim_found) && !(held_first && held_set != install_set);
+      && (i_install.upgrade || i_victim_found) && !(held_first && held_set != install_set)
+      && !install_defers;
   assign take_install = i_install.valid && install_can;
   assign o_install_ready = install_can;
 
@@ -164,7 +201,7 @@ module sp_dcache_lp_select
   assign snoop_held = (i_snp_hold.valid && i_snp_hold.line == i_snoop.line) || i_snoop_drain_held;
 
   assign snoop_can = i_rst_n && !i_bubble && !snoop_line_busy && !snoop_held && !take_install
-      && !held_first;
+      && !held_first && !snoop_defers;
   assign take_snoop = i_snoop.valid && snoop_can;
   assign o_snoop_ready = snoop_can;
 
@@ -220,6 +257,72 @@ module sp_dcache_lp_select
   a_install_past_held_same_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_install && held_first |-> held_set == install_set);
+
+  // Passes of one waiting snoop, and of one waiting install with an open way
+  logic       snoop_passed_r;
+  logic       snoop_passed_nxt;
+  line_addr_t snoop_passed_line_r;
+  line_addr_t snoop_passed_line_nxt;
+  logic       install_passed_r;
+  logic       install_passed_nxt;
+  fb_id_t     install_passed_fb_r;
+  fb_id_t     install_passed_fb_nxt;
+  logic       install_open;
+
+  assign install_open = i_install.valid && (i_install.upgrade || i_victim_found);
+
+  always_comb begin
+    snoop_passed_nxt = snoop_passed_r && snoop_waits && !take_snoop
+        && i_snoop.line == snoop_passed_line_r;
+    snoop_passed_line_nxt = snoop_passed_line_r;
+    if (take_install && install_meets_snoop) begin
+      snoop_passed_nxt      = 1'b1;
+      snoop_passed_line_nxt = i_snoop.line;
+    end
+
+    install_passed_nxt = install_passed_r && install_open && !take_install
+        && i_install.fb_id == install_passed_fb_r;
+    install_passed_fb_nxt = install_passed_fb_r;
+    if (take_snoop && install_meets_snoop && install_open) begin
+      install_passed_nxt    = 1'b1;
+      install_passed_fb_nxt = i_install.fb_id;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_passed_r      <= 1'b0;
+      snoop_passed_line_r <= '0;
+      install_passed_r    <= 1'b0;
+      install_passed_fb_r <= '0;
+    end else begin
+      snoop_passed_r      <= snoop_passed_nxt;
+      snoop_passed_line_r <= snoop_passed_line_nxt;
+      install_passed_r    <= install_passed_nxt;
+      install_passed_fb_r <= install_passed_fb_nxt;
+    end
+  end
+
+  // An unheld snoop is passed by at most one install of its set while it
+  // waits, and an install with an open way by at most one snoop of its set
+  a_snoop_passed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      snoop_passed_r && install_meets_snoop && i_snoop.line == snoop_passed_line_r
+      |-> !take_install);
+
+  a_install_passed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      install_passed_r && install_meets_snoop && install_open
+      && i_install.fb_id == install_passed_fb_r |-> !take_snoop);
+
+  // The turn goes to the other side after every pass
+  a_turn_after_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_install && install_meets_snoop |=> snoop_turn_r);
+
+  a_turn_after_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_snoop && install_meets_snoop |=> !snoop_turn_r);
 `endif
 
 endmodule

@@ -251,6 +251,7 @@ module tb_dcache
   int unsigned                  snoops_done;
   int unsigned                  snoops_dirty;
   int unsigned                  snoops_refused;
+  int unsigned                  installs_taken;
   int unsigned                  marks_seen;
 
   // Atomics and the snoop hold
@@ -1384,6 +1385,7 @@ module tb_dcache
       install_flight[f].held         = snp_hold.valid;
       install_flight[f].held_line    = snp_hold.line;
       install_presenting             = 1'b0;
+      installs_taken++;
       if (install_no_way) begin
         fail($sformatf("install of line %0h taken without an open way", job.req.line));
       end
@@ -2283,6 +2285,45 @@ module tb_dcache
     end
   endtask
 
+  // Fills of one set come back to back while a snoop to another line of that
+  // set waits. The snoop must enter after at most one of those installs, and
+  // the installs must still be coming when it does.
+  task automatic case_snoop_among_fills();
+    string name = "snoop among fills";
+    logic [SET_BITS-1:0] set;
+    line_addr_t target;
+    int unsigned taken_before;
+    int unsigned start;
+    directed_begin(name);
+    set = empty_set('0);
+    for (int k = 0; k < 3 * int'(L1_WAYS); k++) push_fill(new_line(set), MESI_E);
+    start = cycle;
+    while (installs_taken == 0 && cycle - start < WATCHDOG) begin
+      @(posedge clk);
+      #2;
+    end
+    target = new_line(set);
+    taken_before = installs_taken;
+    present_snoop(target, 1'b1);
+    start = cycle;
+    while (snoop_presenting && cycle - start < WATCHDOG) begin
+      @(posedge clk);
+      #2;
+    end
+    checks++;
+    if (snoop_presenting) begin
+      fail($sformatf("%s: snoop still waiting after %0d cycles", name, WATCHDOG));
+    end else if (installs_taken - taken_before > 1) begin
+      fail($sformatf("%s: %0d installs of the set passed the snoop", name,
+                     installs_taken - taken_before));
+    end else if (install_queue.size() == 0 && !install_presenting) begin
+      fail($sformatf("%s: the fills ran out before the snoop went", name));
+    end
+    wait_snoop(name);
+    wait_idle(name);
+    directed_end(name);
+  endtask
+
   // A snoop to a line under the atomic hold waits outside the pipe while a
   // drain of that very line goes past it; it enters once the hold ends
   task automatic case_snoop_hold();
@@ -3080,6 +3121,7 @@ module tb_dcache
     snoops_done = 0;
     snoops_dirty = 0;
     snoops_refused = 0;
+    installs_taken = 0;
     marks_seen = 0;
 
     sweep_valid = 1'b0;
@@ -3153,6 +3195,7 @@ module tb_dcache
     case_snoop_states();
     case_snoop_behind_queued_write();
     case_snoop_meets_install();
+    case_snoop_among_fills();
     case_snoop_hold();
     case_upgrade_lost_copy();
     case_atomic_states();
@@ -3200,7 +3243,7 @@ module tb_dcache
     $display("  prefetch probes %0d (hits %0d, misses %0d, tag port lost %0d, beside a load %0d)",
              pf_probes, pf_probe_hits, pf_probe_misses, pf_probes_lost, pf_probe_pairs);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 44 || probes_refused != 3 || snoops_done < 50
+        || resets == 0 || directed_cases != 45 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
         || held_snoop_cycles == 0 || refusal_cases != 16

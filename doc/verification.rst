@@ -297,6 +297,12 @@ run-top_multi_amo_contend_four_large``).
      - Node A fills its write-back entries with PutMs, by loads that evict more dirty lines than it has entries, while its oldest request, a GetS for Y, waits because node B holds back its CompAck for Y. Every fill behind that GetS must install and send CompAck before B's CompAck, with more PutMs taken than A has entries. Then A evicts a dirty line W while B's GetS for W has a snoop out to A, held back by the L2 model, and B's CompAck is held. A's PutM must wait while the snoop is unanswered, and after the answer, which carries the data from the write-back entry, it must be served as stale before B's CompAck.
    * - ``upgrade_pins_cross`` (min and large)
      - Each node holds ``L1_WAYS`` lines of one set in S, stores to its own lines and loads the other node's, with the L2 model sharing every line and holding back the data. After 600 cycles each node's first waiting request must be an Upgrade that waits behind the other node's open GetS. Then the data is released and every value is checked. A node whose installs found every way pinned would stop on the watchdog.
+   * - ``snoop_starve`` (large, small and min)
+     - Node A loads doublewords of ``3 * L1_WAYS + 2`` lines of one L1 set in turn, 6,000 loads dispatched as fast as the credits allow and issued oldest first, with the prefetcher off. The L2 model answers every GetS after 2 to 14 cycles and, every 30 to 150 cycles, takes one of these lines that lists A, as a read (SnpShared, where A owns it) or a write (SnpUnique) of another node would. Every snoop must be answered within ``D_snoop`` of its acceptance and every fill must send CompAck within ``D_fill`` of its response's last beat. The L2's values never change, so the reference model checks every load.
+   * - ``snoop_starve_store`` (large, small and min)
+     - Both nodes load and store doublewords of ``3 * L1_WAYS`` lines of one set, each node in its own half of every line, 2,000 ops each with a fence (predecessors W, successors RW) after every one to eight ops. Every snoop must be answered within ``HOLD_CYCLES`` and ``D_snoop`` of its acceptance. A fill here can wait for a write-back entry, which the progress bound leaves out, so fills and fences are held only to the retirement watchdog.
+   * - ``fill_order`` (large, small and min)
+     - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn, 3,000 loads as in ``snoop_starve``, with no snoop and no other node running. Every fill must send CompAck within ``D_fill`` of its response's last beat.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
      - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``upgrade_pins_cross`` with seeds 323 and 345 (large build without coverage)

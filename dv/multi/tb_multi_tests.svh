@@ -2535,6 +2535,9 @@ task automatic run_test(string name);
     "snoop_shared_fill": fork test_snoop_shared_fill(); join
     "snoop_shared_hold": fork test_snoop_shared_hold(); join
     "pf_snoop": fork test_pf_snoop(2); join
+    "snoop_starve": fork test_snoop_starve(6000); join
+    "snoop_starve_store": fork test_snoop_starve_store(2000); join
+    "fill_order": fork test_fill_order(3000); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

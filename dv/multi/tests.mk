@@ -10,6 +10,7 @@ MULTI_DEPS := $(MULTI_SOURCES) dv/multi/tb_multi_tests.svh dv/model/sp_ref_model
 MULTI_DEPS += dv/multi/tb_multi_tests_cex.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pf.svh
+MULTI_DEPS += dv/multi/tb_multi_tests_starve.svh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
@@ -152,3 +153,7 @@ $(eval $(call l2_nodes_test,multi_l2_nodes_four,4))
 
 # Stride prefetcher against snoops and stores of another node
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_pf_snoop_$(b),$(b)_n2,pf_snoop,1)))
+
+# Snoops and fills while installs keep one set busy
+$(foreach b,large small min,$(foreach t,snoop_starve snoop_starve_store fill_order,\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))

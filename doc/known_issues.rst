@@ -4,14 +4,35 @@ Saltpan-LSU known issues
 This list holds every test that fails, every check that is not built or not
 run, and every weakness shown by a test, a probe, a review or a reading of the
 design, each with its reason. No target of the requirements is missed, and no
-test or run has shown a data corruption or a hang. The stride prefetcher is
-built and tested, but its closure outside CI is not complete (see Checks not
-built or not run).
+test or run has shown a data corruption. One failing test shows a hang of two
+nodes that load and store in one L1 set (see Failing tests). The stride
+prefetcher is built and tested, but its closure outside CI is not complete
+(see Checks not built or not run).
 
 Failing tests
 -------------
 
-None. ``dv/known_failures.txt`` is empty. The six seeds of the two directed
+Five multi-node tests of the bounds of *Saltpan-LSU interface*, section
+Forward progress, fail and are listed in ``dv/known_failures.txt``. In each,
+loads cycle through more lines of one L1 set than it has ways, so that an
+install into that set is taken every few cycles.
+
+- ``top_multi_snoop_starve_large`` and ``_small``: a snoop to a line of the
+  set waits behind those installs and is answered later than ``D_snoop``
+  after its acceptance (on the large build the first one took 524 cycles
+  against 125, and 232 of 407 snoops were late).
+- ``top_multi_snoop_starve_store_large``: with stores and fences of two
+  nodes in the same set, snoops are answered later than ``HOLD_CYCLES`` and
+  ``D_snoop``, and node 0 then retires nothing until the watchdog fires
+  after 20,000 cycles.
+- ``top_multi_fill_order_large`` and ``_small``: the installs are not taken
+  in a fair order, so a fill sends CompAck later than ``D_fill`` after its
+  last beat (297 cycles against 143 on the large build).
+
+The same tests pass on the min build, and ``snoop_starve_store`` passes on
+the small build, with the stimulus scaled to their ways.
+
+The six seeds of the two directed
 multi-node tests that used to miss their case
 (``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
 ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)

@@ -300,7 +300,7 @@ run-top_multi_amo_contend_four_large``).
    * - ``snoop_starve`` (large, small and min)
      - Node A loads doublewords of ``3 * L1_WAYS + 2`` lines of one L1 set in turn, 6,000 loads dispatched as fast as the credits allow and issued oldest first, with the prefetcher off. The L2 model answers every GetS after 2 to 14 cycles and, every 30 to 150 cycles, takes one of these lines that lists A, as a read (SnpShared, where A owns it) or a write (SnpUnique) of another node would. Every snoop must be answered within ``D_snoop`` of its acceptance and every fill must send CompAck within ``D_fill`` of its response's last beat. The L2's values never change, so the reference model checks every load.
    * - ``snoop_starve_store`` (large, small and min)
-     - Both nodes load and store doublewords of ``3 * L1_WAYS`` lines of one set, each node in its own half of every line, 2,000 ops each with a fence (predecessors W, successors RW) after every one to eight ops. Every snoop must be answered within ``HOLD_CYCLES`` and ``D_snoop`` of its acceptance. A fill here can wait for a write-back entry, which the progress bound leaves out, so fills and fences are held only to the retirement watchdog.
+     - Both nodes load and store doublewords of ``3 * L1_WAYS`` lines of one set in turn, each node in its own half of every line, so that the lines move between the nodes and each node's reference model checks its loads. Each node runs 2,000 ops, about one in eight a store, with a fence (predecessors W, successors RW) after every 32 to 96 ops. Every snoop must be answered within ``HOLD_CYCLES`` and ``D_snoop`` of its acceptance, because it may wait for the drain hold of its line. A fill here can wait for a write-back entry, which the progress bound leaves out, so fills and fences are held only to the retirement watchdog.
    * - ``fill_order`` (large, small and min)
      - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn, 3,000 loads as in ``snoop_starve``, with no snoop and no other node running. Every fill must send CompAck within ``D_fill`` of its response's last beat.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
@@ -634,11 +634,14 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-``dv/known_failures.txt`` is empty. The directed multi-node tests
-``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the
-order of requests that their case needs (the fresh-line loads start once
-node A's GetS for Y is queued, and the L2 holds GetM and Upgrade back until
-every GetS has opened), so every seed reaches the case.
+``dv/known_failures.txt`` lists the multi-node tests ``snoop_starve`` (large
+and small), ``snoop_starve_store`` (large) and ``fill_order`` (large and
+small), which find snoops and fills over their bounds while installs keep one
+set busy (*Saltpan-LSU known issues*, section Failing tests). The directed
+multi-node tests ``upgrade_pins_cross`` and ``writeback_passes`` wait on the
+L2 model for the order of requests that their case needs (the fresh-line
+loads start once node A's GetS for Y is queued, and the L2 holds GetM and
+Upgrade back until every GetS has opened), so every seed reaches the case.
 
 Limits
 ------

@@ -230,7 +230,7 @@ endtask
 // Both nodes load and store doublewords of three times as many lines of one
 // set as the set has ways, in turn, A the low half of each line and B the
 // high half, so that the lines move between them and the reference model of
-// each node checks every load. One op in eight is a store, and a fence
+// each node checks every load. About one op in eight is a store, and a fence
 // (predecessors W, successors RW) follows every 32 to 96 ops, so that the
 // loads keep the set's installs coming while stores wait to drain. A snoop
 // may wait for the drain hold of its line, so each must be answered within

@@ -15,7 +15,9 @@ netlists proved equal to the RTL unit by unit (*Saltpan-LSU layout*). The
 prefetcher is built, meets its stream targets in the tests and keeps the
 release targets, but its layouts and proofs are not complete (see Known
 issues). Every register is now computed from a `_nxt` signal, and each unit
-so changed was proved equal to its release 1.0 RTL. Every test passes.
+so changed was proved equal to its release 1.0 RTL. Every test passes except
+five multi-node tests that find snoops and fills over the progress bounds, and
+one of them a hang, while loads keep one L1 set busy (see Known issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -225,8 +227,8 @@ formatting of two files, with the simulator seed equal to the test seed.
 
 ## Known issues
 
-*Saltpan-LSU known issues* lists the six failing test seeds (which do not
-fail CI), the checks not built or not run, and the known weaknesses of the
+*Saltpan-LSU known issues* lists the failing tests (which do not fail CI),
+the checks not built or not run, and the known weaknesses of the
 design, the layout and the verification, each with its reason.
 
 ## Documents

@@ -12,7 +12,7 @@ prefetcher is built and tested, but its closure outside CI is not complete
 Failing tests
 -------------
 
-Five multi-node tests of the bounds of *Saltpan-LSU interface*, section
+Six multi-node tests of the bounds of *Saltpan-LSU interface*, section
 Forward progress, fail and are listed in ``dv/known_failures.txt``. In each,
 loads cycle through more lines of one L1 set than it has ways, so that an
 install into that set is taken every few cycles.
@@ -24,13 +24,15 @@ install into that set is taken every few cycles.
 - ``top_multi_snoop_starve_store_large``: with stores and fences of two
   nodes in the same set, snoops are answered later than ``HOLD_CYCLES`` and
   ``D_snoop``, and node 0 then retires nothing until the watchdog fires
-  after 20,000 cycles.
+  after 20,000 cycles. On the small build seed 3 of the same test
+  (``top_multi_snoop_starve_store_small_s3``) answers one snoop after 341
+  cycles against 149.
 - ``top_multi_fill_order_large`` and ``_small``: the installs are not taken
   in a fair order, so a fill sends CompAck later than ``D_fill`` after its
   last beat (297 cycles against 143 on the large build).
 
 The same tests pass on the min build, and ``snoop_starve_store`` passes on
-the small build, with the stimulus scaled to their ways.
+the small build with seed 1, with the stimulus scaled to their ways.
 
 The six seeds of the two directed
 multi-node tests that used to miss their case

@@ -635,7 +635,8 @@ Known failures
 --------------
 
 ``dv/known_failures.txt`` lists the multi-node tests ``snoop_starve`` (large
-and small), ``snoop_starve_store`` (large) and ``fill_order`` (large and
+and small), ``snoop_starve_store`` (large, and small with seed 3, named
+``top_multi_snoop_starve_store_small_s3``) and ``fill_order`` (large and
 small), which find snoops and fills over their bounds while installs keep one
 set busy (*Saltpan-LSU known issues*, section Failing tests). The directed
 multi-node tests ``upgrade_pins_cross`` and ``writeback_passes`` wait on the

@@ -157,3 +157,5 @@ $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_pf_snoop_$(b),$(b)_n2,p
 # Snoops and fills while installs keep one set busy
 $(foreach b,large small min,$(foreach t,snoop_starve snoop_starve_store fill_order,\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+# A seed of the store form that shows the late snoop on the small build
+$(eval $(call multi_test,top_multi_snoop_starve_store_small_s3,small_n2,snoop_starve_store,3))

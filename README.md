@@ -16,7 +16,7 @@ prefetcher is built, meets its stream targets in the tests and keeps the
 release targets, but its layouts and proofs are not complete (see Known
 issues). Every register is now computed from a `_nxt` signal, and each unit
 so changed was proved equal to its release 1.0 RTL. Every test passes except
-five multi-node tests that find snoops and fills over the progress bounds, and
+six multi-node tests that find snoops and fills over the progress bounds, and
 one of them a hang, while loads keep one L1 set busy (see Known issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,

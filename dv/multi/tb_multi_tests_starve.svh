@@ -95,8 +95,11 @@ function automatic void watch_snoops(int n);
   for (int i = snoop_judged_from[n]; i < snoop_log[n].size(); i++) begin
     snoop_record_t r = snoop_log[n][i];
     longint unsigned wait_cycles = (r.answered != 0 ? r.answered : now) - r.taken;
+    longint unsigned limit = starve_snoop_bound + longint'(r.answered == 0);
     if (r.dropped) continue;
-    if (wait_cycles > starve_snoop_bound && !snoop_flagged[n].exists(i)) begin
+    // An open snoop gets one cycle more, because its answer is logged by
+    // another process in the same cycle
+    if (wait_cycles > limit && !snoop_flagged[n].exists(i)) begin
       snoop_flagged[n][i] = 1;
       snoops_over[n]++;
       starve_report($sformatf("node %0d: %s for line 0x%0h taken in cycle %0d, %s %0d cycles later, over the bound of %0d",

@@ -95,8 +95,11 @@ function automatic void watch_snoops(int n);
   for (int i = snoop_judged_from[n]; i < snoop_log[n].size(); i++) begin
     snoop_record_t r = snoop_log[n][i];
     longint unsigned wait_cycles = (r.answered != 0 ? r.answered : now) - r.taken;
+    longint unsigned limit = starve_snoop_bound + longint'(r.answered == 0);
     if (r.dropped) continue;
-    if (wait_cycles > starve_snoop_bound && !snoop_flagged[n].exists(i)) begin
+    // An open snoop gets one cycle more, because its answer is logged by
+    // another process in the same cycle
+    if (wait_cycles > limit && !snoop_flagged[n].exists(i)) begin
       snoop_flagged[n][i] = 1;
       snoops_over[n]++;
       starve_report($sformatf("node %0d: %s for line 0x%0h taken in cycle %0d, %s %0d cycles later, over the bound of %0d",
@@ -230,7 +233,7 @@ endtask
 // Both nodes load and store doublewords of three times as many lines of one
 // set as the set has ways, in turn, A the low half of each line and B the
 // high half, so that the lines move between them and the reference model of
-// each node checks every load. One op in eight is a store, and a fence
+// each node checks every load. About one op in eight is a store, and a fence
 // (predecessors W, successors RW) follows every 32 to 96 ops, so that the
 // loads keep the set's installs coming while stores wait to drain. A snoop
 // may wait for the drain hold of its line, so each must be answered within

@@ -634,8 +634,8 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-``dv/known_failures.txt`` is empty. multi-node tests ``upgrade_pins_cross`` and ``writeback_passes`` wait on the
-L2 model for the order of requests that their case needs (the fresh-line
+``dv/known_failures.txt`` is empty. The directed multi-node tests
+``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the order of requests that their case needs (the fresh-line
 loads start once node A's GetS for Y is queued, and the L2 holds GetM and
 Upgrade back until every GetS has opened), so every seed reaches the case.
 

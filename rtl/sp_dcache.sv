@@ -35,6 +35,7 @@ module sp_dcache
     output logic         [ FB_ID_W:0] o_install_now,
     output evict_t                    o_evict,
     input  pin_t         [FB_MAX-1:0] i_pin,
+    input  head_pin_t    [       1:0] i_head_pin,
 
     // Drain writes
     input  drain_req_t i_drain,
@@ -467,6 +468,7 @@ module sp_dcache
       .o_install_now       (o_install_now),
       .o_evict             (o_evict),
       .i_pin               (i_pin),
+      .i_head_pin          (i_head_pin),
       .i_drain             (i_drain),
       .o_drain_ready       (o_drain_ready),
       .o_drain_rsp         (o_drain_rsp),

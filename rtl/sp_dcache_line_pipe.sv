@@ -30,6 +30,7 @@ module sp_dcache_line_pipe
     output logic         [ FB_ID_W:0] o_install_now,
     output evict_t                    o_evict,
     input  pin_t         [FB_MAX-1:0] i_pin,
+    input  head_pin_t    [       1:0] i_head_pin,
 
     // Drain writes from the write-combine buffer, and whether the miss unit
     // took the ownership request of the drain's answer
@@ -265,17 +266,28 @@ module sp_dcache_line_pipe
       .SETS(SETS),
       .WAYS(WAYS)
   ) u_victim (
-      .i_install   (i_install),
-      .i_state     (i_p0_state),
-      .i_plru      (i_p0_plru),
-      .i_pin       (i_pin),
-      .i_upin_valid(upin_valid),
-      .i_upin_set  (upin_set),
-      .i_upin_way  (upin_way),
-      .i_atomic_pin(atomic_pinned | hold_pinned),
-      .o_way       (victim_way),
-      .o_found     (victim_found),
-      .o_pinned    (pinned)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_install       (i_install),
+      .i_state         (i_p0_state),
+      .i_plru          (i_p0_plru),
+      .i_pin           (i_pin),
+      .i_upin_valid    (upin_valid),
+      .i_upin_set      (upin_set),
+      .i_upin_way      (upin_way),
+      .i_atomic_pin    (atomic_pinned | hold_pinned),
+      .i_head_pin      (i_head_pin),
+      .i_tag_wr_valid  (o_tag_wr_valid),
+      .i_tag_wr_set    (o_tag_wr_set),
+      .i_tag_wr_way    (o_tag_wr_way),
+      .i_tag_wr_tag    (o_tag_wr_tag),
+      .i_state_wr_valid(o_state_wr_valid),
+      .i_state_wr_set  (o_state_wr_set),
+      .i_state_wr_way  (o_state_wr_way),
+      .i_state_wr_state(o_state_wr_state),
+      .o_way           (victim_way),
+      .o_found         (victim_found),
+      .o_pinned        (pinned)
   );
 
   sp_prio_pick #(

@@ -60,7 +60,10 @@ module sp_load_queue
     input logic    [   FB_MAX-1:0] i_fb_busy,
     input logic                    i_fb_full,
     input logic    [   SQ_MAX-1:0] i_sq_data_valid,
-    input logic    [   SQ_MAX-1:0] i_sq_addr_valid
+    input logic    [   SQ_MAX-1:0] i_sq_addr_valid,
+
+    // Lines of the head load, kept from eviction
+    output head_pin_t [1:0] o_head_pin
 );
 
   localparam int unsigned N = LQ_ENTRIES;
@@ -91,6 +94,8 @@ module sp_load_queue
   logic         [N-1:0]                retired_nxt;
   logic         [N-1:0]                src_cache_r;
   logic         [N-1:0]                src_cache_nxt;
+  logic         [N-1:0][   HALVES-1:0] addressed_r;
+  logic         [N-1:0][   HALVES-1:0] addressed_nxt;
 
   // Entry contents, in flops
   lq_static_t   [N-1:0]                info_r;
@@ -231,6 +236,7 @@ module sp_load_queue
       executed_nxt[i]  = executed_r[i];
       retired_nxt[i]   = retired_r[i];
       src_cache_nxt[i] = src_cache_r[i];
+      addressed_nxt[i] = addressed_r[i];
 
       if (state_r[i] == ST_SLEEP && wake[i]) begin
         state_nxt[i] = ST_READY;
@@ -246,6 +252,7 @@ module sp_load_queue
         if (i_exec[p].valid && 32'(i_exec[p].lq_idx) == i) begin
           executed_nxt[i][i_exec[p].half] = 1'b1;
           src_cache_nxt[i] = 1'b1;
+          addressed_nxt[i][i_exec[p].half] = i_exec[p].mask != '0;
         end
       end
 
@@ -277,12 +284,14 @@ module sp_load_queue
         executed_nxt[i]  = '0;
         retired_nxt[i]   = 1'b0;
         src_cache_nxt[i] = 1'b0;
+        addressed_nxt[i] = '0;
       end
 
       if (kill[i] || free_mask[i]) begin
-        state_nxt[i]    = ST_FREE;
-        executed_nxt[i] = '0;
-        retired_nxt[i]  = 1'b0;
+        state_nxt[i]     = ST_FREE;
+        executed_nxt[i]  = '0;
+        retired_nxt[i]   = 1'b0;
+        addressed_nxt[i] = '0;
       end
     end
   end
@@ -293,6 +302,7 @@ module sp_load_queue
       executed_r  <= '0;
       retired_r   <= '0;
       src_cache_r <= '0;
+      addressed_r <= '0;
       head_r      <= '0;
       from_head_r <= '1;
       at_head_r   <= N'(1);
@@ -301,6 +311,7 @@ module sp_load_queue
       executed_r  <= executed_nxt;
       retired_r   <= retired_nxt;
       src_cache_r <= src_cache_nxt;
+      addressed_r <= addressed_nxt;
       head_r      <= head_nxt;
       from_head_r <= from_head_nxt;
       at_head_r   <= at_head_nxt;
@@ -407,6 +418,8 @@ module sp_load_queue
 
   assign live = valid & ~retired_r & ~kill;
 
+  word_addr_t [N-1:0][HALVES-1:0] word_addr;
+
   sp_load_queue_viol #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .LD_PIPES  (LD_PIPES)
@@ -430,8 +443,44 @@ module sp_load_queue
       .o_reexec_ready(o_reexec_ready),
       .o_viol_valid  (o_viol_valid),
       .o_viol_age    (o_viol_age),
-      .o_mdp_train   (o_mdp_train)
+      .o_mdp_train   (o_mdp_train),
+      .o_word_addr   (word_addr)
   );
+
+  //--------------------------------------------------------------------
+  // Head pin
+  //--------------------------------------------------------------------
+
+  // The cache keeps the lines of the oldest load that has not written back,
+  // so that a load woken by its fill reads the line before later installs
+  // into the set evict it. A half is pinned from its first trip with a
+  // physical address, across sleeps and replays, until the load is done.
+  head_pin_t [HALVES-1:0] head_pin_r;
+  head_pin_t [HALVES-1:0] head_pin_nxt;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      head_pin_nxt[h] = '0;
+      for (int unsigned i = 0; i < N; i++) begin
+        head_pin_nxt[h].valid |= at_head_r[i] && valid[i] && !done[i] && !kill[i] &&
+            addressed_r[i][h];
+        head_pin_nxt[h].line |= at_head_r[i] ? word_addr[i][h][WORD_ADDR_W-1:LINE_OFF_W-3] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      head_pin_r[h].line <= head_pin_nxt[h].line;
+      if (!i_rst_n) begin
+        head_pin_r[h].valid <= 1'b0;
+      end else begin
+        head_pin_r[h].valid <= head_pin_nxt[h].valid;
+      end
+    end
+  end
+
+  assign o_head_pin = head_pin_r;
 
   sp_load_queue_perf #(
       .LQ_ENTRIES(LQ_ENTRIES),

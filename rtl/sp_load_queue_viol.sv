@@ -51,7 +51,10 @@ module sp_load_queue_viol
     // Report
     output logic       o_viol_valid,
     output age_t       o_viol_age,
-    output mdp_train_t o_mdp_train
+    output mdp_train_t o_mdp_train,
+
+    // Physical words of every entry, for the head pin
+    output word_addr_t [LQ_ENTRIES-1:0][1:0] o_word_addr
 );
 
   localparam int unsigned N = LQ_ENTRIES;
@@ -112,6 +115,8 @@ module sp_load_queue_viol
       end
     end
   end
+
+  assign o_word_addr = word_addr_r;
 
   always_ff @(posedge i_clk) begin
     pc_r         <= pc_nxt;

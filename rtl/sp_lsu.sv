@@ -420,6 +420,9 @@ module sp_lsu
       .o_dep           (lq_alloc_dep)
   );
 
+  // Lines of the head load, kept in the cache
+  head_pin_t [1:0] head_pin;
+
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -460,7 +463,8 @@ module sp_lsu
       .i_fb_busy         (fb_busy),
       .i_fb_full         (fb_full),
       .i_sq_data_valid   (sq_data_valid),
-      .i_sq_addr_valid   (sq_addr_valid)
+      .i_sq_addr_valid   (sq_addr_valid),
+      .o_head_pin        (head_pin)
   );
 
   sp_store_queue #(
@@ -666,6 +670,7 @@ module sp_lsu
       .o_install_now       (install_now),
       .o_evict             (evict),
       .i_pin               (fb_pin),
+      .i_head_pin          (head_pin),
       .i_drain             (dc_drain_req),
       .o_drain_ready       (dc_drain_ready),
       .o_drain_rsp         (dc_drain_rsp),

@@ -467,6 +467,13 @@ package sp_lsu_pkg;
     way_t way;
   } pin_t;
 
+  // Line of the load at the load queue's head, one per half, while that load
+  // has its physical address and has not written back
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } head_pin_t;
+
   // Load pipe stage 1 to the data cache
   // A probe reads the tag copy only, takes no bank and never counts as a
   // demand use of a prefetched line

@@ -54,6 +54,7 @@ module tb_load_queue;
   logic fb_full;
   logic [SQ_MAX-1:0] sq_data_valid;
   logic [SQ_MAX-1:0] sq_addr_valid;
+  head_pin_t [1:0] head_pin;
 
   sp_load_queue #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -95,7 +96,8 @@ module tb_load_queue;
       .i_fb_busy         (fb_busy),
       .i_fb_full         (fb_full),
       .i_sq_data_valid   (sq_data_valid),
-      .i_sq_addr_valid   (sq_addr_valid)
+      .i_sq_addr_valid   (sq_addr_valid),
+      .o_head_pin        (head_pin)
   );
 
   initial clk = 1'b0;
@@ -167,6 +169,9 @@ module tb_load_queue;
   int reexec_sent;
   int atomic_sleeps;
   int atomic_report_wakes;
+  int pin_cycles;
+  int pin_second_cycles;
+  int pin_dropped;
 
   // Expectations for the registered outputs of the next cycle
   bit exp_viol_valid;
@@ -539,6 +544,13 @@ module tb_load_queue;
   int exp_train_idx_r;
   int exp_unperf;
 
+  // Head pin of the next cycle: the oldest load that is not done, per half
+  // that has a physical address on record
+  bit exp_pin_valid[2];
+  line_addr_t exp_pin_line[2];
+  bit exp_pin_valid_r[2];
+  line_addr_t exp_pin_line_r[2];
+
   // A directed test's own expectation for the next cycle: -2 none, -1 no
   // violation, else the load that must be reported
   int explicit_serial;
@@ -575,6 +587,17 @@ module tb_load_queue;
       fail($sformatf("unperformed count %0d, expected %0d", unperf_cnt, exp_unperf));
     end
     if (reexec_ready !== 1'b1) fail("re-execution ready low outside reset");
+    for (int h = 0; h < 2; h++) begin
+      if (head_pin[h].valid !== exp_pin_valid_r[h]) begin
+        fail($sformatf("head pin %0d valid %0b, expected %0b", h, head_pin[h].valid,
+                       exp_pin_valid_r[h]));
+      end else if (head_pin[h].valid && head_pin[h].line != exp_pin_line_r[h]) begin
+        fail($sformatf("head pin %0d line %h, expected %h", h, head_pin[h].line,
+                       exp_pin_line_r[h]));
+      end
+    end
+    if (head_pin[0].valid) pin_cycles++;
+    if (head_pin[1].valid) pin_second_cycles++;
     if (explicit_serial == -1 && viol_valid) begin
       fail($sformatf("%s: violation at age %0d, expected none", explicit_tag, viol_age));
     end else if (explicit_serial >= 0 && !(viol_valid && int'(viol_age) == ld[explicit_serial].age)) begin
@@ -982,6 +1005,22 @@ module tb_load_queue;
   bit head_hold;
   int head_step_cycle;
   int force_mark;
+  task automatic form_pin_expectation();
+    for (int h = 0; h < 2; h++) begin
+      exp_pin_valid[h] = 0;
+      exp_pin_line[h]  = '0;
+      if (lq_list.size() > 0) begin
+        int s;
+        s = lq_list[0];
+        exp_pin_valid[h] = !ld[s].done && !killed_now(s) && ld[s].exec_mask[h] != 0;
+        exp_pin_line[h]  = line_of(ld[s].word[h]);
+        if (!ld[s].done && ld[s].exec_mask[h] == 0 && ld[s].executed[h]) pin_dropped++;
+      end
+      exp_pin_valid_r[h] = exp_pin_valid[h];
+      exp_pin_line_r[h]  = exp_pin_line[h];
+    end
+  endtask
+
   line_addr_t force_mark_line;
   int force_reexec;
   int force_flush;
@@ -1046,6 +1085,7 @@ module tb_load_queue;
     end
 
     form_expectations();
+    form_pin_expectation();
     exp_viol_valid_r = exp_viol_valid;
     exp_viol_age_r = exp_viol_age;
     exp_viol_serial_r = exp_viol_serial;
@@ -1401,6 +1441,7 @@ module tb_load_queue;
     exp_viol_valid_r = 0;
     exp_train_valid_r = 0;
     exp_unperf = 0;
+    for (int h = 0; h < 2; h++) exp_pin_valid_r[h] = 0;
     explicit_serial = -2;
     want_issue = -1;
     force_mark = 0;
@@ -1456,6 +1497,9 @@ module tb_load_queue;
     reexec_sent = 0;
     atomic_sleeps = 0;
     atomic_report_wakes = 0;
+    pin_cycles = 0;
+    pin_second_cycles = 0;
+    pin_dropped = 0;
     checker_on = 0;
     clear_inputs();
     sq_head = '0;
@@ -1501,8 +1545,11 @@ module tb_load_queue;
         viol_reports, viol_store, viol_same_line, viol_acquire, viol_reexec);
     $display("tb_load_queue: %0d sleeps behind an atomic, %0d of them woken at the report",
              atomic_sleeps, atomic_report_wakes);
+    $display("tb_load_queue: head pin on %0d cycles, second line on %0d, off while held %0d",
+             pin_cycles, pin_second_cycles, pin_dropped);
     if (performed_loads < 2000 || viol_same_line < 10 || viol_acquire < 10 || viol_reexec < 10 ||
-        viol_store < 10 || holds_seen < 50 || atomic_sleeps < 50 || atomic_report_wakes < 5) begin
+        viol_store < 10 || holds_seen < 50 || atomic_sleeps < 50 || atomic_report_wakes < 5 ||
+        pin_cycles < 1000 || pin_second_cycles < 50) begin
       fail("random traffic too thin to mean anything");
     end
     if (errors != 0) $fatal(1, "tb_load_queue: %0d errors", errors);

@@ -131,6 +131,7 @@ module tb_dcache
   fb_id_t                      install_done_id;
   evict_t                      evict;
   pin_t         [  FB_MAX-1:0] pin;
+  head_pin_t    [         1:0] head_pin;
   drain_req_t                  drain;
   logic                        drain_ready;
   drain_rsp_t                  drain_rsp;
@@ -185,6 +186,7 @@ module tb_dcache
       .o_install_now       (install_now),
       .o_evict             (evict),
       .i_pin               (pin),
+      .i_head_pin          (head_pin),
       .i_drain             (drain),
       .o_drain_ready       (drain_ready),
       .o_drain_rsp         (drain_rsp),
@@ -347,6 +349,18 @@ module tb_dcache
   int unsigned                  upgrades;
   int unsigned                  getms;
   int unsigned                  evictions;
+
+  // Head load pins of the random phases. A line is protected once a fill
+  // of it was taken while its pin stood, and may then leave only while an
+  // Upgrade, a hold or an atomic may close the other ways.
+  bit                           head_pin_on;
+  int                           head_pin_left;
+  int                           head_pin_start     [           2];
+  bit                           head_protected     [           2];
+  int                           hard_pin_cycle;
+  int unsigned                  head_pins;
+  int unsigned                  head_protected_installs;
+  int unsigned                  head_yields;
   int unsigned                  dirty_evictions;
   int unsigned                  resets;
 
@@ -563,10 +577,55 @@ module tb_dcache
   // Requests for this cycle
   //--------------------------------------------------------------------
 
+  function automatic void drive_head_pin();
+    if (!head_pin_on) begin
+      head_pin = '0;
+      head_protected = '{default: 0};
+      return;
+    end
+    if (head_pin_left > 0) begin
+      head_pin_left--;
+      return;
+    end
+    head_pin = '0;
+    head_protected = '{default: 0};
+    head_pin_left = $urandom_range(20, 200);
+    if (pool.size() == 0 || $urandom_range(0, 3) == 0) return;
+    head_pin[0].valid = 1'b1;
+    head_pin[0].line = pool[$urandom_range(0, pool.size()-1)];
+    head_pin_start[0] = int'(cycle);
+    head_pins++;
+    // A second line lies in another set, as that of a load across lines does
+    if ($urandom_range(0, 2) == 0) begin
+      line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+      if (set_of(line) != set_of(head_pin[0].line)) begin
+        head_pin[1].valid = 1'b1;
+        head_pin[1].line = line;
+        head_pin_start[1] = int'(cycle);
+      end
+    end
+  endfunction
+
+  // Anything that may close a way besides the head pin
+  function automatic bit hard_pins_now();
+    if (held_jobs.size() != 0 || hold_line.size() != 0 || snp_hold.valid) return 1'b1;
+    if (atomic_presenting || atomic_flight.valid || atomic_owning) return 1'b1;
+    foreach (drain_holds[k]) if (drain_holds[k].valid) return 1'b1;
+    foreach (install_queue[i]) if (install_queue[i].kind == JOB_UPGRADE) return 1'b1;
+    foreach (install_flight[f]) begin
+      if (fb_used[f] && (install_flight[f].job.kind == JOB_UPGRADE || install_flight[f].held)) begin
+        return 1'b1;
+      end
+    end
+    foreach (wc[id]) if (wc[id].phase == WC_OWNERSHIP) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void drive();
     // Loads
     line_addr_t first_line;
     int first_bank;
+    drive_head_pin();
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       ld_req[p] = '0;
       if (pool.size() != 0 && $urandom_range(0, 99) < load_percent) begin
@@ -1080,6 +1139,7 @@ module tb_dcache
   endfunction
 
   function automatic void observe();
+    if (hard_pins_now()) hard_pin_cycle = int'(cycle);
     observe_snoop();
     observe_atomic();
     // Install done: the line, and the loss of its victim, are visible to
@@ -1091,6 +1151,13 @@ module tb_dcache
       end else begin
         install_flight_t flight = install_flight[f];
         line_addr_t line = flight.job.req.line;
+        for (int h = 0; h < 2; h++) begin
+          if (flight.job.kind != JOB_UPGRADE && head_pin[h].valid && head_pin[h].line == line
+              && flight.accept_cycle > head_pin_start[h]) begin
+            head_protected[h] = 1'b1;
+            head_protected_installs++;
+          end
+        end
         if (flight.job.kind == JOB_UPGRADE) begin
           if (!cache.exists(line) && flight.job.req.has_data) begin
             cache[line].state = MESI_M;
@@ -1256,6 +1323,14 @@ module tb_dcache
           victim_seen = 1'b1;
         end
         if (pinned_line(evict.line)) fail($sformatf("pinned line %0h evicted", evict.line));
+        for (int h = 0; h < 2; h++) begin
+          if (head_pin[h].valid && head_protected[h] && head_pin[h].line == evict.line) begin
+            head_yields++;
+            if (int'(cycle) - hard_pin_cycle > 16) begin
+              fail($sformatf("head line %0h evicted with no other pin about", evict.line));
+            end
+          end
+        end
         if (install_flight[found].held && install_flight[found].held_line == evict.line) begin
           fail($sformatf("line %0h under the snoop hold evicted", evict.line));
         end
@@ -3013,6 +3088,13 @@ module tb_dcache
     install = '0;
     drain = '0;
     pin = '0;
+    head_pin = '0;
+    head_pin_on = 1'b0;
+    head_pin_left = 0;
+    hard_pin_cycle = 0;
+    head_pins = 0;
+    head_protected_installs = 0;
+    head_yields = 0;
     allow_fills = 1'b0;
     allow_drains = 1'b0;
     load_percent = 0;
@@ -3121,7 +3203,9 @@ module tb_dcache
       grants0 = load_grants;
       requests0 = load_requests;
       drains0 = drains_accepted;
+      head_pin_on = phase != 4;
       run_phase(name, length);
+      head_pin_on = 1'b0;
       load_rate  = real'(load_grants - grants0) / real'(cycle - t0);
       drain_rate = real'(drains_accepted - drains0) / real'(cycle - t0);
       offered    = real'(load_requests - requests0) / real'(cycle - t0);
@@ -3182,6 +3266,8 @@ module tb_dcache
              cache_refused_drains, cache_refused_atomics);
     $display("  installs beside refused or taken requests done within %0d cycles, bound %0d",
              refusal_longest_install, INSTALL_BOUND);
+    $display("  head pins %0d, fills kept by them %0d, of those evicted beside other pins %0d",
+             head_pins, head_protected_installs, head_yields);
     $display("  prefetched installs %0d, first uses %0d (%0d beside a hit of the other pipe)",
              pf_installs, pf_firsts, pf_first_pairs);
     $display("  prefetched lines evicted %0d, invalidated %0d, kept by SnpShared %0d", pf_evicted,
@@ -3192,7 +3278,7 @@ module tb_dcache
         || resets == 0 || directed_cases != 44 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
-        || held_snoop_cycles == 0 || refusal_cases != 16
+        || held_snoop_cycles == 0 || refusal_cases != 16 || head_protected_installs == 0
         || pf_installs == 0 || pf_firsts == 0 || pf_evicted == 0 || pf_snoop_lost == 0
         || pf_snoop_kept == 0 || pf_probe_hits == 0 || pf_probe_misses == 0
         || pf_probes_lost == 0 || (LD_PIPES > 1 && (pf_first_pairs == 0 || pf_probe_pairs == 0))

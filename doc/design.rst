@@ -268,7 +268,8 @@ beats in flops, asks the line pipe to install the line, and sends CompAck once
 the line is installed. An Upgrade's install goes into the way of the shared
 copy. Any other install takes an invalid way if there is one, else the
 pseudo-LRU way, else the lowest way that may go. A way with an Upgrade in
-flight or a held line is never chosen. Dirty victims go to the write-back
+flight or a held line is never chosen, and the way of a line of the oldest
+load is chosen only when no other way may go. Dirty victims go to the write-back
 buffer and leave as PutM. Clean victims are dropped silently. No Get goes out
 for a line that is still in the write-back buffer before its PutAck.
 
@@ -298,6 +299,20 @@ that each pinned every way of a set for Upgrades, while each loaded the other
 node's lines of that set, would each wait for installs that could not find a
 way, and each node's Upgrades would wait at the L2 for the other node's
 CompAcks.
+
+The load queue registers the line of its head load, one per half, from the
+load's first trip with a physical address until it is done or flushed. The
+victim choice learns the way of such a line when P4 writes its tag, forgets it
+when a snoop invalidates the line or the head moves on, and keeps that way
+from installs. Without this, a load woken by its fill could be refused its
+bank by the whole-line access of the next install, and by the time it
+replayed, a later install into a two-way set had evicted the line again, so
+the oldest load could miss for good. Every load becomes the oldest in turn.
+The pin gives way when every other way of the set is pinned, so an install
+never waits on a load, and a load can still lose its line only while
+Upgrades, holds or atomics close every other way of its set. A line that was
+already present when its load became the head is kept only from its next
+install.
 
 Snoops
 ------

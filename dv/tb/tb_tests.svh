@@ -2471,6 +2471,7 @@ endtask
 `include "tb_tests_order.svh"
 `include "tb_tests_spec.svh"
 `include "tb_tests_pf.svh"
+`include "tb_tests_thrash.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2587,6 +2588,9 @@ task automatic run_test(string name);
     "meet_sta_lookup": fork test_meet_sta_lookup(); join
     "meet_sta_std": fork test_meet_sta_std(); join
     "meet_issue_flush": fork test_meet_issue_flush(); join
+    "thrash_load": fork test_thrash_load(); join
+    "thrash_store": fork test_thrash_store(); join
+    "thrash_split": fork test_thrash_split(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

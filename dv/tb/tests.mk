@@ -169,3 +169,11 @@ $(foreach b,large small min,$(eval $(call top_test_assert,top_spec_bad_class_$(b
 TOP_PF_SEEDS := pf_mix:large:2 pf_mix:large:3 pf_mix:min:2 pf_split:large:2 pf_split:min:2 \
                 pf_toggle:large:2 pf_reset:min:2
 $(foreach r,$(TOP_PF_SEEDS),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
+
+# Sets with four lines per way on every build: loads alone, loads with stores
+# that drain into the set, and crossing loads whose halves fall in two such
+# sets, as test:build:seed
+TOP_THRASH := thrash_load:min:1 thrash_load:min:2 thrash_load:min:3
+TOP_THRASH += thrash_store:min:1 thrash_store:min:2
+TOP_THRASH += thrash_split:min:1 thrash_split:min:2
+$(foreach r,$(TOP_THRASH),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

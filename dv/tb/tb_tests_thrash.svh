@@ -27,6 +27,11 @@ function automatic longint unsigned thrash_limit();
   return 4 * (longint'(FILL_BUFFERS) + 1) * thrash_fetch_cycles();
 endfunction
 
+// A longer limit given with +thrash_limit=N, which tells a slow set from one
+// that never lets its oldest load write back, fails the test all the same
+// when a gap passes thrash_limit
+longint unsigned thrash_stop = 0;
+
 // The L2's latency window changes every THRASH_PHASE cycles within 2 to 14
 // cycles, starting with the whole range. Half of the windows lie within 2 to
 // THRASH_LATENCY_SHORT cycles, because only such short windows bring the
@@ -87,10 +92,13 @@ task automatic thrash_run(string name);
   longint unsigned longest = 0;
   longint unsigned last = now;
   int retired = u_core.retired_loads + u_core.retired_stores;
+  int over = 0;
   thrash_phases_on = 1;
   fork
     thrash_latency_phases();
   join_none
+  if (!$value$plusargs("thrash_limit=%d", thrash_stop) || thrash_stop < thrash_limit()) thrash_stop = thrash_limit();
+  watchdog = max(watchdog, int'(thrash_stop) + 1000);
   u_core.run = 1;
   while (!u_core.idle()) begin
     cycles(1);
@@ -100,17 +108,23 @@ task automatic thrash_run(string name);
       if (now - last > longest) longest = now - last;
       last = now;
     end
-    if (now > last + thrash_limit()) begin
+    if (now == last + thrash_limit() + 1 && thrash_stop > thrash_limit()) begin
+      $display("%s: no op retired for %0d cycles from cycle %0d, running on to +thrash_limit", name,
+               thrash_limit(), last);
+      over++;
+    end
+    if (now > last + thrash_stop) begin
       int a = int'(u_core.ret_age);
       int p = u_core.inst[a].prog;
       tb_error($sformatf("%s: no op retired for %0d cycles; at the retire pointer %s, dispatched in cycle %0d, issued %0d in cycle %0d, written back %0d, L2 latency %0d to %0d",
-                         name, thrash_limit(), u_core.op_text(p), u_core.inst[a].disp_cycle,
+                         name, thrash_stop, u_core.op_text(p), u_core.inst[a].disp_cycle,
                          u_core.inst[a].ld_issued || u_core.inst[a].sta_issued, u_core.inst[a].ld_cycle,
                          u_core.inst[a].done, u_l2.latency_min, u_l2.latency_max));
       finish(0);
     end
   end
   thrash_phases_on = 0;
+  if (over != 0) tb_error($sformatf("%s: %0d retirement gaps longer than %0d cycles", name, over, thrash_limit()));
   $display("%s: %0d loads and %0d stores retired in %0d cycles, longest retirement gap %0d cycles (limit %0d), %0d GetS, %0d latency windows",
            name, u_core.retired_loads, u_core.retired_stores, now - start, longest, thrash_limit(),
            u_l2.count_gets, thrash_phases + 1);

@@ -175,7 +175,8 @@ module tb_load_mark;
       .i_fb_busy         ('0),
       .i_fb_full         (1'b0),
       .i_sq_data_valid   ('1),
-      .i_sq_addr_valid   ('1)
+      .i_sq_addr_valid   ('1),
+      .o_head_pin        ()
   );
 
   initial clk = 1'b0;

@@ -681,7 +681,9 @@ fetch takes at most ``12 + 5 * F + L_Q`` cycles to the request, the L2's
 latency of 14 and ``D_fill``, with ``L_Q`` and ``L_A`` zero because the L2
 model holds every ready high. The oldest op may wait for every fill buffer to
 turn over once and for its own fetch, and the limit is four times that, which
-is 1,780 cycles on the min build and 16,932 on the large one. The contention
+is 1,780 cycles on the min build and 16,932 on the large one. A run with
+``+thrash_limit=N`` goes on past the limit to ``N`` cycles, and still fails,
+to tell a slow set from one whose oldest load never writes back. The contention
 tests also bound progress only with the L2 model serving requests in arrival
 order and its readies high.
 

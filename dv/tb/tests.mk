@@ -175,7 +175,7 @@ $(foreach r,$(TOP_PF_SEEDS),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)
 # sets, as test:build:seed
 TOP_THRASH := thrash_load:min:1 thrash_load:min:2 thrash_load:min:3
 TOP_THRASH += thrash_store:min:1 thrash_store:min:2
-TOP_THRASH += thrash_split:min:1 thrash_split:min:2
+TOP_THRASH += thrash_split:min:1 thrash_split:min:2 thrash_split:min:3
 TOP_THRASH += thrash_load:small:1 thrash_load:small:2
 TOP_THRASH += thrash_store:small:1
 TOP_THRASH += thrash_split:small:1

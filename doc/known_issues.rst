@@ -12,15 +12,16 @@ Failing tests
 -------------
 
 - ``top_thrash_load_min_s1`` to ``_s3``, ``top_thrash_store_min_s1`` and
-  ``_s2``, and ``top_thrash_split_min_s1`` and ``_s2`` fail. On a set with
-  four lines per way that the loads keep fetching, the oldest load is issued
-  but never writes back, and no op retires within the test's limit. The load
-  and store seeds stop after 2,000 to 25,000 cycles, and the crossing loads
-  after 50,000 to 300,000, most of them in a window of L2 latencies of 6
-  cycles or less (``make run-top_thrash_load_min_s1``).
+  ``_s2``, ``top_thrash_split_min_s1`` to ``_s3`` and
+  ``top_thrash_store_large_s1`` fail. On a set with four lines per way that
+  the loads keep fetching, the oldest load is issued but never writes back,
+  and no op retires within the test's limit. The load and store seeds stop
+  after 2,000 to 25,000 cycles, and the crossing loads after 50,000 to
+  300,000, most of them in a window of L2 latencies of 6 cycles or less
+  (``make run-top_thrash_load_min_s1``).
 
-Apart from these, ``dv/known_failures.txt`` is empty. The six seeds of the two directed
-multi-node tests that used to miss their case
+Apart from these, ``dv/known_failures.txt`` is empty. The six seeds of the two
+directed multi-node tests that used to miss their case
 (``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
 ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)
 now reach it and pass, because both tests wait on the L2 model for the order
@@ -29,6 +30,11 @@ outside CI.
 
 Checks not built or not run
 ---------------------------
+
+- The ``thrash`` tests run on the min and large builds only, and
+  ``thrash_split`` on the min build only. One run of ``thrash_split`` on the
+  large build had not ended after 300 s and was stopped, so it would not keep
+  a CI run short. The small and max builds were not run.
 
 - The stride prefetcher's closure outside CI is partial. The large build was
   laid out at 2.6 ns on a revision of the prefetcher RTL before its last

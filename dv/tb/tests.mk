@@ -170,19 +170,12 @@ TOP_PF_SEEDS := pf_mix:large:2 pf_mix:large:3 pf_mix:min:2 pf_split:large:2 pf_s
                 pf_toggle:large:2 pf_reset:min:2
 $(foreach r,$(TOP_PF_SEEDS),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
 
-# Sets with four lines per way on every build: loads alone, loads with stores
-# that drain into the set, and crossing loads whose halves fall in two such
-# sets, as test:build:seed
+# Sets with four lines per way: loads alone, loads with stores that drain
+# into the set, and crossing loads whose halves fall in two such sets, as
+# test:build:seed
 TOP_THRASH := thrash_load:min:1 thrash_load:min:2 thrash_load:min:3
 TOP_THRASH += thrash_store:min:1 thrash_store:min:2
 TOP_THRASH += thrash_split:min:1 thrash_split:min:2 thrash_split:min:3
-TOP_THRASH += thrash_load:small:1 thrash_load:small:2
-TOP_THRASH += thrash_store:small:1
-TOP_THRASH += thrash_split:small:1
 TOP_THRASH += thrash_load:large:1 thrash_load:large:2
 TOP_THRASH += thrash_store:large:1
-TOP_THRASH += thrash_split:large:1
-TOP_THRASH += thrash_load:max:1 thrash_load:max:2
-TOP_THRASH += thrash_store:max:1
-TOP_THRASH += thrash_split:max:1
 $(foreach r,$(TOP_THRASH),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

@@ -4,24 +4,15 @@ Saltpan-LSU known issues
 This list holds every test that fails, every check that is not built or not
 run, and every weakness shown by a test, a probe, a review or a reading of the
 design, each with its reason. No target of the requirements is missed, and no
-test or run has shown a data corruption. The ``thrash`` tests show a hang
-(see Failing tests). The stride prefetcher is built and tested, but its
-closure outside CI is not complete (see Checks not built or not run).
+test or run has shown a data corruption or a hang. The stride prefetcher is
+built and tested, but its closure outside CI is not complete (see Checks not
+built or not run).
 
 Failing tests
 -------------
 
-- ``top_thrash_load_min_s1`` to ``_s3``, ``top_thrash_store_min_s1`` and
-  ``_s2``, ``top_thrash_split_min_s1`` to ``_s3`` and
-  ``top_thrash_store_large_s1`` fail. On a set with four lines per way that
-  the loads keep fetching, the oldest load is issued but never writes back,
-  and no op retires within the test's limit. The load and store seeds stop
-  after 2,000 to 25,000 cycles, and the crossing loads after 50,000 to
-  300,000, most of them in a window of L2 latencies of 6 cycles or less
-  (``make run-top_thrash_load_min_s1``).
-
-Apart from these, ``dv/known_failures.txt`` is empty. The six seeds of the two
-directed multi-node tests that used to miss their case
+None. ``dv/known_failures.txt`` is empty. The six seeds of the two directed
+multi-node tests that used to miss their case
 (``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
 ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)
 now reach it and pass, because both tests wait on the L2 model for the order

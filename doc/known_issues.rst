@@ -4,7 +4,9 @@ Saltpan-LSU known issues
 This list holds every test that fails, every check that is not built or not
 run, and every weakness shown by a test, a probe, a review or a reading of the
 design, each with its reason. No target of the requirements is missed, and no
-test or run has shown a data corruption or a hang. The stride prefetcher is
+test or run of this RTL has shown a data corruption or a hang. One bound of
+*Saltpan-LSU interface*, ``D_fill``, can be exceeded in a case found by
+reading the design (see Weaknesses of the design). The stride prefetcher is
 built and tested, but its closure outside CI is not complete (see Checks not
 built or not run).
 
@@ -26,7 +28,12 @@ Checks not built or not run
   ``thrash_split`` on the min build only. One run of ``thrash_split`` on the
   large build had not ended after 300 s and was stopped, so it would not keep
   a CI run short. The small and max builds were not run.
-
+- The ``snoop_starve``, ``snoop_starve_store`` and ``fill_order`` tests run
+  with the prefetcher off. In ``snoop_starve`` the snoops come from the L2
+  model acting for another node, not from a second running node. On the min
+  build all three also passed on the RTL before the turns of P0 and the kept
+  install register, so there they do not show the faults that they catch on
+  the large and small builds.
 - The stride prefetcher's closure outside CI is partial. The large build was
   laid out at 2.6 ns on a revision of the prefetcher RTL before its last
   timing and training changes (setup and hold met, figures in the README).
@@ -98,6 +105,24 @@ Weaknesses of the design
 
 - The snoop path reads the whole line of every way even for a line it does not
   hold, and refuses a snoop while any install of its set is in the line pipe.
+- ``D_fill`` of *Saltpan-LSU interface*, section Forward progress, counts five
+  cycles for each install ahead of a fill's own. An install and an unheld
+  snoop of one set take turns at P0, so while snoops to that set keep
+  arriving, each of those installs can also wait for one snoop, up to five
+  cycles more per install. The bound can then be exceeded by up to about
+  ``5 * F`` cycles. This was found by reading the design and was not seen in
+  a test (the slowest fill of ``top_multi_fill_order_large`` and
+  ``top_multi_snoop_starve_large`` took 81 cycles against 143). Before the
+  turns, such snoops could keep an install out without limit.
+- The line of the load queue's head load is kept from installs only while
+  another way of its set is open, so a load can still lose its line again and
+  again while Upgrades, holds or atomic pins close every other way of its set,
+  most likely in a two-way set. A line that was already in the L1 when its
+  load became the head is kept only from its next install.
+- Only lines woken for by the head load are kept. A load woken by a walk can
+  lose its TLB entry to other walks before it replays, and a load woken by a
+  free fill buffer can lose that buffer to another miss. Neither was seen to
+  repeat in a test, and neither was examined further.
 - With one atomic hold register, an LR or AMO that fetches ownership during an
   LR window on another line ends the window early (the reservation stays). A
   hold whose way the cache cannot tell closes the whole set to victims.

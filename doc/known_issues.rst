@@ -12,13 +12,14 @@ Failing tests
 -------------
 
 - ``top_thrash_load_min_s1`` to ``_s3``, ``top_thrash_store_min_s1`` and
-  ``_s2``, ``top_thrash_split_min_s1`` to ``_s3`` and
-  ``top_thrash_store_large_s1`` fail. On a set with four lines per way that
-  the loads keep fetching, the oldest load is issued but never writes back,
-  and no op retires within the test's limit. The load and store seeds stop
-  after 2,000 to 25,000 cycles, and the crossing loads after 50,000 to
-  300,000, most of them in a window of L2 latencies of 6 cycles or less
-  (``make run-top_thrash_load_min_s1``).
+  ``_s2``, ``top_thrash_split_min_s1`` to ``_s3``,
+  ``top_thrash_store_small_s1`` and ``top_thrash_store_large_s1`` fail. On a
+  set with four lines per way that the loads keep fetching, the oldest load is
+  issued but never writes back, and no op retires within the test's limit. The
+  load and store seeds stop after 2,000 to 33,000 cycles, and the crossing
+  loads after 50,000 to 300,000, most of them in a window of L2 latencies of 6
+  cycles or less (``make run-top_thrash_load_min_s1``). On the small and large
+  builds the loads alone pass, and only the seeds with stores hang.
 
 Apart from these, ``dv/known_failures.txt`` is empty. The six seeds of the two
 directed multi-node tests that used to miss their case
@@ -31,10 +32,10 @@ outside CI.
 Checks not built or not run
 ---------------------------
 
-- The ``thrash`` tests run on the min and large builds only, and
+- The ``thrash`` tests run on the min, small and large builds only, and
   ``thrash_split`` on the min build only. One run of ``thrash_split`` on the
   large build had not ended after 300 s and was stopped, so it would not keep
-  a CI run short. The small and max builds were not run.
+  a CI run short. The max build was not run.
 
 - The stride prefetcher's closure outside CI is partial. The large build was
   laid out at 2.6 ns on a revision of the prefetcher RTL before its last

@@ -166,9 +166,9 @@ not.
      - A load's fill granted S and then an AMO or LR to the line, with the fill's CompAck held back until 0 to 69 cycles after the refusal. The op's Upgrade must be refused, and its ownership request taken within the CompAck's acknowledge term plus 6 cycles and its P0 waits.
    * - ``drain_refused_fill`` (min and large builds)
      - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
-   * - ``thrash_load`` (min and large builds, seeds in the test list)
+   * - ``thrash_load`` (min, small and large builds, seeds in the test list)
      - 6,000 aligned doubleword loads cycle through four lines per way of one set (8 lines on the min build), dispatched as fast as the credits allow and issued oldest first, with every L2 ready high and each answer 2 to 14 cycles after its request. The L2 model's latency window within that range is drawn again every 1,000 cycles, starting with the whole range, because only windows of a few short latencies (2 to 6 cycles, for example) bring the installs of the set close enough together to reach the fault that this test was written for. Every load must write back the model's value, and some op must retire at least once in every ``4 * (F + 1)`` line fetches (see Limits).
-   * - ``thrash_store`` (min and large builds, seeds in the test list)
+   * - ``thrash_store`` (min, small and large builds, seeds in the test list)
      - The same traffic with one op in six a store of 1 to 8 aligned bytes to a line of the set, so that committed stores drain into the set while the loads keep fetching. Every op must retire within the same limit, and every load and the read-back must give the model's values.
    * - ``thrash_split`` (min build, seeds in the test list)
      - The same loads, three in four of them 2 to 8 bytes that cross from a line of the set into the next line, whose set is thrashed by the same loads. Every load must write back the model's value within the same limit.

@@ -178,4 +178,6 @@ TOP_THRASH += thrash_store:min:1 thrash_store:min:2
 TOP_THRASH += thrash_split:min:1 thrash_split:min:2 thrash_split:min:3
 TOP_THRASH += thrash_load:large:1 thrash_load:large:2
 TOP_THRASH += thrash_store:large:1
+TOP_THRASH += thrash_load:small:1 thrash_load:small:2
+TOP_THRASH += thrash_store:small:1
 $(foreach r,$(TOP_THRASH),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

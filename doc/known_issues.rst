@@ -13,8 +13,16 @@ built or not run).
 Failing tests
 -------------
 
-None. ``dv/known_failures.txt`` is empty. The six seeds of the two directed
-multi-node tests that used to miss their case
+- ``top_thrash_split_min_s3`` fails. Its crossing loads need two lines of two
+  neighbouring sets that the loads keep fetching, and one op waits 1,870 cycles
+  for retirement against the test's limit of 1,780 cycles (``4 * (F + 1)`` fetches, each
+  of the progress bound's size). Run with a longer limit
+  (``+thrash_limit=100000``) it ends, so it is slow rather than hung. The
+  crossing loads take about nine GetS and 51 cycles each there. The limit was
+  chosen from the bound before the run and is kept.
+
+Apart from this, ``dv/known_failures.txt`` is empty. The six seeds of the two
+directed multi-node tests that used to miss their case
 (``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
 ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)
 now reach it and pass, because both tests wait on the L2 model for the order
@@ -24,10 +32,10 @@ outside CI.
 Checks not built or not run
 ---------------------------
 
-- The ``thrash`` tests run on the min and large builds only, and
+- The ``thrash`` tests run on the min, small and large builds only, and
   ``thrash_split`` on the min build only. One run of ``thrash_split`` on the
   large build had not ended after 300 s and was stopped, so it would not keep
-  a CI run short. The small and max builds were not run.
+  a CI run short. The max build was not run.
 - The ``snoop_starve``, ``snoop_starve_store`` and ``fill_order`` tests run
   with the prefetcher off. In ``snoop_starve`` the snoops come from the L2
   model acting for another node, not from a second running node. On the min

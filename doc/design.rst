@@ -323,7 +323,8 @@ way, and each node's Upgrades would wait at the L2 for the other node's
 CompAcks.
 
 The load queue registers the line of its head load, one per half, from the
-load's first trip with a physical address until it is done or flushed. The
+second cycle after the load's first trip with a physical address until it is
+done or flushed. The
 victim choice learns the way of such a line when P4 writes its tag, forgets it
 when a snoop invalidates the line or the head moves on, and keeps that way
 from installs. Without this, a load woken by its fill could be refused its
@@ -333,8 +334,8 @@ the oldest load could miss for good. Every load becomes the oldest in turn.
 The pin gives way when every other way of the set is pinned, so an install
 never waits on a load, and a load can still lose its line only while
 Upgrades, holds or atomics close every other way of its set. A line that was
-already present when its load became the head is kept only from its next
-install.
+already present when its load became the head, or that was installed in the
+two cycles before the pin, is kept only from its next install.
 
 Snoops
 ------

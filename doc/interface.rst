@@ -995,20 +995,21 @@ cycles of the L2 accepting its request, where the terms are:
 ``D_snoop`` and ``D_fill`` come from the line pipe. A snoop or an install
 enters P0 behind at most ``F`` installs, each of which keeps an op of its set
 out of P0 for up to five cycles. An install and an unheld snoop of one set
-take turns, so at most one install of its own set enters while a snoop waits.
-Both also wait behind the held ops of other lines, a bubble and at most four
-queued bank writes of its line (two cycles each). A snoop also waits for the
-``Q - 1`` older snoops of the queue, and for a free answer slot. It takes six
-cycles from P0 to its answer. The acknowledge channel lets snoop answers and
-CompAcks take turns. After a snoop answer a waiting CompAck is loaded next,
-and after a CompAck a waiting snoop answer. A snoop answer takes two beats and
-a CompAck one, and the CompAcks take turns among the fill buffers. A CompAck
-therefore waits for at most ``F - 1`` other CompAcks and one snoop answer
-before each CompAck, its own included, which is ``3 * F`` beats with the one
-in the acknowledge register counted among them. A snoop's answer waits for at
-most ``Q + A`` answers, its own included (those of the snoops in the queue and
-those that hold answer slots), and for one CompAck before each of them, which
-is ``3 * (Q + A)`` beats. Each beat is taken within ``1 + L_A`` cycles.
+take turns, so at most one install of its own set enters while a snoop waits
+as the one that P0 is offered. Both also wait behind the held ops of other
+lines, a bubble and at most four queued bank writes of its line (two cycles
+each). A snoop also waits for the ``Q - 1`` older snoops of the queue, and for
+a free answer slot. It takes six cycles from P0 to its answer. The acknowledge
+channel lets snoop answers and CompAcks take turns. After a snoop answer a
+waiting CompAck is loaded next, and after a CompAck a waiting snoop answer. A
+snoop answer takes two beats and a CompAck one, and the CompAcks take turns
+among the fill buffers. A CompAck therefore waits for at most ``F - 1`` other
+CompAcks and one snoop answer before each CompAck, its own included, which is
+``3 * F`` beats with the one in the acknowledge register counted among them. A
+snoop's answer waits for at most ``Q + A`` answers, its own included (those of
+the snoops in the queue and those that hold answer slots), and for one CompAck
+before each of them, which is ``3 * (Q + A)`` beats. Each beat is taken within
+``1 + L_A`` cycles.
 
 The bound leaves out three waits:
 

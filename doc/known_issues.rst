@@ -122,12 +122,21 @@ Weaknesses of the design
   a test (the slowest fill of ``top_multi_fill_order_large`` and
   ``top_multi_snoop_starve_large`` took 81 cycles against 143). Before the
   turns, such snoops could keep an install out without limit.
+- The turn of P0 belongs to the snoop that P0 is offered. When the hold of an
+  older snoop ends while a younger snoop of another set waits, the older one
+  is offered first, and installs of the younger one's set can enter meanwhile,
+  about two for each older snoop. ``D_snoop`` counts the older snoops' queue
+  slots but not these installs. This was found by reading the design and was
+  not seen in a test (the slowest snoop of ``top_multi_snoop_starve_large``
+  took 16 cycles against 125).
 - The line of the load queue's head load is kept from installs only while
   another way of its set is open, so a load can still lose its line again and
   again while Upgrades, holds or atomic pins close every other way of its set,
   most likely in a two-way set. A line that was already in the L1 when its
-  load became the head is kept only from its next install.
-- Only lines woken for by the head load are kept. A load woken by a walk can
+  load became the head, or that was installed in the two cycles between the
+  load's stage 2 and its pin, is kept only from its next install. Each such
+  case costs one more fill.
+- Only the head load's lines are kept. A load woken by a walk can
   lose its TLB entry to other walks before it replays, and a load woken by a
   free fill buffer can lose that buffer to another miss. Neither was seen to
   repeat in a test, and neither was examined further.

@@ -244,9 +244,11 @@ An install and a snoop of one set keep each other out of P0 while the other
 is in P1 to P4. With priority alone, fills of a busy set that become ready
 every five cycles would keep a snoop out for good, and snoops to other lines
 of the set would do the same to an install. P0 therefore keeps one turn bit
-between the install and an unheld snoop of the same set. When an install
-enters while such a snoop waits, the snoop goes next, and when the snoop
-enters while the install waits, the install goes next. A snoop defers only to
+between the install and an unheld snoop of the same set, both as offered to
+P0. When an install enters while such a snoop waits, the snoop goes next, and
+when the snoop enters while the install waits, the install goes next. The
+snoop queue can offer an older snoop in between, when that snoop's hold ends,
+and the bit then waits for the younger snoop to be offered again. A snoop defers only to
 an install that has an open way, because pins can last longer than a snoop
 may wait. For example, with fills of set 0x98 ready back to back and a
 SnpUnique to a line of that set waiting, P0 takes one install, then the snoop

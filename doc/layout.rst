@@ -219,7 +219,10 @@ The script refuses, and ``make pnr`` fails without writing the file, when:
 - the source has no driven net in the routed top.
 
 A pin that its unit reads and that sits on a driven net is left to the
-proofs, which catch a wrong connection.
+proofs, which catch a wrong connection. So is an unread pin whose source gate
+the layout rebuilt under another name while keeping its output net, if the
+pin is still on that net. The proof of the top's own logic compares the pin's
+value, so a rebuilt gate of another function fails it.
 
 Equivalence of the routed netlists
 ----------------------------------

@@ -132,6 +132,7 @@ def main():
     loads = {cell: loaded_inputs(routed[cell]) for cell in set(cells.values())}
 
     joins = []
+    left = []
     refused = []
     for (instance, bit), (direction, net) in sorted(pins.items()):
         if direction != "input":
@@ -158,6 +159,13 @@ def main():
             gate = gates.get(origin[2])
             same = gate is not None and function(gate[0]) == origin[1]
             target = gate[1].get(origin[3], "").strip() if same else None
+        if target is None and origin[0] == "gate" and gate is None \
+                and net == synth[1] and net in driven:
+            # The router replaced the gate under another name (a remap or a
+            # restructure) and kept its net. The pin stays on that net, and
+            # the proof of the top's logic compares its value.
+            left.append(f"{instance}/{bit} on {net}: {origin[1:]} rebuilt, net kept")
+            continue
         if target is None or target not in driven:
             refused.append(f"{instance}/{bit} on {net}: {origin[1:]} has no driven net")
             continue
@@ -176,6 +184,8 @@ def main():
         top_text = replace_pin_net(top_text, written.rstrip(), pin, position,
                                    verilog_name(net).rstrip(), verilog_name(target))
         print(f"border_joins: {instance}/{bit} joined from {net} to {target}")
+    for reason in left:
+        print(f"border_joins: left to the proofs {reason}")
     for reason in refused:
         print(f"border_joins: refused {reason}")
     print(f"border_joins: {len(joins)} unit inputs joined, {len(refused)} refused")

@@ -25,7 +25,9 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
   sq_fwd1 and so on for the forwarding select of each load pipe) and
   sq_rest, the store queue itself with its parts as boxes. The
   unit glue, which runs only when named or under -n, is the top with every
-  unit as a black box in both designs. -s gives stages that eqcheck takes
+  unit as a black box in both designs. A unit named glue+UNIT+UNIT.. is the top with
+  every unit but those named as a black box, for a layout that carried a
+  signal through a port that its unit does not read. -s gives stages that eqcheck takes
   as hints: DIR/UNIT/in/stages, as a run without -n leaves them, or DIR
   itself, such as the stages of the layout's own synthesis. With -s given
   more than once, a job that ends undecided or refused with one set is run
@@ -160,6 +162,23 @@ unit_boxes[glue]=$(for unit in "${units_all[@]}"; do echo "${unit_module[$unit]}
   sort -u | paste -sd' ' -)
 
 units=("$@")
+
+# The top's own logic with the named units left as logic, as glue+UNIT+UNIT,
+# for a layout whose optimization crossed the borders of those units
+for unit in "${units[@]}"; do
+  [[ $unit == glue+* ]] || continue
+  IFS=+ read -r -a parts <<< "${unit#glue+}"
+  open=" "
+  for part in "${parts[@]}"; do
+    [[ -n ${unit_module[$part]:-} ]] || { echo "unit_equiv: no unit $part" >&2; exit 4; }
+    open+="${unit_module[$part]} "
+  done
+  unit_module[$unit]=sp_lsu
+  unit_boxes[$unit]=$(for other in "${units_all[@]}"; do
+    [[ $open == *" ${unit_module[$other]} "* ]] || echo "${unit_module[$other]}"
+  done | sort -u | paste -sd' ' -)
+done
+
 case $netlist_top in
   sp_lsu) default_units=("${units_all[@]}" glue) ;;
   sp_store_queue) default_units=("${sq_units[@]}") ;;

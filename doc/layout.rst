@@ -224,6 +224,14 @@ the layout rebuilt under another name while keeping its output net, if the
 pin is still on that net. The proof of the top's own logic compares the pin's
 value, so a rebuilt gate of another function fails it.
 
+The layout can also rebuild logic inside a unit so that it reads an input
+that the unit's own netlist leaves unread, and drive that input from the top
+with the signal the new logic needs. The chip still does what the RTL does,
+but neither that unit nor the top's logic is then equal to its RTL alone.
+``border_joins.py`` names each such pin, and the unit is proved together with
+the top's logic instead (``glue+UNIT``, see Equivalence of the routed
+netlists).
+
 Equivalence of the routed netlists
 ----------------------------------
 

@@ -130,14 +130,24 @@ def main():
     gates = {instance: (cell, connections) for cell, instance, connections
              in routed[args.top]["cells"] if cell not in routed}
     loads = {cell: loaded_inputs(routed[cell]) for cell in set(cells.values())}
+    synth_cells = {instance: cell for cell, instance, _ in synthesized[args.top]["cells"]
+                   if cell in synthesized}
+    synth_loads = {cell: loaded_inputs(synthesized[cell]) for cell in set(synth_cells.values())}
 
     joins = []
     left = []
+    carried = []
     refused = []
     for (instance, bit), (direction, net) in sorted(pins.items()):
         if direction != "input":
             continue
         read = bit in loads[cells[instance]]
+        if read and instance in synth_cells and bit not in synth_loads[synth_cells[instance]]:
+            # Logic that the layout rebuilt inside the unit reads a port that
+            # the unit's own netlist leaves unread, and the top drives it with
+            # another signal. Such a unit is proved together with the top's
+            # logic (glue+UNIT).
+            carried.append(f"{instance}/{bit} on {net}")
         if read and net not in driven:
             refused.append(f"{instance}/{bit} on {net}: read inside the unit")
             continue
@@ -184,6 +194,8 @@ def main():
         top_text = replace_pin_net(top_text, written.rstrip(), pin, position,
                                    verilog_name(net).rstrip(), verilog_name(target))
         print(f"border_joins: {instance}/{bit} joined from {net} to {target}")
+    for pin in carried:
+        print(f"border_joins: read only by the layout's own logic {pin}")
     for reason in left:
         print(f"border_joins: left to the proofs {reason}")
     for reason in refused:

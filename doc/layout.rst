@@ -82,9 +82,8 @@ match to 0.5 ps. At an output the timer captures with the pin's early arrival
 at WC and its late arrival at BC, corrected by the reconvergence credit, while
 the flops are chosen by the other arrival. The required time may therefore
 differ from the expected one on the pessimistic side, in the large build by
-up to 31.4 ps in setup and 11.0 ps in hold after extraction (``make pnr
-BUILD=large``). It must
-match to 0.5 ps on the optimistic side, where a capture at another flop
+22.3 ps in setup and 13.8 ps in hold after extraction (``make pnr
+BUILD=large``). It must match to 0.5 ps on the optimistic side, where a capture at another flop
 would show, and to 100 ps on the other, which only a capture without a
 reference would miss. Where a check fails, the script stops the flow with an
 error that lists it. Each reading is logged with the choice in
@@ -94,10 +93,10 @@ We keep the reference pins rather than numbers from the ideal edge because
 a reference pin is timed at each corner. An SDC holds one number per delay,
 so the two checks that are not signed off would be timed against the other
 corner's tree. In the large build after extraction the clock reaches the
-flops from 725.9 to 789.1 ps at WC and from 404.2 to 441.0 ps at BC
+flops from 807.7 to 913.3 ps at WC and from 453.5 to 511.5 ps at BC
 (``port_reference.log`` of ``make pnr BUILD=large``). With numbers taken at
-BC for hold, the input hold check at WC would launch 322 ps before the
-earliest flop at WC, and the output hold check at WC would capture 348 ps
+BC for hold, the input hold check at WC would launch 354 ps before the
+earliest flop at WC, and the output hold check at WC would capture 402 ps
 before the latest.
 
 Hold repair aims 20 ps past zero on every path (``HOLD_SLACK_MARGIN``), for

@@ -131,61 +131,61 @@ Layout results
      - Small build
      - Store queue alone, large build
    * - Setup at WC, worst slack after route
-     - +67.9 ps, no failing endpoint
-     - +98.7 ps, no failing endpoint
-     - +82.2 ps, no failing endpoint
+     - +43.3 ps, no failing endpoint
+     - +9.8 ps, no failing endpoint
+     - +65.1 ps, no failing endpoint
    * - Hold at BC, worst slack after route
-     - +12.7 ps, no failing endpoint
-     - +10.7 ps, no failing endpoint
-     - +0.8 ps, no failing endpoint
+     - +9.6 ps, no failing endpoint
+     - +5.3 ps, no failing endpoint
+     - +4.2 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
-     - +34.5 ps and +585.9 ps
-     - +38.7 ps and +560.8 ps
-     - +40.1 ps and +564.8 ps
+     - +41.6 ps and +638.3 ps
+     - +33.9 ps and +499.9 ps
+     - +23.7 ps and +541.4 ps
    * - Port paths, setup at WC (from inputs, to outputs)
-     - +67.9 ps, +241.0 ps
-     - +98.7 ps, +98.7 ps
-     - +82.2 ps, +82.2 ps
+     - +43.3 ps, +200.7 ps
+     - +9.8 ps, +11.2 ps
+     - +65.1 ps, +65.1 ps
    * - Port paths, hold at BC (from inputs, to outputs)
-     - +12.7 ps, +25.6 ps
-     - +10.7 ps, +10.7 ps
-     - +26.5 ps, +0.8 ps
+     - +44.7 ps, +9.6 ps
+     - +5.3 ps, +5.3 ps
+     - +27.9 ps, +4.2 ps
    * - Nets routed, router DRC violations
-     - 600,823, 0
-     - 439,294, 0
-     - 125,198, 0
+     - 638,554, 0
+     - 454,388, 0
+     - 125,155, 0
    * - Standard cells, macros
-     - 611,692, 76 (27,327 um2)
-     - 447,142, 32 (11,557 um2)
-     - 127,931, none
+     - 648,269, 76 (27,327 um2)
+     - 461,891, 32 (11,557 um2)
+     - 127,881, none
    * - Cells and macros, core
-     - 104,883 um2, 49% of a 213,741 um2 core
-     - 69,804 um2, 50% of a 139,496 um2 core
-     - 16,702 um2, 50% of a 33,739 um2 core
+     - 110,186 um2, 49% of a 225,635 um2 core
+     - 72,027 um2, 50% of a 144,029 um2 core
+     - 16,654 um2, 49% of a 33,669 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
-     - 2,601, 8,208
-     - 20,896, 5,230
-     - 960, 1,515
+     - 2,031, 9,623
+     - 23,913, 7,193
+     - 667, 1,554
    * - Power at WC and BC, the flow's default activity
-     - 145.0 mW, 179.0 mW
-     - 84.6 mW, 114.0 mW
-     - 12.0 mW, 19.3 mW
+     - 149.0 mW, 186.0 mW
+     - 86.8 mW, 117.0 mW
+     - 12.3 mW, 19.8 mW
    * - Clock tree latency at WC, at BC
-     - 466.7 to 901.9 ps, 282.0 to 539.1 ps
-     - 324.7 to 874.6 ps, 200.1 to 502.0 ps
-     - 221.7 to 264.9 ps, 128.4 to 163.5 ps
+     - 465.8 to 913.3 ps, 279.3 to 533.7 ps
+     - 324.7 to 931.4 ps, 201.1 to 527.1 ps
+     - 218.9 to 272.6 ps, 128.2 to 167.7 ps
    * - Clock buffers
-     - 3,636
-     - 3,169
-     - 519
+     - 4,108
+     - 3,417
+     - 952
    * - Units with the ports of their RTL module, unit outputs without a driver
+     - 14 of 14, none
      - 13 of 13, none
-     - 12 of 12, none
      - 6 of 6 part instances, none
    * - Unread unit inputs joined to their signal after the layout (``6_final_joined.v``)
-     - 5
-     - none
-     - 66
+     - 4
+     - 1, and one left on its kept net
+     - 67
 
 All figures are printed by ``make pnr BUILD=large``, ``make pnr BUILD=small`` and ``make pnr BUILD=large PNR_UNIT=store_queue``. Hold repair aims 20 ps past zero on every path and 20 ps more on the port paths, whose minimum delays are stricter than the budget (see Port timing). The store queue's ports get the whole design's port budget, not the timing that its neighbours inside the LSU give it, so its timing is a figure of that layout alone.
 

@@ -9,13 +9,13 @@ large build for the big core and a small build for the efficiency cores.
 
 This is release 1.0 with a stride prefetcher added. Release 1.0 has every
 feature that the requirements ask for and meets every target of the
-requirements in the tests. Its two shipped builds were laid out at 2.6 ns on
-ASAP7 with no negative slack and no router DRC violation, and their routed
-netlists proved equal to the RTL unit by unit (*Saltpan-LSU layout*). The
-prefetcher is built, meets its stream targets in the tests and keeps the
-release targets, but its layouts and proofs are not complete (see Known
-issues). Every register is now computed from a `_nxt` signal, and each unit
-so changed was proved equal to its release 1.0 RTL. Every test passes.
+requirements in the tests. Both shipped builds of this RTL, with a load and an input transition on every port, were laid out at 2.6 ns on
+ASAP7 with no negative slack and no router DRC violation, their routed
+netlists were proved equal to the RTL unit by unit except the large build's
+store queue, which is proved in parts on its own layout, and the synthesized
+netlists passed the gate-level runs (*Saltpan-LSU layout*). One new test
+fails, because its crossing loads over two thrashed sets retire more slowly
+than its limit allows (see Known issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -220,8 +220,9 @@ form and did not change. A planted one-line change gave a difference in each
 kind of run, so the proofs can fail.
 
 *Saltpan-LSU layout* gives every layout and proof figure, and the synthesis,
-gate-level and unit netlist results. The soaks ran on the RTL before the
-formatting of two files, with the simulator seed equal to the test seed.
+gate-level and unit netlist results. The soaks ran on the RTL of release 1.0,
+before the prefetcher and the present line-pipe and install order, with the
+simulator seed equal to the test seed. They were not run on this RTL.
 
 ## Known issues
 

@@ -42,13 +42,10 @@ Checks not built or not run
   build all three also passed on the RTL before the turns of P0 and the kept
   install register, so there they do not show the faults that they catch on
   the large and small builds.
-- The stride prefetcher's closure outside CI is partial. The large build was
-  laid out at 2.6 ns on a revision of the prefetcher RTL before its last
-  timing and training changes (setup and hold met, figures in the README).
-  The small build was not laid out again, no routed netlist with the
-  prefetcher is proved unit by unit, and no gate-level run, ``make synth`` or
-  soak was made on the final RTL. Its planted-fault rows run in CI. The figures of
-  *Saltpan-LSU layout* are those of release 1.0, without the prefetcher.
+- No soak and no ``make synth`` run was made on this RTL, and the proofs of
+  each unit's own netlist (``make unit-equiv``) were not run again. The
+  layouts, the proofs of the routed netlists and the gate-level runs are of
+  this RTL.
 - The prefetcher's own testbench (``unit_prefetch_<set>``) checks the unit
   against a model written with its RTL, which shares its training latency and
   its replacement rule. The top-level prefetch tests are written from the
@@ -77,12 +74,17 @@ Checks not built or not run
   past the store queue's arrays (x in the RTL).
 - The proofs read ``6_final_joined.v``, not the router's own ``6_final.v``. In it
   a script of ours joins the layout's unread unit inputs to their signals
-  (5 pins on the large build, 66 on the store queue alone).
+  (4 pins on the large build, 1 on the small build and 67 on the store queue
+  alone). One more unread input of the small build stays on a net whose gate
+  the router rebuilt, and the proof of the top's logic compares it.
+- In the small build's layout the router rebuilt logic of load pipe 0 so that
+  it reads bit 68 of its cache response (a way bit, which the RTL of the pipe
+  does not read) and drove that pin from the top with the inverse of the
+  prefetch drop. The pipe and the top's logic therefore each differ from their
+  RTL alone, and they are proved together (``glue+load_pipe0``). The option
+  that keeps module ports did not stop this.
 - No merged GDS (``make pnr-gds``) is made for these layouts. The platform has
   no GDS of the SRAM macros. No DRC or LVS runs beyond the router's own check.
-- The gate-level runs, the proofs of each unit's own netlist and the soaks
-  predate the formatting of two RTL files and the move of the data cache's
-  assertions, which change no logic.
 - The four-state runs of the formal harnesses use one seed each.
 
 Weaknesses of the layout and timing

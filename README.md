@@ -9,13 +9,14 @@ large build for the big core and a small build for the efficiency cores.
 
 This is release 1.0 with a stride prefetcher added. Release 1.0 has every
 feature that the requirements ask for and meets every target of the
-requirements in the tests. Both shipped builds of this RTL, with a load and an input transition on every port, were laid out at 2.6 ns on
-ASAP7 with no negative slack and no router DRC violation, their routed
-netlists were proved equal to the RTL unit by unit except the large build's
-store queue, which is proved in parts on its own layout, and the synthesized
-netlists passed the gate-level runs (*Saltpan-LSU layout*). One new test
-fails, because its crossing loads over two thrashed sets retire more slowly
-than its limit allows (see Known issues).
+requirements in the tests. Both shipped builds of this RTL, with a load and
+an input transition on every port, were laid out at 2.6 ns on ASAP7 with no
+negative slack and no router DRC violation, their routed netlists were proved
+equal to the RTL unit by unit except the large build's store queue, which is
+proved in parts on its own layout, and the synthesized netlists passed the
+gate-level runs (*Saltpan-LSU layout*). One new test fails, because its
+crossing loads over two thrashed sets retire more slowly than its limit
+allows (see Known issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing

@@ -212,15 +212,15 @@ those of ``make model``, which runs outside CI, and are described in
    * - Loads cycle through three times the ways plus two lines of one set, and fills of that set become ready every five cycles. Each install is taken at P0 as soon as the previous one leaves P4, and a snoop to a line of the set, which an install of its set in P1 to P4 keeps out, waits for good. With stores from two nodes in the set, both nodes stop.
      - hang
      - An install and an unheld snoop of one set take turns at P0, so a waiting snoop is passed by at most one install of its set, and an install by at most one snoop of its set.
-     - ``top_multi_snoop_starve_<build>``, ``top_multi_snoop_starve_store_<build>`` (every snoop within ``D_snoop``, retirement watchdog); the data cache bench's snoop among fills
+     - ``top_multi_snoop_starve_<build>``, ``top_multi_snoop_starve_store_<build>`` (large, small and min; every snoop within ``D_snoop``, retirement watchdog); the data cache bench's snoop among fills
    * - Loads cycle through four times the ways lines of one set. A refused install gives up the install register to the next ready fill buffer even when its set is only busy, so the buffer that installs is whichever holds the register when the set frees, and a fill's CompAck comes 196 cycles after its data against a ``D_fill`` of 143.
      - bound missed
      - A refused install keeps the register unless the line pipe reports no open way in its set.
-     - ``top_multi_fill_order_<build>`` (every fill within ``D_fill``); the miss unit bench's install order case
+     - ``top_multi_fill_order_<build>`` (large, small and min; every fill within ``D_fill``); the miss unit bench's install order case
    * - Loads cycle through four lines per way of one set of a two-way L1. A load woken by its line's install is refused its bank by the next install's whole-line access, and before it replays a later install evicts the line, so the oldest load misses again and again and nothing retires.
      - hang
      - The load queue registers the lines of its head load, and the victim choice keeps their ways from installs while another way of the set is open.
-     - ``top_thrash_load_<build>``, ``top_thrash_store_<build>``, ``top_thrash_split_min`` (retirement limit from the progress bound); the load queue and data cache benches
+     - ``top_thrash_load_<build>``, ``top_thrash_store_<build>`` (large, small and min), ``top_thrash_split_min`` (retirement limit from the progress bound); the load queue and data cache benches
    * - The port delays give each port a maximum delay with one reference pin and a minimum delay with another. A timer that keeps one reference pin per port times every port setup check from the hold flop, up to the tree's spread too early, and nothing fails.
      - timing sign-off unsound under another timer
      - After every choice of the reference flops the layout reads each check back from a timed port path and stops when a launch or capture is not at its flop.
@@ -232,7 +232,7 @@ those of ``make model``, which runs outside CI, and are described in
    * - The turn of P0 belongs to the snoop that P0 is offered. When an older snoop's hold ends while a younger snoop of another set waits, the older one is offered and installs of the younger one's set can enter meanwhile, about two for each older snoop.
      - minor
      - None in the RTL. The bound's derivation states the turn per offered snoop, and *Saltpan-LSU known issues* lists the case.
-     - ``top_multi_snoop_starve_<build>`` (no snoop over ``D_snoop`` seen)
+     - ``top_multi_snoop_starve_<build>`` (large, small and min; no snoop over ``D_snoop`` seen)
    * - The head pin gives way when every other way is closed, which puts a 2:1 select in front of the victim pick and lengthens the path to the victim way by five gate levels.
      - timing
      - None. Both builds meet 2.6 ns after route.
@@ -240,4 +240,4 @@ those of ``make model``, which runs outside CI, and are described in
    * - The head pin is registered two cycles after the load's stage 2, and the victim choice learns a way only from a tag write while the pin stands, so a fill installed in those two cycles is not kept.
      - minor
      - None. It costs one more fill of that line, and the design document and the known issues state it.
-     - ``top_thrash_load_<build>`` (every load retires within the limit)
+     - ``top_thrash_load_<build>`` (large, small and min; every load retires within the limit)

@@ -201,6 +201,8 @@ module tb_dtlb;
   int full_seen;
   int merges_seen;
   int stale_dropped;
+  bit [26:0] watch_vpn;
+  int watch_walks;
 
   // What the testbench knows of each walk slot
   bit slot_busy[PTW_SLOTS];
@@ -398,6 +400,7 @@ module tb_dtlb;
       w.leaf = walk(ptw_req_vpn, int'(xlate.asid));
       walks.push_back(w);
       slot_sent[ptw_req_id] = 1;
+      if (ptw_req_vpn == watch_vpn) watch_walks++;
     end
     // Walks with the walker when an invalidation is taken must be dropped
     if (tlbi_now) begin
@@ -645,6 +648,48 @@ module tb_dtlb;
     walker_latency_max = 6;
   endtask
 
+  // A prefetch walk that faults installs nothing, also when a demand miss of
+  // another page opens a walk while it is in flight. We put the probe's walk
+  // in slot 0 on purpose, because a port that opens a walk holds slot 0 as
+  // its index until it picks its own slot.
+  task automatic directed_probe_fault();
+    bit [26:0] probe_page;
+    bit [26:0] demand_page;
+    probe_page  = vpn_of(5, 7, 7);
+    demand_page = vpn_of(4, 0, 5);
+    settle();
+    invalidate(TLBI_ALL, 0, '0);
+    step();
+    request_ready_random = 0;
+    walker_latency_min = 10;
+    walker_latency_max = 14;
+    watch_vpn = probe_page;
+    watch_walks = 0;
+
+    lookup(0, probe_page, 0, 0);
+    req[0].probe = 1'b1;
+    step();
+    if (!slot_busy[0] || slot_vpn[0] !== probe_page) fail("probe walk not in slot 0");
+    lookup(1, demand_page, 0, 0);
+    step();
+    if (!slot_busy[1] || slot_vpn[1] !== demand_page) fail("demand walk not in slot 1");
+    if (!slot_busy[0] || slot_closing[0]) fail("probe walk ended before the demand miss");
+    settle();
+    if (watch_walks != 1) fail($sformatf("%0d walks of the probe page, expected 1", watch_walks));
+
+    // The demand load walks the page again and only then sees the fault
+    lookup(0, probe_page, 0, 0);
+    lookup(1, demand_page, 0, 1);
+    step();
+    settle();
+    if (watch_walks != 2) fail($sformatf("%0d walks of the probe page, expected 2", watch_walks));
+    lookup(0, probe_page, 0, 1);
+    step();
+    watch_vpn = '1;
+    walker_latency_min = 0;
+    walker_latency_max = 6;
+  endtask
+
   //--------------------------------------------------------------------
   // Random traffic
   //--------------------------------------------------------------------
@@ -810,6 +855,7 @@ module tb_dtlb;
     directed_merge_and_full();
     directed_invalidations();
     directed_permissions();
+    directed_probe_fault();
 
     // Translation off
     xlate.en = 0;

@@ -14,9 +14,9 @@ an input transition on every port, were laid out at 2.6 ns on ASAP7 with no
 negative slack and no router DRC violation, their routed netlists were proved
 equal to the RTL unit by unit except the large build's store queue, which is
 proved in parts on its own layout, and the synthesized netlists passed the
-gate-level runs (*Saltpan-LSU layout*). One new test fails, because its
-crossing loads over two thrashed sets retire more slowly than its limit
-allows (see Known issues).
+gate-level runs (*Saltpan-LSU layout*). Two seeds of a new test fail, because
+their crossing loads over two thrashed sets retire more slowly than the
+test's limit allows (see Known issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing

@@ -234,7 +234,7 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to the cells of each netlist (593,657 large, 435,319 small and 124,191 for the store queue alone). The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the unit jobs add up to 629,973 on the large build, 449,702 on the small build and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -243,50 +243,56 @@ Equivalence of the routed netlists
      - Large build
      - Small build
    * - top's own logic (glue)
-     - 8,578 cells, 2 s, 164 MB, proved
-     - 14,360 cells, 1 s, 165 MB, proved
+     - 9,695 cells, 2 s, 158 MB, proved
+     - 17,043 cells, 1 s, 169 MB, differs, at bit 68 of load pipe 0's cache response, which the layout drives with another signal
+   * - top's own logic with load pipe 0 (``glue+load_pipe0``)
+     - not needed
+     - 24,205 cells, 6 s, 484 MB, proved
    * - dispatch
-     - 1,530 cells, 1 s, 166 MB, proved
-     - 2,009 cells, 1 s, 144 MB, proved
+     - 1,817 cells, 1 s, 146 MB, proved
+     - 2,279 cells, 1 s, 143 MB, proved
    * - ordering unit
-     - 2,052 cells, 7 s, 167 MB, proved
-     - 2,066 cells, 5 s, 385 MB, proved
+     - 2,022 cells, 7 s, 167 MB, proved
+     - 2,098 cells, 4 s, 197 MB, proved
    * - dependence predictor
-     - 77,285 cells, 815 s, 2,170 MB, proved
-     - 74,250 cells, 612 s, 1,964 MB, proved
+     - 72,614 cells, 1,141 s, 2,154 MB, proved
+     - 69,298 cells, 948 s, 1,937 MB, proved
    * - load queue
-     - 138,669 cells, 1,882 s, 3,576 MB, proved with the stages of its own synthesis, after the layout's stages left it undecided at the wall budget of 1,800 s
-     - 41,359 cells, 24 s, 606 MB, proved
+     - 146,487 cells, 2,692 s, 3,878 MB, undecided, with the stages of its own synthesis, at the wall budget of 3,000 s (three points left); a first run with two threads under load also ended undecided at 2,700 s
+     - 43,524 cells, 15 s, 647 MB, proved
    * - store queue
-     - 119,381 cells, undecided in 684 s at 3,683 MB (no relation between the registers found without a reset); proved part by part on its own layout, below
-     - 33,603 cells, 24 s, 983 MB, proved
+     - 119,419 cells, 1,075 s, 3,818 MB, undecided without a reset (no relation between the registers found); proved part by part on its own layout, below
+     - 36,046 cells, 32 s, 932 MB, proved
    * - store-address pipe
-     - 4,961 cells, 4 s, 503 MB, proved
-     - 5,000 cells, 3 s, 389 MB, proved
+     - 5,159 cells, 9 s, 483 MB, proved
+     - 5,570 cells, 3 s, 422 MB, proved
    * - load pipe 0
-     - 6,262 cells, 9 s, 551 MB, proved
-     - 6,568 cells, 3 s, 460 MB, proved
+     - 7,063 cells, 8 s, 571 MB, proved
+     - 7,162 cells, 4 s, 424 MB, differs, because the layout's own logic reads a bit of its cache response that the RTL does not read; proved with the top's logic above
    * - load pipe 1
-     - 5,987 cells, 6 s, 533 MB, proved
+     - 6,718 cells, 8 s, 562 MB, proved
      - no such unit
    * - DTLB
-     - 35,347 cells, 14 s, 607 MB, proved
-     - 32,435 cells, 10 s, 603 MB, proved
+     - 35,153 cells, 25 s, 612 MB, proved
+     - 32,696 cells, 9 s, 582 MB, proved
    * - data cache
-     - 89,939 cells, 24 s, 1,444 MB, proved
-     - 166,499 cells, 53 s, 1,239 MB, proved
+     - 95,572 cells, 111 s, 1,254 MB, proved
+     - 168,898 cells, 72 s, 1,498 MB, proved
    * - miss unit
-     - 66,888 cells, 28 s, 907 MB, proved
-     - 37,990 cells, 15 s, 626 MB, proved
+     - 69,000 cells, 110 s, 947 MB, proved
+     - 36,840 cells, 15 s, 660 MB, proved
    * - store drain
-     - 35,036 cells, 25 s, 660 MB, proved
-     - 17,509 cells, 10 s, 572 MB, proved
+     - 35,175 cells, 45 s, 761 MB, proved
+     - 18,057 cells, 14 s, 549 MB, proved
    * - atomics unit
-     - 1,742 cells, 2 s, 141 MB, proved
-     - 1,671 cells, 2 s, 423 MB, proved
+     - 1,748 cells, 1 s, 138 MB, proved
+     - 1,696 cells, 1 s, 138 MB, proved
+   * - prefetcher
+     - 22,331 cells, 108 s, 697 MB, proved
+     - 8,495 cells, 6 s, 422 MB, proved
 
-The store queue laid out alone (`make pnr-equiv-units BUILD=large
-PNR_UNIT=store_queue`):
+The store queue laid out alone (``make pnr-equiv-units BUILD=large
+PNR_UNIT=store_queue``):
 
 .. list-table::
    :header-rows: 1
@@ -297,44 +303,43 @@ PNR_UNIT=store_queue`):
      - Peak memory
      - Verdict
    * - data (``sp_store_queue_data``)
-     - 2,797
-     - 11 s
-     - 274 MB
+     - 2,725
+     - 13 s
+     - 277 MB
      - proved
    * - head (``sp_store_queue_head``)
-     - 2,020
-     - 5 s
-     - 454 MB
+     - 2,049
+     - 9 s
+     - 399 MB
      - proved
    * - completion (``sp_store_queue_cmpl``)
-     - 5,257
-     - 14 s
-     - 637 MB
+     - 5,045
+     - 20 s
+     - 596 MB
      - proved
    * - counts (``sp_store_queue_count``)
-     - 940
-     - 3 s
-     - 361 MB
+     - 878
+     - 5 s
+     - 396 MB
      - proved
    * - forwarding select, load pipe 0
-     - 16,519
-     - 13 s
-     - 1,380 MB
+     - 16,525
+     - 24 s
+     - 1,386 MB
      - proved
    * - forwarding select, load pipe 1
-     - 16,245
-     - 15 s
-     - 1,378 MB
+     - 16,304
+     - 25 s
+     - 1,491 MB
      - proved
    * - the rest of the store queue, parts as boxes
-     - 80,413
-     - 202 s
-     - 1,980 MB
+     - 80,621
+     - 347 s
+     - 2,006 MB
      - proved
 
-The data part was decided with the stages of its own synthesis. Each proof
-ran with two or three threads beside other jobs, so the times are those of a
-loaded eight-core machine.
+The data part was decided with the stages of its own synthesis, after the
+layout's stages left it undecided.
 
 Joining the unit proofs
 -----------------------
@@ -342,7 +347,8 @@ Joining the unit proofs
 The equivalence checker proves each job on its own and does not join them,
 so we join them by hand. The netlist and the RTL are made of the same parts (the units and
 the glue, or the store queue's parts and ``sq_rest``), wired at the same
-pins. At power-up, each part's proof matches the netlist's state of that part
+pins. A unit proved with the glue (``glue+UNIT``) forms one part with it, and
+its own pins inside that part are not compared. At power-up, each part's proof matches the netlist's state of that part
 with a state of its RTL from which both give the same outputs for every input
 sequence. No register belongs to two parts, so these states together form a
 power-up state of the whole RTL. From there, by induction over the cycles,
@@ -411,13 +417,13 @@ Synthesis and gate-level runs
    * - Check
      - Result
      - Make target
-   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner
+   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner, run on the RTL of release 1.0 and not since
      - 488,340 cells, 81,917 of them registers (93,881 um2). The layout estimate meets the clock with 42 ps to spare. Before any repair the worst endpoints are negative in nine units (-405 ps in the store queue)
      - ``make synth``
-   * - Gate-level runs of the synthesized netlist from unknown values (``target_lat4``, ``random`` with seed 1, and ``reset_mid`` with every output checked known after reset and the strict value checks), run on the RTL before the formatting of two files and the move of the data cache's assertions, which leave the synthesized netlists of ``make pnr`` the same byte for byte
-     - large build (488,340 cells) 3 of 3 passed, small build (342,068 cells) 3 of 3 passed
+   * - Gate-level runs of the synthesized netlist from unknown values (``target_lat4``, ``random`` with seed 1, and ``reset_mid`` with every output checked known after reset and the strict value checks), on this RTL
+     - large build (525,752 cells) 3 of 3 passed, small build (364,666 cells) 3 of 3 passed
      - ``make gls``, ``make gls GLS_BUILD=small``
-   * - Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run on the RTL before the same formatting
+   * - Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run on the RTL of release 1.0 and not since
      - all 13 units proved. The predictor needed a wall budget of 2,400 s and the store queue 7 GB
      - ``make unit-equiv``
 

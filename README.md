@@ -143,16 +143,16 @@ figure on a `TARGET` line.
 |---|---|---|---|
 | Load-to-use, aligned L1 and TLB hit | 4 cycles | 4 cycles on every build (48 loads each) | `top_target_lat4_<build>` |
 | Load-to-use, bytes from older stores (merges of one to four stores) | 5 cycles | 5 cycles on every build (24 loads each) | `top_target_lat5_<build>` |
-| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.888 loads and 0.945 stores a cycle (94.4% and 94.5%) | `top_target_throughput_large` |
-| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late | under 2 per 1,000 loads | 0.49 per 1,000 on the large build (96 flushes in 196,000 loads). The small, min and max builds give 0.79, 0.62 and 0.43 | `top_target_mdp_<build>` |
-| Prefetch: one stream of 2,000 loads, cold TLB over 4 KiB pages, L2 at 30 cycles, walker at 20 | 90% of the loads after the first 16 served by the L1 or a prefetch | large: +8 100%, +24 100%, +64 99.4%, +192 98.1%, -64 99.6%. small: 100% at every stride | `top_pf_stream_<stride>_<build>` |
-| Prefetch: 40 loads at +4 KiB, translations in the TLB | as above | large 91.7% (22 of 24), small 100% | `top_pf_stream_4k_<build>` |
+| Large build, 10,000 cycles of random hits with 10% bank conflicts | 90% of two loads and one store a cycle | 1.888 loads and 0.943 stores a cycle (94.4% and 94.3%) | `top_target_throughput_large` |
+| Ordering-violation flushes, 10% of loads aliasing an older store whose address is late | under 2 per 1,000 loads | 0.36 per 1,000 on the large build (70 flushes in 193,491 loads). The small, min and max builds give 0.69, 0.62 and 0.48 | `top_target_mdp_<build>` |
+| Prefetch: one stream of 2,000 loads, cold TLB over 4 KiB pages, L2 at 30 cycles, walker at 20 | 90% of the loads after the first 16 served by the L1 or a prefetch | large: +8 100%, +24 100%, +64 99.5%, +192 98.9%, -64 99.4%. small: 100% at every stride | `top_pf_stream_<stride>_<build>` |
+| Prefetch: 40 loads at +4 KiB, translations in the TLB | as above | large 100% (24 of 24), small 100% | `top_pf_stream_4k_<build>` |
 | Prefetch: second sweep over a buffer twice the L1's size | as above | large 100%, small 100% | `top_pf_sweep2_<build>` |
 | Prefetch: random addresses from many PCs | prefetch fills under 2% of the loads | no prefetch fill in 3,000 loads on every build | `top_pf_random_<build>` |
 
 The prefetch targets are the plan's, held on the large and small builds. The
 min build (one prefetch fill buffer) reaches about 70% on the +64, +192 and
--64 streams, and the max build 70.8% at +4 KiB, which the tests report
+-64 streams and 67% at +4 KiB, and the max build 83% at +4 KiB, which the tests report
 without a target. With the prefetcher disabled every stream misses on every
 new line (`top_pf_off_<build>`). The release targets above are measured with
 the prefetcher enabled.
@@ -161,42 +161,45 @@ the prefetcher enabled.
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings listed in *Saltpan-LSU known issues* | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 644 tests: 642 passed. The two others (`top_multi_upgrade_pins_cross_large_s323`, `_s345`) did not build in that run, because a change to the testbench builds' compile broke the link of the large two-node build without coverage. That change is taken back, and both tests then passed alone | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 668 tests: 666 passed. The two others are seeds of `thrash_split` on the min build (`top_thrash_split_min_s2`, `_s3`), whose crossing loads retire more slowly than the test's limit allows. Both are known failures (*Saltpan-LSU known issues*); s2 was listed after the run | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.6% of branches, small 97.3% and 92.4%, min 97.3% and 92.6%, max 98.2% and 93.6%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.7% of branches, small 97.3% and 92.6%, min 97.3% and 92.7%, max 98.3% and 93.8%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics, prefetcher) | 185 of 186 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 45 rows: 42 caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before. Its proof of equality on the min build, in three parts joined by an argument, was run again on this RTL and recorded after the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
+| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 45 rows: 41 caught in the run, two survivors waived with their reasons (`dv/mutants/waived.txt`), m035, which survived as before and whose proof of equality on the min build, in three parts joined by an argument, was run again on this RTL after the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof), and m051, which its prefetch test reached only by chance and which the directed case of `unit_dtlb` now catches (`dv/mutants/run.sh m051`) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, both strict reset runs included, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run` of this revision, in a clean clone on the
-eight-core machine, took 1,644 s with 11,083 s of CPU in its jobs and a pool
-peak of 6.6 GB (6,760 MiB), with an equivalence proof running beside it for
-its first 18 minutes. It failed only on the two test builds and the m035 row
-named above, both put right after it. The stages before coverage share one
-job pool, so their wall clocks overlap.
+The last whole `bash .ci/run`, in a clean clone on the eight-core machine,
+took 2,895 s with 13,916 s of CPU in its jobs and a pool peak of 6.6 GB
+(6,802 MiB), with the layouts' equivalence proofs and the gate-level runs
+beside it for most of its time, so its wall clock says little about a run
+alone. It failed on three things, each put right after it and checked
+singly: the unlisted seed `top_thrash_split_min_s2`, the record of m035's
+proof, and m051. The stages before coverage share one job pool, so their wall
+clocks overlap.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 17 | 31 |
+| Lint | 1 | 32 | 37 |
 | Elaboration | 1 | 3 | 2 |
-| Proofs | 1 | 119 | 178 |
-| Simulator builds | 42 | 847 | 4,718 |
-| Test runs | 642 | 669 | 3,880 |
-| Planted-fault rows | 45 | 810 | 1,631 |
-| Coverage | 1 | 4 | 15 |
-| Four-state runs | 1 | 82 | 625 |
-| All jobs | 734 | 1,642 | 11,083 |
+| Proofs | 1 | 130 | 183 |
+| Simulator builds | 42 | 1,801 | 6,790 |
+| Test runs | 668 | 932 | 4,202 |
+| Planted-fault rows | 45 | 1,195 | 1,962 |
+| Coverage | 1 | 3 | 12 |
+| Four-state runs | 1 | 104 | 724 |
+| All jobs | 760 | 2,893 | 13,916 |
 
 Outside CI:
 
 | Check | Result | Make target |
 |---|---|---|
-| Layout of the large build with the prefetcher at 2.6 ns, on a revision before its last timing and training changes | setup at WC +112.7 ps, hold at BC +8.7 ps (hold at WC +27.8 ps, setup at BC +641.2 ps), no failing endpoint, 628,986 nets routed with 0 router DRC violations, 637,450 cells, 109,135 um2 at 49%, 147.0 mW at WC, 14 units keep their borders. Not proved against its RTL | `make pnr BUILD=large` |
-| Layout of the large and small builds at 2.6 ns, release 1.0 without the prefetcher | setup at WC +67.9 ps and +98.7 ps, hold at BC +12.7 ps and +10.7 ps, no failing endpoint, 600,823 and 439,294 nets routed with 0 router DRC violations | `make pnr BUILD=large`, `make pnr BUILD=small` |
-| Routed netlists against the RTL, unit by unit | every unit and the glue proved on both builds, except the large build's store queue, which is proved part by part on its own layout | `make pnr-equiv-units` |
+| Layout of the large and small builds at 2.6 ns, with a load and an input transition on every port | setup at WC +43.3 ps and +9.8 ps, hold at BC +9.6 ps and +5.3 ps (hold at WC +41.6 and +33.9 ps, setup at BC +638.3 and +499.9 ps), no failing endpoint, 638,554 and 454,388 nets routed with 0 router DRC violations, 648,269 and 461,891 cells, 149.0 and 86.8 mW at WC, every unit keeping its borders | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Store queue of the large build laid out alone, from the same config and constraints | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
+| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved, load pipe 0 together with the top's logic (the router carried a signal into it through a port that the pipe does not read). Large build: every unit and the top's logic proved except the load queue and the store queue (see *Saltpan-LSU layout*); the store queue is proved part by part on its own layout | `make pnr-equiv-units` |
+| Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 202 s with two threads on a loaded machine), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |

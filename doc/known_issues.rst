@@ -67,8 +67,12 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
+- In the large build's layout of this RTL the load queue stayed undecided
+  after 2,692 s at its wall budget, with three compare points left, on a
+  heavily loaded machine. A second run was stopped for time. The load queue
+  of release 1.0's layout was proved in 1,882 s.
 - In the large build's whole layout every unit and the top's own logic are
-  proved except the store queue. Without a reset the checker finds no relation
+  proved except the store queue and the load queue. Without a reset the checker finds no relation
   between its registers, and the job stays undecided. The store queue is
   proved in parts on its own layout from the same config and constraints,
   which is a netlist of its own.

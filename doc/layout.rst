@@ -258,7 +258,7 @@ Equivalence of the routed netlists
      - 72,614 cells, 1,141 s, 2,154 MB, proved
      - 69,298 cells, 948 s, 1,937 MB, proved
    * - load queue
-     - 146,487 cells, 2,692 s, 3,878 MB, undecided, with the stages of its own synthesis, at the wall budget of 3,000 s (three points left); a first run with two threads under load also ended undecided at 2,700 s
+     - 146,487 cells, 2,692 s, 3,878 MB, undecided with the stages of its own synthesis at the wall budget of 2,700 s, with three compare points left (release 1.0's layout proved it in 1,882 s). A second run with four threads was stopped before it ended
      - 43,524 cells, 15 s, 647 MB, proved
    * - store queue
      - 119,419 cells, 1,075 s, 3,818 MB, undecided without a reset (no relation between the registers found); proved part by part on its own layout, below

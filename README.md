@@ -12,11 +12,12 @@ feature that the requirements ask for and meets every target of the
 requirements in the tests. Both shipped builds of this RTL, with a load and
 an input transition on every port, were laid out at 2.6 ns on ASAP7 with no
 negative slack and no router DRC violation, their routed netlists were proved
-equal to the RTL unit by unit except the large build's store queue, which is
-proved in parts on its own layout, and the synthesized netlists passed the
-gate-level runs (*Saltpan-LSU layout*). Two seeds of a new test fail, because
-their crossing loads over two thrashed sets retire more slowly than the
-test's limit allows (see Known issues).
+equal to the RTL unit by unit except the large build's load queue, which
+stayed undecided, and its store queue, which is proved in parts on its own
+layout, and the synthesized netlists passed the gate-level runs (*Saltpan-LSU
+layout*). Two seeds of a new test fail, because their crossing loads over two
+thrashed sets retire more slowly than the test's limit allows (see Known
+issues).
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -198,7 +199,7 @@ Outside CI:
 |---|---|---|
 | Layout of the large and small builds at 2.6 ns, with a load and an input transition on every port | setup at WC +43.3 ps and +9.8 ps, hold at BC +9.6 ps and +5.3 ps (hold at WC +41.6 and +33.9 ps, setup at BC +638.3 and +499.9 ps), no failing endpoint, 638,554 and 454,388 nets routed with 0 router DRC violations, 648,269 and 461,891 cells, 149.0 and 86.8 mW at WC, every unit keeping its borders | `make pnr BUILD=large`, `make pnr BUILD=small` |
 | Store queue of the large build laid out alone, from the same config and constraints | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
-| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved, load pipe 0 together with the top's logic (the router carried a signal into it through a port that the pipe does not read). Large build: every unit and the top's logic proved except the load queue and the store queue (see *Saltpan-LSU layout*); the store queue is proved part by part on its own layout | `make pnr-equiv-units` |
+| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved, load pipe 0 together with the top's logic (the router carried a signal into it through a port that the pipe does not read). Large build: every unit and the top's logic proved except the load queue, undecided at the wall budget, and the store queue, which is proved part by part on its own layout (see *Saltpan-LSU layout*) | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 202 s with two threads on a loaded machine), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |

@@ -59,6 +59,10 @@ module sp_load_pipe
     output tlb_req_t o_tlb_req,
     input  tlb_rsp_t i_tlb_rsp,
 
+    // Load queue head, and whether stage 1 holds it
+    input  logic [LQ_IDX_W-1:0] i_head_idx,
+    output logic                o_tlb_head,
+
     // Data cache
     output dc_ld_req_t o_dc_req,
     input  logic       i_dc_grant,
@@ -374,6 +378,7 @@ module sp_load_pipe
   assign o_tlb_req.va = s1_r.addr[VA_W-1:0];
   assign o_tlb_req.store = 1'b0;
   assign o_tlb_req.probe = s1_r.probe;
+  assign o_tlb_head = !s1_r.probe && s1_r.lq_idx == i_head_idx;
 
   assign s1_word_addr = xlate_on ? {i_tlb_rsp.ppn, s1_r.addr[PAGE_OFF_W-1:3]} : s1_r.addr[PA_W-1:3];
 
@@ -476,6 +481,7 @@ module sp_load_pipe
                             s3_r.hold == WAIT_NONE;
   assign o_miss_req.line = s3_xlate_r.word_addr[WORD_ADDR_W-1:LINE_OFF_W-3];
   assign o_miss_req.prefetch = s3_r.probe;
+  assign o_miss_req.head = !s3_r.probe && s3_r.lq_idx == i_head_idx;
 
   assign s3_miss = o_miss_req.valid && i_miss_rsp.ack;
 

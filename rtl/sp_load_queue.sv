@@ -61,9 +61,15 @@ module sp_load_queue
     input logic                    i_fb_full,
     input logic    [   SQ_MAX-1:0] i_sq_data_valid,
     input logic    [   SQ_MAX-1:0] i_sq_addr_valid,
+    input logic                    i_fb_spare,
 
     // Lines of the head load, kept from eviction
-    output head_pin_t [1:0] o_head_pin
+    output head_pin_t [1:0] o_head_pin,
+
+    // Head load waits for a fill buffer or a walk slot, which the other
+    // loads then leave to it
+    output logic o_head_fb_wait,
+    output logic o_head_walk_wait
 );
 
   localparam int unsigned N = LQ_ENTRIES;
@@ -174,23 +180,28 @@ module sp_load_queue
       .LQ_ENTRIES(LQ_ENTRIES),
       .LD_PIPES  (LD_PIPES)
   ) u_wait (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc        (i_alloc),
-      .i_alloc_dep    (i_alloc_dep),
-      .i_sq_pos       (sq_pos),
-      .i_report       (i_report),
-      .i_rd_idx       (i_rd_idx),
-      .o_rd_hold      (o_rd_hold),
-      .i_sq_head      (i_sq_head),
-      .i_tlb_miss_busy(i_tlb_miss_busy),
-      .i_fb_busy      (i_fb_busy),
-      .i_fb_full      (i_fb_full),
-      .i_sq_data_valid(i_sq_data_valid),
-      .i_sq_addr_valid(i_sq_addr_valid),
-      .o_wake         (wake),
-      .o_report_wake  (report_wake),
-      .o_held         (held)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alloc         (i_alloc),
+      .i_alloc_dep     (i_alloc_dep),
+      .i_sq_pos        (sq_pos),
+      .i_report        (i_report),
+      .i_rd_idx        (i_rd_idx),
+      .o_rd_hold       (o_rd_hold),
+      .i_sq_head       (i_sq_head),
+      .i_tlb_miss_busy (i_tlb_miss_busy),
+      .i_fb_busy       (i_fb_busy),
+      .i_fb_full       (i_fb_full),
+      .i_sq_data_valid (i_sq_data_valid),
+      .i_sq_addr_valid (i_sq_addr_valid),
+      .i_fb_spare      (i_fb_spare),
+      .i_at_head       (at_head_r),
+      .i_live          (live),
+      .o_head_fb_wait  (o_head_fb_wait),
+      .o_head_walk_wait(o_head_walk_wait),
+      .o_wake          (wake),
+      .o_report_wake   (report_wake),
+      .o_held          (held)
   );
 
   //--------------------------------------------------------------------

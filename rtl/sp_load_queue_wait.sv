@@ -6,6 +6,8 @@
 // entry wakes in the first cycle its level is over, and a load that reports a
 // sleep in a cycle where the level is already over goes straight to ready. A
 // load behind an LR, SC or AMO waits until the store queue head has passed it.
+// While the head load waits for a fill buffer or a walk slot, the last free
+// one is kept for it, so the other loads wait for two.
 module sp_load_queue_wait
   import sp_lsu_pkg::*;
 #(
@@ -34,6 +36,15 @@ module sp_load_queue_wait
     input logic                    i_fb_full,
     input logic    [   SQ_MAX-1:0] i_sq_data_valid,
     input logic    [   SQ_MAX-1:0] i_sq_addr_valid,
+    input logic                    i_fb_spare,
+
+    // Head entry, and entries not yet retired or flushed
+    input logic [LQ_ENTRIES-1:0] i_at_head,
+    input logic [LQ_ENTRIES-1:0] i_live,
+
+    // Head load waits for a fill buffer or a walk slot
+    output logic o_head_fb_wait,
+    output logic o_head_walk_wait,
 
     // Per entry
     output logic [LQ_ENTRIES-1:0] o_wake,
@@ -61,16 +72,17 @@ module sp_load_queue_wait
 
   // Levels a sleeping load waits on, true when it may replay. The dependence
   // and release waits are the entry's own and come in as held, and an atomic
-  // that the head has passed comes in as op_gone.
+  // that the head has passed comes in as op_gone. A free walk slot or fill
+  // buffer counts for the entry only if it may take it.
   function automatic logic wait_over(wait_e reason, logic [SQ_IDX_W-1:0] id, logic held,
                                      logic op_gone, logic [PTW_SLOTS-1:0] tlb_miss_busy,
-                                     logic [FB_MAX-1:0] fb_busy, logic fb_full,
+                                     logic walk_free, logic [FB_MAX-1:0] fb_busy, logic fb_free,
                                      logic [SQ_MAX-1:0] sq_data_valid);
     case (reason)
       WAIT_TLB_MISS: return !tlb_miss_busy[id[PTW_ID_W-1:0]];
-      WAIT_TLB_FULL: return !(&tlb_miss_busy);
+      WAIT_TLB_FULL: return walk_free;
       WAIT_FILL:     return !fb_busy[id[FB_ID_W-1:0]];
-      WAIT_FB_FULL:  return !fb_full;
+      WAIT_FB_FULL:  return fb_free;
       WAIT_ST_DATA:  return sq_data_valid[id];
       WAIT_ST_ADDR:  return !held;
       WAIT_RELEASE:  return !held;
@@ -163,11 +175,18 @@ module sp_load_queue_wait
   // Sleep reasons
   //--------------------------------------------------------------------
 
+  // A new load starts with no reason, so a stale one never reserves
+  // anything for it
   always_comb begin
     reason_nxt  = reason_r;
     wait_id_nxt = wait_id_r;
 
     for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned k = 0; k < DISP_SLOTS; k++) begin
+        if (i_alloc[k].valid && 32'(i_alloc[k].pos.idx) == i) begin
+          reason_nxt[i] = WAIT_NONE;
+        end
+      end
       for (int unsigned p = 0; p < LD_PIPES; p++) begin
         if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
           reason_nxt[i]  = i_report[p].reason;
@@ -180,6 +199,61 @@ module sp_load_queue_wait
   always_ff @(posedge i_clk) begin
     reason_r  <= reason_nxt;
     wait_id_r <= wait_id_nxt;
+  end
+
+  //--------------------------------------------------------------------
+  // Head reservation
+  //--------------------------------------------------------------------
+
+  // The head waits from the report of its refusal until its next report, so
+  // the reservation covers the replay up to the request that it protects.
+  logic head_fb_wait_r;
+  logic head_fb_wait_nxt;
+  logic head_walk_wait_r;
+  logic head_walk_wait_nxt;
+
+  always_comb begin
+    head_fb_wait_nxt   = 1'b0;
+    head_walk_wait_nxt = 1'b0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (i_at_head[i] && i_live[i]) begin
+        head_fb_wait_nxt   = reason_nxt[i] == WAIT_FB_FULL;
+        head_walk_wait_nxt = reason_nxt[i] == WAIT_TLB_FULL;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_fb_wait_r   <= 1'b0;
+      head_walk_wait_r <= 1'b0;
+    end else begin
+      head_fb_wait_r   <= head_fb_wait_nxt;
+      head_walk_wait_r <= head_walk_wait_nxt;
+    end
+  end
+
+  assign o_head_fb_wait   = head_fb_wait_r;
+  assign o_head_walk_wait = head_walk_wait_r;
+
+  // Room for an entry. The head may take the last free slot or buffer, the
+  // others only while the head does not wait for one or two are free.
+  logic         walk_spare;
+  logic         walk_any;
+  logic [N-1:0] walk_open;
+  logic [N-1:0] fb_open;
+
+  always_comb begin
+    walk_any   = 1'b0;
+    walk_spare = 1'b0;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) begin
+      walk_spare = walk_spare || (walk_any && !i_tlb_miss_busy[s]);
+      walk_any   = walk_any || !i_tlb_miss_busy[s];
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      walk_open[i] = walk_any && (i_at_head[i] || !head_walk_wait_r || walk_spare);
+      fb_open[i]   = !i_fb_full && (i_at_head[i] || !head_fb_wait_r || i_fb_spare);
+    end
   end
 
   // Wake-up, from levels every cycle and at the report itself. The atomic
@@ -208,8 +282,9 @@ module sp_load_queue_wait
         held_nxt[i],
         atomic_gone[i],
         i_tlb_miss_busy,
+        walk_open[i],
         i_fb_busy,
-        i_fb_full,
+        fb_open[i],
         i_sq_data_valid
       );
       o_report_wake[i] = 1'b0;
@@ -221,8 +296,9 @@ module sp_load_queue_wait
             held_nxt[i],
             report_atomic_gone[i],
             i_tlb_miss_busy,
+            walk_open[i],
             i_fb_busy,
-            i_fb_full,
+            fb_open[i],
             i_sq_data_valid
           );
         end
@@ -265,6 +341,25 @@ module sp_load_queue_wait
 
   a_dep_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_bad == '0);
+
+  // The head waits for one thing at a time
+  a_head_wait_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_fb_wait_r && head_walk_wait_r));
+
+  // Another load that waits for the last free buffer or walk slot sleeps on
+  // while the head waits for it too
+  logic [N-1:0] wake_on_kept;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      wake_on_kept[i] = o_wake[i] && !i_at_head[i] &&
+          ((reason_r[i] == WAIT_FB_FULL && head_fb_wait_r && !i_fb_spare) ||
+           (reason_r[i] == WAIT_TLB_FULL && head_walk_wait_r && !walk_spare));
+    end
+  end
+
+  a_kept_no_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_on_kept == '0);
 `endif
 
 endmodule

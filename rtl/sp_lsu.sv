@@ -235,6 +235,8 @@ module sp_lsu
   logic         [ TLB_PORTS-1:0][  PTW_ID_W:0] walk_keep;
   logic         [    PTW_ID_W:0]               walk_keep_load;
   logic         [ PTW_SLOTS-1:0]               tlb_miss_busy;
+  logic         [  LD_PIPES-1:0]               tlb_head;
+  logic                                        head_walk_wait;
 
   // Data cache load ports
   dc_ld_req_t   [  LD_PIPES-1:0]               dc_ld_req;
@@ -301,6 +303,8 @@ module sp_lsu
   // Miss handling
   logic         [    FB_MAX-1:0]               fb_busy;
   logic                                        fb_full;
+  logic                                        fb_spare;
+  logic                                        head_fb_wait;
   pin_t         [    FB_MAX-1:0]               fb_pin;
   install_req_t                                install_req;
   logic                                        install_ready;
@@ -465,7 +469,10 @@ module sp_lsu
       .i_fb_full         (fb_full),
       .i_sq_data_valid   (sq_data_valid),
       .i_sq_addr_valid   (sq_addr_valid),
-      .o_head_pin        (head_pin)
+      .i_fb_spare        (fb_spare),
+      .o_head_pin        (head_pin),
+      .o_head_fb_wait    (head_fb_wait),
+      .o_head_walk_wait  (head_walk_wait)
   );
 
   sp_store_queue #(
@@ -550,6 +557,8 @@ module sp_lsu
         .i_xlate           (i_xlate),
         .o_tlb_req         (tlb_req[p]),
         .i_tlb_rsp         (tlb_rsp[p]),
+        .i_head_idx        (lq_head.idx),
+        .o_tlb_head        (tlb_head[p]),
         .o_dc_req          (dc_ld_req[p]),
         .i_dc_grant        (dc_ld_grant[p]),
         .o_dc_s2_valid     (dc_ld_s2_valid[p]),
@@ -610,9 +619,11 @@ module sp_lsu
       .o_done_idx       (sta_done_idx)
   );
 
-  // The load ports leave as many free walk slots as store halves wait for
+  // The load ports leave as many free walk slots as store halves wait for,
+  // and one more while the head load waits for a slot and the port carries
+  // another load or a probe
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_walk_keep
-    assign walk_keep[p] = walk_keep_load;
+    assign walk_keep[p] = walk_keep_load + (PTW_ID_W + 1)'(head_walk_wait && !tlb_head[p]);
   end
 
   sp_dtlb #(
@@ -717,6 +728,7 @@ module sp_lsu
       .i_rst_n             (i_rst_n),
       .i_ld_miss           (ld_miss_req),
       .o_ld_miss_rsp       (ld_miss_rsp),
+      .i_head_fb_wait      (head_fb_wait),
       .i_own_req           (own_req_sent),
       .o_own_ack           (own_ack),
       .o_own_fb_id         (own_fb_id),
@@ -735,6 +747,7 @@ module sp_lsu
       .i_holds             (snoop_holds),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
+      .o_fb_spare          (fb_spare),
       .o_pin               (fb_pin),
       .o_l2_req_valid      (o_l2_req_valid),
       .i_l2_req_ready      (i_l2_req_ready),
@@ -977,6 +990,32 @@ module sp_lsu
       $stable(
       {o_ptw_req_id, o_ptw_req_vpn}
   ));
+
+  // While the head load waits for a walk slot, a load port that carries
+  // another load or a probe opens a walk only if a slot stays free beyond
+  // those that store halves wait for. A new walk is a miss on a slot that
+  // was free and that no lower port opened in this cycle.
+  logic [LD_PIPES-1:0] load_walk_new;
+  logic [LD_PIPES-1:0] load_walk_kept_bad;
+
+  always_comb begin
+    int unsigned free_left;
+    free_left = 0;
+    for (int unsigned s = 0; s < PTW_SLOTS; s++) free_left += int'(!tlb_miss_busy[s]);
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      load_walk_new[p] = tlb_req[p].valid && tlb_rsp[p].miss && !tlb_rsp[p].miss_full &&
+          !tlb_miss_busy[tlb_rsp[p].miss_id];
+      for (int unsigned j = 0; j < p; j++) begin
+        if (load_walk_new[j] && tlb_rsp[j].miss_id == tlb_rsp[p].miss_id) load_walk_new[p] = 1'b0;
+      end
+      load_walk_kept_bad[p] = load_walk_new[p] && head_walk_wait && !tlb_head[p] &&
+          free_left < int'(walk_keep_load) + 2;
+      if (load_walk_new[p]) free_left -= 1;
+    end
+  end
+
+  a_head_walk_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_walk_kept_bad == '0);
 
   // Rules the core keeps
   a_retire_forward :

@@ -497,11 +497,13 @@ package sp_lsu_pkg;
 
   // Miss request from load pipe stage 3
   // A prefetch allocates only within the prefetch budget, merges into
-  // nothing and ends on a write-back buffer match
+  // nothing and ends on a write-back buffer match. A demand that is not the
+  // head load leaves the last free buffer while the head waits for one.
   typedef struct packed {
     logic       valid;
     line_addr_t line;
     logic       prefetch;
+    logic       head;
   } ld_miss_req_t;
 
   typedef struct packed {

@@ -26,9 +26,10 @@ module sp_miss_unit
     input logic i_clk,
     input logic i_rst_n,
 
-    // Load misses from load stage 3
+    // Load misses from load stage 3, and the head load's wait for a buffer
     input  ld_miss_req_t [LD_PIPES-1:0] i_ld_miss,
     output ld_miss_rsp_t [LD_PIPES-1:0] o_ld_miss_rsp,
+    input  logic                        i_head_fb_wait,
 
     // Ownership requests from the drain and the atomics unit
     input  own_req_t i_own_req,
@@ -55,6 +56,7 @@ module sp_miss_unit
     // Levels for the load queue and the line pipe
     output logic [FB_MAX-1:0] o_fb_busy,
     output logic              o_fb_full,
+    output logic              o_fb_spare,
     output pin_t [FB_MAX-1:0] o_pin,
 
     // L2 request
@@ -219,6 +221,7 @@ module sp_miss_unit
       .i_atomic_own_req  (i_atomic_own_req),
       .o_atomic_own_ack  (o_atomic_own_ack),
       .o_atomic_own_fb_id(o_atomic_own_fb_id),
+      .i_head_fb_wait    (i_head_fb_wait),
       .i_fb_live         (fb_live),
       .i_fb_free         (fb_free),
       .i_fb_installed    (fb_installed),
@@ -609,6 +612,17 @@ module sp_miss_unit
   end
 
   assign o_fb_full = &fb_live;
+
+  // At least two buffers free
+  always_comb begin
+    logic any_free;
+    any_free   = 1'b0;
+    o_fb_spare = 1'b0;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      o_fb_spare = o_fb_spare || (any_free && fb_free[f]);
+      any_free   = any_free || fb_free[f];
+    end
+  end
 
 `ifndef SYNTHESIS
   if (FILL_BUFFERS < 4 || FILL_BUFFERS > FB_MAX) begin : g_bad_buffers

@@ -8,7 +8,8 @@
 // already installed is refused, because it would wait for an install that
 // has passed. A prefetch from a load pipe merges into nothing: it ends on
 // any buffer of its line, stops on the write-back buffer, and takes a free
-// buffer last of all and only within its budget.
+// buffer last of all and only within its budget. While the head load waits
+// for a buffer, the other loads leave the last free one to it.
 module sp_miss_unit_alloc
   import sp_lsu_pkg::*;
 #(
@@ -32,6 +33,7 @@ module sp_miss_unit_alloc
     input  own_req_t                    i_atomic_own_req,
     output logic                        o_atomic_own_ack,
     output fb_id_t                      o_atomic_own_fb_id,
+    input  logic                        i_head_fb_wait,
 
     // Fill buffers and write-back entries
     input logic       [FILL_BUFFERS-1:0] i_fb_live,
@@ -72,7 +74,10 @@ module sp_miss_unit_alloc
   logic       [REQUESTERS-1:0][FILL_BUFFERS-1:0] rq_match;
   logic       [REQUESTERS-1:0]                   rq_share;
   logic       [REQUESTERS-1:0][             1:0] rq_share_src;
+  logic       [REQUESTERS-1:0]                   rq_want;
+  logic       [REQUESTERS-1:0]                   rq_kept;
   logic       [REQUESTERS-1:0]                   rq_need;
+  logic       [REQUESTERS-1:0]                   rq_head;
   logic       [REQUESTERS-1:0][  REQUESTERS-1:0] rq_ahead;
   logic       [REQUESTERS-1:0][             1:0] rq_rank;
   logic       [REQUESTERS-1:0]                   rq_alloc;
@@ -91,11 +96,13 @@ module sp_miss_unit_alloc
   logic                                          atomic_first_nxt;
 
   always_comb begin
-    rq_pf = '0;
+    rq_pf   = '0;
+    rq_head = '0;
     for (int unsigned r = 0; r < LD_PIPES; r++) begin
       rq_valid[r] = i_ld_miss[r].valid;
       rq_line[r]  = i_ld_miss[r].line;
       rq_pf[r]    = i_ld_miss[r].valid && i_ld_miss[r].prefetch;
+      rq_head[r]  = i_ld_miss[r].valid && !i_ld_miss[r].prefetch && i_ld_miss[r].head;
     end
     rq_valid[OWN]    = i_own_req.valid;
     rq_line[OWN]     = i_own_req.line;
@@ -192,13 +199,36 @@ module sp_miss_unit_alloc
 
       // A prefetch on a line in the write-back buffer stops there
       rq_wb_stop[r] = rq_pf[r] && !rq_share[r] && !(|rq_match[r]) && rq_wb_hold[r];
-      rq_need[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]) && !rq_wb_stop[r];
+      rq_want[r] = rq_valid[r] && !rq_share[r] && !(|rq_match[r]) && !rq_wb_stop[r];
 
       // A demand load's merge into a prefetch's buffer, before its install,
       // is the first use of that prefetch
       rq_pf_merge[r] = r < LD_PIPES && rq_valid[r] && !rq_pf[r] && !rq_share[r] &&
           (rq_match[r] & i_fb_pf_open) != '0;
     end
+
+    // While the head load waits for a buffer, another demand load takes one
+    // only if two stay free for it and the loads ahead of it. A load on the
+    // line of the head's request in this cycle goes ahead, because the head
+    // shares its answer.
+    rq_kept = '0;
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
+      logic [BUDGET_W-1:0] loads_ahead;
+      logic                head_line;
+      loads_ahead = '0;
+      head_line   = 1'b0;
+      for (int unsigned j = 0; j < LD_PIPES; j++) begin
+        if (j < r) begin
+          loads_ahead = loads_ahead + BUDGET_W'(rq_want[j] && !rq_pf[j]);
+        end
+        if (j != r && rq_head[j] && rq_line[j] == rq_line[r]) begin
+          head_line = 1'b1;
+        end
+      end
+      rq_kept[r] = i_head_fb_wait && rq_want[r] && !rq_pf[r] && !rq_head[r] && !head_line &&
+          BUDGET_W'(free_count) < BUDGET_W'(2) + loads_ahead;
+    end
+    rq_need   = rq_want & ~rq_kept;
 
     // A prefetch takes a buffer only while fewer than PF_FB_MAX are marked
     // and PF_FB_FREE stay free after every allocation of this cycle. Every
@@ -344,6 +374,34 @@ module sp_miss_unit_alloc
     a_wb_match_prefetch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_ld_miss_rsp[r].wb_match |-> rq_pf[r]);
+  end
+
+  // While the head load waits for a buffer, the loads and prefetches that
+  // take one leave one free, unless the head is served in the same cycle
+  int unsigned load_allocs;
+  logic        other_alloc;
+  logic        head_served;
+
+  always_comb begin
+    load_allocs = 0;
+    other_alloc = 1'b0;
+    head_served = 1'b0;
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
+      load_allocs += int'(rq_alloc[r]);
+      other_alloc = other_alloc || (rq_alloc[r] && !rq_head[r]);
+      head_served = head_served || (rq_head[r] && rq_ok[r]);
+    end
+  end
+
+  a_head_buffer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_fb_wait && other_alloc && !head_served |-> int'(free_count) > load_allocs);
+
+  // A load held back is answered full
+  for (genvar r = 0; r < LD_PIPES; r++) begin : g_kept
+    a_kept_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rq_kept[r] && !rq_share[r] |-> o_ld_miss_rsp[r].full);
   end
 
   // Two new buffers a cycle at most, and never the same one twice

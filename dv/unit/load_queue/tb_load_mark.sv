@@ -109,6 +109,8 @@ module tb_load_mark;
       .o_pf_use          (),
       .o_tlb_req         (tlb_req),
       .i_tlb_rsp         (tlb_rsp),
+      .i_head_idx        (head.idx),
+      .o_tlb_head        (),
       .o_dc_req          (dc_req),
       .i_dc_grant        (1'b1),
       .o_dc_s2_valid     (),
@@ -176,7 +178,10 @@ module tb_load_mark;
       .i_fb_full         (1'b0),
       .i_sq_data_valid   ('1),
       .i_sq_addr_valid   ('1),
-      .o_head_pin        ()
+      .i_fb_spare        (1'b1),
+      .o_head_pin        (),
+      .o_head_fb_wait    (),
+      .o_head_walk_wait  ()
   );
 
   initial clk = 1'b0;

@@ -52,6 +52,9 @@ module tb_load_queue;
   logic [PTW_SLOTS-1:0] tlb_miss_busy;
   logic [FB_MAX-1:0] fb_busy;
   logic fb_full;
+  logic fb_spare;
+  logic head_fb_wait;
+  logic head_walk_wait;
   logic [SQ_MAX-1:0] sq_data_valid;
   logic [SQ_MAX-1:0] sq_addr_valid;
   head_pin_t [1:0] head_pin;
@@ -97,7 +100,10 @@ module tb_load_queue;
       .i_fb_full         (fb_full),
       .i_sq_data_valid   (sq_data_valid),
       .i_sq_addr_valid   (sq_addr_valid),
-      .o_head_pin        (head_pin)
+      .i_fb_spare        (fb_spare),
+      .o_head_pin        (head_pin),
+      .o_head_fb_wait    (head_fb_wait),
+      .o_head_walk_wait  (head_walk_wait)
   );
 
   initial clk = 1'b0;
@@ -261,6 +267,7 @@ module tb_load_queue;
     bit          marked;
     bit          atomic;
     sq_pos_t     atomic_pos;
+    wait_e       full_reason;
   } op_t;
 
   op_t pipe_ops[LD_PIPES][$];
@@ -752,7 +759,11 @@ module tb_load_queue;
     // before the report
     op.atomic = 0;
     op.atomic_pos = '0;
-    if (force_atomic && hold == WAIT_NONE) begin
+    op.full_reason = WAIT_NONE;
+    if (force_full != WAIT_NONE && hold == WAIT_NONE) begin
+      op.outcome = OUT_SLEEP;
+      op.full_reason = force_full;
+    end else if (force_atomic && hold == WAIT_NONE) begin
       op.outcome = OUT_SLEEP;
       op.atomic = 1;
       op.atomic_pos = force_atomic_pos;
@@ -877,7 +888,7 @@ module tb_load_queue;
           report[p].lq_idx = ld[s].pos.idx;
           report[p].outcome = op.outcome;
           report[p].reason = op.outcome != OUT_SLEEP ? WAIT_NONE :
-              op.hold != WAIT_NONE ? op.hold : op.atomic ? WAIT_ATOMIC : WAIT_NONE;
+              op.hold != WAIT_NONE ? op.hold : op.atomic ? WAIT_ATOMIC : op.full_reason;
           report[p].wait_id = op.outcome == OUT_SLEEP && op.hold == WAIT_NONE && op.atomic ?
               op.atomic_pos.idx : '0;
           report[p].src_cache = op.src_cache;
@@ -1001,6 +1012,7 @@ module tb_load_queue;
 
   // Directed tests force these for the next cycle
   bit force_atomic;
+  wait_e force_full;
   sq_pos_t force_atomic_pos;
   bit head_hold;
   int head_step_cycle;
@@ -1418,6 +1430,61 @@ module tb_load_queue;
     head_hold = 0;
   endtask
 
+  // While the head load waits for a fill buffer or a walk slot, a younger
+  // load that waits for one too sleeps on while only one is free, until the
+  // head has replayed and reported. With two free both wake.
+  task automatic set_free(bit walk, int free);
+    if (walk) begin
+      tlb_miss_busy = PTW_SLOTS'({PTW_SLOTS{1'b1}} << free);
+    end else begin
+      fb_full  = free == 0;
+      fb_spare = free >= 2;
+    end
+  endtask
+
+  task automatic directed_head_reserve(bit walk, bit two_free);
+    int a;
+    int b;
+    string what;
+    what = $sformatf("%s, %0d free", walk ? "walk slot" : "fill buffer", two_free ? 2 : 1);
+    set_free(walk, 0);
+    dispatch_group('{0, 1}, '{ORD_NONE, ORD_NONE}, a);
+    b = a + 1;
+    force_full = walk ? WAIT_TLB_FULL : WAIT_FB_FULL;
+    want_issue = a;
+    random_cycle(0);
+    want_issue = b;
+    random_cycle(0);
+    for (int i = 0; i < 10 && (ld[a].in_pipe || ld[b].in_pipe); i++) random_cycle(0);
+    force_full = WAIT_NONE;
+    random_cycle(0);
+    if (!ld[a].sleeping || !ld[b].sleeping) fail($sformatf("%s: loads not asleep", what));
+    if (head_walk_wait !== walk || head_fb_wait !== !walk) begin
+      fail($sformatf("%s: head waits for a buffer %b, for a walk slot %b", what, head_fb_wait,
+                     head_walk_wait));
+    end
+
+    set_free(walk, two_free ? 2 : 1);
+    for (int i = 0; i < 30 && (ld[a].wb_cycle < 0 || ld[b].replay_cycle < 0); i++) begin
+      random_cycle(0);
+    end
+    if (ld[a].replay_cycle < 0 || ld[b].replay_cycle < 0) begin
+      fail($sformatf("%s: head replay in cycle %0d, younger load's in %0d", what,
+                     ld[a].replay_cycle, ld[b].replay_cycle));
+    end else if (two_free && ld[b].replay_cycle >= ld[a].replay_cycle + 4) begin
+      fail($sformatf("%s: younger load replayed in cycle %0d, after the head's report in %0d",
+                     what, ld[b].replay_cycle, ld[a].replay_cycle + 4));
+    end else if (!two_free && ld[b].replay_cycle <= ld[a].replay_cycle + 4) begin
+      fail($sformatf("%s: younger load replayed in cycle %0d, before the head's report in %0d",
+                     what, ld[b].replay_cycle, ld[a].replay_cycle + 4));
+    end
+    set_free(walk, PTW_SLOTS);
+    drain_all();
+    if (head_walk_wait !== 1'b0 || head_fb_wait !== 1'b0) begin
+      fail($sformatf("%s: head wait left on", what));
+    end
+  endtask
+
   task automatic drain_all();
     for (int i = 0; i < 400 && lq_list.size() > 0; i++) random_cycle(0);
     if (lq_list.size() > 0) fail("directed loads never left the queue");
@@ -1448,6 +1515,7 @@ module tb_load_queue;
     force_reexec = -1;
     force_flush = -1;
     force_atomic = 0;
+    force_full = WAIT_NONE;
     head_hold = 0;
     head_step_cycle = -1;
   endtask
@@ -1508,6 +1576,7 @@ module tb_load_queue;
     tlb_miss_busy = '0;
     fb_busy = '0;
     fb_full = 1'b0;
+    fb_spare = 1'b1;
     retire_age = '0;
     rst_n = 1'b0;
     reset_model();
@@ -1522,6 +1591,7 @@ module tb_load_queue;
     directed_acquire();
     directed_reexec();
     directed_atomic_wait();
+    for (int k = 0; k < 4; k++) directed_head_reserve(k[0], k[1]);
 
     set_knobs(0);
     for (int i = 0; i < int'(RANDOM_CYCLES); i++) begin

@@ -78,6 +78,9 @@ module tb_miss_unit
   snp_hold_t    [   HOLDS-1:0] holds;
   logic         [  FB_MAX-1:0] fb_busy;
   logic                        fb_full;
+  logic                        fb_spare;
+  logic                        head_fb_wait;
+  bit                          model_head;
   pin_t         [  FB_MAX-1:0] pin;
   logic                        req_valid;
   logic                        req_ready;
@@ -119,6 +122,7 @@ module tb_miss_unit
       .i_rst_n             (rst_n),
       .i_ld_miss           (ld_miss),
       .o_ld_miss_rsp       (ld_miss_rsp),
+      .i_head_fb_wait      (head_fb_wait),
       .i_own_req           (own_req),
       .o_own_ack           (own_ack),
       .o_own_fb_id         (own_fb_id),
@@ -137,6 +141,7 @@ module tb_miss_unit
       .i_holds             (holds),
       .o_fb_busy           (fb_busy),
       .o_fb_full           (fb_full),
+      .o_fb_spare          (fb_spare),
       .o_pin               (pin),
       .o_l2_req_valid      (req_valid),
       .i_l2_req_ready      (req_ready),
@@ -595,7 +600,8 @@ module tb_miss_unit
   // The model's answer to one request, given the buffers that requests
   // ranked ahead of it take in the same cycle, checked against the answer
   // seen; the model then takes the request. A prefetch ranks after every
-  // demand.
+  // demand. While the head load waits for a buffer, a demand other than the
+  // head (model_head) needs two free.
   function automatic void model_answer(line_addr_t line, bit prefetch, int ahead, int pf_ahead,
                                        ld_miss_rsp_t rsp, string what);
     bit exp_ack = 1'b0;
@@ -616,7 +622,8 @@ module tb_miss_unit
       exp_wb = 1'b1;
     end else if (model_free() - ahead > 0 &&
                  (!prefetch || (model_marks() + pf_ahead < int'(PF_FB_MAX) &&
-                                model_free() - ahead - 1 >= int'(PF_FB_FREE)))) begin
+                                model_free() - ahead - 1 >= int'(PF_FB_FREE))) &&
+                 (prefetch || !head_fb_wait || model_head || model_free() - ahead >= 2)) begin
       exp_ack = 1'b1;
       exp_alloc = 1'b1;
     end else begin
@@ -1612,8 +1619,8 @@ module tb_miss_unit
     int demands;
     do_reset();
 
-    ld_miss[0] = '{valid: 1'b1, line: x, prefetch: 1'b1};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: x, prefetch: 1'b0};
+    ld_miss[0] = '{valid: 1'b1, line: x, prefetch: 1'b1, head: 1'b0};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: x, prefetch: 1'b0, head: 1'b0};
     #1;
     rsp0 = ld_miss_rsp[0];
     rsp1 = ld_miss_rsp[PIPE1];
@@ -1626,8 +1633,8 @@ module tb_miss_unit
     end
 
     pf_request(0, y, 1'b1, "prefetch y");
-    ld_miss[0] = '{valid: 1'b1, line: y, prefetch: 1'b0};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: y, prefetch: 1'b0};
+    ld_miss[0] = '{valid: 1'b1, line: y, prefetch: 1'b0, head: 1'b0};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: y, prefetch: 1'b0, head: 1'b0};
     #1;
     rsp0 = ld_miss_rsp[0];
     rsp1 = ld_miss_rsp[PIPE1];
@@ -1643,8 +1650,8 @@ module tb_miss_unit
     for (int k = 0; k < demands; k++) begin
       pf_request(0, pf_line(k + 8), 1'b0, $sformatf("demand %0d", k));
     end
-    ld_miss[0] = '{valid: 1'b1, line: pf_line(40), prefetch: 1'b1};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(41), prefetch: 1'b0};
+    ld_miss[0] = '{valid: 1'b1, line: pf_line(40), prefetch: 1'b1, head: 1'b0};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(41), prefetch: 1'b0, head: 1'b0};
     #1;
     rsp0 = ld_miss_rsp[0];
     rsp1 = ld_miss_rsp[PIPE1];
@@ -1661,8 +1668,8 @@ module tb_miss_unit
     for (int k = 0; k < int'(PF_FB_MAX) - 1; k++) begin
       pf_request(0, pf_line(k + 8), 1'b1, $sformatf("prefetch %0d", k));
     end
-    ld_miss[0] = '{valid: 1'b1, line: pf_line(42), prefetch: 1'b1};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(43), prefetch: 1'b1};
+    ld_miss[0] = '{valid: 1'b1, line: pf_line(42), prefetch: 1'b1, head: 1'b0};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(43), prefetch: 1'b1, head: 1'b0};
     #1;
     rsp0 = ld_miss_rsp[0];
     rsp1 = ld_miss_rsp[PIPE1];
@@ -1673,6 +1680,91 @@ module tb_miss_unit
     checks++;
     if (!rsp0.ack || !rsp1.full) fail("two prefetches at the budget edge not answered one and one");
     model_expect_gets(int'(PF_FB_MAX));
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // While the head load waits for a buffer, the other loads and the
+  // prefetches leave it the last free one, and merges go on as before. Two
+  // loads beside each other count the first one's buffer.
+  task automatic case_head_reserve();
+    ld_miss_rsp_t rsp0;
+    ld_miss_rsp_t rsp1;
+    int taken;
+    do_reset();
+    checks++;
+    if (!fb_spare || fb_full) fail("free buffers after reset not seen as spare");
+    head_fb_wait = 1'b1;
+    for (taken = 0; taken < int'(FILL_BUFFERS) - 2; taken++) begin
+      pf_request(0, pf_line(taken), 1'b0, $sformatf("load %0d while the head waits", taken));
+    end
+    checks++;
+    if (!fb_spare) fail("two free buffers not seen as spare");
+
+    if (LD_PIPES > 1) begin
+      ld_miss[0] = '{valid: 1'b1, line: pf_line(20), prefetch: 1'b0, head: 1'b0};
+      ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(21), prefetch: 1'b0, head: 1'b0};
+      #1;
+      rsp0 = ld_miss_rsp[0];
+      rsp1 = ld_miss_rsp[PIPE1];
+      step();
+      ld_miss = '0;
+      model_answer(pf_line(20), 1'b0, 0, 0, rsp0, "first of two loads at two free");
+      model_answer(pf_line(21), 1'b0, 1, 0, rsp1, "second of two loads at two free");
+      checks++;
+      if (!rsp0.ack || !rsp1.full) fail("two loads at two free buffers left none to the head");
+    end else begin
+      pf_request(0, pf_line(20), 1'b0, "load at two free");
+    end
+    taken++;
+    checks++;
+    if (fb_spare || fb_full) fail("one free buffer not seen as the last");
+
+    pf_request(0, pf_line(22), 1'b0, "load for the last buffer");
+    pf_request(0, pf_line(23), 1'b1, "prefetch for the last buffer");
+    pf_request(0, pf_line(0), 1'b0, "load merging while the head waits");
+
+    model_head = 1'b1;
+    if (LD_PIPES > 1) begin
+      ld_miss[0] = '{valid: 1'b1, line: pf_line(24), prefetch: 1'b0, head: 1'b0};
+      ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(25), prefetch: 1'b0, head: 1'b1};
+      #1;
+      rsp0 = ld_miss_rsp[0];
+      rsp1 = ld_miss_rsp[PIPE1];
+      step();
+      ld_miss = '0;
+      model_head = 1'b0;
+      model_answer(pf_line(24), 1'b0, 0, 0, rsp0, "load on pipe 0 beside the head");
+      model_head = 1'b1;
+      model_answer(pf_line(25), 1'b0, 0, 0, rsp1, "head load on pipe 1");
+      checks++;
+      if (!rsp1.ack || !rsp0.full) fail("the head did not get the last buffer ahead of pipe 0");
+    end else begin
+      ld_miss[0] = '{valid: 1'b1, line: pf_line(25), prefetch: 1'b0, head: 1'b1};
+      #1;
+      rsp0 = ld_miss_rsp[0];
+      step();
+      ld_miss = '0;
+      model_answer(pf_line(25), 1'b0, 0, 0, rsp0, "head load");
+      checks++;
+      if (!rsp0.ack) fail("the head did not get the last buffer");
+    end
+    model_head = 1'b0;
+    taken++;
+    checks++;
+    if (!fb_full) fail("buffers not full after the head's miss");
+    model_expect_gets(taken);
+    model_complete_all();
+
+    // Once the head's wait is over, another load takes the last buffer
+    head_fb_wait = 1'b0;
+    for (int k = 0; k < int'(FILL_BUFFERS); k++) begin
+      pf_request(0, pf_line(k + 32), 1'b0, $sformatf("load %0d after the head's wait", k));
+    end
+    checks++;
+    if (!fb_full) fail("the last buffer kept after the head's wait");
+    model_expect_gets(int'(FILL_BUFFERS));
     model_complete_all();
     expect_quiet(10);
     cases_run++;
@@ -1707,6 +1799,8 @@ module tb_miss_unit
     snp_id = '0;
     req_ready = 1'b1;
     pf_fill_count = 0;
+    head_fb_wait = 1'b0;
+    model_head = 1'b0;
 
     for (int round = 0; round < 2; round++) begin
       // The second round adds acknowledge back-pressure throughout
@@ -1734,11 +1828,12 @@ module tb_miss_unit
     case_pf_merge();
     case_pf_writeback();
     if (LD_PIPES > 1) case_pf_two_pipes();
+    case_head_reserve();
 
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 28 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
+    if (cases_run != 29 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

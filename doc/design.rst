@@ -339,6 +339,47 @@ Upgrades, holds or atomics close every other way of its set. A line that was
 already present when its load became the head, or that was installed in the
 two cycles before the pin, is kept only from its next install.
 
+The head load also keeps the last free fill buffer and the last free walk
+slot. When it goes to sleep because every fill buffer was busy, or because no
+walk slot was free for it, the load queue raises a registered flag for that
+resource in the next cycle and holds it until the load's next report, so the
+flag covers the wake-up and the replay up to the request it protects. Each
+load pipe compares the index of its load in stage 1 and in stage 3 with the
+registered head index and sends the result with its lookup and its miss
+request. While the buffer flag is up, the miss unit lets another load take a
+buffer only if two are free for it and for the loads ranked ahead of it in the
+same cycle. A load on the line that the head asks for in the same cycle is
+not held back, because the head shares its answer. Prefetches already leave
+``PF_FB_FREE`` buffers, and drains and atomics, which are older than every
+load, may still take the last one. While the walk flag is up, a load port that
+carries another load or a probe leaves one more free walk slot than the
+waiting store halves need.
+
+Take the large build with all 16 fill buffers busy and the head asleep for
+want of one. A buffer frees, and the head wakes. A younger load that reaches
+stage 3 before the head's replay finds that one buffer free, is refused and
+sleeps as if every buffer were busy, and the head takes the buffer when its
+replay gets there.
+Without the flag the younger load would take it, and this could repeat for as
+long as younger loads kept missing, until the load queue was full. For the
+other loads, the rows Walk slots full and Fill buffers full of the replay
+table mean two free while the flag is up, so a refused load sleeps until then
+or until the flag drops, and does not replay against the kept one.
+
+The head needs no such help to keep its DTLB entry between the install of its
+walk and its replay. An install takes an invalid entry or the round-robin
+victim, at most one a cycle, and the victim pointer moves only when it is
+used. The walk slot frees with the install, and the head, as the oldest
+ready load, is the first replay candidate of its pipe, so it looks the page up
+again about four cycles later. An entry installed as the victim is replaced
+only after 47 further victim installs. An entry installed into an invalid
+entry just ahead of the pointer, after an invalidation, can be replaced within
+those four cycles. The load then walks again, and the TLB is full by then, so
+the new entry is the victim and stays. A split head whose halves lie on two
+pages waits for the second walk with the first page installed, and loses that
+entry only if 47 other walks end during the second one, which needs a walker
+that answers other walks far faster than this one.
+
 Snoops
 ------
 

@@ -62,6 +62,7 @@ module sp_load_queue
     input logic    [   SQ_MAX-1:0] i_sq_data_valid,
     input logic    [   SQ_MAX-1:0] i_sq_addr_valid,
     input logic                    i_fb_spare,
+    input logic                    i_head_no_walk,
 
     // Lines of the head load, kept from eviction
     output head_pin_t [1:0] o_head_pin,
@@ -196,7 +197,9 @@ module sp_load_queue
       .i_sq_addr_valid (i_sq_addr_valid),
       .i_fb_spare      (i_fb_spare),
       .i_at_head       (at_head_r),
+      .i_head_idx      (head_r.idx),
       .i_live          (live),
+      .i_head_no_walk  (i_head_no_walk),
       .o_head_fb_wait  (o_head_fb_wait),
       .o_head_walk_wait(o_head_walk_wait),
       .o_wake          (wake),

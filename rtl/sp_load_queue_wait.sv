@@ -40,7 +40,9 @@ module sp_load_queue_wait
 
     // Head entry, and entries not yet retired or flushed
     input logic [LQ_ENTRIES-1:0] i_at_head,
+    input logic [  LQ_IDX_W-1:0] i_head_idx,
     input logic [LQ_ENTRIES-1:0] i_live,
+    input logic                  i_head_no_walk,
 
     // Head load waits for a fill buffer or a walk slot
     output logic o_head_fb_wait,
@@ -206,30 +208,48 @@ module sp_load_queue_wait
   //--------------------------------------------------------------------
 
   // The head waits from the report of its refusal until its next report, so
-  // the reservation covers the replay up to the request that it protects.
+  // the reservation covers the replay up to the request that it protects. A
+  // walk slot refused in stage 1 is reported three cycles later, so the
+  // refusal itself, registered, holds the walk flag up until that report.
   logic head_fb_wait_r;
   logic head_fb_wait_nxt;
   logic head_walk_wait_r;
   logic head_walk_wait_nxt;
+  logic walk_bridge_r;
+  logic walk_bridge_nxt;
+  logic head_live;
+  logic head_report;
 
   always_comb begin
     head_fb_wait_nxt   = 1'b0;
     head_walk_wait_nxt = 1'b0;
+    head_live          = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
       if (i_at_head[i] && i_live[i]) begin
         head_fb_wait_nxt   = reason_nxt[i] == WAIT_FB_FULL;
         head_walk_wait_nxt = reason_nxt[i] == WAIT_TLB_FULL;
+        head_live          = 1'b1;
       end
     end
+
+    head_report = 1'b0;
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      head_report = head_report || (i_report[p].valid && i_report[p].lq_idx == i_head_idx);
+    end
+
+    walk_bridge_nxt = head_live && (i_head_no_walk || (walk_bridge_r && !head_report));
+    head_walk_wait_nxt = head_walk_wait_nxt || walk_bridge_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_fb_wait_r   <= 1'b0;
       head_walk_wait_r <= 1'b0;
+      walk_bridge_r    <= 1'b0;
     end else begin
       head_fb_wait_r   <= head_fb_wait_nxt;
       head_walk_wait_r <= head_walk_wait_nxt;
+      walk_bridge_r    <= walk_bridge_nxt;
     end
   end
 
@@ -342,9 +362,10 @@ module sp_load_queue_wait
   a_dep_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_bad == '0);
 
-  // The head waits for one thing at a time
-  a_head_wait_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_fb_wait_r && head_walk_wait_r));
+  // The head's report follows its refusal within a few cycles
+  a_bridge_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_bridge_r |-> ##[0:4] !walk_bridge_r);
 
   // Another load that waits for the last free buffer or walk slot sleeps on
   // while the head waits for it too

@@ -237,6 +237,8 @@ module sp_lsu
   logic         [ PTW_SLOTS-1:0]               tlb_miss_busy;
   logic         [  LD_PIPES-1:0]               tlb_head;
   logic                                        head_walk_wait;
+  logic                                        head_no_walk_r;
+  logic                                        head_no_walk_nxt;
 
   // Data cache load ports
   dc_ld_req_t   [  LD_PIPES-1:0]               dc_ld_req;
@@ -470,6 +472,7 @@ module sp_lsu
       .i_sq_data_valid   (sq_data_valid),
       .i_sq_addr_valid   (sq_addr_valid),
       .i_fb_spare        (fb_spare),
+      .i_head_no_walk    (head_no_walk_r),
       .o_head_pin        (head_pin),
       .o_head_fb_wait    (head_fb_wait),
       .o_head_walk_wait  (head_walk_wait)
@@ -624,6 +627,22 @@ module sp_lsu
   // another load or a probe
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_walk_keep
     assign walk_keep[p] = walk_keep_load + (PTW_ID_W + 1)'(head_walk_wait && !tlb_head[p]);
+  end
+
+  // Head load refused a walk slot, registered off the lookup path
+  always_comb begin
+    head_no_walk_nxt = 1'b0;
+    for (int unsigned p = 0; p < LD_PIPES; p++) begin
+      head_no_walk_nxt |= tlb_req[p].valid && tlb_head[p] && tlb_rsp[p].miss_full;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_no_walk_r <= 1'b0;
+    end else begin
+      head_no_walk_r <= head_no_walk_nxt;
+    end
   end
 
   sp_dtlb #(

@@ -179,6 +179,7 @@ module tb_load_mark;
       .i_sq_data_valid   ('1),
       .i_sq_addr_valid   ('1),
       .i_fb_spare        (1'b1),
+      .i_head_no_walk    (1'b0),
       .o_head_pin        (),
       .o_head_fb_wait    (),
       .o_head_walk_wait  ()

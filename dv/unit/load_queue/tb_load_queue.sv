@@ -55,6 +55,7 @@ module tb_load_queue;
   logic fb_spare;
   logic head_fb_wait;
   logic head_walk_wait;
+  logic head_no_walk;
   logic [SQ_MAX-1:0] sq_data_valid;
   logic [SQ_MAX-1:0] sq_addr_valid;
   head_pin_t [1:0] head_pin;
@@ -101,6 +102,7 @@ module tb_load_queue;
       .i_sq_data_valid   (sq_data_valid),
       .i_sq_addr_valid   (sq_addr_valid),
       .i_fb_spare        (fb_spare),
+      .i_head_no_walk    (head_no_walk),
       .o_head_pin        (head_pin),
       .o_head_fb_wait    (head_fb_wait),
       .o_head_walk_wait  (head_walk_wait)
@@ -1485,6 +1487,28 @@ module tb_load_queue;
     end
   endtask
 
+  // A walk slot refused to the head in stage 1 raises the walk flag before
+  // the report, and the report of a plain finish drops it
+  task automatic directed_walk_refusal();
+    int a;
+    bit seen;
+    dispatch_group('{0}, '{ORD_NONE}, a);
+    want_issue = a;
+    random_cycle(0);
+    random_cycle(0);
+    head_no_walk = 1'b1;
+    random_cycle(0);
+    head_no_walk = 1'b0;
+    seen = 0;
+    for (int i = 0; i < 3; i++) begin
+      random_cycle(0);
+      seen |= head_walk_wait === 1'b1;
+    end
+    if (!seen) fail("walk slot refused to the head: no walk flag before the report");
+    drain_all();
+    if (head_walk_wait !== 1'b0) fail("walk flag left on after the head's report");
+  endtask
+
   task automatic drain_all();
     for (int i = 0; i < 400 && lq_list.size() > 0; i++) random_cycle(0);
     if (lq_list.size() > 0) fail("directed loads never left the queue");
@@ -1577,6 +1601,7 @@ module tb_load_queue;
     fb_busy = '0;
     fb_full = 1'b0;
     fb_spare = 1'b1;
+    head_no_walk = 1'b0;
     retire_age = '0;
     rst_n = 1'b0;
     reset_model();
@@ -1592,6 +1617,7 @@ module tb_load_queue;
     directed_reexec();
     directed_atomic_wait();
     for (int k = 0; k < 4; k++) directed_head_reserve(k[0], k[1]);
+    directed_walk_refusal();
 
     set_knobs(0);
     for (int i = 0; i < int'(RANDOM_CYCLES); i++) begin

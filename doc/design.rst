@@ -342,8 +342,11 @@ two cycles before the pin, is kept only from its next install.
 The head load also keeps the last free fill buffer and the last free walk
 slot. When it goes to sleep because every fill buffer was busy, or because no
 walk slot was free for it, the load queue raises a registered flag for that
-resource in the next cycle and holds it until the load's next report, so the
-flag covers the wake-up and the replay up to the request it protects. Each
+resource in the cycle after the report and holds it until the load's next
+report, so the flag covers the wake-up and the replay up to the request it
+protects. A walk slot is refused in stage 1, three cycles before the report,
+so the top registers that refusal and the walk flag rises from it, in the
+second cycle after the refusal. Each
 load pipe compares the index of its load in stage 1 and in stage 3 with the
 registered head index and sends the result with its lookup and its miss
 request. While the buffer flag is up, the miss unit lets another load take a

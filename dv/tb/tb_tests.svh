@@ -2472,6 +2472,7 @@ endtask
 `include "tb_tests_spec.svh"
 `include "tb_tests_pf.svh"
 `include "tb_tests_thrash.svh"
+`include "tb_tests_reserve.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2591,6 +2592,8 @@ task automatic run_test(string name);
     "thrash_load": fork test_thrash_load(); join
     "thrash_store": fork test_thrash_store(); join
     "thrash_split": fork test_thrash_split(); join
+    "reserve_fill": fork test_reserve_fill(); join
+    "reserve_walk": fork test_reserve_walk(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -181,3 +181,11 @@ TOP_THRASH += thrash_store:large:1
 TOP_THRASH += thrash_load:small:1 thrash_load:small:2
 TOP_THRASH += thrash_store:small:1
 $(foreach r,$(TOP_THRASH),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
+
+# The last free fill buffer and walk slot kept for the oldest load, as
+# test:build
+TOP_RESERVE := reserve_fill:min
+TOP_RESERVE += reserve_fill:large
+TOP_RESERVE += reserve_walk:min
+TOP_RESERVE += reserve_walk:large
+$(foreach t,$(TOP_RESERVE),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))

@@ -108,6 +108,8 @@ module sp_load_pipe_wb
   logic                  wb_atomic_nxt;
   line_addr_t            wb_line_r;
   line_addr_t            wb_line_nxt;
+  line_addr_t            wb_first_line_r;
+  line_addr_t            wb_first_line_nxt;
   logic                  wb_split_r;
   logic                  wb_split_nxt;
   logic                  wb_acquire_r;
@@ -130,19 +132,34 @@ module sp_load_pipe_wb
   assign wb_valid_nxt  = o_s3_wb || i_s4_wb || o_atomic_wb_ack;
   assign wb_atomic_nxt = o_atomic_wb_ack;
 
-  // Line and class for the load queue's searches, beside the data path
+  // Line of half 0 of a split load. From stage 3 it is the line in stage 4.
+  // Half 0 leaves stage 4 in the cycle before half 1 writes back from there,
+  // so we keep stage 4's line for one cycle.
+  line_addr_t s4_prev_line_r;
+  line_addr_t s4_prev_line_nxt;
+
+  assign s4_prev_line_nxt = i_s4_line;
+
+  always_ff @(posedge i_clk) begin
+    s4_prev_line_r <= s4_prev_line_nxt;
+  end
+
+  // Lines and class for the load queue's searches, beside the data path
   always_comb begin
-    wb_line_nxt    = wb_line_r;
-    wb_split_nxt   = wb_split_r;
-    wb_acquire_nxt = wb_acquire_r;
+    wb_line_nxt       = wb_line_r;
+    wb_first_line_nxt = wb_first_line_r;
+    wb_split_nxt      = wb_split_r;
+    wb_acquire_nxt    = wb_acquire_r;
     if (i_s4_wb) begin
-      wb_line_nxt    = i_s4_line;
-      wb_split_nxt   = i_s4_split;
-      wb_acquire_nxt = acquire_class(i_s4_info.ord);
+      wb_line_nxt       = i_s4_line;
+      wb_first_line_nxt = i_s4_split ? s4_prev_line_r : i_s4_line;
+      wb_split_nxt      = i_s4_split;
+      wb_acquire_nxt    = acquire_class(i_s4_info.ord);
     end else if (o_s3_wb) begin
-      wb_line_nxt    = i_s3_line;
-      wb_split_nxt   = i_s3_split;
-      wb_acquire_nxt = acquire_class(i_s3_info.ord);
+      wb_line_nxt       = i_s3_line;
+      wb_first_line_nxt = i_s3_split ? i_s4_line : i_s3_line;
+      wb_split_nxt      = i_s3_split;
+      wb_acquire_nxt    = acquire_class(i_s3_info.ord);
     end
   end
 
@@ -198,16 +215,17 @@ module sp_load_pipe_wb
   end
 
   always_ff @(posedge i_clk) begin
-    wb_line_r    <= wb_line_nxt;
-    wb_split_r   <= wb_split_nxt;
-    wb_acquire_r <= wb_acquire_nxt;
-    wb_lq_idx_r  <= wb_lq_idx_nxt;
-    wb_age_r     <= wb_age_nxt;
-    wb_rd_r      <= wb_rd_nxt;
-    wb_data_r    <= wb_data_nxt;
-    wb_fault_r   <= wb_fault_nxt;
-    wb_cause_r   <= wb_cause_nxt;
-    wb_tval_r    <= wb_tval_nxt;
+    wb_line_r       <= wb_line_nxt;
+    wb_first_line_r <= wb_first_line_nxt;
+    wb_split_r      <= wb_split_nxt;
+    wb_acquire_r    <= wb_acquire_nxt;
+    wb_lq_idx_r     <= wb_lq_idx_nxt;
+    wb_age_r        <= wb_age_nxt;
+    wb_rd_r         <= wb_rd_nxt;
+    wb_data_r       <= wb_data_nxt;
+    wb_fault_r      <= wb_fault_nxt;
+    wb_cause_r      <= wb_cause_nxt;
+    wb_tval_r       <= wb_tval_nxt;
   end
 
   // Ports
@@ -231,19 +249,30 @@ module sp_load_pipe_wb
   assign o_wb_cause      = wb_faulted ? wb_cause_r : cause_e'(0);
   assign o_wb_tval       = wb_faulted ? wb_tval_r : '0;
 
-  assign o_lq_wb.valid   = wb_valid_r && !wb_atomic_r;
-  assign o_lq_wb.fault   = wb_fault_r;
-  assign o_lq_wb.lq_idx  = wb_lq_idx_r;
-  assign o_lq_wb.age     = wb_age_r;
-  assign o_lq_wb.line    = wb_line_r;
-  assign o_lq_wb.split   = wb_split_r;
-  assign o_lq_wb.acquire = wb_acquire_r;
+  assign o_lq_wb.valid      = wb_valid_r && !wb_atomic_r;
+  assign o_lq_wb.fault      = wb_fault_r;
+  assign o_lq_wb.lq_idx     = wb_lq_idx_r;
+  assign o_lq_wb.age        = wb_age_r;
+  assign o_lq_wb.line       = wb_line_r;
+  assign o_lq_wb.split      = wb_split_r;
+  assign o_lq_wb.acquire    = wb_acquire_r;
+  assign o_lq_wb.first_line = wb_first_line_r;
 
 `ifndef SYNTHESIS
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_s3_wb, i_s4_wb, o_atomic_wb_ack}
   ));
+
+  // Half 1 of a split load writes back from stage 4 right behind its half 0
+  a_s4_half0_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_s4_wb && i_s4_split) |-> $past(i_s4_lq_idx) == i_s4_lq_idx);
+
+  // Only a split load carries two lines
+  a_one_line_unsplit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_lq_wb.valid && !o_lq_wb.split) |-> o_lq_wb.first_line == o_lq_wb.line);
 `endif
 
 endmodule

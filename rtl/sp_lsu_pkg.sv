@@ -604,7 +604,8 @@ package sp_lsu_pkg;
 
   // Load on a pipe's writeback port, for the perform events and the
   // same-address and acquire searches. The line is that of the half that
-  // finished last.
+  // finished last, and the first line that of half 0, which differs from it
+  // only for a load that crosses a line.
   typedef struct packed {
     logic                valid;
     logic                fault;
@@ -613,6 +614,7 @@ package sp_lsu_pkg;
     line_addr_t          line;
     logic                split;
     logic                acquire;
+    line_addr_t          first_line;
   } lq_wb_t;
 
   //--------------------------------------------------------------------

@@ -460,6 +460,17 @@ because the core's flush at the oldest removes the rest. For example, with
 then writes y, the SnpUnique marks it, and when ``ld.aq x`` writes back the
 load of y is reported and runs again.
 
+A split load takes part in the same-address search with the line of each
+half. The writeback port carries both lines, which are the same unless the
+load crosses a line, and every entry compares the line of each executed half
+with both of them. That makes four 34-bit compares per entry and load pipe,
+all in parallel and ahead of the oldest-first pick. Half 0's line comes from
+stage 4 when half 1 writes back from stage 3. When half 1 writes back from
+stage 4, half 0 has just left it, so the writeback logic keeps stage 4's line
+for one cycle. We keep one mark per load, so a load marked through
+one half also re-executes for an older load of its other line. That costs a
+re-execution now and then and saves a second mark bit per entry.
+
 An RCsc acquire load records at dispatch the youngest older RCsc release store
 and sleeps at issue until the store queue head has passed it, which is when
 that store and everything older has drained.

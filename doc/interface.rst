@@ -1124,8 +1124,13 @@ performed, so it stands. Of all the loads that must re-execute in a cycle,
 the oldest is reported, and the core's flush at its age removes the others.
 
 A load that crosses an 8-byte boundary is marked by a snoop or an eviction of
-the line of either half. In the same-address rule it counts as a load of
-every line, on either side of the compare, which only adds re-executions.
+the line of either half, and the mark then holds for the whole load. In the
+same-address rule it is a load of the line of each half, on both sides of the
+compare. For example, an 8-byte load at 0x1003c reads lines 0x10000 and
+0x10040. When it performs, younger performed marked loads of either line
+re-execute, and when it is itself marked, it re-executes when an older load of
+either line performs. The lines are physical, so the two halves of a load that
+crosses a page can lie on unrelated lines.
 
 A snoop or an eviction marks the loads in the cycle in which it changes the
 line's state, and a snoop's answer can be valid on the acknowledge channel

@@ -172,9 +172,10 @@ Weaknesses of the design
   each time if the violation recurs at one point of a loop.
 - Store-set ids come from a 7-bit counter, so after 128 new sets unrelated
   sets can merge until the next clearing.
-- The violation searches are conservative, which costs only extra flushes. The
-  same-address search counts a line-crossing load as touching both lines, and
-  the store-address search a load past stage 2 as having read the cache.
+- The violation searches are conservative, which costs only extra flushes. A
+  load keeps one mark for both halves, so a line-crossing load marked through
+  one line re-executes when an older load of its other line performs, and the
+  store-address search counts a load past stage 2 as having read the cache.
 - Back-to-back hits behind a forwarded load each slip by one cycle at the
   writeback register, until the pipe has a cycle without a load or with a load
   that does not write back from it.

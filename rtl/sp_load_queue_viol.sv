@@ -4,10 +4,11 @@
 // pipes mark the loads they carry in stages 2 to 4. Three searches then pick
 // loads that must re-execute: a store whose address resolves finds younger
 // loads that read stale bytes, a load that writes back finds younger marked
-// loads to its line (or every younger marked load when it is an acquire), and
-// the ordering unit asks for every marked load from a queue position on. All
-// hits of a cycle meet in one oldest-first pick, because the core flushes
-// everything from the reported load on, and that covers every younger hit.
+// loads that share a line with it (or every younger marked load when it is an
+// acquire), and the ordering unit asks for every marked load from a queue
+// position on. All hits of a cycle meet in one oldest-first pick, because the
+// core flushes everything from the reported load on, and that covers every
+// younger hit.
 module sp_load_queue_viol
   import sp_lsu_pkg::*;
 #(
@@ -41,7 +42,8 @@ module sp_load_queue_viol
     // Every half is searched alike, so the last-half flag is not needed here.
     input  viol_search_t                i_viol_search,
     // verilator lint_on UNUSEDSIGNAL
-    // The age of a writeback matters only to the perform events
+    // The age of a writeback matters only to the perform events, and its
+    // split flag to no search
     // verilator lint_off UNUSEDSIGNAL
     input  lq_wb_t       [LD_PIPES-1:0] i_wb,
     // verilator lint_on UNUSEDSIGNAL
@@ -211,9 +213,10 @@ module sp_load_queue_viol
   // Same-address and acquire searches
   //--------------------------------------------------------------------
 
-  // A split load is taken to touch every line, on either side of the
-  // compare. That only adds re-executions of marked loads, which are rare,
-  // and saves a second line compare per half.
+  // Each executed half of an entry compares its line with both lines of the
+  // writeback. The two lines differ only for a load that crosses a line, and
+  // its half 1 may lie on another page, so neither side's second line is
+  // derived from its first.
   logic [LD_PIPES-1:0][N-1:0] perf_hit;
 
   always_comb begin
@@ -229,8 +232,13 @@ module sp_load_queue_viol
 
       for (int unsigned i = 0; i < N; i++) begin
         logic same_line;
-        same_line = i_wb[p].split || i_executed[i][1] ||
-            word_addr_r[i][0][WORD_ADDR_W-1:LINE_OFF_W-3] == i_wb[p].line;
+        same_line = 1'b0;
+        for (int unsigned h = 0; h < HALVES; h++) begin
+          line_addr_t entry_line;
+          entry_line = word_addr_r[i][h][WORD_ADDR_W-1:LINE_OFF_W-3];
+          same_line |= i_executed[i][h] &&
+              (entry_line == i_wb[p].line || entry_line == i_wb[p].first_line);
+        end
         perf_hit[p][i] = wb_search && performed[i] && marked_now[i] && lq_older(wb_pos, pos[i]) &&
             (i_wb[p].acquire || same_line);
       end

@@ -172,6 +172,9 @@ module tb_load_queue;
   int pin_cycles;
   int pin_second_cycles;
   int pin_dropped;
+  int line_crossings;
+  int page_crossings;
+  int second_line_hits;
 
   // Expectations for the registered outputs of the next cycle
   bit exp_viol_valid;
@@ -355,6 +358,18 @@ module tb_load_queue;
     ) || (p >= 0 && report_op[p].outcome == OUT_DONE && report_op[p].marked);
   endfunction
 
+  // An executed half of load s on a line of either half of writeback x
+  function automatic bit shares_line(int s, int x);
+    bit hit;
+    hit = 0;
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < (ld[x].split ? 2 : 1); k++) begin
+        hit |= ld[s].executed[h] && line_of(ld[s].word[h]) == line_of(ld[x].word[k]);
+      end
+    end
+    return hit;
+  endfunction
+
   task automatic form_expectations();
     int oldest;
     int oldest_store;
@@ -395,13 +410,11 @@ module tb_load_queue;
           if (acquire_class(ld[x].ord)) begin
             hit = 1;
             if (oldest < 0 || s < oldest) why = "acquire";
-          end else if (ld[x].split || ld[s].executed[1] || line_of(
-                  ld[s].word[0]
-              ) == line_of(
-                  ld[x].word[ld[x].split?1 : 0]
-              )) begin
+          end else if (shares_line(s, x)) begin
             hit = 1;
             if (oldest < 0 || s < oldest) why = "same line";
+            if (line_of(ld[s].word[0]) != line_of(ld[x].word[ld[x].split?1 : 0]))
+              second_line_hits++;
           end
         end
         if (reexec_on && s >= reexec_from) begin
@@ -652,6 +665,17 @@ module tb_load_queue;
     return (LINE_BASE >> 3) + longint'($urandom_range(LINES * 8 - 1));
   endfunction
 
+  // First word of a line other than that of the given word, and other than
+  // the next line. The choice draws no random number, so the random traffic
+  // is the same as without it.
+  function automatic longint other_line_word(longint word);
+    longint line;
+    int step;
+    step = 2 + page_crossings % (int'(LINES) - 2);
+    line = (word / 8 - (LINE_BASE >> 6) + longint'(step)) % longint'(LINES);
+    return (LINE_BASE >> 3) + line * 8;
+  endfunction
+
   task automatic new_load(int slot);
     load_t l;
     int s;
@@ -687,6 +711,13 @@ module tb_load_queue;
     l.split = $urandom_range(99) < p_split;
     l.word[0] = pick_word();
     l.word[1] = l.word[0] + 1;
+    if (l.split && l.word[0] % 8 == 7) begin
+      line_crossings++;
+      if (line_crossings % 2 == 0) begin
+        l.word[1] = other_line_word(l.word[0]);
+        page_crossings++;
+      end
+    end
     offset = $urandom_range(7);
     l.mask[0] = l.split ? 8'hff << (offset | 1) : 8'h01 << offset;
     l.mask[1] = l.split ? 8'h01 : 8'h00;
@@ -908,6 +939,7 @@ module tb_load_queue;
     wb[p].line = line_of(ld[s].word[ld[s].split?1 : 0]);
     wb[p].split = ld[s].split;
     wb[p].acquire = acquire_class(ld[s].ord);
+    wb[p].first_line = line_of(ld[s].word[0]);
     wb_serial[p] = s;
   endtask
 
@@ -1026,6 +1058,7 @@ module tb_load_queue;
   int force_flush;
   int group_lines[$];
   ord_class_e group_ords[$];
+  int group_seconds[$];
 
   task automatic start_cycle();
     @(posedge clk);
@@ -1155,10 +1188,23 @@ module tb_load_queue;
         ld[s].word[0] = (LINE_BASE >> 3) + longint'(group_lines[0] * 8) + longint'(s) % 64'd8;
         ld[s].mask[0] = 8'h01;
         ld[s].mask[1] = 8'h00;
+        if (group_seconds.size() > 0) begin
+          int second;
+          second = group_seconds.pop_front();
+          if (second >= 0) begin
+            ld[s].split = 1;
+            ld[s].mask[0] = 8'h80;
+            ld[s].mask[1] = 8'h01;
+            ld[s].word[0] = (LINE_BASE >> 3) + longint'(group_lines[0] * 8) +
+                (second == group_lines[0] ? 3 : 7);
+            ld[s].word[1] = second == group_lines[0] ? ld[s].word[0] + 1 :
+                (LINE_BASE >> 3) + longint'(second * 8);
+          end
+        end
         ld[s].dep_wait = 0;
         ld[s].rel_wait = 0;
         alloc[k].info.ord = group_ords[0];
-        alloc[k].info.size = SIZE_B;
+        alloc[k].info.size = ld[s].split ? SIZE_D : SIZE_B;
         alloc[k].rel_wait = 1'b0;
         alloc_dep[k].valid = 1'b0;
         void'(group_lines.pop_front());
@@ -1320,6 +1366,60 @@ module tb_load_queue;
     explicit_tag = "same line";
     quiet_cycles(6);
     drain_all();
+  endtask
+
+  // Split loads compare the lines of their halves. Each group below holds
+  // marked younger loads on lines the writeback does not touch, which the
+  // search must pass over. A second line of -1 is a plain load, the line
+  // itself a split load within it, and another line the next half of a
+  // crossing load (an unrelated one, as when the load crosses a page).
+  task automatic split_case(input int lines[$], input int seconds[$], input int marks[$],
+                            input int want, input string tag);
+    int a;
+    ord_class_e ords[$];
+    foreach (lines[n]) ords.push_back(ORD_NONE);
+    group_seconds = seconds;
+    dispatch_group(lines, ords, a);
+    for (int n = 1; n < lines.size(); n++) perform(a + n);
+    quiet_cycles(2);
+    foreach (marks[n]) send_mark(marks[n]);
+    quiet_cycles(1);
+    perform(a);
+    explicit_serial = want < 0 ? -1 : a + want;
+    explicit_tag = tag;
+    quiet_cycles(6);
+    drain_all();
+  endtask
+
+  task automatic directed_split_lines();
+    split_case('{0, 2, 2, 1}, '{1, -1, 2, -1}, '{1, 2}, 3, "second line of a crossing writeback");
+    split_case('{2, 1, 2}, '{3, -1, -1}, '{1, 2}, 2, "first line of a crossing writeback");
+    split_case('{1, 2, 0}, '{-1, 2, 1}, '{1, 2}, 2, "second half of a crossing load");
+    split_case('{0, 2, 3}, '{-1, -1, 0}, '{2, 3}, 2, "crossing load marked through its other half");
+    split_case('{0, 2, 2}, '{1, 2, 3}, '{2, 3}, -1, "split loads on lines of no writeback half");
+  endtask
+
+  // A crossing load sleeps at the head behind an atomic for 40 cycles, so the
+  // head pin holds both of its lines, once on the next line and once on an
+  // unrelated one
+  task automatic directed_split_head();
+    int seconds[2] = '{1, 3};
+    head_hold = 1;
+    for (int k = 0; k < 2; k++) begin
+      int a;
+      while (sq_count(sq_head_m, sq_tail_m) < 2) random_cycle(0);
+      group_seconds = '{seconds[k]};
+      dispatch_group('{0}, '{ORD_NONE}, a);
+      force_atomic = 1;
+      force_atomic_pos = sq_head_m;
+      want_issue = a;
+      random_cycle(0);
+      head_step_cycle = cycle + 5 + 40;
+      for (int i = 0; i < 60 && ld[a].replay_cycle < 0; i++) random_cycle(0);
+      if (ld[a].replay_cycle < 0) fail("crossing load at the head never replayed");
+      drain_all();
+    end
+    head_hold = 0;
   endtask
 
   // An older marked load is left alone when a younger load to its line
@@ -1500,6 +1600,9 @@ module tb_load_queue;
     pin_cycles = 0;
     pin_second_cycles = 0;
     pin_dropped = 0;
+    line_crossings = 0;
+    page_crossings = 0;
+    second_line_hits = 0;
     checker_on = 0;
     clear_inputs();
     sq_head = '0;
@@ -1537,6 +1640,11 @@ module tb_load_queue;
     for (int i = 0; i < 4000 && lq_list.size() > 0; i++) random_cycle(0);
     if (lq_list.size() > 0) fail($sformatf("%0d loads never left the queue", lq_list.size()));
 
+    // Split loads last, so that the random traffic draws as it did before
+    set_knobs(1);
+    directed_split_lines();
+    directed_split_head();
+
     $display(
         "tb_load_queue: %0d cycles, %0d loads performed, %0d marks, %0d holds, %0d re-execution requests",
         cycle, performed_loads, marks_sent, holds_seen, reexec_sent);
@@ -1547,9 +1655,11 @@ module tb_load_queue;
              atomic_sleeps, atomic_report_wakes);
     $display("tb_load_queue: head pin on %0d cycles, second line on %0d, off while held %0d",
              pin_cycles, pin_second_cycles, pin_dropped);
+    $display("tb_load_queue: %0d crossing loads with half 1 on an unrelated line, %0d same-line hits through a second line",
+             page_crossings, second_line_hits);
     if (performed_loads < 2000 || viol_same_line < 10 || viol_acquire < 10 || viol_reexec < 10 ||
         viol_store < 10 || holds_seen < 50 || atomic_sleeps < 50 || atomic_report_wakes < 5 ||
-        pin_cycles < 1000 || pin_second_cycles < 50) begin
+        pin_cycles < 1000 || pin_second_cycles < 50 || second_line_hits < 5) begin
       fail("random traffic too thin to mean anything");
     end
     if (errors != 0) $fatal(1, "tb_load_queue: %0d errors", errors);

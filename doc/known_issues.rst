@@ -13,18 +13,11 @@ built or not run).
 Failing tests
 -------------
 
-- ``top_thrash_split_min_s2`` and ``_s3`` fail. Their crossing loads need
-  two lines of two neighbouring sets that the loads keep fetching, and one op
-  waits 1,916 and 1,870 cycles for retirement against the test's limit of
-  1,780 cycles (``4 * (F + 1)`` fetches, each of the progress bound's size).
-  Run with a longer limit (``+thrash_limit=100000``) both end with every load
-  retired, so they are slow rather than hung. The crossing loads take about
-  nine GetS and 51 cycles each there, and most of them re-execute after a
-  violation, because the same-address search counts a crossing load as
-  touching both lines. The limit was chosen from the bound before the runs
-  and is kept.
-
-Apart from these, ``dv/known_failures.txt`` is empty. The six seeds of the two
+``dv/known_failures.txt`` is empty. The crossing-load thrash seeds
+``top_thrash_split_min_s2`` and ``_s3`` pass now that the same-address search
+compares the lines of both halves of a split load, with a longest retirement
+gap of 222 and 220 cycles against the limit of 1,780
+(``make run-top_thrash_split_min_s2`` and ``_s3``). The six seeds of the two
 directed multi-node tests that used to miss their case
 (``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
 ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)

@@ -640,9 +640,7 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-``dv/known_failures.txt`` lists ``top_thrash_split_min_s2`` and ``_s3``, whose
-crossing loads retire more slowly than the test's limit allows (*Saltpan-LSU known
-issues*, section Failing tests). The directed multi-node tests
+``dv/known_failures.txt`` is empty. The directed multi-node tests
 ``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the
 order of requests that their case needs (the fresh-line loads start once node A's GetS for Y is queued, and the L2 holds GetM and
 Upgrade back until every GetS has opened), so every seed reaches the case.

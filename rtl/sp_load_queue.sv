@@ -198,7 +198,7 @@ module sp_load_queue
       .i_fb_spare      (i_fb_spare),
       .i_at_head       (at_head_r),
       .i_head_idx      (head_r.idx),
-      .i_live          (live),
+      .i_valid         (valid),
       .i_head_no_walk  (i_head_no_walk),
       .o_head_fb_wait  (o_head_fb_wait),
       .o_head_walk_wait(o_head_walk_wait),

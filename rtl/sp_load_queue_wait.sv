@@ -38,10 +38,10 @@ module sp_load_queue_wait
     input logic    [   SQ_MAX-1:0] i_sq_addr_valid,
     input logic                    i_fb_spare,
 
-    // Head entry, and entries not yet retired or flushed
+    // Head entry, and entries in use
     input logic [LQ_ENTRIES-1:0] i_at_head,
     input logic [  LQ_IDX_W-1:0] i_head_idx,
-    input logic [LQ_ENTRIES-1:0] i_live,
+    input logic [LQ_ENTRIES-1:0] i_valid,
     input logic                  i_head_no_walk,
 
     // Head load waits for a fill buffer or a walk slot
@@ -211,34 +211,48 @@ module sp_load_queue_wait
   // the reservation covers the replay up to the request that it protects. A
   // walk slot refused in stage 1 is reported three cycles later, so the
   // refusal itself, registered, holds the walk flag up until that report.
+  // The flags read the head's reason from its register, with a report of the
+  // head in this cycle on top, because the reason's own next value comes too
+  // late behind allocation and flush. A flushed head keeps its flag for one
+  // cycle more, which only delays other loads.
   logic head_fb_wait_r;
   logic head_fb_wait_nxt;
   logic head_walk_wait_r;
   logic head_walk_wait_nxt;
   logic walk_bridge_r;
   logic walk_bridge_nxt;
-  logic head_live;
+  logic head_valid;
+  logic head_fb_reason;
+  logic head_walk_reason;
   logic head_report;
+  logic report_fb;
+  logic report_walk;
 
   always_comb begin
-    head_fb_wait_nxt   = 1'b0;
-    head_walk_wait_nxt = 1'b0;
-    head_live          = 1'b0;
+    head_valid       = 1'b0;
+    head_fb_reason   = 1'b0;
+    head_walk_reason = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (i_at_head[i] && i_live[i]) begin
-        head_fb_wait_nxt   = reason_nxt[i] == WAIT_FB_FULL;
-        head_walk_wait_nxt = reason_nxt[i] == WAIT_TLB_FULL;
-        head_live          = 1'b1;
-      end
+      head_valid       = head_valid || (i_at_head[i] && i_valid[i]);
+      head_fb_reason   = head_fb_reason || (i_at_head[i] && reason_r[i] == WAIT_FB_FULL);
+      head_walk_reason = head_walk_reason || (i_at_head[i] && reason_r[i] == WAIT_TLB_FULL);
     end
 
     head_report = 1'b0;
+    report_fb   = 1'b0;
+    report_walk = 1'b0;
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      head_report = head_report || (i_report[p].valid && i_report[p].lq_idx == i_head_idx);
+      if (i_report[p].valid && i_report[p].lq_idx == i_head_idx) begin
+        head_report = 1'b1;
+        report_fb   = i_report[p].outcome == OUT_SLEEP && i_report[p].reason == WAIT_FB_FULL;
+        report_walk = i_report[p].outcome == OUT_SLEEP && i_report[p].reason == WAIT_TLB_FULL;
+      end
     end
 
-    walk_bridge_nxt = head_live && (i_head_no_walk || (walk_bridge_r && !head_report));
-    head_walk_wait_nxt = head_walk_wait_nxt || walk_bridge_nxt;
+    walk_bridge_nxt = head_valid && (i_head_no_walk || (walk_bridge_r && !head_report));
+    head_fb_wait_nxt = head_valid && (head_report ? report_fb : head_fb_reason);
+    head_walk_wait_nxt = walk_bridge_nxt ||
+        (head_valid && (head_report ? report_walk : head_walk_reason));
   end
 
   always_ff @(posedge i_clk) begin

@@ -708,6 +708,7 @@ module tb_multi
   `include "tb_multi_tests_pins.svh"
   `include "tb_multi_tests_pf.svh"
   `include "tb_multi_tests_starve.svh"
+  `include "tb_multi_tests_snoopstream.svh"
 
   task automatic finish(bit normal);
     int verdict = -1;

@@ -2538,6 +2538,8 @@ task automatic run_test(string name);
     "snoop_starve": fork test_snoop_starve(6000); join
     "snoop_starve_store": fork test_snoop_starve_store(2000); join
     "fill_order": fork test_fill_order(3000); join
+    "snoop_stream": fork test_snoop_stream(3000, 0); join
+    "snoop_stream_aim": fork test_snoop_stream(3000, 1); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -11,6 +11,7 @@ MULTI_DEPS += dv/multi/tb_multi_tests_cex.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pf.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_starve.svh
+MULTI_DEPS += dv/multi/tb_multi_tests_snoopstream.svh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
@@ -159,3 +160,7 @@ $(foreach b,large small min,$(foreach t,snoop_starve snoop_starve_store fill_ord
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 # A seed of the store form that shows the late snoop on the small build
 $(eval $(call multi_test,top_multi_snoop_starve_store_small_s3,small_n2,snoop_starve_store,3))
+
+# Fills and snoops while the L2 keeps snooping the thrashed set
+$(foreach b,large small min,$(foreach t,snoop_stream snoop_stream_aim,\
+  $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))

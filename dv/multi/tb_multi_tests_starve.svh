@@ -66,6 +66,12 @@ function automatic void watch_fills(int n);
       fill_open[n][id] = 0;
       fills_judged[n]++;
       if (wait_cycles > fill_slowest[n]) fill_slowest[n] = wait_cycles;
+      // A CompAck taken one cycle over the bound closes the fill before the
+      // open-fill check below can see it, so it is counted here
+      if (starve_fills && !fill_flagged[n][id] && wait_cycles > starve_fill_bound) begin
+        fill_flagged[n][id] = 1;
+        fills_over[n]++;
+      end
       if (fill_flagged[n][id])
         starve_report($sformatf("node %0d: CompAck of fill id %0d for line 0x%0h taken %0d cycles after its last beat (cycle %0d)",
                                 n, id, fill_line[n][id], wait_cycles, fill_beat[n][id]));

@@ -29,14 +29,14 @@ function automatic void stream_knobs(bit aim);
 endfunction
 
 // Pick a line for the next snoop. Lines 0 to loaded - 1 are the ones node A
-// loads, the next 2 * L1_WAYS lines of the set it never touches, and a line
-// of the neighbouring set stands in for the other-set snoops.
+// loads, as many more lines of the set are never touched, and the lines of
+// the neighbouring set stand in for the other-set snoops.
 function automatic longint unsigned stream_line(int loaded);
   int k;
   if (chance(stream_other_set_percent))
-    return (starve_line(rand_range(0, loaded + 2 * int'(L1_WAYS) - 1)) + 64'h40) >> 6;
+    return (starve_line(rand_range(0, 2 * loaded - 1)) + 64'h40) >> 6;
   if (chance(stream_loaded_percent)) k = rand_range(0, loaded - 1);
-  else k = rand_range(loaded, loaded + 2 * int'(L1_WAYS) - 1);
+  else k = rand_range(loaded, 2 * loaded - 1);
   return starve_line(k) >> 6;
 endfunction
 
@@ -77,7 +77,7 @@ task automatic test_snoop_stream(int loads, bit aim);
   stream_knobs(aim);
   starve_setup();
   $display("snoop stream: %s, SnpUnique %0d%%, rate %0d%%, loaded lines %0d%%, other set %0d%%, aim 0 to %0d cycles",
-           aim ? "aimed" : "steady", stream_unique_percent, stream_rate_percent,
+           aim ? string'("aimed") : string'("steady"), stream_unique_percent, stream_rate_percent,
            stream_loaded_percent, stream_other_set_percent, stream_aim_max);
   $display("snoop stream: D_fill %0d cycles, D_snoop %0d cycles (F %0d, Q %0d, A 4, L_A 0)",
            starve_fill_bound, starve_snoop_bound, FILL_BUFFERS, SNOOP_QUEUE);
@@ -120,8 +120,9 @@ task automatic test_snoop_stream(int loads, bit aim);
     tb_error($sformatf("node A retired nothing for %0d cycles while the snoops kept coming", stall_limit));
   if (fills_judged[NODE_A] < loads / lines)
     tb_error($sformatf("only %0d fills for %0d loads, so the set did not thrash", fills_judged[NODE_A], loads));
-  if (stream_sent_shared + stream_sent_unique < (aim ? fills_judged[NODE_A] / 2 : loads / 4))
-    tb_error($sformatf("only %0d snoops sent during %0d loads", stream_sent_shared + stream_sent_unique, loads));
+  if (stream_sent_shared + stream_sent_unique < fills_judged[NODE_A] / 2)
+    tb_error($sformatf("only %0d snoops sent during %0d fills", stream_sent_shared + stream_sent_unique,
+                       fills_judged[NODE_A]));
   if (snoops_judged[NODE_A] != stream_sent_shared + stream_sent_unique)
     tb_error($sformatf("A answered %0d snoops of the %0d sent", snoops_judged[NODE_A],
                        stream_sent_shared + stream_sent_unique));

@@ -164,3 +164,8 @@ $(eval $(call multi_test,top_multi_snoop_starve_store_small_s3,small_n2,snoop_st
 # Fills and snoops while the L2 keeps snooping the thrashed set
 $(foreach b,large small min,$(foreach t,snoop_stream snoop_stream_aim,\
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
+# The stream at full rate, under which a load waits for as long as the snoops keep coming
+$(foreach b,large small min,\
+  $(eval $(call multi_test,top_multi_snoop_stream_full_$(b),$(b)_n2,snoop_stream,2,+rate_percent=100)))
+# The slowest fill found on the large build
+$(eval $(call multi_test,top_multi_snoop_stream_large_s34,large_n2,snoop_stream,34))

@@ -439,6 +439,63 @@ runs to its end. The ``TARGET`` line gives the violation flushes per 1,000
 loads retired in the window, with its cycles (the drain at the end included),
 its loads and its aliasing loads.
 
+Soaks
+-----
+
+The test list runs each random test on a few fixed seeds. A soak runs one
+test under a range of seeds on one build, outside the test list, and counts
+the runs that pass and fail:
+
+.. code-block:: sh
+
+   make soak-top SOAK_TEST=random SOAK_BUILD=min SOAK_FIRST=5000 SOAK_COUNT=100 TB_COVERAGE=0
+   make soak-multi SOAK_TEST=litmus SOAK_BUILD=large SOAK_NODES=4 SOAK_ARGS=+litmus_runs=40
+
+The seed sets both the test's random choices and the simulator's initial
+state, so a failing seed can be run again on its own as ``Vtb_top +test=random
++seed=5017 +verilator+rand+reset+2 +verilator+seed+5017``. A run passes when
+the simulator exits with 0 and has printed the test's PASS line. A time-out or
+a crash counts as a failure. Every failing seed is run once more, and the
+summary says whether the failure repeats. The target fails when any seed
+failed.
+
+Each seed runs in a folder of its own, ``s<seed>`` under
+``build/soak/<build folder>/<test>``, which keeps its log. ``results.txt``
+beside them has a line per seed, with the first error of a failing one, and
+``summary.txt`` the counts and the cycles of the runs that passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``SOAK_TEST``
+     - ``random``
+     - The test. For ``soak-multi`` the names ``random``, ``random_private``,
+       ``random_mixed``, ``random_private_mixed``, ``litmus`` and
+       ``litmus_atomic`` bring the plusargs they have in the test list.
+   * - ``SOAK_BUILD``, ``SOAK_NODES``
+     - ``large``, 2
+     - The build, and for ``soak-multi`` the number of nodes
+   * - ``SOAK_FIRST``, ``SOAK_COUNT``
+     - 1000, 100
+     - The first seed and the number of seeds
+   * - ``SOAK_JOBS``
+     - 2
+     - Runs at a time
+   * - ``SOAK_TIMEOUT``
+     - ``TEST_TIMEOUT`` (1,800 s)
+     - Wall-clock limit of one run
+   * - ``SOAK_ARGS``
+     - none
+     - Further plusargs
+
+The single-node soak uses the simulator build of ``make test``.
+``TB_COVERAGE=0`` makes that build faster to compile and run, but ``make
+coverage`` then finds no data for the build until it is made again with
+coverage.
+
 Planted faults
 --------------
 

@@ -159,3 +159,28 @@ $(foreach b,large small min,$(foreach t,snoop_starve snoop_starve_store fill_ord
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 # A seed of the store form that shows the late snoop on the small build
 $(eval $(call multi_test,top_multi_snoop_starve_store_small_s3,small_n2,snoop_starve_store,3))
+
+# Soaks on two or four nodes, as in the single-node testbench. SOAK_TEST takes
+# the names of the test list, each with its test and plusargs here.
+SOAK_TEST ?= random
+SOAK_BUILD ?= large
+SOAK_NODES ?= 2
+SOAK_FIRST ?= 1000
+SOAK_COUNT ?= 100
+SOAK_JOBS ?= 2
+SOAK_TIMEOUT ?= $(TEST_TIMEOUT)
+SOAK_ARGS ?=
+
+SOAK_MULTI_random := random +plain
+SOAK_MULTI_random_private := random_private +plain
+SOAK_MULTI_random_mixed := random
+SOAK_MULTI_random_private_mixed := random_private
+SOAK_MULTI_litmus := litmus $(LITMUS_ARG) +fences
+SOAK_MULTI_litmus_atomic := litmus $(LITMUS_ATOMIC_ARG) +fences +atomics
+soak_multi_run = $(or $(SOAK_MULTI_$(SOAK_TEST)),$(SOAK_TEST))
+
+.PHONY: soak-multi
+soak-multi: build/multi_$(SOAK_BUILD)_n$(SOAK_NODES)/Vtb_multi
+	dv/soak.sh $< $(firstword $(soak_multi_run)) $(SOAK_FIRST) $(SOAK_COUNT) $(SOAK_JOBS) \
+	  $(SOAK_TIMEOUT) build/soak/multi_$(SOAK_BUILD)_n$(SOAK_NODES)/$(SOAK_TEST) \
+	  $(wordlist 2,$(words $(soak_multi_run)),$(soak_multi_run)) $(TB_FENCE_ARG) $(SOAK_ARGS)

@@ -181,3 +181,20 @@ TOP_THRASH += thrash_store:large:1
 TOP_THRASH += thrash_load:small:1 thrash_load:small:2
 TOP_THRASH += thrash_store:small:1
 $(foreach r,$(TOP_THRASH),$(eval $(call top_test,top_$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))_s$(word 3,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 1,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
+
+# Soaks: one test under a range of seeds on one build, outside the test list.
+# The seed sets both the test's random choices and the simulator's initial
+# state. A build made with TB_COVERAGE=0 runs faster, but make coverage then
+# finds no data for that build until it is made again with coverage.
+SOAK_TEST ?= random
+SOAK_BUILD ?= large
+SOAK_FIRST ?= 1000
+SOAK_COUNT ?= 100
+SOAK_JOBS ?= 2
+SOAK_TIMEOUT ?= $(TEST_TIMEOUT)
+SOAK_ARGS ?=
+
+.PHONY: soak-top
+soak-top: build/tb_$(SOAK_BUILD)/Vtb_top
+	dv/soak.sh $< $(SOAK_TEST) $(SOAK_FIRST) $(SOAK_COUNT) $(SOAK_JOBS) $(SOAK_TIMEOUT) \
+	  build/soak/tb_$(SOAK_BUILD)/$(SOAK_TEST) $(TB_FENCE_ARG) $(SOAK_ARGS)

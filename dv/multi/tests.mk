@@ -169,3 +169,28 @@ $(foreach b,large small min,\
   $(eval $(call multi_test,top_multi_snoop_stream_full_$(b),$(b)_n2,snoop_stream,2,+rate_percent=100)))
 # The slowest fill found on the large build
 $(eval $(call multi_test,top_multi_snoop_stream_large_s34,large_n2,snoop_stream,34))
+
+# Soaks on two or four nodes, as in the single-node testbench. SOAK_TEST takes
+# the names of the test list, each with its test and plusargs here.
+SOAK_TEST ?= random
+SOAK_BUILD ?= large
+SOAK_NODES ?= 2
+SOAK_FIRST ?= 1000
+SOAK_COUNT ?= 100
+SOAK_JOBS ?= 2
+SOAK_TIMEOUT ?= $(TEST_TIMEOUT)
+SOAK_ARGS ?=
+
+SOAK_MULTI_random := random +plain
+SOAK_MULTI_random_private := random_private +plain
+SOAK_MULTI_random_mixed := random
+SOAK_MULTI_random_private_mixed := random_private
+SOAK_MULTI_litmus := litmus $(LITMUS_ARG) +fences
+SOAK_MULTI_litmus_atomic := litmus $(LITMUS_ATOMIC_ARG) +fences +atomics
+soak_multi_run = $(or $(SOAK_MULTI_$(SOAK_TEST)),$(SOAK_TEST))
+
+.PHONY: soak-multi
+soak-multi: build/multi_$(SOAK_BUILD)_n$(SOAK_NODES)/Vtb_multi
+	dv/soak.sh $< $(firstword $(soak_multi_run)) $(SOAK_FIRST) $(SOAK_COUNT) $(SOAK_JOBS) \
+	  $(SOAK_TIMEOUT) build/soak/multi_$(SOAK_BUILD)_n$(SOAK_NODES)/$(SOAK_TEST) \
+	  $(wordlist 2,$(words $(soak_multi_run)),$(soak_multi_run)) $(TB_FENCE_ARG) $(SOAK_ARGS)

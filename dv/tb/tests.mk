@@ -189,3 +189,20 @@ TOP_RESERVE += reserve_fill:large
 TOP_RESERVE += reserve_walk:min
 TOP_RESERVE += reserve_walk:large
 $(foreach t,$(TOP_RESERVE),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+
+# Soaks: one test under a range of seeds on one build, outside the test list.
+# The seed sets both the test's random choices and the simulator's initial
+# state. A build made with TB_COVERAGE=0 runs faster, but make coverage then
+# finds no data for that build until it is made again with coverage.
+SOAK_TEST ?= random
+SOAK_BUILD ?= large
+SOAK_FIRST ?= 1000
+SOAK_COUNT ?= 100
+SOAK_JOBS ?= 2
+SOAK_TIMEOUT ?= $(TEST_TIMEOUT)
+SOAK_ARGS ?=
+
+.PHONY: soak-top
+soak-top: build/tb_$(SOAK_BUILD)/Vtb_top
+	dv/soak.sh $< $(SOAK_TEST) $(SOAK_FIRST) $(SOAK_COUNT) $(SOAK_JOBS) $(SOAK_TIMEOUT) \
+	  build/soak/tb_$(SOAK_BUILD)/$(SOAK_TEST) $(TB_FENCE_ARG) $(SOAK_ARGS)

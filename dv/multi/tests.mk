@@ -168,4 +168,4 @@ $(foreach b,large small min,$(foreach t,snoop_stream snoop_stream_aim,\
 $(foreach b,large small min,\
   $(eval $(call multi_test,top_multi_snoop_stream_full_$(b),$(b)_n2,snoop_stream,2,+rate_percent=100)))
 # The slowest fill found on the large build
-$(eval $(call multi_test,top_multi_snoop_stream_large_s34,large_n2,snoop_stream,34))
+$(eval $(call multi_test,top_multi_snoop_stream_large_s110,large_n2,snoop_stream,110))

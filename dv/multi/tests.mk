@@ -168,7 +168,7 @@ $(foreach b,large small min,$(foreach t,snoop_stream snoop_stream_aim,\
 $(foreach b,large small min,\
   $(eval $(call multi_test,top_multi_snoop_stream_full_$(b),$(b)_n2,snoop_stream,2,+rate_percent=100)))
 # The slowest fill found on the large build
-$(eval $(call multi_test,top_multi_snoop_stream_large_s34,large_n2,snoop_stream,34))
+$(eval $(call multi_test,top_multi_snoop_stream_large_s110,large_n2,snoop_stream,110))
 
 # Soaks on two or four nodes, as in the single-node testbench. SOAK_TEST takes
 # the names of the test list, each with its test and plusargs here.

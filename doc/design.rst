@@ -123,11 +123,11 @@ load's trip down the pipe cannot be missed.
    * - DTLB miss
      - The walk slot it waits on is free
    * - Walk slots full
-     - Any walk slot is free
+     - A walk slot is free for it, or two while the head load keeps one
    * - Cache miss
      - The fill buffer it waits on has installed its line
    * - Fill buffers full
-     - Any fill buffer is free
+     - A fill buffer is free, or two while the head load keeps one
    * - Store data missing for a needed byte
      - That store's data is written
    * - Predicted dependence
@@ -366,7 +366,7 @@ replay gets there.
 Without the flag the younger load would take it, and this could repeat for as
 long as younger loads kept missing, until the load queue was full. For the
 other loads, the rows Walk slots full and Fill buffers full of the replay
-table mean two free while the flag is up, so a refused load sleeps until then
+table ask for two free while the flag is up, so a refused load sleeps until then
 or until the flag drops, and does not replay against the kept one.
 
 The head needs no such help to keep its DTLB entry between the install of its

@@ -344,7 +344,12 @@ slot. When it goes to sleep because every fill buffer was busy, or because no
 walk slot was free for it, the load queue raises a registered flag for that
 resource in the cycle after the report and holds it until the load's next
 report, so the flag covers the wake-up and the replay up to the request it
-protects. A walk slot is refused in stage 1, three cycles before the report,
+protects. A replay of the head that loses its bank reports a sleep with no
+reason before it has asked for a buffer, so such a report keeps the head's
+buffer wait and its flag. A head at an odd index replays on pipe 1, which
+loses every clash of banks with pipe 0, so without this the flag would drop
+and a younger load could take the buffer in the cycles before the next
+replay. A walk slot is refused in stage 1, three cycles before the report,
 so the top registers that refusal and the walk flag rises from it, in the
 second cycle after the refusal. Each
 load pipe compares the index of its load in stage 1 and in stage 3 with the
@@ -379,9 +384,11 @@ only after 47 further victim installs. An entry installed into an invalid
 entry just ahead of the pointer, after an invalidation, can be replaced within
 those four cycles. The load then walks again, and the TLB is full by then, so
 the new entry is the victim and stays. A split head whose halves lie on two
-pages waits for the second walk with the first page installed, and loses that
-entry only if 47 other walks end during the second one, which needs a walker
-that answers other walks far faster than this one.
+pages waits for the second walk with the first page installed. With the TLB
+full it loses that entry only if 47 other walks end during the second one. If
+an invalidation has just freed the entry at the victim pointer, the first
+page can land there and be replaced by the next walk to end. The head then
+walks once more, and as the TLB is full by then the entry stays.
 
 Snoops
 ------

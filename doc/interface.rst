@@ -1501,9 +1501,9 @@ Where requests meet
    * - A TLB invalidation is accepted while a walk that the walker has taken is in flight
      - The walk's response is discarded, and the accesses that waited for it walk again. So is a response that the walker port accepts in the cycle of the invalidation or the cycle before it. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
    * - The oldest load that has not retired (the head of the load queue) misses while every fill buffer is busy, and then a buffer frees
-     - While that load waits, no other load and no prefetch takes a fill buffer unless at least two are free, so the last free buffer is kept for it. A drain or an atomic, which are older than every load, may still take it first.
+     - From the second cycle after the cycle in which its miss finds every buffer busy, and until it takes a buffer or waits for something else, no other load and no prefetch takes a fill buffer unless at least two are free, so the last free buffer is kept for it. A buffer that frees in the cycle right after that refusal can still go to another load. A drain or an atomic, which are older than every load, may still take it first.
    * - The oldest load that has not retired misses the DTLB while no walk slot is free for it, and then a slot frees
-     - While that load waits, no other load and no prefetch probe opens a walk unless at least two more slots are free than store halves wait for one, so the last slot that the waiting halves leave free is kept for it. With no half waiting, another load needs two free slots. Waiting store halves keep their turn ahead of it.
+     - From the second cycle after the lookup that finds no slot for it, and until it opens its walk or waits for something else, no other load and no prefetch probe opens a walk unless at least two more slots are free than store halves wait for one, so the last slot that the waiting halves leave free is kept for it. With no half waiting, another load needs two free slots. Waiting store halves keep their turn ahead of it.
    * - Accesses miss the DTLB on a page whose walk is in flight, or several pipes miss one page in one cycle
      - They wait on that one walk, so the walker sees one request for the 4 KiB page and ASID. A walk that an invalidation has discarded does not count, and a miss after the invalidation opens a new walk for the page.
    * - Younger stores resolve while an older store waits for its walk

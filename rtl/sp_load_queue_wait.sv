@@ -193,6 +193,13 @@ module sp_load_queue_wait
         if (i_report[p].valid && 32'(i_report[p].lq_idx) == i) begin
           reason_nxt[i]  = i_report[p].reason;
           wait_id_nxt[i] = i_report[p].wait_id;
+
+          // A head that lost its bank on the way to its buffer has not asked
+          // for one yet, so it keeps its wait and the buffer stays kept
+          if (i_at_head[i] && reason_r[i] == WAIT_FB_FULL && i_report[p].outcome == OUT_SLEEP &&
+              i_report[p].reason == WAIT_NONE) begin
+            reason_nxt[i] = WAIT_FB_FULL;
+          end
         end
       end
     end
@@ -244,7 +251,8 @@ module sp_load_queue_wait
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
       if (i_report[p].valid && i_report[p].lq_idx == i_head_idx) begin
         head_report = 1'b1;
-        report_fb   = i_report[p].outcome == OUT_SLEEP && i_report[p].reason == WAIT_FB_FULL;
+        report_fb   = i_report[p].outcome == OUT_SLEEP && (i_report[p].reason == WAIT_FB_FULL ||
+            (i_report[p].reason == WAIT_NONE && head_fb_reason));
         report_walk = i_report[p].outcome == OUT_SLEEP && i_report[p].reason == WAIT_TLB_FULL;
       end
     end

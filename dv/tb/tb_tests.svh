@@ -2593,6 +2593,7 @@ task automatic run_test(string name);
     "thrash_store": fork test_thrash_store(); join
     "thrash_split": fork test_thrash_split(); join
     "reserve_fill": fork test_reserve_fill(); join
+    "reserve_fill_odd": fork test_reserve_fill(1); join
     "reserve_walk": fork test_reserve_walk(); join
     default: begin
       tb_error({"unknown test ", name});

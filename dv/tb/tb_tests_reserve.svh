@@ -154,8 +154,12 @@ endtask
 // the next ones 150 cycles longer. The oldest load then misses, and younger
 // loads to new lines issue right after it and again one a cycle around the
 // first fill's arrival, at offsets that each round moves. No younger GetS
-// may leave while the oldest waits and at most one buffer is free.
-task automatic test_reserve_fill();
+// may leave while the oldest waits and at most one buffer is free. With
+// odd set, one load runs first so that the oldest load of every round sits at
+// an odd load queue index, which replays on pipe 1 with two pipes, and it reads
+// bank 0 like the younger loads, so a younger load on pipe 0 can take its
+// bank during its replay.
+task automatic test_reserve_fill(bit odd = 0);
   localparam int ROUNDS = 6;
   int younger = int'(LQ_ENTRIES) - 1 - int'(FILL_BUFFERS);
   int reached = 0;
@@ -164,6 +168,10 @@ task automatic test_reserve_fill();
   pf_enable = 0;
   u_l2.fixed_latency(20);
   watchdog = 1500;
+  if (odd) begin
+    void'(u_core.push_load(SIZE_D, 0, 64'h6_3f00_0000));
+    run_program();
+  end
   for (int round = 0; round < ROUNDS; round++) begin
     longint unsigned base = 64'h6_4000_0000 + 64'h10_0000 * longint'(round);
     longint unsigned own_line = base >> 6;
@@ -177,7 +185,7 @@ task automatic test_reserve_fill();
     drain();
     u_l2.line_delay.delete();
 
-    oldest = u_core.push_load(SIZE_D, 0, base + 8 * longint'(round % 8));
+    oldest = u_core.push_load(SIZE_D, 0, base + (odd ? 0 : 8 * longint'(round % 8)));
     u_core.prog[oldest].hold_ld = 1;
     for (int i = 0; i < int'(FILL_BUFFERS); i++) begin
       longint unsigned va = base + 64 * longint'(1 + i);

@@ -188,6 +188,8 @@ TOP_RESERVE := reserve_fill:min
 TOP_RESERVE += reserve_fill:large
 TOP_RESERVE += reserve_walk:min
 TOP_RESERVE += reserve_walk:large
+TOP_RESERVE += reserve_fill_odd:large
+TOP_RESERVE += reserve_fill_odd:max
 $(foreach t,$(TOP_RESERVE),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 
 # Soaks: one test under a range of seeds on one build, outside the test list.

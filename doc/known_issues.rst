@@ -113,17 +113,30 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
 Weaknesses of the design
 ------------------------
 
-- The snoop path reads the whole line of every way even for a line it does not
-  hold, and refuses a snoop while any install of its set is in the line pipe.
+- The snoop path reads the whole line of every way even for a line it does
+  not hold, and such whole-line reads take every bank ahead of loads. Under a
+  steady stream of snoops to one set, a load that replays in the same period
+  as the snoops pass P1 is refused its bank on every replay and does not write
+  back until the stream ends (``top_multi_snoop_stream_full_<build>``, see
+  Failing tests). In the traced large-build case, snoops entered P1 in groups
+  of four every six cycles, the load's replay loop was also six cycles, and
+  its bank request fell on the last cycle of a group each time. The head pin
+  does not help, because it keeps the line from installs, and the line
+  stayed in the L1. The snoop path also refuses a snoop while any install of
+  its set is in the line pipe.
 - ``D_fill`` of *Saltpan-LSU interface*, section Forward progress, counts five
   cycles for each install ahead of a fill's own. An install and an unheld
   snoop of one set take turns at P0, so while snoops to that set keep
-  arriving, each of those installs can also wait for one snoop, up to five
-  cycles more per install. The bound can then be exceeded by up to about
-  ``5 * F`` cycles. This was found by reading the design and was not seen in
-  a test (the slowest fill of ``top_multi_fill_order_large`` and
-  ``top_multi_snoop_starve_large`` took 81 cycles against 143). Before the
-  turns, such snoops could keep an install out without limit.
+  arriving, each of those installs can also wait for a snoop, and a snoop that
+  entered the set while another set's install held the install register
+  delays the next install of the set as well. The bound is missed under a
+  steady snoop stream to the set of the fills: the slowest fills seen were
+  166 cycles against 143 on the large build, 87 against 79 on the small build
+  and 47 against 43 on the min build (``top_multi_snoop_stream_<build>``,
+  ``top_multi_snoop_stream_aim_<build>``, and 120, 40 and 40 further seeds of
+  each run outside CI). Most large-build overruns are in the first burst of
+  fills. Without snoops the same traffic stays within the bound
+  (``top_multi_fill_order_<build>``).
 - The turn of P0 belongs to the snoop that P0 is offered. When the hold of an
   older snoop ends while a younger snoop of another set waits, the older one
   is offered first, and installs of the younger one's set can enter meanwhile,
@@ -138,10 +151,15 @@ Weaknesses of the design
   load became the head, or that was installed in the two cycles between the
   load's stage 2 and its pin, is kept only from its next install. Each such
   case costs one more fill.
-- Only the head load's lines are kept. A load woken by a walk can
-  lose its TLB entry to other walks before it replays, and a load woken by a
-  free fill buffer can lose that buffer to another miss. Neither was seen to
-  repeat in a test, and neither was examined further.
+- The head load keeps the last free fill buffer and walk slot only from the
+  second cycle after the refusal that made it wait, so a buffer or slot that
+  frees in the cycle right after the refusal can go to a younger load, once
+  per refusal. A head on pipe 1 can also lose its bank to younger loads on
+  pipe 0 again and again. In ``top_reserve_fill_odd_large`` its request came
+  8 to 38 cycles after the buffer freed. Loads other than the head can lose
+  the buffer, walk slot or line they were woken for, and progress for them
+  rests on their becoming the head in turn. Store addresses are not held back
+  by the kept walk slot, which the store queue's size bounds.
 - With one atomic hold register, an LR or AMO that fetches ownership during an
   LR window on another line ends the window early (the reservation stays). A
   hold whose way the cache cannot tell closes the whole set to victims.

@@ -241,3 +241,27 @@ those of ``make model``, which runs outside CI, and are described in
      - minor
      - None. It costs one more fill of that line, and the design document and the known issues state it.
      - ``top_thrash_load_<build>`` (large, small and min; every load retires within the limit)
+   * - Every fill buffer is busy when the oldest load misses. A buffer frees and wakes it, but a younger load that reaches stage 3 first takes the buffer, and this repeats while younger loads keep missing, until the load queue is full. The same holds for a walk slot.
+     - progress only through a full queue
+     - While the head load waits for a buffer or a walk slot, other loads and prefetches leave the last free one to it (*Saltpan-LSU interface*, Where requests meet). Drains, atomics and waiting store halves keep their turn.
+     - ``top_reserve_fill_<build>``, ``top_reserve_walk_<build>`` (min and large; no younger GetS or walk while the oldest waits with one free); the load queue and miss unit benches
+   * - The head's replay on pipe 1 loses its bank to a younger load on pipe 0 and reports a sleep with no reason before asking for its buffer. The keep flag drops, and a younger load takes the last buffer.
+     - rule missed
+     - Such a report keeps the head's buffer wait and its flag.
+     - ``top_reserve_fill_odd_<build>`` (large and max; oldest load at an odd index, in the younger loads' bank)
+   * - The keep flags rise in the second cycle after the head's refusal, so a buffer or slot that frees in the cycle right after it still goes to a younger load.
+     - minor
+     - None. The interface states the window, and it costs at most one buffer or slot per refusal.
+     - Reasoned, not tested
+   * - A split load counts as a load of every line in the same-address search, on both sides of the compare. On thrashed sets that mark many loads, crossing loads re-execute again and again, and an op waits 1,916 cycles to retire against the test's limit of 1,780.
+     - slow progress
+     - The writeback carries the line of each half, and each entry compares the lines of its executed halves with both.
+     - ``top_thrash_split_min`` (seeds 1 to 3, longest gap 287 cycles); the load queue bench's split cases
+   * - The L2 keeps snooping lines of one set at full rate while the node loads lines of that set. Every snoop reads the whole line of every way in P1 and takes every bank, in groups whose period equals a load's replay loop, so one load is refused its bank on every replay and does not write back while the stream lasts.
+     - hang while the stream lasts
+     - None yet. *Saltpan-LSU known issues* lists it. A bounded guard against whole-line reads for the head's bank, or a snoop data read only for a line held dirty, would mend it.
+     - ``top_multi_snoop_stream_full_<build>`` (large, small and min; fails)
+   * - Under a steady snoop stream to the set of waiting installs, each install ahead of a fill's own can also wait for a snoop of its set, so ``D_fill`` is exceeded (166 cycles against 143 on the large build).
+     - bound missed
+     - None yet. *Saltpan-LSU known issues* lists it.
+     - ``top_multi_snoop_stream_<build>``, ``top_multi_snoop_stream_aim_<build>`` (large, small and min; fail on fills over ``D_fill``)

@@ -168,6 +168,8 @@ not.
      - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
    * - ``reserve_fill`` (min and large builds)
      - Loads only, with translation and the prefetcher off. One younger load per fill buffer misses first, and the L2 model answers the first of these 300 cycles after its GetS and the others 150 to 210 cycles later. The oldest load then misses, half of the remaining younger loads miss on new lines right after it, and the other half one a cycle from 0 to 15 cycles after the first answer begins, an offset that moves with each of six rounds. A buffer counts as free from the acceptance of its CompAck, which is no later than the design frees it. No younger GetS may be taken while the oldest load waits and fewer than two buffers are free by that count, so the first GetS after the first CompAck must be the oldest load's. Every round must see the oldest load issue with every buffer busy, the first CompAck more than 8 cycles later, and at least one younger load issued before the oldest load's GetS. The retirement watchdog is 1,500 cycles.
+   * - ``reserve_fill_odd`` (large and max builds)
+     - As ``reserve_fill``, after one load that runs first, so that the oldest load of every round sits at an odd load queue index and replays on pipe 1, and with the oldest load in bank 0 like the younger loads, so that a younger load on pipe 0 can take its bank during its replay.
    * - ``reserve_walk`` (min and large builds)
      - Loads only, on 4 KiB pages that are not in the DTLB, with the prefetcher off and the walker's answers held. Four younger loads open every walk, the oldest load then misses on a fifth page, and up to 24 younger loads on new pages issue after it, half at once and half one a cycle around the release of a single walker answer. Over six rounds that answer moves from 8 cycles after the first of these loads is released to 2 cycles before it. A slot counts as free from the acceptance of its answer. No younger walk request may be taken while the oldest load waits and fewer than two slots are free by that count, so the next request after the answer must be the oldest load's page, and it must come within 200 cycles. Every round must see the oldest load issue with four walks open and at least one younger load issued before its walk. The retirement watchdog is 1,500 cycles.
    * - ``thrash_load`` (min, small and large builds, seeds in the test list)

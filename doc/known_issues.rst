@@ -3,21 +3,36 @@ Saltpan-LSU known issues
 
 This list holds every test that fails, every check that is not built or not
 run, and every weakness shown by a test, a probe, a review or a reading of the
-design, each with its reason. No target of the requirements is missed, and no
-test or run of this RTL has shown a data corruption or a hang. One bound of
-*Saltpan-LSU interface*, ``D_fill``, can be exceeded in a case found by
-reading the design (see Weaknesses of the design). The stride prefetcher is
+design, each with its reason. No target of the requirements is missed. Two
+faults are open, each with failing tests below. Under a steady stream of
+snoops to one set, a load can be kept from its bank for as long as the stream
+lasts, and fills can exceed ``D_fill`` of *Saltpan-LSU interface*, section
+Forward progress. A third, an SC that succeeded without a reservation in a
+soak of the previous RTL, is not reproduced on this RTL and not yet
+understood (see Weaknesses of the design). The stride prefetcher is
 built and tested, but its closure outside CI is not complete (see Checks not
 built or not run).
 
 Failing tests
 -------------
 
-``dv/known_failures.txt`` is empty. The crossing-load thrash seeds
-``top_thrash_split_min_s2`` and ``_s3`` pass now that the same-address search
-compares the lines of both halves of a split load, with a longest retirement
-gap of 222 and 220 cycles against the limit of 1,780
-(``make run-top_thrash_split_min_s2`` and ``_s3``). The six seeds of the two
+``dv/known_failures.txt`` lists these tests, each with its reason:
+
+- The snoop-stream tests ``top_multi_snoop_stream_<build>``,
+  ``top_multi_snoop_stream_aim_<build>``, ``top_multi_snoop_stream_full_<build>``
+  and ``top_multi_snoop_stream_large_s110`` fail, except
+  ``top_multi_snoop_stream_min`` and ``top_multi_snoop_stream_aim_large``.
+  While the L2 keeps snooping lines of the set that the node is filling, fills
+  send CompAck later than ``D_fill`` (up to 166 cycles against 143 on the
+  large build, 87 against 79 on the small build and 44 against 43 on the min
+  build in CI's seeds), and at full rate one load does not write back until
+  the stream stops (see Weaknesses of the design for both causes). No snoop
+  has exceeded ``D_snoop`` in these tests.
+
+The crossing-load thrash seeds ``top_thrash_split_min_s2`` and ``_s3`` pass now
+that the same-address search compares the lines of both halves of a split
+load, with a longest retirement gap of 222 and 220 cycles against the limit
+of 1,780 (``make run-top_thrash_split_min_s2`` and ``_s3``). The six seeds of the two
 directed multi-node tests that used to miss their case
 (``top_multi_upgrade_pins_cross_large_s323`` and ``_s345``,
 ``top_multi_writeback_passes_min_s554``, ``_s568``, ``_s715`` and ``_s724``)
@@ -160,6 +175,13 @@ Weaknesses of the design
   the buffer, walk slot or line they were woken for, and progress for them
   rests on their becoming the head in turn. Store addresses are not held back
   by the kept walk slot, which the store queue's size bounds.
+- A soak of the previous RTL (``random_xlate`` on the max build, seed 5038)
+  ended with an SC that succeeded without a reservation on its line, as the
+  testbench judged it at cycle 15,914. It repeats on that RTL with any
+  simulator seed. On this RTL the same seed passes
+  (``make run-top_random_xlate_max_s5038``, now in the test list), so the
+  timing changes of the head load's keeps hide it, and whether the design or
+  the testbench's check is at fault is not yet known.
 - With one atomic hold register, an LR or AMO that fetches ownership during an
   LR window on another line ends the window early (the reservation stays). A
   hold whose way the cache cannot tell closes the whole set to victims.

@@ -131,60 +131,60 @@ Layout results
      - Small build
      - Store queue alone, large build
    * - Setup at WC, worst slack after route
-     - +43.3 ps, no failing endpoint
-     - +9.8 ps, no failing endpoint
+     - +69.4 ps, no failing endpoint
+     - +100.7 ps, no failing endpoint
      - +65.1 ps, no failing endpoint
    * - Hold at BC, worst slack after route
-     - +9.6 ps, no failing endpoint
-     - +5.3 ps, no failing endpoint
+     - +24.2 ps, no failing endpoint
+     - +21.7 ps, no failing endpoint
      - +4.2 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
-     - +41.6 ps and +638.3 ps
-     - +33.9 ps and +499.9 ps
+     - +50.1 ps and +594.9 ps
+     - +46.8 ps and +564.2 ps
      - +23.7 ps and +541.4 ps
    * - Port paths, setup at WC (from inputs, to outputs)
-     - +43.3 ps, +200.7 ps
-     - +9.8 ps, +11.2 ps
+     - +69.4 ps, +231.0 ps
+     - +100.7 ps, +102.8 ps
      - +65.1 ps, +65.1 ps
    * - Port paths, hold at BC (from inputs, to outputs)
-     - +44.7 ps, +9.6 ps
-     - +5.3 ps, +5.3 ps
+     - +55.4 ps, +24.2 ps
+     - +29.8 ps, +30.7 ps
      - +27.9 ps, +4.2 ps
    * - Nets routed, router DRC violations
-     - 638,554, 0
-     - 454,388, 0
+     - 665,898, 0
+     - 456,349, 0
      - 125,155, 0
    * - Standard cells, macros
-     - 648,269, 76 (27,327 um2)
-     - 461,891, 32 (11,557 um2)
+     - 676,552, 76 (27,327 um2)
+     - 464,781, 32 (11,557 um2)
      - 127,881, none
    * - Cells and macros, core
-     - 110,186 um2, 49% of a 225,635 um2 core
-     - 72,027 um2, 50% of a 144,029 um2 core
+     - 113,288 um2, 49% of a 231,106 um2 core
+     - 72,165 um2, 50% of a 145,015 um2 core
      - 16,654 um2, 49% of a 33,669 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
-     - 2,031, 9,623
-     - 23,913, 7,193
+     - 1,064, 11,872
+     - 14,904, 8,992
      - 667, 1,554
    * - Power at WC and BC, the flow's default activity
      - 149.0 mW, 186.0 mW
-     - 86.8 mW, 117.0 mW
+     - 86.0 mW, 116.0 mW
      - 12.3 mW, 19.8 mW
    * - Clock tree latency at WC, at BC
-     - 465.8 to 913.3 ps, 279.3 to 533.7 ps
-     - 324.7 to 931.4 ps, 201.1 to 527.1 ps
+     - 278.3 to 717.5 ps, 171.3 to 426.6 ps
+     - 231.8 to 800.7 ps, 140.5 to 441.4 ps
      - 218.9 to 272.6 ps, 128.2 to 167.7 ps
    * - Clock buffers
-     - 4,108
-     - 3,417
+     - 3,672
+     - 3,107
      - 952
    * - Units with the ports of their RTL module, unit outputs without a driver
      - 14 of 14, none
      - 13 of 13, none
      - 6 of 6 part instances, none
    * - Unread unit inputs joined to their signal after the layout (``6_final_joined.v``)
-     - 4
-     - 1, and one left on its kept net
+     - 57
+     - none
      - 67
 
 All figures are printed by ``make pnr BUILD=large``, ``make pnr BUILD=small`` and ``make pnr BUILD=large PNR_UNIT=store_queue``. Hold repair aims 20 ps past zero on every path and 20 ps more on the port paths, whose minimum delays are stricter than the budget (see Port timing). The store queue's ports get the whole design's port budget, not the timing that its neighbours inside the LSU give it, so its timing is a figure of that layout alone.

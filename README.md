@@ -197,14 +197,15 @@ Outside CI:
 
 | Check | Result | Make target |
 |---|---|---|
-| Layout of the large and small builds at 2.6 ns, with a load and an input transition on every port | setup at WC +43.3 ps and +9.8 ps, hold at BC +9.6 ps and +5.3 ps (hold at WC +41.6 and +33.9 ps, setup at BC +638.3 and +499.9 ps), no failing endpoint, 638,554 and 454,388 nets routed with 0 router DRC violations, 648,269 and 461,891 cells, 149.0 and 86.8 mW at WC, every unit keeping its borders | `make pnr BUILD=large`, `make pnr BUILD=small` |
-| Store queue of the large build laid out alone, from the same config and constraints | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
-| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved, load pipe 0 together with the top's logic (the router carried a signal into it through a port that the pipe does not read). Large build: every unit and the top's logic proved except the load queue, undecided at the wall budget, and the store queue, which is proved part by part on its own layout (see *Saltpan-LSU layout*) | `make pnr-equiv-units` |
+| Layout of the large and small builds at 2.6 ns, with a load and an input transition on every port | setup at WC +69.4 ps and +100.7 ps, hold at BC +24.2 ps and +21.7 ps (hold at WC +50.1 and +46.8 ps, setup at BC +594.9 and +564.2 ps), no failing endpoint, 665,898 and 456,349 nets routed with 0 router DRC violations, 676,552 and 464,781 cells, 149.0 and 86.0 mW at WC, every unit keeping its borders | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Store queue of the large build laid out alone, from the same config and constraints (on the previous RTL, whose store queue is the same, see *Saltpan-LSU layout*) | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
+| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved. Large build: LQ_RESULT | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 202 s with two threads on a loaded machine), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |
 | Soak of 30 single-node and multi-node tests on the large, small and min builds and the two-node large and min builds, seeds 2000 to 2093 | 2,820 runs of 78.9 million cycles, all passed | the same simulator builds, run with other seeds |
+| Soak of the previous RTL (before the head load's keeps and the split-load search): the single-node random tests on the four builds, seeds 5000 upward, and the multi-node random and litmus tests on the large and min builds with two and four nodes | 4,722 runs, 4,721 passed. `random_xlate` on the max build, seed 5038, ended with an SC that succeeded without a reservation, repeatably; the same seed passes on this RTL (*Saltpan-LSU known issues*) | `make soak-top`, `make soak-multi` |
 
 Every register now takes its next value from a `_nxt` signal. Each unit that
 this changed was proved equal to the same unit before the change, by
@@ -225,15 +226,19 @@ form and did not change. A planted one-line change gave a difference in each
 kind of run, so the proofs can fail.
 
 *Saltpan-LSU layout* gives every layout and proof figure, and the synthesis,
-gate-level and unit netlist results. The soaks ran on the RTL of release 1.0,
-before the prefetcher and the present line-pipe and install order, with the
-simulator seed equal to the test seed. They were not run on this RTL.
+gate-level and unit netlist results. The first three soaks ran on the RTL of
+release 1.0, before the prefetcher and the present line-pipe and install
+order, and the last on the RTL just before this one, each with the simulator
+seed equal to the test seed. No soak was run on this RTL.
 
 ## Known issues
 
-*Saltpan-LSU known issues* lists the failing tests (there are none), the
-checks not built or not run, and the known weaknesses of the design, the
-layout and the verification, each with its reason.
+*Saltpan-LSU known issues* lists the failing tests, the checks not built or
+not run, and the known weaknesses of the design, the layout and the
+verification, each with its reason. Two faults are open, each with failing
+tests: under a steady stream of snoops to one set, a load can be kept from its
+bank for as long as the stream lasts, and fills can exceed the progress
+bound's `D_fill`.
 
 ## Documents
 

@@ -75,29 +75,20 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
-- In the large build's layout of this RTL the load queue stayed undecided
-  after 2,692 s at its wall budget, with three compare points left, on a
-  heavily loaded machine. A second run was stopped for time. The load queue
-  of release 1.0's layout was proved in 1,882 s.
-- In the large build's whole layout every unit and the top's own logic are
-  proved except the store queue and the load queue. Without a reset the checker finds no relation
-  between its registers, and the job stays undecided. The store queue is
+- LQ_KNOWN
+- In the large build's whole layout the store queue was not proved this time.
+  In the layouts before, without a reset the checker found no relation
+  between its registers, and the job stayed undecided. The store queue is
   proved in parts on its own layout from the same config and constraints,
-  which is a netlist of its own.
+  which is a netlist of its own, made on the previous RTL, whose store queue
+  was proved equal to this one's (*Saltpan-LSU layout*).
 - No whole routed netlist is proved in one job. The unit proofs are joined by
   an argument that the checker does not check, and say nothing about reads
   past the store queue's arrays (x in the RTL).
 - The proofs read ``6_final_joined.v``, not the router's own ``6_final.v``. In it
   a script of ours joins the layout's unread unit inputs to their signals
-  (4 pins on the large build, 1 on the small build and 67 on the store queue
-  alone). One more unread input of the small build stays on a net whose gate
-  the router rebuilt, and the proof of the top's logic compares it.
-- In the small build's layout the router rebuilt logic of load pipe 0 so that
-  it reads bit 68 of its cache response (a way bit, which the RTL of the pipe
-  does not read) and drove that pin from the top with the inverse of the
-  prefetch drop. The pipe and the top's logic therefore each differ from their
-  RTL alone, and they are proved together (``glue+load_pipe0``). The option
-  that keeps module ports did not stop this.
+  (57 pins on the large build, none on the small build and 67 on the store
+  queue alone).
 - No merged GDS (``make pnr-gds``) is made for these layouts. The platform has
   no GDS of the SRAM macros. No DRC or LVS runs beyond the router's own check.
 - The four-state runs of the formal harnesses use one seed each.

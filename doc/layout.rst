@@ -243,53 +243,54 @@ Equivalence of the routed netlists
      - Large build
      - Small build
    * - top's own logic (glue)
-     - 9,695 cells, 2 s, 158 MB, proved
-     - 17,043 cells, 1 s, 169 MB, differs, at bit 68 of load pipe 0's cache response, which the layout drives with another signal
-   * - top's own logic with load pipe 0 (``glue+load_pipe0``)
-     - not needed
-     - 24,205 cells, 6 s, 484 MB, proved
+     - 11,028 cells, 1 s, 176 MB, proved
+     - 13,238 cells, 1 s, 167 MB, proved
    * - dispatch
-     - 1,817 cells, 1 s, 146 MB, proved
-     - 2,279 cells, 1 s, 143 MB, proved
+     - 1,948 cells, 1 s, 139 MB, proved
+     - 1,686 cells, 1 s, 143 MB, proved
    * - ordering unit
-     - 2,022 cells, 7 s, 167 MB, proved
-     - 2,098 cells, 4 s, 197 MB, proved
+     - 2,042 cells, 3 s, 167 MB, proved
+     - 2,036 cells, 3 s, 180 MB, proved
    * - dependence predictor
-     - 72,614 cells, 1,141 s, 2,154 MB, proved
-     - 69,298 cells, 948 s, 1,937 MB, proved
+     - 77,742 cells, 522 s, 2,115 MB, proved
+     - 72,149 cells, 342 s, 2,008 MB, proved
    * - load queue
-     - 146,487 cells, 2,692 s, 3,878 MB, undecided with the stages of its own synthesis at the wall budget of 2,700 s, with three compare points left (release 1.0's layout proved it in 1,882 s). A second run with four threads was stopped before it ended
-     - 43,524 cells, 15 s, 647 MB, proved
+     - LQ_LARGE
+     - 48,427 cells, 27 s, 663 MB, proved
    * - store queue
-     - 119,419 cells, 1,075 s, 3,818 MB, undecided without a reset (no relation between the registers found); proved part by part on its own layout, below
-     - 36,046 cells, 32 s, 932 MB, proved
+     - not run on this layout (undecided in the layouts before, without a reset); its RTL is unchanged since its own layout, below, whose parts are all proved
+     - 32,654 cells, 49 s, 942 MB, proved
    * - store-address pipe
-     - 5,159 cells, 9 s, 483 MB, proved
-     - 5,570 cells, 3 s, 422 MB, proved
+     - 5,038 cells, 5 s, 576 MB, proved
+     - 5,368 cells, 6 s, 449 MB, proved
    * - load pipe 0
-     - 7,063 cells, 8 s, 571 MB, proved
-     - 7,162 cells, 4 s, 424 MB, differs, because the layout's own logic reads a bit of its cache response that the RTL does not read; proved with the top's logic above
+     - 7,118 cells, 4 s, 628 MB, proved
+     - 6,924 cells, 3 s, 470 MB, proved
    * - load pipe 1
-     - 6,718 cells, 8 s, 562 MB, proved
+     - 7,203 cells, 3 s, 574 MB, proved
      - no such unit
    * - DTLB
-     - 35,153 cells, 25 s, 612 MB, proved
-     - 32,696 cells, 9 s, 582 MB, proved
+     - 35,138 cells, 14 s, 712 MB, proved
+     - 31,702 cells, 12 s, 529 MB, proved
    * - data cache
-     - 95,572 cells, 111 s, 1,254 MB, proved
-     - 168,898 cells, 72 s, 1,498 MB, proved
+     - 91,282 cells, 46 s, 1,281 MB, proved
+     - 172,509 cells, 114 s, 1,630 MB, proved
    * - miss unit
-     - 69,000 cells, 110 s, 947 MB, proved
-     - 36,840 cells, 15 s, 660 MB, proved
+     - 68,880 cells, 40 s, 1,011 MB, proved
+     - 37,263 cells, 16 s, 668 MB, proved
    * - store drain
-     - 35,175 cells, 45 s, 761 MB, proved
-     - 18,057 cells, 14 s, 549 MB, proved
+     - 34,710 cells, 25 s, 702 MB, proved
+     - 17,477 cells, 8 s, 630 MB, proved
    * - atomics unit
-     - 1,748 cells, 1 s, 138 MB, proved
-     - 1,696 cells, 1 s, 138 MB, proved
+     - 1,729 cells, 1 s, 142 MB, proved
+     - 1,696 cells, 0 s, 148 MB, proved
    * - prefetcher
-     - 22,331 cells, 108 s, 697 MB, proved
-     - 8,495 cells, 6 s, 422 MB, proved
+     - 22,306 cells, 37 s, 748 MB, proved
+     - 8,552 cells, 5 s, 428 MB, proved
+
+The store queue was laid out alone on the RTL of commit f5bf499, and its
+store queue is the one of this RTL: ``make rtl-equiv BUILD=large OLD=f5bf499
+UNITS=store_queue`` proved the two equal (106,905 cells, 570 s, 5,393 MB).
 
 The store queue laid out alone (``make pnr-equiv-units BUILD=large
 PNR_UNIT=store_queue``):

@@ -54,9 +54,17 @@ Checks not built or not run
   install register, so there they do not show the faults that they catch on
   the large and small builds.
 - No soak and no ``make synth`` run was made on this RTL, and the proofs of
-  each unit's own netlist (``make unit-equiv``) were not run again. The
-  layouts, the proofs of the routed netlists and the gate-level runs are of
-  this RTL.
+  each unit's own netlist (``make unit-equiv``) were not run again. The last
+  soak ran on the RTL before the head load's keeps and the split-load search.
+  The layouts, the proofs of the routed netlists and the gate-level runs are
+  of this RTL.
+- The top-level tests of the head load's keeps (``reserve_fill``,
+  ``reserve_fill_odd``, ``reserve_walk``) do not cover prefetches, drains or
+  atomics that compete for the kept buffer or slot, store halves that wait
+  for walk slots beside the head, or a new head after the first retires. The
+  other top-level tests were seen, with a probe, to reach the keeps rarely
+  (the walk keep for three cycles in ``random_xlate``, the buffer keep never).
+  The unit benches of the load queue and the miss unit cover them directly.
 - The prefetcher's own testbench (``unit_prefetch_<set>``) checks the unit
   against a model written with its RTL, which shares its training latency and
   its replacement rule. The top-level prefetch tests are written from the

@@ -7,9 +7,7 @@ design, each with its reason. No target of the requirements is missed. Two
 faults are open, each with failing tests below. Under a steady stream of
 snoops to one set, a load can be kept from its bank for as long as the stream
 lasts, and fills can exceed ``D_fill`` of *Saltpan-LSU interface*, section
-Forward progress. A third, an SC that succeeded without a reservation in a
-soak of the previous RTL, is not reproduced on this RTL and not yet
-understood (see Weaknesses of the design). The stride prefetcher is
+Forward progress. The stride prefetcher is
 built and tested, but its closure outside CI is not complete (see Checks not
 built or not run).
 
@@ -174,13 +172,6 @@ Weaknesses of the design
   the buffer, walk slot or line they were woken for, and progress for them
   rests on their becoming the head in turn. Store addresses are not held back
   by the kept walk slot, which the store queue's size bounds.
-- A soak of the previous RTL (``random_xlate`` on the max build, seed 5038)
-  ended with an SC that succeeded without a reservation on its line, as the
-  testbench judged it at cycle 15,914. It repeats on that RTL with any
-  simulator seed. On this RTL the same seed passes
-  (``make run-top_random_xlate_max_s5038``, now in the test list), so the
-  timing changes of the head load's keeps hide it, and whether the design or
-  the testbench's check is at fault is not yet known.
 - With one atomic hold register, an LR or AMO that fetches ownership during an
   LR window on another line ends the window early (the reservation stays). A
   hold whose way the cache cannot tell closes the whole set to victims.
@@ -279,6 +270,13 @@ Weaknesses of the verification
 
 *Verification*, section Limits, gives the details of these.
 
+- A flush of an LR at the retire pointer makes the core model's reservation
+  unsure, never cleared, until the next LR or SC, so the rule that such a
+  flush clears the reservation is not checked and later SCs are judged
+  loosely. A flush of an SC or AMO whose fault the model expects is taken as
+  leaving the reservation alone, from the translation in force at the flush.
+  No directed test flushes a faulting SC at the retire pointer before its
+  writeback; ``top_random_xlate_max_s5038`` reached it on the previous RTL.
 - The core model's fence check in random programs treats an older LR or AMO as
   a store only, so only ``top_fence_after_atomic_<build>`` and the ordering
   unit's testbench check fences behind one.

@@ -625,7 +625,16 @@ module tb_core
   function automatic void flush_atomic(age_t b);
     mem_kind_e kind = prog[inst[b].prog].atomic_kind;
     bit at_head = b == ret_age && inst[b].ready_cycle != 0;
+    int cause;
+    longint unsigned tval, pa;
     if (inst[b].done && inst[b].fault) return;
+    // A fault reaches the port only with the op's writeback, after it is at
+    // the retire pointer, so a flush there can come first. Such an op makes
+    // no access and leaves the reservation as it is.
+    if (at_head && sp_model_expect_atomic(pack_xlate(i_xlate), prog[inst[b].prog].va,
+                                          int'(prog[inst[b].prog].size), int'(kind), cause, tval,
+                                          pa) != 0)
+      return;
     u_cover.sample_atomic_flush(kind, at_head, 0);
     if (at_head && kind != KIND_LR) atomic_cancels++;
     if (kind == KIND_SC && at_head) sp_model_resv_cancel(core_id);

@@ -79,7 +79,8 @@ TOP_RANDOM := random:1 random:2 random:3 random_xlate:1 random_xlate:2 random_xl
               random_atomic:1 random_atomic:2
 # Random seeds that need only one build, as test:build:seed
 TOP_RANDOM_SOME := random_xlate:large:28 random_xlate:large:112
-# A soak seed on which the previous RTL let an SC succeed without a reservation
+# A soak seed whose flush of a faulting SC at the retire pointer, before its
+# writeback, the core model once took for a cancel that clears the reservation
 TOP_RANDOM_SOME += random_xlate:max:5038
 # Tests run from another random initial state, as test:build:simulator seed
 TOP_INIT := reset_mid:min:5 reset_mid:large:52

@@ -205,7 +205,7 @@ Outside CI:
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |
 | Soak of 30 single-node and multi-node tests on the large, small and min builds and the two-node large and min builds, seeds 2000 to 2093 | 2,820 runs of 78.9 million cycles, all passed | the same simulator builds, run with other seeds |
-| Soak of the previous RTL (before the head load's keeps and the split-load search): the single-node random tests on the four builds, seeds 5000 upward, and the multi-node random and litmus tests on the large and min builds with two and four nodes | 4,722 runs, 4,721 passed. `random_xlate` on the max build, seed 5038, ended with an SC that succeeded without a reservation, repeatably; the same seed passes on this RTL (*Saltpan-LSU known issues*) | `make soak-top`, `make soak-multi` |
+| Soak of the previous RTL (before the head load's keeps and the split-load search): the single-node random tests on the four builds, seeds 5000 upward, and the multi-node random and litmus tests on the large and min builds with two and four nodes | 4,722 runs, 4,721 passed. `random_xlate` on the max build, seed 5038, failed: the core model took a flush of a faulting SC at the retire pointer, before its fault's writeback, for a cancel that clears the reservation, and then judged a later SC's success wrong. The design keeps the reservation, as the interface asks, and the core model now does too. The seed is in the test list | `make soak-top`, `make soak-multi` |
 
 Every register now takes its next value from a `_nxt` signal. Each unit that
 this changed was proved equal to the same unit before the change, by

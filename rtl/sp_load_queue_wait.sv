@@ -395,7 +395,7 @@ module sp_load_queue_wait
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      wake_on_kept[i] = o_wake[i] && !i_at_head[i] &&
+      wake_on_kept[i] = i_valid[i] && o_wake[i] && !i_at_head[i] &&
           ((reason_r[i] == WAIT_FB_FULL && head_fb_wait_r && !i_fb_spare) ||
            (reason_r[i] == WAIT_TLB_FULL && head_walk_wait_r && !walk_spare));
     end

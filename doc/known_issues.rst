@@ -55,7 +55,8 @@ Checks not built or not run
   each unit's own netlist (``make unit-equiv``) were not run again. The last
   soak ran on the RTL before the head load's keeps and the split-load search.
   The layouts, the proofs of the routed netlists and the gate-level runs are
-  of this RTL.
+  of this RTL but for one assertion of the load queue's wait table, changed
+  afterwards, which synthesis does not read.
 - The top-level tests of the head load's keeps (``reserve_fill``,
   ``reserve_fill_odd``, ``reserve_walk``) do not cover prefetches, drains or
   atomics that compete for the kept buffer or slot, store halves that wait

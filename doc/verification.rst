@@ -316,7 +316,7 @@ run-top_multi_amo_contend_four_large``).
    * - ``fill_order`` (large, small and min)
      - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn, 3,000 loads as in ``snoop_starve``, with no snoop and no other node running. Every fill must send CompAck within ``D_fill`` of its response's last beat.
    * - ``snoop_stream`` (large, small and min)
-     - Node A loads the lines of ``fill_order`` in the same way, while the L2 model, acting for other nodes, keeps snooping A. One snoop always waits behind the one on the snoop channel, so the next is presented in the cycle after A takes the previous one and A's snoop queue stays full. The seed draws the share of SnpUnique, the rate (a new snoop in every free cycle, or in 60 or 30 percent of them), and how the snoops divide between the loaded lines, as many lines of the set that A never loads, and lines of the neighbouring set. A line whose fill has not sent CompAck, or that has a snoop open, is not snooped. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both computed from the build's parameters with ``L_A`` zero. If A retires nothing for 10,000 cycles, the stream stops and the test fails after judging the bounds. ``top_multi_snoop_stream_full_<build>`` runs seed 2 at full rate, and ``top_multi_snoop_stream_large_s110`` keeps the slowest fill found on the large build (166 cycles against 143). Each of them except ``top_multi_snoop_stream_min`` fails, on fills over ``D_fill``, on a stalled load or on both (see Known failures).
+     - Node A loads the lines of ``fill_order`` in the same way, while the L2 model, acting for other nodes, keeps snooping A. One snoop always waits behind the one on the snoop channel, so the next is presented in the cycle after A takes the previous one and A's snoop queue stays full. The seed draws the share of SnpUnique, the rate (a new snoop in every free cycle, or in 60 or 30 percent of them), and how the snoops divide between the loaded lines, as many lines of the set that A never loads, and lines of the neighbouring set. A line whose fill has not sent CompAck, or that has a snoop open, is not snooped. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both computed from the build's parameters with ``L_A`` zero. If A retires nothing for 10,000 cycles, the stream stops and the test fails after judging the bounds. ``top_multi_snoop_stream_full_<build>`` runs seed 2 at full rate, and ``top_multi_snoop_stream_large_s110`` keeps the slowest fill found on the large build (166 cycles against 143). Each of them except ``top_multi_snoop_stream_min`` and ``top_multi_snoop_stream_aim_large`` fails, on fills over ``D_fill``, on a stalled load or on both (see Known failures).
    * - ``snoop_stream_aim`` (large, small and min)
      - As ``snoop_stream``, but the L2 model sends one snoop 0 to 12 cycles after the last beat of each response, so that the snoops fall at different points of the set's installs. The install's own pass through P0 cannot be seen at the ports, so the snoops are not aimed more closely than this. ``top_multi_snoop_stream_aim_large`` passes, and the small and min runs fail on fills over ``D_fill``.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
@@ -707,7 +707,11 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-``dv/known_failures.txt`` is empty. The directed multi-node tests
+``dv/known_failures.txt`` lists the eight snoop-stream tests that fail
+(``snoop_stream`` on the large and small builds and seed 110 of the large
+build, ``snoop_stream_aim`` on the small and min builds, and
+``snoop_stream_full`` on all three), each with its reason. *Saltpan-LSU known
+issues* gives their causes. The directed multi-node tests
 ``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the
 order of requests that their case needs (the fresh-line loads start once node A's GetS for Y is queued, and the L2 holds GetM and
 Upgrade back until every GetS has opened), so every seed reaches the case.

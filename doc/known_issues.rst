@@ -82,7 +82,7 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
-- LQ_KNOWN
+- In the large build's layout of this RTL the load queue stayed undecided at the wall budget of 10,000 s, with four threads, beside a CI run for an hour. The load queue of the layout before, on the RTL before the head load's keeps and the split-load search, was proved in 4,939 s.
 - In the large build's whole layout the store queue was not proved this time.
   In the layouts before, without a reset the checker found no relation
   between its registers, and the job stayed undecided. The store queue is

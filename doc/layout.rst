@@ -234,7 +234,7 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the unit jobs add up to 629,973 on the large build, 449,702 on the small build and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the unit jobs add up to 538,124 on the large build (without the store queue, which was not run there), 451,681 on the small build and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -255,7 +255,7 @@ Equivalence of the routed netlists
      - 77,742 cells, 522 s, 2,115 MB, proved
      - 72,149 cells, 342 s, 2,008 MB, proved
    * - load queue
-     - LQ_LARGE
+     - 171,960 cells, undecided at the wall budget of 10,000 s with four threads and the stages of the layout's own synthesis, beside a CI run for an hour (the load queue of the layout before this one was proved in 4,939 s)
      - 48,427 cells, 27 s, 663 MB, proved
    * - store queue
      - not run on this layout (undecided in the layouts before, without a reset); its RTL is unchanged since its own layout, below, whose parts are all proved

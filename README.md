@@ -200,7 +200,7 @@ Outside CI:
 |---|---|---|
 | Layout of the large and small builds at 2.6 ns, with a load and an input transition on every port | setup at WC +69.4 ps and +100.7 ps, hold at BC +24.2 ps and +21.7 ps (hold at WC +50.1 and +46.8 ps, setup at BC +594.9 and +564.2 ps), no failing endpoint, 665,898 and 456,349 nets routed with 0 router DRC violations, 676,552 and 464,781 cells, 149.0 and 86.0 mW at WC, every unit keeping its borders | `make pnr BUILD=large`, `make pnr BUILD=small` |
 | Store queue of the large build laid out alone, from the same config and constraints (on the previous RTL, whose store queue is the same, see *Saltpan-LSU layout*) | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
-| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved. Large build: LQ_RESULT | `make pnr-equiv-units` |
+| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved. Large build: the top's logic and every unit proved except the load queue, undecided at the wall budget of 10,000 s, and the store queue, which is proved part by part on its own layout (see *Saltpan-LSU layout*) | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 202 s with two threads on a loaded machine), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |

@@ -68,8 +68,8 @@ parameters, so no type depends on a top-level parameter), ``sp_ram_1rw`` (the
 RAM wrapper, which maps arrays over 4,096 bits to ASAP7 macros and keeps
 smaller ones in flops), and small FIFOs and arbiters.
 ``sp_fifo`` keeps ``DEPTH`` entries in flops. ``o_rdata`` shows the head while
-``o_empty`` is low, and ``o_count`` the entries. A push when full is taken only
-together with a pop, and a pop when empty is not allowed.
+``o_empty`` is low, and ``o_count`` the entries. A push when full without a pop,
+and a pop when empty, are not allowed.
 
 Order by queue position
 -----------------------

@@ -15,9 +15,7 @@ negative slack and no router DRC violation, their routed netlists were proved
 equal to the RTL unit by unit except the large build's load queue, which
 stayed undecided, and its store queue, which is proved in parts on its own
 layout, and the synthesized netlists passed the gate-level runs (*Saltpan-LSU
-layout*). Two seeds of a new test fail, because their crossing loads over two
-thrashed sets retire more slowly than the test's limit allows (see Known
-issues).
+layout*). The tests that fail are listed under Known issues.
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing

@@ -15,6 +15,7 @@ module sp_dcache
     parameter int unsigned LD_PIPES = 2,
     parameter int unsigned HOLD_CYCLES = 64,
     parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned FILL_BUFFERS = 16,
     localparam int unsigned DRAIN_HOLDS = (SNOOP_ENTRIES > 2) ? 2 : 1
 ) (
     input logic i_clk,
@@ -26,6 +27,7 @@ module sp_dcache
     input  logic       [LD_PIPES-1:0] i_ld_s2_valid,
     input  tag_t       [LD_PIPES-1:0] i_ld_s2_tag,
     output dc_ld_rsp_t [LD_PIPES-1:0] o_ld_rsp,
+    output logic       [         1:0] o_line_wr_soon,
 
     // Installs and victims
     input  install_req_t              i_install,
@@ -118,6 +120,8 @@ module sp_dcache
   logic       [   WAY_BITS-1:0]                             line_wr_way;
   line_data_t                                               line_wr_data;
   logic                                                     line_busy;
+  logic                                                     ld_clash;
+  logic                                                     ld_head1;
 
   // Bank queues
   logic       [      BANKS-1:0]                             bq_alloc_valid;
@@ -189,8 +193,20 @@ module sp_dcache
   // compared as well as the virtual words, because a load that a flush
   // removes in stage 1 skips its TLB lookup and still asks for its bank, so
   // its set can differ from that of a live load to the same virtual word.
+  // Otherwise pipe 1 replays, unless it holds the load queue's head, which
+  // must not lose its bank to younger loads for as long as they keep coming.
   // A probe is refused only while the line pipe has the arrays, so its
   // refusal tells the pipe that it lost its tag copy.
+  if (LD_PIPES > 1) begin : g_clash
+    assign ld_clash = i_ld_req[0].valid && !i_ld_req[0].probe
+        && i_ld_req[1].valid && !i_ld_req[1].probe && ld_bank[0] == ld_bank[1]
+        && (i_ld_req[0].va_word != i_ld_req[1].va_word || ld_set[0] != ld_set[1]);
+    assign ld_head1 = i_ld_req[1].head;
+  end else begin : g_no_clash
+    assign ld_clash = 1'b0;
+    assign ld_head1 = 1'b0;
+  end
+
   always_comb begin
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       o_ld_grant[p] = i_ld_req[p].valid && !line_busy;
@@ -198,11 +214,8 @@ module sp_dcache
         if (bq_forced[ld_bank[p]]) begin
           o_ld_grant[p] = 1'b0;
         end
-        if (p == 1) begin
-          if (i_ld_req[0].valid && !i_ld_req[0].probe && ld_bank[0] == ld_bank[p]
-              && (i_ld_req[0].va_word != i_ld_req[p].va_word || ld_set[0] != ld_set[p])) begin
-            o_ld_grant[p] = 1'b0;
-          end
+        if (ld_clash && (p == 1) != ld_head1) begin
+          o_ld_grant[p] = 1'b0;
         end
       end
     end
@@ -458,7 +471,8 @@ module sp_dcache
       .SETS         (SETS),
       .WAYS         (WAYS),
       .HOLD_CYCLES  (HOLD_CYCLES),
-      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .FILL_BUFFERS (FILL_BUFFERS)
   ) u_line_pipe (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -517,6 +531,7 @@ module sp_dcache
       .o_line_wr_valid     (line_wr_valid),
       .o_line_wr_banks     (line_wr_banks),
       .o_line_busy         (line_busy),
+      .o_line_wr_soon      (o_line_wr_soon),
       .o_line_wr_set       (line_wr_set),
       .o_line_wr_way       (line_wr_way),
       .o_line_wr_data      (line_wr_data),
@@ -599,6 +614,11 @@ module sp_dcache
 
   // Loads on one bank share a word or one of them is refused
   if (LD_PIPES > 1) begin : g_two_pipes
+    // A clash of the two pipes refuses the one without the head
+    a_clash_head_wins :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ld_clash |-> !ld_bank_grant[ld_head1 ? 0 : 1]);
+
     a_shared_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ld_bank_grant[0] && ld_bank_grant[1] && ld_bank[0] == ld_bank[1]

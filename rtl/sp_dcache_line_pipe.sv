@@ -1,12 +1,13 @@
 // Line pipe of the data cache, the only writer of tags, state and data
 //
-// P0 takes a held op that is ready, then an install, then a snoop, then an
+// P0 takes a held op that is ready, then an install or a snoop, then an
 // atomic, then a drain, and refuses an install whose set, or another op whose
-// line, is still busy in P1 to P4 or in a bank queue. P1 reads the tag copy, a dirty victim or the
-// whole line of a snoop or an atomic, P2 compares tags and resolves the
-// drain's bank queue entries, P3 answers the drain and presents the victim,
-// and P4 writes state, tags and data and answers the snoop or the atomic.
-// Drain data goes into the bank queues at P0 and never travels down the pipe.
+// line, is still busy in P1 to P4 or in a bank queue. P1 reads the tag copy,
+// a dirty victim or the whole line of an atomic, P2 compares tags and
+// resolves the drain's bank queue entries, P3 answers the drain, presents the
+// victim and reads the line of a snoop that hit it in M, and P4 writes state,
+// tags and data and answers the snoop or the atomic. Drain data goes into the
+// bank queues at P0 and never travels down the pipe.
 module sp_dcache_line_pipe
   import sp_lsu_pkg::*;
 #(
@@ -14,6 +15,7 @@ module sp_dcache_line_pipe
     parameter int unsigned WAYS = 4,
     parameter int unsigned HOLD_CYCLES = 64,
     parameter int unsigned SNOOP_ENTRIES = 4,
+    parameter int unsigned FILL_BUFFERS = 16,
     localparam int unsigned DRAIN_HOLDS = (SNOOP_ENTRIES > 2) ? 2 : 1,
     localparam int unsigned SET_BITS = $clog2(SETS),
     localparam int unsigned WAY_BITS = $clog2(WAYS),
@@ -94,6 +96,7 @@ module sp_dcache_line_pipe
     output logic                                o_line_wr_valid,
     output logic       [   BANKS-1:0]           o_line_wr_banks,
     output logic                                o_line_busy,
+    output logic       [                 1:0]   o_line_wr_soon,
     output logic       [SET_BITS-1:0]           o_line_wr_set,
     output logic       [WAY_BITS-1:0]           o_line_wr_way,
     output line_data_t                          o_line_wr_data,
@@ -243,7 +246,9 @@ module sp_dcache_line_pipe
   logic                                    p2_drain;
   logic                                    p3_drain;
   logic                                    p4_drain;
-  line_data_t                              snoop_data_p4;
+  logic                                    p1_read;
+  logic                                    p3_snoop_read;
+  logic                                    install_reads;
   logic                                    snoop_change;
   logic                                    p4_written;
   logic                                    p2_atomic;
@@ -322,8 +327,13 @@ module sp_dcache_line_pipe
   assign snoop_tag        = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
 
   // P0 choice
+  // An install reads in P1 when its victim is dirty
+  assign install_reads = !i_install.upgrade && i_p0_state[victim_way] == MESI_M;
+
   sp_dcache_lp_select #(
-      .SETS(SETS)
+      .SETS         (SETS),
+      .FILL_BUFFERS (FILL_BUFFERS),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) u_select (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -341,6 +351,9 @@ module sp_dcache_line_pipe
       .i_bubble          (bubble),
       .i_slot_free       (slot_free),
       .i_victim_found    (victim_found),
+      .i_install_reads   (install_reads),
+      .i_p1_writes       (p1_r.valid && (p1_r.line_write || p1_r.atomic)),
+      .i_p2_snoop        (p2_r.valid && p2_r.snoop),
       .i_atomic_in_pipe  (atomic_in_pipe),
       .i_bq_install_match(i_bq_install_match),
       .i_bq_drain_match  (i_bq_drain_match),
@@ -405,13 +418,17 @@ module sp_dcache_line_pipe
     end
   end
 
-  // P1 reads
+  // P1 reads, and the P3 read of a snoop that hit a dirty line. A snoop of
+  // a line that is not dirty takes no bank, so a stream of such snoops
+  // leaves the banks to the loads. P0 keeps the two reads apart.
   assign o_tag_rd_en     = p1_r.valid;
   assign o_tag_rd_set    = p1_r.set;
-  assign o_line_rd_valid = p1_r.valid && (p1_r.victim_dirty || p1_r.snoop || p1_r.atomic);
-  assign o_line_rd_all   = p1_r.snoop || p1_r.atomic;
-  assign o_line_rd_set   = p1_r.set;
-  assign o_line_rd_way   = p1_r.way;
+  assign p1_read         = p1_r.valid && (p1_r.victim_dirty || p1_r.atomic);
+  assign p3_snoop_read   = p3_r.valid && p3_r.snoop && p3_r.hit && p3_r.old_state == MESI_M;
+  assign o_line_rd_valid = p1_read || p3_snoop_read;
+  assign o_line_rd_all   = !p3_snoop_read && p1_r.atomic;
+  assign o_line_rd_set   = p3_snoop_read ? p3_r.set : p1_r.set;
+  assign o_line_rd_way   = p3_snoop_read ? p3_r.way : p1_r.way;
 
   // P2 state read
   assign o_p2_set        = p2_r.set;
@@ -453,7 +470,6 @@ module sp_dcache_line_pipe
       .i_line_write  (p2_r.line_write),
       .i_new_state   (p2_r.new_state),
       .i_atomic_write(atomic_p2_write),
-      .i_p3_snoop    (p3_r.valid && p3_r.snoop),
       .i_state       (i_p2_state),
       .i_tag_rdata   (i_tag_rdata),
       .i_bank_rdata  (i_bank_rdata),
@@ -468,8 +484,7 @@ module sp_dcache_line_pipe
       .o_new_state   (p3_new_state),
       .o_line_write  (p3_line_write),
       .o_result      (p3_result),
-      .o_evict       (o_evict),
-      .o_snoop_data  (snoop_data_p4)
+      .o_evict       (o_evict)
   );
 
   // Ownership pins of the set at P2. Every Upgrade pins its way until its
@@ -536,7 +551,9 @@ module sp_dcache_line_pipe
   assign o_snoop_rsp.valid = p4_r.valid && p4_r.snoop;
   assign o_snoop_rsp.hit = p4_r.hit;
   assign o_snoop_rsp.dirty = p4_r.hit && p4_r.old_state == MESI_M;
-  assign o_snoop_rsp.data = snoop_data_p4;
+  for (genvar b = 0; b < BANKS; b++) begin : g_snoop_data
+    assign o_snoop_rsp.data[b*XLEN+:XLEN] = i_bank_rdata[b][p4_r.way];
+  end
 
   always_comb begin
     o_mark = '0;
@@ -576,6 +593,11 @@ module sp_dcache_line_pipe
   // The banks are taken whether or not a kill stops the atomic's write, so
   // that the kill reaches only the write enables and not the load grants
   assign o_line_busy = o_line_rd_valid || (p4_r.valid && p4_r.line_write);
+
+  // Whole-line writes in P4 one and two cycles ahead, for the load pipes.
+  // An atomic in P2 has not decided yet, so it counts.
+  assign o_line_wr_soon[0] = p3_r.valid && p3_r.line_write;
+  assign o_line_wr_soon[1] = p2_r.valid && (p2_r.line_write || p2_r.atomic);
   assign o_line_wr_banks = p4_r.atomic ? atomic_write_banks : '1;
   assign o_line_wr_set = p4_r.set;
   assign o_line_wr_way = p4_r.way;
@@ -807,6 +829,19 @@ module sp_dcache_line_pipe
 
   a_line_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_line_rd_valid && o_line_wr_valid));
+
+  a_one_line_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_read && p3_snoop_read));
+
+  // The snoop's data comes from its own read in the cycle before
+  a_snoop_data_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_snoop_rsp.valid && o_snoop_rsp.dirty |-> $past(p3_snoop_read));
+
+  // Every P4 line write was announced
+  a_write_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_line_wr_valid |-> $past(o_line_wr_soon[0]) && $past(o_line_wr_soon[1], 2));
 
   a_atomic_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,8 +2,8 @@
 //
 // We compare the tag copy with the op's tag and work out the fields that P3
 // carries on: the hit way and state, a snoop's new state, an atomic's write,
-// a drain's answer and an install's victim. The victim and the snoop's line
-// come from the whole-line read of P1.
+// a drain's answer and an install's victim. The victim comes from the
+// whole-line read of P1.
 module sp_dcache_lp_lookup
   import sp_lsu_pkg::*;
 #(
@@ -31,9 +31,6 @@ module sp_dcache_lp_lookup
     input mesi_e                i_new_state,
     input logic                 i_atomic_write,
 
-    // Snoop in P3
-    input logic i_p3_snoop,
-
     // Arrays
     input mesi_e  [ WAYS-1:0]               i_state,
     input logic   [ WAYS-1:0][TAG_BITS-1:0] i_tag_rdata,
@@ -54,9 +51,8 @@ module sp_dcache_lp_lookup
     output logic                         o_line_write,
     output drain_result_e                o_result,
 
-    // Victim in P3 and the snoop's line in P4
-    output evict_t     o_evict,
-    output line_data_t o_snoop_data
+    // Victim in P3
+    output evict_t o_evict
 );
 
   logic                      drain;
@@ -65,10 +61,6 @@ module sp_dcache_lp_lookup
   mesi_e                     hit_state;
   evict_t                    evict_nxt;
   evict_t                    evict_r;
-  line_data_t                snoop_data_p3_r;
-  line_data_t                snoop_data_p3_nxt;
-  line_data_t                snoop_data_p4_r;
-  line_data_t                snoop_data_p4_nxt;
 
   function automatic logic [WAY_BITS-1:0] way_index(logic [WAYS-1:0] onehot);
     logic [WAY_BITS-1:0] result;
@@ -157,28 +149,6 @@ module sp_dcache_lp_lookup
   end
 
   assign o_evict = evict_r;
-
-  // Snoop data, carried to the answer in P4. Snoops come back to back, so
-  // each stage keeps its own copy.
-  always_comb begin
-    snoop_data_p3_nxt = snoop_data_p3_r;
-    snoop_data_p4_nxt = snoop_data_p4_r;
-    if (i_valid && i_snoop) begin
-      for (int b = 0; b < int'(BANKS); b++) begin
-        snoop_data_p3_nxt[b*XLEN+:XLEN] = i_bank_rdata[b][hit_way];
-      end
-    end
-    if (i_p3_snoop) begin
-      snoop_data_p4_nxt = snoop_data_p3_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    snoop_data_p3_r <= snoop_data_p3_nxt;
-    snoop_data_p4_r <= snoop_data_p4_nxt;
-  end
-
-  assign o_snoop_data = snoop_data_p4_r;
 
 `ifndef SYNTHESIS
   // A line is in one way at most

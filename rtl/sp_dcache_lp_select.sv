@@ -1,17 +1,22 @@
 // P0 selection of the line pipe
 //
 // P0 takes at most one op a cycle. A held op that is ready goes first, then
-// an install, then a snoop, then an atomic, then a drain. An install is
-// refused while anything of its set is in P1 to P4 or in a bank queue, and
-// every other op while its line is. An install and an unheld snoop of one set
-// take turns, so that neither can keep the other out. A refused op pushes the
-// bank queues that hold its line, or that lack room for it.
+// an install or a snoop, then an atomic, then a drain. An install is refused
+// while anything of its set is in P1 to P4 or in a bank queue, and every other
+// op while its line is. Installs go ahead of snoops until F installs have
+// passed a waiting snoop, and then the waiting snoops go ahead of installs
+// until Q of them have entered. A refused op pushes the bank queues that hold
+// its line, or that lack room for it.
 module sp_dcache_lp_select
   import sp_lsu_pkg::*;
 #(
     parameter int unsigned SETS = 256,
+    parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned SNOOP_ENTRIES = 4,
     localparam int unsigned SET_BITS = $clog2(SETS),
-    localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS
+    localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS,
+    localparam int unsigned RUN_W = $clog2(FILL_BUFFERS + 1),
+    localparam int unsigned PHASE_W = $clog2(SNOOP_ENTRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -37,6 +42,9 @@ module sp_dcache_lp_select
     input logic                     i_bubble,
     input logic                     i_slot_free,
     input logic                     i_victim_found,
+    input logic                     i_install_reads,
+    input logic                     i_p1_writes,
+    input logic                     i_p2_snoop,
     input logic                     i_atomic_in_pipe,
 
     // Bank queues
@@ -95,12 +103,19 @@ module sp_dcache_lp_select
   logic                      held_first;
   logic       [SET_BITS-1:0] held_set;
 
-  logic                      snoop_waits;
-  logic                      install_meets_snoop;
+  logic                      install_open;
+  logic                      install_read_waits;
   logic                      install_defers;
-  logic                      snoop_defers;
-  logic                      snoop_turn_r;
-  logic                      snoop_turn_nxt;
+  logic                      snoop_queued;
+  logic                      snoop_offered;
+  logic                      snoop_base;
+  logic       [   RUN_W-1:0] run_r;
+  logic       [   RUN_W-1:0] run_nxt;
+  logic                      phase_r;
+  logic                      phase_nxt;
+  logic       [ PHASE_W-1:0] phase_count_r;
+  logic       [ PHASE_W-1:0] phase_count_nxt;
+  logic                      phase_end;
 
   assign install_set = i_install.line[SET_BITS-1:0];
 
@@ -136,7 +151,8 @@ module sp_dcache_lp_select
   assign atomic_line = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
   assign atomic_set = atomic_line[SET_BITS-1:0];
   assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
-  assign atomic_base = i_rst_n && !i_bubble && !atomic_line_busy && !i_atomic_in_pipe;
+  assign atomic_base = i_rst_n && !i_bubble && !atomic_line_busy && !i_atomic_in_pipe
+      && !i_p2_snoop;
   assign atomic_first = i_atomic.valid && atomic_base && i_snp_hold.valid
       && i_snp_hold.line == atomic_line;
 
@@ -153,55 +169,79 @@ module sp_dcache_lp_select
   // that a stream of drains cannot keep the install out. An install that
   // waits on pins does not hold drains back, because a drain retry can be
   // what releases the pin.
-  assign drain_behind_install = i_install.valid && install_set == drain_set && install_set_busy;
+  assign drain_behind_install = i_install.valid && install_set == drain_set
+      && (install_set_busy || install_defers || install_read_waits);
   assign drain_base = i_rst_n && !i_bubble && !drain_line_busy && drain_room && !drain_behind_install;
   assign drain_first = i_drain.valid && drain_base && i_drain_held && !atomic_first;
 
   assign held_first = atomic_first || drain_first;
   assign held_set = atomic_first ? atomic_set : drain_set;
 
-  // Turns of one set. Once an install has passed an unheld snoop of its set,
-  // the next of the two to enter is the snoop, and after the snoop the install.
-  // Priority alone would let fills that arrive every five cycles keep the
-  // snoop out, and snoops to other lines of the set the install. A snoop
-  // defers only to an install with an open way, because pins can outlast it.
-  assign snoop_waits = i_snoop.valid && !snoop_held;
-  assign install_meets_snoop = i_install.valid && snoop_waits && install_set == snoop_set;
-  assign install_defers = install_meets_snoop && snoop_turn_r;
-  assign snoop_defers = install_meets_snoop && !snoop_turn_r
-      && (i_install.upgrade || i_victim_found);
+  // Snoop waiting. Queued counts a snoop that still lacks an answer slot,
+  // offered one that has it.
+  assign snoop_set = i_snoop.line[SET_BITS-1:0];
+  assign snoop_tag = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
+  assign snoop_held = (i_snp_hold.valid && i_snp_hold.line == i_snoop.line) || i_snoop_drain_held;
+  assign snoop_queued = i_snoop.queued && !snoop_held;
+  assign snoop_offered = i_snoop.valid && !snoop_held;
 
+  // Snoop phase. Installs go ahead of a waiting snoop F times, which is what
+  // D_snoop allows, and then the snoops that wait go ahead of installs, at
+  // most Q of them, so that an install waits for at most one such group.
+  // Taking turns per install instead made every install of a busy set wait
+  // for a snoop as well.
   always_comb begin
-    snoop_turn_nxt = snoop_turn_r;
-    if (take_install && install_meets_snoop) begin
-      snoop_turn_nxt = 1'b1;
-    end else if (take_snoop && install_meets_snoop) begin
-      snoop_turn_nxt = 1'b0;
+    phase_end = phase_r && (!snoop_queued
+        || (take_snoop && phase_count_r == PHASE_W'(SNOOP_ENTRIES - 1)));
+    run_nxt = run_r;
+    phase_count_nxt = phase_count_r;
+    if (phase_end) begin
+      run_nxt = '0;
+      phase_count_nxt = '0;
+    end else begin
+      if (take_install && snoop_queued && run_r != RUN_W'(FILL_BUFFERS)) begin
+        run_nxt = run_r + 1'b1;
+      end
+      if (phase_r && take_snoop) begin
+        phase_count_nxt = phase_count_r + 1'b1;
+      end
     end
+    phase_nxt = phase_r ? !phase_end : run_nxt == RUN_W'(FILL_BUFFERS);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      snoop_turn_r <= 1'b0;
+      run_r         <= '0;
+      phase_r       <= 1'b0;
+      phase_count_r <= '0;
     end else begin
-      snoop_turn_r <= snoop_turn_nxt;
+      run_r         <= run_nxt;
+      phase_r       <= phase_nxt;
+      phase_count_r <= phase_count_nxt;
     end
   end
 
+  // P0 install. A snoop in P2 reads its line in P3 if it hits a dirty one,
+  // so an install that reads a dirty victim in P1 waits a cycle for it.
+  assign install_open = i_install.valid && (i_install.upgrade || i_victim_found);
+  assign install_read_waits = i_install_reads && i_p2_snoop;
+  assign install_defers = phase_r && snoop_offered;
+
   assign install_can = i_rst_n && !i_bubble && i_slot_free && !install_set_busy
       && (i_install.upgrade || i_victim_found) && !(held_first && held_set != install_set)
-      && !install_defers;
+      && !install_read_waits && !install_defers;
   assign take_install = i_install.valid && install_can;
   assign o_install_ready = install_can;
 
   // P0 snoop. A snoop to a held line is not taken and blocks nothing, so the
-  // op that holds the line can still pass.
-  assign snoop_set = i_snoop.line[SET_BITS-1:0];
-  assign snoop_tag = i_snoop.line[LINE_ADDR_W-1:SET_BITS];
-  assign snoop_held = (i_snp_hold.valid && i_snp_hold.line == i_snoop.line) || i_snoop_drain_held;
-
-  assign snoop_can = i_rst_n && !i_bubble && !snoop_line_busy && !snoop_held && !take_install
-      && !held_first && !snoop_defers;
+  // op that holds the line can still pass. Outside a phase a snoop also
+  // waits for an install with an open way, even one that must itself wait
+  // for its set, or snoops could slip in ahead of it again and again. A snoop
+  // never follows an op that writes the arrays in P4, where its own read in
+  // P3 would fall.
+  assign snoop_base = i_rst_n && !i_bubble && !snoop_line_busy && !snoop_held && !held_first
+      && !i_p1_writes;
+  assign snoop_can = snoop_base && !take_install && (phase_r || !install_open);
   assign take_snoop = i_snoop.valid && snoop_can;
   assign o_snoop_ready = snoop_can;
 
@@ -258,71 +298,35 @@ module sp_dcache_lp_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_install && held_first |-> held_set == install_set);
 
-  // Passes of one waiting snoop, and of one waiting install with an open way
-  logic       snoop_passed_r;
-  logic       snoop_passed_nxt;
-  line_addr_t snoop_passed_line_r;
-  line_addr_t snoop_passed_line_nxt;
-  logic       install_passed_r;
-  logic       install_passed_nxt;
-  fb_id_t     install_passed_fb_r;
-  fb_id_t     install_passed_fb_nxt;
-  logic       install_open;
-
-  assign install_open = i_install.valid && (i_install.upgrade || i_victim_found);
-
-  always_comb begin
-    snoop_passed_nxt = snoop_passed_r && snoop_waits && !take_snoop
-        && i_snoop.line == snoop_passed_line_r;
-    snoop_passed_line_nxt = snoop_passed_line_r;
-    if (take_install && install_meets_snoop) begin
-      snoop_passed_nxt      = 1'b1;
-      snoop_passed_line_nxt = i_snoop.line;
-    end
-
-    install_passed_nxt = install_passed_r && install_open && !take_install
-        && i_install.fb_id == install_passed_fb_r;
-    install_passed_fb_nxt = install_passed_fb_r;
-    if (take_snoop && install_meets_snoop && install_open) begin
-      install_passed_nxt    = 1'b1;
-      install_passed_fb_nxt = i_install.fb_id;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snoop_passed_r      <= 1'b0;
-      snoop_passed_line_r <= '0;
-      install_passed_r    <= 1'b0;
-      install_passed_fb_r <= '0;
-    end else begin
-      snoop_passed_r      <= snoop_passed_nxt;
-      snoop_passed_line_r <= snoop_passed_line_nxt;
-      install_passed_r    <= install_passed_nxt;
-      install_passed_fb_r <= install_passed_fb_nxt;
-    end
-  end
-
-  // An unheld snoop is passed by at most one install of its set while it
-  // waits, and an install with an open way by at most one snoop of its set
-  a_snoop_passed_once :
+  // Outside a phase no snoop passes an install with an open way, and in a
+  // phase no install passes a snoop that has its answer slot
+  a_snoop_behind_install :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      snoop_passed_r && install_meets_snoop && i_snoop.line == snoop_passed_line_r
-      |-> !take_install);
+      take_snoop && install_open |-> phase_r);
 
-  a_install_passed_once :
+  a_install_behind_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      install_passed_r && install_meets_snoop && install_open
-      && i_install.fb_id == install_passed_fb_r |-> !take_snoop);
+      phase_r && snoop_offered |-> !take_install);
 
-  // The turn goes to the other side after every pass
-  a_turn_after_install :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_install && install_meets_snoop |=> snoop_turn_r);
+  a_run_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r <= RUN_W'(FILL_BUFFERS));
 
-  a_turn_after_snoop :
+  a_phase_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_snoop && install_meets_snoop |=> !snoop_turn_r);
+      phase_count_r < PHASE_W'(SNOOP_ENTRIES) && (phase_count_r == '0 || phase_r));
+
+  a_phase_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(phase_r) |-> $past(run_nxt) == RUN_W'(FILL_BUFFERS));
+
+  // The arrays' one port: a snoop's P3 read never meets a P4 write or a P1
+  // read
+  a_snoop_not_behind_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !i_p1_writes);
+
+  a_read_not_behind_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_install && i_install_reads) || take_atomic |-> !i_p2_snoop);
 `endif
 
 endmodule

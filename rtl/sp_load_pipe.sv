@@ -63,9 +63,10 @@ module sp_load_pipe
     input  logic [LQ_IDX_W-1:0] i_head_idx,
     output logic                o_tlb_head,
 
-    // Data cache
-    output dc_ld_req_t o_dc_req,
-    input  logic       i_dc_grant,
+    // Data cache, and its whole-line writes one and two cycles ahead
+    output dc_ld_req_t       o_dc_req,
+    input  logic             i_dc_grant,
+    input  logic       [1:0] i_line_wr_soon,
     output logic       o_dc_s2_valid,
     output tag_t       o_dc_s2_tag,
     // Way and state of a hit matter only to the line pipe
@@ -204,6 +205,7 @@ module sp_load_pipe
   // acknowledge depends on stage 4's late outcome.
   atomic_wb_t            atomic_wb;
   logic                  atomic_wait;
+  logic                  head_defer;
 
   assign atomic_wb   = (PIPE_ID == 0) ? i_atomic_wb : '0;
   assign atomic_wait = atomic_wb.valid;
@@ -218,11 +220,18 @@ module sp_load_pipe
     atomic_wb_live.valid = atomic_wb.valid && !flushed(i_flush_valid, i_flush_age, atomic_wb.age);
   end
 
+  // The head load does not enter stage 1 when a whole-line write will take
+  // the banks in the cycle of its bank request, or of its second half's.
+  // Installs can come without end and in step with its replays, and each
+  // such refusal would cost it a whole replay.
+  assign head_defer = i_replay.lq_idx == i_head_idx
+      && (i_line_wr_soon[0] || (replay_split && i_line_wr_soon[1]));
+
   // Source select: second half, then replay, then the core, then a probe.
   // The probe's choice uses the same registered ready as the core's issue,
   // so it never takes a slot that a load could have had.
   assign s0_half1 = half1_valid_r;
-  assign s0_replay = !half1_valid_r && i_replay.valid && !atomic_wait;
+  assign s0_replay = !half1_valid_r && i_replay.valid && !atomic_wait && !head_defer;
   assign s0_core = i_issue_valid && ready_r;
   assign s0_probe = i_probe.valid && !half1_valid_r && !i_replay.valid && !s0_core;
   assign s0_load = s0_half1 || s0_replay || s0_core;
@@ -388,6 +397,7 @@ module sp_load_pipe
   assign o_dc_req.bank = s1_r.addr[LINE_OFF_W-1:3];
   assign o_dc_req.va_word = s1_r.addr[VA_W-1:3];
   assign o_dc_req.probe = s1_r.probe;
+  assign o_dc_req.head = o_tlb_head;
 
   always_comb begin
     s1_xlate.status.fault = !s1_range_ok || i_tlb_rsp.fault;

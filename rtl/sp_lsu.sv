@@ -243,6 +243,7 @@ module sp_lsu
   // Data cache load ports
   dc_ld_req_t   [  LD_PIPES-1:0]               dc_ld_req;
   logic         [  LD_PIPES-1:0]               dc_ld_grant;
+  logic         [           1:0]               dc_line_wr_soon;
   logic         [  LD_PIPES-1:0]               dc_ld_s2_valid;
   tag_t         [  LD_PIPES-1:0]               dc_ld_s2_tag;
   dc_ld_rsp_t   [  LD_PIPES-1:0]               dc_ld_rsp;
@@ -564,6 +565,7 @@ module sp_lsu
         .o_tlb_head        (tlb_head[p]),
         .o_dc_req          (dc_ld_req[p]),
         .i_dc_grant        (dc_ld_grant[p]),
+        .i_line_wr_soon    (dc_line_wr_soon),
         .o_dc_s2_valid     (dc_ld_s2_valid[p]),
         .o_dc_s2_tag       (dc_ld_s2_tag[p]),
         .i_dc_rsp          (dc_ld_rsp[p]),
@@ -685,12 +687,14 @@ module sp_lsu
       .L1_WAYS      (L1_WAYS),
       .LD_PIPES     (LD_PIPES),
       .HOLD_CYCLES  (HOLD_CYCLES),
-      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .FILL_BUFFERS (FILL_BUFFERS)
   ) u_dcache (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_ld_req            (dc_ld_req),
       .o_ld_grant          (dc_ld_grant),
+      .o_line_wr_soon      (dc_line_wr_soon),
       .i_ld_s2_valid       (dc_ld_s2_valid),
       .i_ld_s2_tag         (dc_ld_s2_tag),
       .o_ld_rsp            (dc_ld_rsp),

@@ -477,12 +477,15 @@ package sp_lsu_pkg;
   // Load pipe stage 1 to the data cache
   // A probe reads the tag copy only, takes no bank and never counts as a
   // demand use of a prefetched line
+  // head: the load is the load queue's oldest, whose bank request wins a
+  // clash between the two pipes
   typedef struct packed {
     logic              valid;
     set_t              set;
     logic [BANK_W-1:0] bank;
     logic [VA_W-1:3]   va_word;
     logic              probe;
+    logic              head;
   } dc_ld_req_t;
 
   // pf_first: a demand hit on a line that a prefetch brought in, the first
@@ -584,9 +587,12 @@ package sp_lsu_pkg;
   // Snoop path, miss unit to data cache
   //--------------------------------------------------------------------
 
-  // Snoop handed to the line pipe. SnpUnique sets invalidate.
+  // Snoop handed to the line pipe. SnpUnique sets invalidate. Queued is
+  // high while the offered snoop waits, with or without an answer slot, and
+  // valid only once it has a slot.
   typedef struct packed {
     logic       valid;
+    logic       queued;
     line_addr_t line;
     logic       invalidate;
   } snoop_req_t;

@@ -85,7 +85,8 @@ module sp_miss_unit_snoop_queue
         o_take_id          = id_r[e];
       end
     end
-    o_snoop.valid = select_valid_r && i_room;
+    o_snoop.queued = select_valid_r;
+    o_snoop.valid  = select_valid_r && i_room;
   end
 
   assign o_take = o_snoop.valid && i_snoop_ready;

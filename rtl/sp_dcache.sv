@@ -28,6 +28,7 @@ module sp_dcache
     input  tag_t       [LD_PIPES-1:0] i_ld_s2_tag,
     output dc_ld_rsp_t [LD_PIPES-1:0] o_ld_rsp,
     output logic       [         1:0] o_line_wr_soon,
+    input  logic                      i_head_split_wait,
 
     // Installs and victims
     input  install_req_t              i_install,
@@ -532,6 +533,7 @@ module sp_dcache
       .o_line_wr_banks     (line_wr_banks),
       .o_line_busy         (line_busy),
       .o_line_wr_soon      (o_line_wr_soon),
+      .i_head_split_wait   (i_head_split_wait),
       .o_line_wr_set       (line_wr_set),
       .o_line_wr_way       (line_wr_way),
       .o_line_wr_data      (line_wr_data),

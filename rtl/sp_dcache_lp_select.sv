@@ -44,7 +44,9 @@ module sp_dcache_lp_select
     input logic                     i_victim_found,
     input logic                     i_install_reads,
     input logic                     i_p1_writes,
+    input logic                     i_p2_writes,
     input logic                     i_p2_snoop,
+    input logic                     i_head_split_wait,
     input logic                     i_atomic_in_pipe,
 
     // Bank queues
@@ -105,6 +107,7 @@ module sp_dcache_lp_select
 
   logic                      install_open;
   logic                      install_read_waits;
+  logic                      write_spaced;
   logic                      install_defers;
   logic                      snoop_queued;
   logic                      snoop_offered;
@@ -152,7 +155,7 @@ module sp_dcache_lp_select
   assign atomic_set = atomic_line[SET_BITS-1:0];
   assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
   assign atomic_base = i_rst_n && !i_bubble && !atomic_line_busy && !i_atomic_in_pipe
-      && !i_p2_snoop;
+      && !i_p2_snoop && !write_spaced && !(install_open && install_set == atomic_set);
   assign atomic_first = i_atomic.valid && atomic_base && i_snp_hold.valid
       && i_snp_hold.line == atomic_line;
 
@@ -165,12 +168,12 @@ module sp_dcache_lp_select
 
   assign drain_room = (drain_banks & ~i_bq_free) == '0;
 
-  // A drain stays out of the set of an install that waits on that set, so
-  // that a stream of drains cannot keep the install out. An install that
-  // waits on pins does not hold drains back, because a drain retry can be
-  // what releases the pin.
-  assign drain_behind_install = i_install.valid && install_set == drain_set
-      && (install_set_busy || install_defers || install_read_waits);
+  // A drain, and likewise an atomic, stays out of the set of an install
+  // with an open way, so that a stream of them cannot keep the install out,
+  // and the snoops that wait for it with it. An install that waits on pins
+  // does not hold drains back, because a drain retry can be what releases
+  // the pin.
+  assign drain_behind_install = install_open && install_set == drain_set;
   assign drain_base = i_rst_n && !i_bubble && !drain_line_busy && drain_room && !drain_behind_install;
   assign drain_first = i_drain.valid && drain_base && i_drain_held && !atomic_first;
 
@@ -227,9 +230,15 @@ module sp_dcache_lp_select
   assign install_read_waits = i_install_reads && i_p2_snoop;
   assign install_defers = phase_r && snoop_offered;
 
+  // While the head load waits for two cycles in a row without a whole-line
+  // write, for the two halves of a split access, writes in P4 are kept three
+  // cycles apart. Installs every second cycle would otherwise leave it no
+  // such pair for as long as they come.
+  assign write_spaced = i_head_split_wait && (i_p1_writes || i_p2_writes);
+
   assign install_can = i_rst_n && !i_bubble && i_slot_free && !install_set_busy
       && (i_install.upgrade || i_victim_found) && !(held_first && held_set != install_set)
-      && !install_read_waits && !install_defers;
+      && !install_read_waits && !install_defers && !write_spaced;
   assign take_install = i_install.valid && install_can;
   assign o_install_ready = install_can;
 
@@ -323,6 +332,10 @@ module sp_dcache_lp_select
   // read
   a_snoop_not_behind_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !i_p1_writes);
+
+  a_writes_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_split_wait && (i_p1_writes || i_p2_writes) |-> !take_install && !take_atomic);
 
   a_read_not_behind_snoop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -67,6 +67,7 @@ module sp_load_pipe
     output dc_ld_req_t       o_dc_req,
     input  logic             i_dc_grant,
     input  logic       [1:0] i_line_wr_soon,
+    output logic             o_head_split_wait,
     output logic       o_dc_s2_valid,
     output tag_t       o_dc_s2_tag,
     // Way and state of a hit matter only to the line pipe
@@ -206,6 +207,7 @@ module sp_load_pipe
   atomic_wb_t            atomic_wb;
   logic                  atomic_wait;
   logic                  head_defer;
+  logic                  head_split_wait_r;
 
   assign atomic_wb   = (PIPE_ID == 0) ? i_atomic_wb : '0;
   assign atomic_wait = atomic_wb.valid;
@@ -226,6 +228,18 @@ module sp_load_pipe
   // such refusal would cost it a whole replay.
   assign head_defer = i_replay.lq_idx == i_head_idx
       && (i_line_wr_soon[0] || (replay_split && i_line_wr_soon[1]));
+
+  // A split head that waited asks the line pipe to space its writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_split_wait_r <= 1'b0;
+    end else begin
+      head_split_wait_r <= i_replay.valid && !half1_valid_r && !atomic_wait && head_defer
+          && replay_split;
+    end
+  end
+
+  assign o_head_split_wait = head_split_wait_r;
 
   // Source select: second half, then replay, then the core, then a probe.
   // The probe's choice uses the same registered ready as the core's issue,

@@ -244,6 +244,7 @@ module sp_lsu
   dc_ld_req_t   [  LD_PIPES-1:0]               dc_ld_req;
   logic         [  LD_PIPES-1:0]               dc_ld_grant;
   logic         [           1:0]               dc_line_wr_soon;
+  logic         [  LD_PIPES-1:0]               ld_head_split_wait;
   logic         [  LD_PIPES-1:0]               dc_ld_s2_valid;
   tag_t         [  LD_PIPES-1:0]               dc_ld_s2_tag;
   dc_ld_rsp_t   [  LD_PIPES-1:0]               dc_ld_rsp;
@@ -566,6 +567,7 @@ module sp_lsu
         .o_dc_req          (dc_ld_req[p]),
         .i_dc_grant        (dc_ld_grant[p]),
         .i_line_wr_soon    (dc_line_wr_soon),
+        .o_head_split_wait (ld_head_split_wait[p]),
         .o_dc_s2_valid     (dc_ld_s2_valid[p]),
         .o_dc_s2_tag       (dc_ld_s2_tag[p]),
         .i_dc_rsp          (dc_ld_rsp[p]),
@@ -695,6 +697,7 @@ module sp_lsu
       .i_ld_req            (dc_ld_req),
       .o_ld_grant          (dc_ld_grant),
       .o_line_wr_soon      (dc_line_wr_soon),
+      .i_head_split_wait   (ld_head_split_wait != '0),
       .i_ld_s2_valid       (dc_ld_s2_valid),
       .i_ld_s2_tag         (dc_ld_s2_tag),
       .o_ld_rsp            (dc_ld_rsp),

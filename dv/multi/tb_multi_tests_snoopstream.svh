@@ -74,6 +74,8 @@ task automatic test_snoop_stream(int loads, bit aim);
   longint unsigned stall_start = 0;
   longint unsigned stall_end = 0;
   bit done = 0;
+  longint unsigned stream_cycles = 0;
+  longint unsigned stream_busy = 0;
   stream_knobs(aim);
   starve_setup();
   $display("snoop stream: %s, SnpUnique %0d%%, rate %0d%%, loaded lines %0d%%, other set %0d%%, aim 0 to %0d cycles",
@@ -104,6 +106,10 @@ task automatic test_snoop_stream(int loads, bit aim);
       end else if (u_l2.snoops[NODE_A].size() == 0 && chance(stream_rate_percent)) begin
         void'(stream_send(lines, 0));
       end
+      if (stall_start == 0) begin
+        stream_cycles++;
+        if (l2_snp_valid[NODE_A]) stream_busy++;
+      end
       cycles(1);
     end
   join
@@ -120,9 +126,16 @@ task automatic test_snoop_stream(int loads, bit aim);
     tb_error($sformatf("node A retired nothing for %0d cycles while the snoops kept coming", stall_limit));
   if (fills_judged[NODE_A] < loads / lines)
     tb_error($sformatf("only %0d fills for %0d loads, so the set did not thrash", fills_judged[NODE_A], loads));
-  if (stream_sent_shared + stream_sent_unique < fills_judged[NODE_A] / 2)
+  // The steady form is judged by how often a snoop waited on the channel,
+  // because the node decides how fast it takes them. The aimed form sends
+  // one snoop per response.
+  $display("snoop stream: a snoop waited on the channel in %0d of %0d cycles", stream_busy, stream_cycles);
+  if (aim && stream_sent_shared + stream_sent_unique < fills_judged[NODE_A] / 2)
     tb_error($sformatf("only %0d snoops sent during %0d fills", stream_sent_shared + stream_sent_unique,
                        fills_judged[NODE_A]));
+  if (!aim && stream_busy * 200 < stream_cycles * longint'(stream_rate_percent))
+    tb_error($sformatf("a snoop waited on the channel in only %0d of %0d cycles at a rate of %0d%%",
+                       stream_busy, stream_cycles, stream_rate_percent));
   if (snoops_judged[NODE_A] != stream_sent_shared + stream_sent_unique)
     tb_error($sformatf("A answered %0d snoops of the %0d sent", snoops_judged[NODE_A],
                        stream_sent_shared + stream_sent_unique));

@@ -2540,6 +2540,7 @@ task automatic run_test(string name);
     "fill_order": fork test_fill_order(3000); join
     "snoop_stream": fork test_snoop_stream(3000, 0); join
     "snoop_stream_aim": fork test_snoop_stream(3000, 1); join
+    "snoop_flood": fork test_snoop_flood(3000); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

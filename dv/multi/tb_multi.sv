@@ -709,6 +709,7 @@ module tb_multi
   `include "tb_multi_tests_pf.svh"
   `include "tb_multi_tests_starve.svh"
   `include "tb_multi_tests_snoopstream.svh"
+  `include "tb_multi_tests_setfill.svh"
 
   task automatic finish(bit normal);
     int verdict = -1;

@@ -1469,11 +1469,13 @@ function automatic longint unsigned snoop_cycles();
   return 5 * f + 2 * (q - 1) + 15 + 3 * (q + a);
 endfunction
 
-// D_fill: the requester's cycles from the response's last beat to its CompAck
+// D_fill: the requester's cycles from the response's last beat to its CompAck.
+// The q + 4 term is one group of up to Q snoops that enter back to back,
+// with the four cycles for which the last of them keeps the set busy.
 function automatic longint unsigned fill_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
-  return 5 * f + 2 * (q - 1) + 9 + 3 * f;
+  return 5 * f + 2 * (q - 1) + (q + 4) + 9 + 3 * f;
 endfunction
 
 // B_own for N nodes with an ownership request for the line, from the L2
@@ -2540,6 +2542,7 @@ task automatic run_test(string name);
     "fill_order": fork test_fill_order(3000); join
     "snoop_stream": fork test_snoop_stream(3000, 0); join
     "snoop_stream_aim": fork test_snoop_stream(3000, 1); join
+    "snoop_set": fork test_snoop_set(3000); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

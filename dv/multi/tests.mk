@@ -12,6 +12,7 @@ MULTI_DEPS += dv/multi/tb_multi_tests_pins.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_pf.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_starve.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_snoopstream.svh
+MULTI_DEPS += dv/multi/tb_multi_tests_setfill.svh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
@@ -169,6 +170,9 @@ $(foreach b,large small min,\
   $(eval $(call multi_test,top_multi_snoop_stream_full_$(b),$(b)_n2,snoop_stream,2,+rate_percent=100)))
 # The slowest fill found on the large build
 $(eval $(call multi_test,top_multi_snoop_stream_large_s110,large_n2,snoop_stream,110))
+
+# Fills of one set while a snoop to that set nearly always waits
+$(foreach b,large small min,$(eval $(call multi_test,top_multi_snoop_set_$(b),$(b)_n2,snoop_set,1)))
 
 # Soaks on two or four nodes, as in the single-node testbench. SOAK_TEST takes
 # the names of the test list, each with its test and plusargs here.

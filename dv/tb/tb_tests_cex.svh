@@ -4,12 +4,12 @@ localparam longint unsigned CEX_BASE = 64'h4_d000_0000;
 
 // D_fill of the progress bound, with one snoop at a time and the acknowledge
 // channel always ready: the cycles from a fill's last Data beat, or from the
-// end of the hold it waited for, to its CompAck. With a single snoop answer
-// to take turns with, the 3F acknowledge beats shrink to the F CompAcks and
-// that answer's two beats.
+// end of the hold it waited for, to its CompAck. The snoop group is that one
+// snoop (Q taken as 1). With a single snoop answer to take turns with, the 3F
+// acknowledge beats shrink to the F CompAcks and that answer's two beats.
 function automatic longint unsigned cex_fill_cycles();
   longint f = longint'(FILL_BUFFERS);
-  return 5 * f + 9 + (f + 2);
+  return 5 * f + (1 + 4) + 9 + (f + 2);
 endfunction
 
 // A netlist has its parameters built in, so netlist builds take the hold
@@ -30,7 +30,7 @@ function automatic longint unsigned cex_transaction_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_ENTRIES);
   longint snoop = 5 * f + 2 * (q - 1) + 15 + 3 * (q + 4);
-  longint fill = 5 * f + 2 * (q - 1) + 9 + 3 * f;
+  longint fill = 5 * f + 2 * (q - 1) + (q + 4) + 9 + 3 * f;
   return longint'(u_l2.snoop_latency_max) + 2 + cex_hold() + snoop + longint'(u_l2.latency_max) + 4 +
          fill;
 endfunction

@@ -17,7 +17,7 @@ function automatic longint unsigned thrash_fetch_cycles();
   longint unsigned f = longint'(FILL_BUFFERS);
   longint unsigned q = longint'(SNOOP_ENTRIES);
   longint unsigned request = 12 + 5 * f;
-  longint unsigned fill = 5 * f + 2 * (q - 1) + 9 + 3 * f;
+  longint unsigned fill = 5 * f + 2 * (q - 1) + (q + 4) + 9 + 3 * f;
   return request + longint'(THRASH_LATENCY_MAX) + fill;
 endfunction
 

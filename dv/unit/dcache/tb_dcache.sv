@@ -16,6 +16,9 @@
 // prefetches: the model keeps each line's prefetched bit and expects the
 // first demand hit to report it, and some loads go as prefetch probes, which
 // read no bank and are refused only while the line pipe has the arrays.
+// The bench also checks the order of installs and snoops at P0, the port
+// rules between snoops and array writers, the warning of whole-line writes,
+// and which load wins a bank when one of them is the head load.
 // Testbench integers index small arrays, so their upper bits go unused
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_dcache
@@ -33,6 +36,14 @@ module tb_dcache
   localparam int unsigned TAG_BITS = LINE_ADDR_W - SET_BITS;
   localparam int unsigned WC_IDS = 8;
   localparam int unsigned WATCHDOG = 2000;
+
+  // Ops that P0 took in one cycle, as bits of a log entry
+  localparam int TOOK_SNOOP = 1;
+  localparam int TOOK_DIRTY_SNOOP = 2;
+  localparam int TOOK_INSTALL = 4;
+  localparam int TOOK_LINE_INSTALL = 8;
+  localparam int TOOK_ATOMIC = 16;
+  localparam int TOOK_WRITING_ATOMIC = 32;
 
   typedef enum int {
     JOB_FILL,
@@ -125,6 +136,7 @@ module tb_dcache
   logic         [LD_PIPES-1:0] ld_s2_valid;
   tag_t         [LD_PIPES-1:0] ld_s2_tag;
   dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp;
+  logic         [         1:0] line_wr_soon;
   install_req_t                install;
   logic                        install_ready;
   logic                        install_no_way;
@@ -171,7 +183,8 @@ module tb_dcache
       .L1_KIB  (L1_KIB),
       .L1_WAYS (L1_WAYS),
       .LD_PIPES     (LD_PIPES),
-      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+      .SNOOP_ENTRIES(SNOOP_ENTRIES),
+      .FILL_BUFFERS (FILL_BUFFERS)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -180,6 +193,7 @@ module tb_dcache
       .i_ld_s2_valid       (ld_s2_valid),
       .i_ld_s2_tag         (ld_s2_tag),
       .o_ld_rsp            (ld_rsp),
+      .o_line_wr_soon      (line_wr_soon),
       .i_install           (install),
       .o_install_ready     (install_ready),
       .o_install_no_way    (install_no_way),
@@ -255,6 +269,36 @@ module tb_dcache
   int unsigned                  snoops_refused;
   int unsigned                  installs_taken;
   int unsigned                  marks_seen;
+  int unsigned                  snoops_clean;
+  int unsigned                  snoops_missed;
+  int unsigned                  snoop_data_checks;
+  int unsigned                  upgrades_lost;
+
+  // Answer slots of the snoop queue, each free from the cycle it holds. A
+  // directed case may keep every slot busy.
+  int                           slot_free_at       [           4];
+  bit                           slots_blocked;
+  int unsigned                  slot_wait_cycles;
+
+  // Order at P0: installs taken while the offered snoop could go, and snoops
+  // taken since the last install while an install with an open way was
+  // offered, with their largest counts. The bench sends a waiting install to
+  // the back of its queue, so the second count runs across the installs
+  // that take turns in the register.
+  int unsigned                  snoop_passes;
+  int unsigned                  install_passes;
+  int unsigned                  snoop_passes_most;
+  int unsigned                  install_passes_most;
+  int unsigned                  snoops_in_groups;
+
+  // What P0 took in recent cycles, by cycle, for the port rules, the line
+  // write warnings and loads beside clean snoops
+  int                           p0_taken           [int];
+  int unsigned                  port_rule_checks;
+  int unsigned                  line_writes_warned;
+  int unsigned                  loads_beside_snoops;
+  int unsigned                  load_refusals      [int];
+  bit                           watch_refusals;
 
   // Atomics and the snoop hold
   bit                           allow_atomics;
@@ -321,6 +365,8 @@ module tb_dcache
   bit                           sweep_granted;
   int                           probe_percent;
   int                           prefetch_percent;
+  int                           head_percent;
+  int unsigned                  head_pairs         [           2];
 
   // Loads of the directed cases, one per pipe
   bit                           direct_valid       [   LD_PIPES];
@@ -576,6 +622,56 @@ module tb_dcache
     atomic_next_kill  = kill;
   endfunction
 
+  // A snoop whose line is under the atomic hold or a drain hold
+  function automatic bit snoop_is_held(line_addr_t line);
+    if (snp_hold.valid && snp_hold.line == line) return 1'b1;
+    foreach (drain_holds[k]) begin
+      if (drain_holds[k].valid && drain_holds[k].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void start_snoop(line_addr_t line, bit invalidate);
+    snoop_presenting      = 1'b1;
+    snoop_next            = '0;
+    snoop_next.queued     = 1'b1;
+    snoop_next.line       = line;
+    snoop_next.invalidate = invalidate;
+    snoop_passes          = 0;
+  endfunction
+
+  // The snoop queue offers its snoop as queued, and as valid too once an
+  // answer slot is free
+  function automatic void offer_snoop();
+    bit slot = 1'b0;
+    snoop = '0;
+    if (!snoop_presenting) return;
+    foreach (slot_free_at[k]) if (slot_free_at[k] <= int'(cycle)) slot = 1'b1;
+    snoop       = snoop_next;
+    snoop.valid = slot && !slots_blocked;
+  endfunction
+
+  // A slot frees when the answer has left, a few cycles after P4 as the
+  // acknowledge channel allows
+  function automatic void take_slot(int answer_cycle);
+    foreach (slot_free_at[k]) begin
+      if (slot_free_at[k] <= int'(cycle)) begin
+        slot_free_at[k] = answer_cycle + 1 + $urandom_range(0, 8);
+        return;
+      end
+    end
+    fail("snoop taken without a free answer slot");
+  endfunction
+
+  function automatic void took(int what);
+    if (p0_taken.exists(int'(cycle))) p0_taken[int'(cycle)] |= what;
+    else p0_taken[int'(cycle)] = what;
+  endfunction
+
+  function automatic bit took_at(int when, int what);
+    return p0_taken.exists(when) && (p0_taken[when] & what) != 0;
+  endfunction
+
   //--------------------------------------------------------------------
   // Requests for this cycle
   //--------------------------------------------------------------------
@@ -689,6 +785,12 @@ module tb_dcache
       victim_load_sent  = 1'b1;
     end
 
+    // The load queue's oldest load, on either pipe now and then
+    if ($urandom_range(0, 99) < head_percent) begin
+      int p = $urandom_range(0, LD_PIPES - 1);
+      if (ld_req[p].valid && !ld_req[p].probe) ld_req[p].head = 1'b1;
+    end
+
     // Loads in stage 2
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       ld_s2_valid[p] = snap[p].valid;
@@ -777,23 +879,21 @@ module tb_dcache
     end
     drain = (wc_presenting >= 0) ? wc[wc_presenting].req : '0;
 
-    // L2 snoops, back to back up to one per stage, never for a line with a
-    // fill or an ownership request of its own on the way, nor for a line
-    // already snooped
-    if (allow_snoops && !snoop_presenting && snoop_flights.size() < 4 && pool.size() != 0
+    // L2 snoops, back to back as far as the answer slots allow, never for a
+    // line with a fill or an ownership request of its own on the way, nor
+    // for a line already snooped. A few picks keep a full stream going.
+    if (allow_snoops && !snoop_presenting && pool.size() != 0
         && $urandom_range(
             0, 99
         ) < snoop_percent) begin
-      line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
-      if (!line_busy.exists(line) && !pinned_line(line) && !snooped_line(line)) begin
-        snoop_presenting      = 1'b1;
-        snoop_next            = '0;
-        snoop_next.valid      = 1'b1;
-        snoop_next.line       = line;
-        snoop_next.invalidate = $urandom_range(0, 1) != 0;
+      for (int k = 0; k < 4 && !snoop_presenting; k++) begin
+        line_addr_t line = pool[$urandom_range(0, pool.size()-1)];
+        if (!line_busy.exists(line) && !pinned_line(line) && !snooped_line(line)) begin
+          start_snoop(line, $urandom_range(0, 1) != 0);
+        end
       end
     end
-    snoop = snoop_presenting ? snoop_next : '0;
+    offer_snoop();
 
     // Atomics unit: one op at a time. The reservation holds still from P0
     // to P4, and the kill counts only in P4, so both toggle at other times.
@@ -852,13 +952,24 @@ module tb_dcache
     end
     if (snoop_flights.size() != 0) snoops_overlapped++;
     snoop_flights.push_back(snoop_flight);
-    // An Upgrade held back for a line that a SnpUnique takes gets Data in M
+    // An Upgrade held back or still waiting to install for a line that a
+    // SnpUnique takes gets Data in M. A snoop offered before the drain or
+    // atomic asked for the Upgrade can enter after it, because installs go
+    // first at P0.
     if (req.invalidate) begin
       foreach (held_jobs[i]) begin
         if (held_jobs[i].req.line == req.line) begin
           held_jobs[i].req.has_data = 1'b1;
           held_jobs[i].req.data     = memory_line(req.line);
           if (snoop_flight.hit) held_jobs[i].req.data = cache[req.line].data;
+        end
+      end
+      foreach (install_queue[i]) begin
+        if (install_queue[i].kind == JOB_UPGRADE && install_queue[i].req.line == req.line) begin
+          install_queue[i].req.has_data = 1'b1;
+          install_queue[i].req.data     = memory_line(req.line);
+          if (snoop_flight.hit) install_queue[i].req.data = cache[req.line].data;
+          upgrades_lost++;
         end
       end
     end
@@ -903,9 +1014,15 @@ module tb_dcache
                flight.hit,
                flight.dirty
                ));
-        end else if (snoop_rsp.dirty && snoop_rsp.data != flight.data) begin
-          fail($sformatf("snoop %0h: data differs from the model", line));
+        end else if (snoop_rsp.dirty) begin
+          // The line read in P3 is the one the model holds
+          snoop_data_checks++;
+          if (snoop_rsp.data != flight.data) begin
+            fail($sformatf("snoop %0h: data differs from the model", line));
+          end
         end
+        if (!flight.hit) snoops_missed++;
+        else if (!flight.dirty) snoops_clean++;
         if (flight.dirty) begin
           memory[line] = flight.data;
           snoops_dirty++;
@@ -1141,10 +1258,93 @@ module tb_dcache
     end
   endfunction
 
+  // Whether the load on pipe p loses its bank to a load of the other pipe:
+  // the head load wins a clash, and pipe 0 when pipe 1 has no head
+  function automatic bit loses_clash(int p);
+    int other = 1 - p;
+    if (LD_PIPES < 2) return 1'b0;
+    if (!ld_req[p].valid || !ld_req[other].valid || ld_req[p].probe || ld_req[other].probe) begin
+      return 1'b0;
+    end
+    if (ld_req[p].bank != ld_req[other].bank) return 1'b0;
+    if (ld_req[p].va_word == ld_req[other].va_word && ld_req[p].set == ld_req[other].set) begin
+      return 1'b0;
+    end
+    return (p == 0) ? ld_req[other].head : !ld_req[p].head;
+  endfunction
+
+  function automatic void check_bank_clash();
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      int other = 1 - p;
+      if (loses_clash(p)) begin
+        bit expected = !dut.line_busy && !dut.bq_forced[ld_req[other].bank];
+        checks++;
+        head_pairs[other]++;
+        if (ld_grant[p]) begin
+          fail($sformatf("pipe %0d (head %0b) granted bank %0d against pipe %0d (head %0b)", p,
+                         ld_req[p].head, ld_req[p].bank, other, ld_req[other].head));
+        end
+        if (ld_grant[other] != expected) begin
+          fail($sformatf("pipe %0d won bank %0d: grant %0b, expected %0b", other,
+                         ld_req[other].bank, ld_grant[other], expected));
+        end
+      end
+    end
+  endfunction
+
+  // A snoop that misses or finds its line clean takes no bank. In a cycle
+  // whose line pipe holds such snoops and no other op that can take the
+  // banks, a load loses its bank only to a bank queue that must go or to the
+  // other pipe, and a probe never.
+  function automatic void check_loads_beside_snoops();
+    int t = int'(cycle);
+    bit beside = 1'b0;
+    for (int k = 0; k <= 5; k++) begin
+      if (took_at(t - k, TOOK_INSTALL | TOOK_ATOMIC | TOOK_DIRTY_SNOOP)) return;
+    end
+    for (int k = 1; k <= 4; k++) if (took_at(t - k, TOOK_SNOOP)) beside = 1'b1;
+    if (!beside) return;
+    for (int p = 0; p < int'(LD_PIPES); p++) begin
+      if (ld_req[p].valid) begin
+        bit expected = ld_req[p].probe || (!dut.bq_forced[ld_req[p].bank] && !loses_clash(p));
+        loads_beside_snoops++;
+        checks++;
+        if (ld_grant[p] != expected) begin
+          fail($sformatf("pipe %0d bank %0d beside a clean or missing snoop: grant %0b, expected %0b",
+                         p, ld_req[p].bank, ld_grant[p], expected));
+        end
+      end
+    end
+  endfunction
+
+  // The warning of whole-line writes: bit 0 for a write in the next cycle,
+  // bit 1 for one that may come in the cycle after. A line write is that of
+  // an install with data or of a written atomic in P4, and an atomic in P2
+  // warns whether or not it will write. The kill comes only in P4, so an
+  // atomic that will be killed still warns in P3.
+  function automatic void check_line_write_warning();
+    int t = int'(cycle);
+    logic [1:0] expected;
+    expected[0] = took_at(t - 3, TOOK_LINE_INSTALL | TOOK_WRITING_ATOMIC);
+    expected[1] = took_at(t - 2, TOOK_LINE_INSTALL | TOOK_ATOMIC);
+    checks++;
+    if (line_wr_soon != expected) begin
+      fail($sformatf("line write warning %b, expected %b", line_wr_soon, expected));
+    end
+    if (took_at(t - 4, TOOK_LINE_INSTALL)
+        || (took_at(t - 4, TOOK_WRITING_ATOMIC) && !atomic_kill)) begin
+      line_writes_warned++;
+    end
+    p0_taken.delete(t - 8);
+  endfunction
+
   function automatic void observe();
+    bit snoop_waiting;
+    bit install_open;
     if (hard_pins_now()) hard_pin_cycle = int'(cycle);
     observe_snoop();
     observe_atomic();
+    check_line_write_warning();
     // Install done: the line, and the loss of its victim, are visible to
     // loads whose stage 1 is in this cycle or later
     if (install_done_valid) begin
@@ -1319,6 +1519,13 @@ module tb_dcache
         install_flight[found].evicted = 1'b1;
         install_flight[found].victim  = evict.line;
         mark_expect[int'(cycle)+1]    = evict.line;
+        // No install with a dirty victim enters beside a snoop in P2
+        if (evict.dirty) begin
+          port_rule_checks++;
+          if (took_at(install_flight[found].accept_cycle - 2, TOOK_SNOOP)) begin
+            fail($sformatf("install with dirty victim %0h taken with a snoop in P2", evict.line));
+          end
+        end
         if (victim_expected && !victim_seen && set_of(evict.line) == set_of(victim_line)) begin
           if (evict.line != victim_line) begin
             fail($sformatf("victim %0h, but only %0h may leave its set", evict.line, victim_line));
@@ -1437,6 +1644,21 @@ module tb_dcache
     end
 
     check_probe_grants();
+    check_bank_clash();
+    check_loads_beside_snoops();
+    if (watch_refusals) begin
+      for (int p = 0; p < int'(LD_PIPES); p++) begin
+        if (ld_req[p].valid && !ld_grant[p]) begin
+          if (load_refusals.exists(int'(cycle))) load_refusals[int'(cycle)]++;
+          else load_refusals[int'(cycle)] = 1;
+        end
+      end
+    end
+
+    // Order at P0, as offered in this cycle
+    if (snoop_presenting && snoop_is_held(snoop_next.line)) snoop_passes = 0;
+    snoop_waiting = snoop_presenting && snoop.valid && !snoop_is_held(snoop_next.line);
+    install_open  = install_presenting && install.valid && !install_no_way;
 
     // Probe: the op presented in this cycle must be refused
     if (probe_cycle == int'(cycle)) begin
@@ -1461,6 +1683,16 @@ module tb_dcache
       install_flight[f].held_line    = snp_hold.line;
       install_presenting             = 1'b0;
       installs_taken++;
+      install_passes = 0;
+      took(job.req.has_data ? TOOK_INSTALL | TOOK_LINE_INSTALL : TOOK_INSTALL);
+      if (snoop_waiting) begin
+        snoop_passes++;
+        if (snoop_passes > snoop_passes_most) snoop_passes_most = snoop_passes;
+        if (snoop_passes == FILL_BUFFERS + 1) begin
+          fail($sformatf("snoop %0h passed by more than %0d installs", snoop_next.line,
+                         FILL_BUFFERS));
+        end
+      end
       if (install_no_way) begin
         fail($sformatf("install of line %0h taken without an open way", job.req.line));
       end
@@ -1509,22 +1741,46 @@ module tb_dcache
       wc_presenting = -1;
     end
 
-    // Snoop accepted, never to the held line
-    if (snoop_presenting && snoop_ready) begin
+    // Snoop accepted, never to the held line, nor beside an op in P1 that
+    // writes the arrays in P4
+    if (snoop_presenting && snoop.valid && snoop_ready) begin
       if (snp_hold.valid && snp_hold.line == snoop_next.line) begin
         fail($sformatf("snoop to held line %0h entered the line pipe", snoop_next.line));
       end
       snoop_accepted(snoop_next);
       snoop_presenting = 1'b0;
-    end else if (snoop_presenting) begin
+      took(snoop_flight.dirty ? TOOK_SNOOP | TOOK_DIRTY_SNOOP : TOOK_SNOOP);
+      take_slot(snoop_flight.answer_cycle);
+      port_rule_checks++;
+      if (took_at(int'(cycle) - 1, TOOK_LINE_INSTALL | TOOK_ATOMIC)) begin
+        fail($sformatf("snoop %0h taken with a line install or an atomic in P1", snoop_next.line));
+      end
+      if (install_open) begin
+        install_passes++;
+        snoops_in_groups++;
+        if (install_passes > install_passes_most) install_passes_most = install_passes;
+        if (install_passes == SNOOP_ENTRIES + 1) begin
+          fail($sformatf("more than %0d snoops taken since the last install beside install %0h",
+                         SNOOP_ENTRIES, install.line));
+        end
+      end
+    end else if (snoop_presenting && snoop.valid) begin
       snoops_refused++;
       if (snp_hold.valid && snp_hold.line == snoop_next.line) held_snoop_cycles++;
+    end else if (snoop_presenting) begin
+      slot_wait_cycles++;
     end
 
-    // Atomic accepted
+    // Atomic accepted, never beside a snoop in P2
     if (atomic_presenting && atomic_ready) begin
       atomic_accepted();
       atomic_presenting = 1'b0;
+      took(atomic_flight.writes ? TOOK_ATOMIC | TOOK_WRITING_ATOMIC : TOOK_ATOMIC);
+      port_rule_checks++;
+      if (took_at(int'(cycle) - 2, TOOK_SNOOP)) begin
+        fail($sformatf("atomic on line %0h taken with a snoop in P2",
+                       atomic_flight.req.word_addr[WORD_ADDR_W-1:BANK_W]));
+      end
     end else if (atomic_presenting) begin
       atomics_refused++;
     end
@@ -1662,6 +1918,11 @@ module tb_dcache
     snoop_flight.valid = 1'b0;
     snoop_flights.delete();
     mark_expect.delete();
+    p0_taken.delete();
+    foreach (slot_free_at[k]) slot_free_at[k] = 0;
+    slots_blocked = 1'b0;
+    snoop_passes = 0;
+    install_passes = 0;
     atomic = '0;
     atomic_presenting = 1'b0;
     atomic_owning = 1'b0;
@@ -2227,12 +2488,8 @@ module tb_dcache
 
   task automatic present_snoop(line_addr_t line, bit invalidate);
     @(negedge clk);
-    snoop_presenting      = 1'b1;
-    snoop_next            = '0;
-    snoop_next.valid      = 1'b1;
-    snoop_next.line       = line;
-    snoop_next.invalidate = invalidate;
-    snoop                 = snoop_next;
+    start_snoop(line, invalidate);
+    offer_snoop();
   endtask
 
   task automatic wait_snoop(string name);
@@ -2360,9 +2617,21 @@ module tb_dcache
     end
   endtask
 
+  // Take every line of a set back with SnpUnique, so that the cases after
+  // this one still find empty sets
+  task automatic clear_set(string name, logic [SET_BITS-1:0] set);
+    line_addr_t lines[$];
+    foreach (cache[line]) if (set_of(line) == set) lines.push_back(line);
+    foreach (lines[i]) begin
+      present_snoop(lines[i], 1'b1);
+      wait_snoop(name);
+    end
+  endtask
+
   // Fills of one set come back to back while a snoop to another line of that
-  // set waits. The snoop must enter after at most one of those installs, and
-  // the installs must still be coming when it does.
+  // set waits. Installs go first until F of them have passed the snoop, so
+  // it must enter after one to F installs, and the installs must still be
+  // coming when it does.
   task automatic case_snoop_among_fills();
     string name = "snoop among fills";
     logic [SET_BITS-1:0] set;
@@ -2371,31 +2640,171 @@ module tb_dcache
     int unsigned start;
     directed_begin(name);
     set = empty_set('0);
-    for (int k = 0; k < 3 * int'(L1_WAYS); k++) push_fill(new_line(set), MESI_E);
-    start = cycle;
-    while (installs_taken == 0 && cycle - start < WATCHDOG) begin
-      @(posedge clk);
-      #2;
+    for (int k = 0; k < int'(FILL_BUFFERS) + 3 * int'(L1_WAYS); k++) begin
+      push_fill(new_line(set), MESI_E);
     end
+    start = cycle;
+    while (installs_taken == 0 && cycle - start < WATCHDOG) step_cycle();
     target = new_line(set);
     taken_before = installs_taken;
     present_snoop(target, 1'b1);
     start = cycle;
-    while (snoop_presenting && cycle - start < WATCHDOG) begin
-      @(posedge clk);
-      #2;
-    end
+    while (snoop_presenting && cycle - start < WATCHDOG) step_cycle();
     checks++;
     if (snoop_presenting) begin
       fail($sformatf("%s: snoop still waiting after %0d cycles", name, WATCHDOG));
-    end else if (installs_taken - taken_before > 1) begin
-      fail($sformatf("%s: %0d installs of the set passed the snoop", name,
-                     installs_taken - taken_before));
+    end else if (installs_taken - taken_before > FILL_BUFFERS) begin
+      fail($sformatf("%s: %0d installs of the set passed the snoop, bound %0d", name,
+                     installs_taken - taken_before, FILL_BUFFERS));
+    end else if (installs_taken == taken_before) begin
+      fail($sformatf("%s: the snoop went ahead of the installs", name));
     end else if (install_queue.size() == 0 && !install_presenting) begin
       fail($sformatf("%s: the fills ran out before the snoop went", name));
     end
+    $display("    snoop entered after %0d installs", installs_taken - taken_before);
     wait_snoop(name);
     wait_idle(name);
+    clear_set(name, set);
+    directed_end(name);
+  endtask
+
+  // As above, but the snoop has no answer slot while more than F fills of
+  // its set go in. Those installs count towards its phase, so once the slot
+  // frees, no install may be taken before the snoop enters.
+  task automatic case_snoop_waits_for_slot();
+    string name = "snoop waits for a slot";
+    logic [SET_BITS-1:0] set;
+    int unsigned taken_before;
+    int unsigned start;
+    directed_begin(name);
+    set = empty_set('0);
+    for (int k = 0; k < 2 * int'(FILL_BUFFERS) + 3 * int'(L1_WAYS); k++) begin
+      push_fill(new_line(set), MESI_E);
+    end
+    start = cycle;
+    while (installs_taken == 0 && cycle - start < WATCHDOG) step_cycle();
+    slots_blocked = 1'b1;
+    taken_before = installs_taken;
+    present_snoop(new_line(set), 1'b0);
+    start = cycle;
+    while (installs_taken - taken_before <= FILL_BUFFERS && cycle - start < WATCHDOG) step_cycle();
+    checks++;
+    if (install_queue.size() == 0 && !install_presenting) begin
+      fail($sformatf("%s: the fills ran out before the slot was freed", name));
+    end
+    if (!snoop_presenting) fail($sformatf("%s: snoop entered without a slot", name));
+    slots_blocked = 1'b0;
+    start = cycle;
+    while (snoop_presenting && cycle - start < WATCHDOG) step_cycle();
+    checks++;
+    if (snoop_passes != 0) begin
+      fail($sformatf("%s: %0d installs taken after %0d had passed the queued snoop", name,
+                     snoop_passes, installs_taken - taken_before - snoop_passes));
+    end
+    if (cycle - start > 8) begin
+      fail($sformatf("%s: snoop entered %0d cycles after its slot freed", name, cycle - start));
+    end
+    wait_snoop(name);
+    wait_idle(name);
+    clear_set(name, set);
+    directed_end(name);
+  endtask
+
+  // Fills of one set back to back against snoops of absent lines in other
+  // sets, offered whenever the queue has a slot. Every cycle checks that an
+  // install waits for one group of at most Q snoops and a snoop for at most
+  // F installs, and here both streams must move and groups must form.
+  task automatic case_snoops_against_installs();
+    string name = "snoops against installs";
+    logic [SET_BITS-1:0] set;
+    logic [SET_BITS-1:0] other_set;
+    line_addr_t lines[$];
+    int unsigned snoops0;
+    int unsigned grouped0;
+    int unsigned start;
+    directed_begin(name);
+    set = empty_set('0);
+    other_set = empty_set(set);
+    for (int k = 0; k < 3 * int'(FILL_BUFFERS); k++) begin
+      lines.push_back(new_line(set));
+      push_fill(lines[$], MESI_S);
+    end
+    pool.delete();
+    for (int k = 0; k < 2 * int'(SNOOP_ENTRIES) + 4; k++) pool.push_back(new_line(other_set));
+    snoops0 = snoops_done;
+    grouped0 = snoops_in_groups;
+    snoop_percent = 100;
+    allow_snoops = 1'b1;
+    start = cycle;
+    while ((install_queue.size() != 0 || install_presenting) && cycle - start < WATCHDOG) begin
+      step_cycle();
+    end
+    allow_snoops = 1'b0;
+    checks++;
+    if (install_queue.size() != 0 || install_presenting) begin
+      fail($sformatf("%s: fills still waiting after %0d cycles", name, WATCHDOG));
+    end
+    if (snoops_in_groups == grouped0) fail($sformatf("%s: no snoop went ahead of an install", name));
+    if (snoops_done - snoops0 < SNOOP_ENTRIES) begin
+      fail($sformatf("%s: only %0d snoops beside %0d fills", name, snoops_done - snoops0,
+                     lines.size()));
+    end
+    $display("    %0d fills and %0d snoops in %0d cycles", lines.size(), snoops_done - snoops0,
+             cycle - start);
+    wait_idle(name);
+    snoop_percent = 5;
+    clear_set(name, set);
+    directed_end(name);
+  endtask
+
+  // Loads on every pipe in every cycle beside snoops of a line in E, in S,
+  // absent and in M. Only the snoop of the line in M takes the banks, for its
+  // whole-line read in P3, so the loads are refused in that cycle alone.
+  task automatic case_snoop_beside_loads();
+    string name = "snoop beside loads";
+    line_addr_t lines[5];
+    bit invalidate[5] = '{1'b0, 1'b1, 1'b1, 1'b0, 1'b1};
+    int states[5] = '{1, 2, 3, 0, 0};
+    logic [SET_BITS-1:0] set = '0;
+    directed_begin(name);
+    foreach (lines[i]) begin
+      set = empty_set(set);
+      lines[i] = new_line(set);
+      make_state(name, lines[i], states[i]);
+    end
+    foreach (lines[i]) begin
+      if (states[i] == 0 && (!cache.exists(lines[i]) || cache[lines[i]].state != MESI_M)) begin
+        fail($sformatf("%s: line %0h not in M", name, lines[i]));
+      end
+    end
+    pool.delete();
+    foreach (lines[i]) pool.push_back(lines[i]);
+    hot_banks    = 1'b1;
+    load_percent = 100;
+    repeat (4) step_cycle();
+    foreach (lines[i]) begin
+      int p0;
+      load_refusals.delete();
+      watch_refusals = 1'b1;
+      present_snoop(lines[i], invalidate[i]);
+      wait_snoop(name);
+      repeat (2) step_cycle();
+      watch_refusals = 1'b0;
+      p0 = snoop_flight.answer_cycle - 4;
+      checks++;
+      if (snoop_flight.dirty) begin
+        if (!load_refusals.exists(p0 + 3) || load_refusals[p0+3] != int'(LD_PIPES)) begin
+          fail($sformatf("%s: loads beside the dirty line's read in P3 not refused", name));
+        end
+        load_refusals.delete(p0 + 3);
+      end
+      foreach (load_refusals[c]) begin
+        fail($sformatf("%s: %0d loads refused in cycle %0d of a snoop %s in P0 at %0d", name,
+                       load_refusals[c], c, snoop_flight.dirty ? "dirty" :
+                       snoop_flight.hit ? "clean" : "missing", p0));
+      end
+    end
+    foreach (lines[i]) clear_set(name, set_of(lines[i]));
     directed_end(name);
   endtask
 
@@ -2625,13 +3034,9 @@ module tb_dcache
     atomic_results.delete();
     atomic_killed_log.delete();
     start_atomic(make_atomic(target, KIND_AMO, AMO_OR, SIZE_W, 3, 1'b0, 64'hff), 1'b1, 1'b0);
-    atomic                = atomic_next;
-    snoop_presenting      = 1'b1;
-    snoop_next            = '0;
-    snoop_next.valid      = 1'b1;
-    snoop_next.line       = target;
-    snoop_next.invalidate = 1'b1;
-    snoop                 = snoop_next;
+    atomic = atomic_next;
+    start_snoop(target, 1'b1);
+    offer_snoop();
     wait_snoop(name);
     wait_atomic(name);
     checks++;
@@ -3205,6 +3610,24 @@ module tb_dcache
     snoops_refused = 0;
     installs_taken = 0;
     marks_seen = 0;
+    snoops_clean = 0;
+    snoops_missed = 0;
+    snoop_data_checks = 0;
+    upgrades_lost = 0;
+    foreach (slot_free_at[k]) slot_free_at[k] = 0;
+    slots_blocked = 1'b0;
+    slot_wait_cycles = 0;
+    snoop_passes = 0;
+    install_passes = 0;
+    snoop_passes_most = 0;
+    install_passes_most = 0;
+    snoops_in_groups = 0;
+    port_rule_checks = 0;
+    line_writes_warned = 0;
+    loads_beside_snoops = 0;
+    watch_refusals = 1'b0;
+    head_percent = 30;
+    head_pairs = '{default: 0};
 
     sweep_valid = 1'b0;
     run = 1'b0;
@@ -3280,6 +3703,9 @@ module tb_dcache
     case_snoop_behind_queued_write();
     case_snoop_meets_install();
     case_snoop_among_fills();
+    case_snoop_waits_for_slot();
+    case_snoops_against_installs();
+    case_snoop_beside_loads();
     case_snoop_hold();
     case_upgrade_lost_copy();
     case_atomic_states();
@@ -3307,6 +3733,15 @@ module tb_dcache
     $display("  directed runs %0d, probe ops refused %0d", directed_cases, probes_refused);
     $display("  snoops %0d (dirty %0d, refused cycles %0d, behind another snoop %0d), marks %0d",
              snoops_done, snoops_dirty, snoops_refused, snoops_overlapped, marks_seen);
+    $display("  snoop answers clean %0d, missed %0d, dirty data compared %0d, slot waits %0d cycles",
+             snoops_clean, snoops_missed, snoop_data_checks, slot_wait_cycles);
+    $display("  waiting Upgrades whose line a SnpUnique took %0d", upgrades_lost);
+    $display("  most installs past a snoop %0d (bound %0d), most snoops past an install %0d (bound %0d)",
+             snoop_passes_most, FILL_BUFFERS, install_passes_most, SNOOP_ENTRIES);
+    $display("  snoops ahead of an install %0d, port rules checked %0d, line writes warned %0d",
+             snoops_in_groups, port_rule_checks, line_writes_warned);
+    $display("  loads beside clean or missing snoops %0d, bank clashes won by pipe 0 %0d, pipe 1 %0d",
+             loads_beside_snoops, head_pairs[0], head_pairs[1]);
     $display("  atomics done LR %0d SC %0d AMO %0d, written %0d, SC failed %0d, killed %0d",
              atomics_done[0], atomics_done[1], atomics_done[2], atomics_written, sc_fails,
              atomics_killed);
@@ -3329,14 +3764,18 @@ module tb_dcache
     $display("  prefetch probes %0d (hits %0d, misses %0d, tag port lost %0d, beside a load %0d)",
              pf_probes, pf_probe_hits, pf_probe_misses, pf_probes_lost, pf_probe_pairs);
     if (checks < 1000 || drains_written == 0 || evictions == 0 || upgrades == 0 || getms == 0
-        || resets == 0 || directed_cases != 45 || probes_refused != 3 || snoops_done < 50
+        || resets == 0 || directed_cases != 48 || probes_refused != 3 || snoops_done < 50
         || snoops_overlapped < 10 || snoops_dirty == 0 || marks_seen == 0 || atomics_done[0] < 20 || atomics_done[1] < 20
         || atomics_done[2] < 20 || sc_fails == 0 || atomics_killed == 0 || atomic_owns == 0
         || held_snoop_cycles == 0 || refusal_cases != 16 || head_protected_installs == 0
         || pf_installs == 0 || pf_firsts == 0 || pf_evicted == 0 || pf_snoop_lost == 0
         || pf_snoop_kept == 0 || pf_probe_hits == 0 || pf_probe_misses == 0
         || pf_probes_lost == 0 || (LD_PIPES > 1 && (pf_first_pairs == 0 || pf_probe_pairs == 0))
-        || (refuse_percent > 0 && (random_drains_refused == 0 || random_atomics_refused == 0))) begin
+        || (refuse_percent > 0 && (random_drains_refused == 0 || random_atomics_refused == 0))
+        || snoops_clean == 0 || snoops_missed == 0 || snoop_data_checks == 0
+        || slot_wait_cycles == 0 || snoop_passes_most == 0 || snoops_in_groups == 0
+        || port_rule_checks == 0 || line_writes_warned == 0 || loads_beside_snoops == 0
+        || (LD_PIPES > 1 && (head_pairs[0] == 0 || head_pairs[1] == 0))) begin
       fail("the run missed a main case");
     end
     if (errors != 0) begin

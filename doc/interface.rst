@@ -957,7 +957,7 @@ performs within
    W     = HOLD_CYCLES          when no node runs LR on X
          = 2 * HOLD_CYCLES      otherwise
    D_snoop = 5 * F + 2 * (Q - 1) + 15 + 3 * (Q + A) * (1 + L_A)
-   D_fill  = 5 * F + 2 * (Q - 1) + 9  + 3 * F * (1 + L_A)
+   D_fill  = 5 * (F + Q) + 2 * (Q - 1) + 9 + 3 * F * (1 + L_A)
 
 cycles of the L2 accepting its request, where the terms are:
 
@@ -992,24 +992,55 @@ cycles of the L2 accepting its request, where the terms are:
      - The L2's snoop latency, response latency, and longest waits on the
        acknowledge and request channels, as above
 
-``D_snoop`` and ``D_fill`` come from the line pipe. A snoop or an install
-enters P0 behind at most ``F`` installs, each of which keeps an op of its set
-out of P0 for up to five cycles. An install and an unheld snoop of one set
-take turns, so at most one install of its own set enters while a snoop waits
-as the one that P0 is offered. Both also wait behind the held ops of other
-lines, a bubble and at most four queued bank writes of its line (two cycles
-each). A snoop also waits for the ``Q - 1`` older snoops of the queue, and for
-a free answer slot. It takes six cycles from P0 to its answer. The acknowledge
-channel lets snoop answers and CompAcks take turns. After a snoop answer a
-waiting CompAck is loaded next, and after a CompAck a waiting snoop answer. A
-snoop answer takes two beats and a CompAck one, and the CompAcks take turns
-among the fill buffers. A CompAck therefore waits for at most ``F - 1`` other
-CompAcks and one snoop answer before each CompAck, its own included, which is
-``3 * F`` beats with the one in the acknowledge register counted among them. A
-snoop's answer waits for at most ``Q + A`` answers, its own included (those of
-the snoops in the queue and those that hold answer slots), and for one CompAck
-before each of them, which is ``3 * (Q + A)`` beats. Each beat is taken within
-``1 + L_A`` cycles.
+``D_snoop`` and ``D_fill`` come from the line pipe, where P0 takes installs
+ahead of snoops. While an unheld snoop waits, P0 counts the installs it
+takes, and once ``F`` of them have passed, the waiting snoops enter as one
+group of at most ``Q`` before the next install. The count then starts again,
+so two groups are at least ``F`` installs apart. A snoop therefore waits
+behind at most ``F`` installs and enters with its group, and an install waits
+behind at most ``F`` installs and one group. No order of P0 could keep
+``D_fill`` without the group. Once ``F`` installs have passed a waiting snoop
+of set X, ``D_snoop`` makes the snoop go ahead of the next install of X, and
+that install, which can itself have ``F`` installs ahead of it, then waits for
+the snoop as well.
+
+.. list-table:: Terms of ``D_snoop`` and ``D_fill``
+   :header-rows: 1
+
+   * - Term
+     - Counts
+   * - ``5 * F``
+     - The installs ahead, each of which keeps an op of its set out of P0 for
+       up to five cycles
+   * - ``5 * Q``
+     - In ``D_fill`` only, one group of at most ``Q`` snoops, five cycles
+       each. A snoop keeps its set busy as long as an install does, and the
+       snoops of a group need answer slots, so they need not enter back to
+       back.
+   * - ``2 * (Q - 1)``
+     - The held ops of other lines (at most ``Q - 1``, two cycles each),
+       which go first
+   * - ``9``
+     - A bubble and at most four queued bank writes of the op's line (two
+       cycles each)
+   * - ``15``
+     - In ``D_snoop``, the same nine cycles and six from P0 to the answer
+   * - ``3 * F * (1 + L_A)``
+     - The CompAck's wait on the acknowledge channel
+   * - ``3 * (Q + A) * (1 + L_A)``
+     - The snoop answer's wait on the acknowledge channel
+
+A snoop also waits for the ``Q - 1`` older snoops of the queue, and for a free
+answer slot. The acknowledge channel lets snoop answers and CompAcks take
+turns. After a snoop answer a waiting CompAck is loaded next, and after a
+CompAck a waiting snoop answer. A snoop answer takes two beats and a CompAck
+one, and the CompAcks take turns among the fill buffers. A CompAck therefore
+waits for at most ``F - 1`` other CompAcks and one snoop answer before each
+CompAck, its own included, which is ``3 * F`` beats with the one in the
+acknowledge register counted among them. A snoop's answer waits for at most
+``Q + A`` answers, its own included (those of the snoops in the queue and
+those that hold answer slots), and for one CompAck before each of them, which
+is ``3 * (Q + A)`` beats. Each beat is taken within ``1 + L_A`` cycles.
 
 The bound leaves out three waits:
 
@@ -1079,9 +1110,9 @@ arrive.
 
 For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
 ``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that
-never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 55, ``D_fill`` = 43,
-``T`` = 212 and ``B_own`` = 848 cycles. With LR/SC loops ``T`` is 276 and
-``B_own`` is 1,104.
+never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 55, ``D_fill`` = 53,
+``T`` = 222 and ``B_own`` = 888 cycles. With LR/SC loops ``T`` is 286 and
+``B_own`` is 1,144.
 
 Violations
 ----------
@@ -1479,7 +1510,9 @@ Where requests meet
    * - A fill is installed, or a walk answered, while a load that needs it is between stage 2 and its sleep
      - As above. The load sees the installed line or the free walk slot and replays at once.
    * - Two load pipes want the same bank in one cycle
-     - Pipe 1 shares pipe 0's read when both loads read the same virtual 8-byte word, and replays otherwise. A pipe 0 load that a flush removes in stage 1 still takes its bank in that cycle, so pipe 1 can replay behind it even for the same word. The line pipe's whole-line operations win over both. Loads win over line-pipe bank writes until a bank's write queue is full. A load that loses its bank so replays, unless older stores supply every byte it needs.
+     - Pipe 1 shares pipe 0's read when both loads read the same virtual 8-byte word. Otherwise the pipe whose load is the oldest that has not retired (the head of the load queue) keeps the bank, or pipe 0 when neither holds the head, and the other pipe's load replays. A pipe 0 load that a flush removes in stage 1 still takes its bank in that cycle, so pipe 1 can replay behind it even for the same word, unless pipe 1 holds the head. Loads win over line-pipe bank writes until a bank's write queue is full. A load that loses its bank so replays, unless older stores supply every byte it needs.
+   * - A load wants its bank in a cycle in which the line pipe reads or writes a whole line
+     - The line pipe takes all eight banks and the load replays, as above. Whole lines are read for an install's dirty victim, for an atomic, and for a snoop that hits a line in M. A snoop that misses or hits a clean line takes no bank. Whole lines are written by installs and atomics. The head of the load queue is kept out of the writes. Its replay does not enter the load pipe in a cycle in which its bank request, or that of its second half, would meet one, and stage 0 then stays empty for that cycle, because ``o_ld_ready`` is already low while the pipe replays. While a split head waits for two free cycles in a row, the line pipe keeps its writes three cycles apart, which leaves it such a pair.
    * - Both load pipes write back, or both completion slots are valid, in one cycle
      - Order free. Each report carries its own index or age, and all of them are taken.
    * - Both load pipes issue the same load queue index in one cycle

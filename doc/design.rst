@@ -226,15 +226,15 @@ The line pipe is the only writer of tags, state and data.
    * - Stage
      - Work
    * - P0
-     - Select by priority: a held op that is ready, an install, a snoop, an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Let an install and an unheld snoop of one set take turns. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1.
+     - Select a held op that is ready, then an install or a snoop in the order given below, then an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Keep drains and atomics out of the set of an offered install that has an open way. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1. Take no snoop while P1 holds an op that writes the arrays in P4 (an install that writes its line, or an atomic), because the snoop's read in P3 would meet that write. Take no install with a dirty victim and no atomic while P2 holds a snoop, because their read in P1 would meet the snoop's read in P3.
    * - P1
-     - Read the line-pipe tag copy. Read the whole line for a snoop or an atomic, or the victim's way for a dirty victim.
+     - Read the line-pipe tag copy. Read the victim's way for a dirty victim, or the whole line of every way for an atomic.
    * - P2
      - Read the MESI state and compare tags. Confirm or drop the drain's queued words. Decide the atomic's outcome. Count the set's pins.
    * - P3
-     - Answer the drain. Run the AMO ALU. Hand a dirty victim to the write-back buffer.
+     - Answer the drain. Run the AMO ALU. Hand a dirty victim to the write-back buffer. Read the hit way's line for a snoop that hit a line in M.
    * - P4
-     - Write the state, tag and line of an install, the state of a drain or a snoop, and the word of an atomic. Answer the snoop or the atomic, and send marks.
+     - Write the state, tag and line of an install, the state of a drain or a snoop, and the word of an atomic. Answer the atomic, or the snoop with the line from the bank outputs. Send marks.
 
 Two installs to one set are never in the line pipe together. A free way has no
 line to compare, so comparing lines alone would let both installs pick the
@@ -243,26 +243,52 @@ same invalid way.
 An install and a snoop of one set keep each other out of P0 while the other
 is in P1 to P4. With priority alone, fills of a busy set that become ready
 every five cycles would keep a snoop out for good, and snoops to other lines
-of the set would do the same to an install. P0 therefore keeps one turn bit
-between the install and an unheld snoop of the same set, both as offered to
-P0. When an install enters while such a snoop waits, the snoop goes next, and
-when the snoop enters while the install waits, the install goes next. The
-snoop queue can offer an older snoop in between, when that snoop's hold ends,
-and the bit then waits for the younger snoop to be offered again. A snoop defers only to
-an install that has an open way, because pins can last longer than a snoop
-may wait. For example, with fills of set 0x98 ready back to back and a
-SnpUnique to a line of that set waiting, P0 takes one install, then the snoop
-five cycles later, then the next install.
+of the set would do the same to an install. P0 therefore orders the two in
+phases. Outside a snoop phase installs go first, and an unheld snoop is not
+taken while an install with an open way is offered, even while that install
+waits for its set. A counter counts the installs that P0 takes while an
+unheld snoop waits in the snoop queue, with or without an answer slot. When
+it reaches ``FILL_BUFFERS`` a snoop phase begins, and P0 takes no install
+while the offered snoop is unheld and has an answer slot, so the waiting
+snoops enter back to back. The phase ends when ``SNOOP_ENTRIES`` snoops have
+entered in it or when no unheld snoop waits, and the counter starts again
+from zero. The counter is one for the whole queue, so installs that enter
+while an older snoop is offered count for the younger ones too. A snoop
+defers only to an install that has an open way, because pins can last longer
+than a snoop may wait. Drains and atomics stay out of the set of such an
+install, so that only installs ahead of it and one group of snoops can keep
+it out. For example, in the min build, with fills of set 0x98 ready back to
+back and SnpUniques to two lines of that set waiting, P0 takes four installs
+five cycles apart, then the two snoops back to back five cycles after the
+last install, and the next install five cycles after the second snoop.
 
 Each bank is arbitrated on its own in every cycle. A whole-line access of the
-line pipe (a read in P1 or a write in P4) takes all eight banks and wins. A
-bank write queue that must go comes next, then the loads, then the queue's
-other reads and writes. A queue must go when it is full, when an op refused at
-P0 waits on it, or after 15 cycles without its bank. When both load pipes want
-one bank, pipe 1 shares pipe 0's read only if both loads have the same virtual
-word and the same set, and replays otherwise. The set is compared too because
-a load that a flush removes in stage 1 makes no TLB lookup but still asks for
-its bank, so its set can be any value.
+line pipe takes all eight banks and wins. These are the reads of P1 (a dirty
+victim's way, or every way for an atomic), the read of P3 for a snoop that
+hit a line in M, and the writes of P4 (an install's line or an atomic's
+word). A bank write queue that must go comes next, then the loads, then the
+queue's other reads and writes. A queue must go when it is full, when an op
+refused at P0 waits on it, or after 15 cycles without its bank. When both
+load pipes want one bank, pipe 1 shares pipe 0's read only if both loads have
+the same virtual word and the same set. Otherwise the pipe that carries the
+load queue's head load keeps the bank, or pipe 0 when neither does, and the
+other load replays. The set is compared too because a load that a flush
+removes in stage 1 makes no TLB lookup but still asks for its bank, so its
+set can be any value.
+
+The head load is also kept out of whole-line writes, because installs can
+come without end and in step with its replays, and each refusal would cost it
+a whole trip through the pipe. The line pipe announces its P4 writes one
+cycle ahead from P3, and two cycles ahead from P2, where an atomic counts
+because it has not yet decided whether it writes. Stage 0 does not pick the
+head's replay in a cycle in which its bank request in stage 1 would meet an
+announced write, and for a split load both halves' cycles must be free. The
+stage then stays empty for that cycle. The core's issue cannot take it,
+because its ready is registered and low while a replay waits. While a split
+head waits for two free cycles in a row, P0 takes no install and no atomic
+while P1 or P2 holds an op that writes the line, which keeps the P4 writes
+three cycles apart. Installs every second cycle would otherwise never leave
+it such a pair.
 
 Drain data never travels down the line pipe. At P0 a drain puts one word into
 the write queue of every bank it touches. A queue has four entries, and the
@@ -288,6 +314,13 @@ reports that no way of its set is open (every way pinned by an Upgrade or
 held). The miss unit then offers the next ready buffer, because the install
 that releases the pins may wait behind it. Giving up the place on any other
 refusal would let later fills of a busy set go first again and again.
+
+The miss unit loads the install register only while every install in flight,
+this one included, has a free write-back entry for its victim, so an offered
+install never waits for an entry. This matters because snoops wait behind an
+offered install with an open way. An install that waited for an entry would
+hold them back, while the PutAck that frees the entry can wait for the answer
+to one of those snoops (*L2 protocol*, section Rules the L2 keeps).
 
 An Upgrade's install goes into the way of the shared
 copy. Any other install takes an invalid way if there is one, else the
@@ -329,11 +362,10 @@ second cycle after the load's first trip with a physical address until it is
 done or flushed. The
 victim choice learns the way of such a line when P4 writes its tag, forgets it
 when a snoop invalidates the line or the head moves on, and keeps that way
-from installs. Without this, a load woken by its fill could be refused its
-bank by the whole-line access of the next install, and by the time it
-replayed, a later install into a two-way set had evicted the line again, so
-the oldest load could miss for good. Every load becomes the oldest in turn.
-The pin gives way when every other way of the set is pinned, so an install
+from installs. Without this, a load woken by its fill could lose its bank to
+the next install, and by the time it replayed, a later install into a two-way
+set had evicted the line again, so the oldest load could miss for good.
+Every load becomes the oldest in turn. The pin gives way when every other way of the set is pinned, so an install
 never waits on a load, and a load can still lose its line only while
 Upgrades, holds or atomics close every other way of its set. A line that was
 already present when its load became the head, or that was installed in the
@@ -346,9 +378,9 @@ resource in the cycle after the report and holds it until the load's next
 report, so the flag covers the wake-up and the replay up to the request it
 protects. A replay of the head that loses its bank reports a sleep with no
 reason before it has asked for a buffer, so such a report keeps the head's
-buffer wait and its flag. A head at an odd index replays on pipe 1, which
-loses every clash of banks with pipe 0, so without this the flag would drop
-and a younger load could take the buffer in the cycles before the next
+buffer wait and its flag. The head can still lose its bank to a whole-line
+read or to a bank write queue that must go, so without this the flag would
+drop and a younger load could take the buffer in the cycles before the next
 replay. A walk slot is refused in stage 1, three cycles before the report,
 so the top registers that refusal and the walk flag rises from it, in the
 second cycle after the refusal. Each
@@ -390,24 +422,39 @@ an invalidation has just freed the entry at the victim pointer, the first
 page can land there and be replaced by the next walk to end. The head then
 walks once more, and as the TLB is full by then the entry stays.
 
+Whole-line accesses cannot keep the head from its bank for good. While the
+head waits, every op that can make a line M (a drain of a committed store, an
+ownership fill for a drain or an atomic, or an atomic) is older than the
+head, so only a finite number of lines become M. Each whole-line read of a
+dirty snoop or a dirty victim takes one of them out of M again, and the
+atomics, whose reads are the only other whole-line reads, are older than the
+head as well. Only a finite number of whole-line reads can therefore refuse
+the head. Installs can come without end, but their writes never meet the
+head's bank requests, and a load of the other pipe never takes the head's
+bank. Loads other than the head have none of these guarantees and make
+progress by becoming the head in turn.
+
 Snoops
 ------
 
 Snoops wait in the miss unit's snoop queue of ``SNOOP_ENTRIES`` entries (four
 in the large and small builds, two in min, eight in max). Every cycle the
 queue picks its oldest entry whose line has no hold and no older entry of the
-same line, and presents it to P0 from a register in the next cycle. An entry
-frees when P0 takes its snoop, so the snoop port is ready while any entry is
-free. At P0 a snoop waits like any other op for queued words of its line and
-for installs of its set, so the line it reads is current. Snoops to different
-lines go down the line pipe back to back, one per cycle when nothing outranks
-them, and P3 and P4 each keep their own copy of the snoop data that arrives
-in P2.
+same line, and presents it to P0 from a register in the next cycle. From then
+on P0 sees the snoop as waiting (``queued``), and it may take the snoop once
+an answer slot is also free (``valid``). An entry frees when P0 takes its
+snoop, so the snoop port is ready while any entry is free. At P0 a snoop
+waits like any other op for queued words of its line and for installs of its
+set, so the line it reads is current. Snoops to different lines go down the
+line pipe back to back, one per cycle when nothing outranks them.
 
-SnpShared leaves the line in S and SnpUnique in I, and both read the whole
-line so that dirty data can go back. The P4 answer says whether the cache held
-the line. When it did not, the miss unit looks in the write-back buffer in the
-same cycle. A hit there is answered with that entry's data and marks its PutM
+SnpShared leaves the line in S and SnpUnique in I. A snoop reads only the
+line-pipe tag copy in P1 and compares in P2. Only when it hits a line in M
+does it read data, the whole line of the hit way in P3, and the P4 answer
+takes that line straight from the bank outputs. A snoop that misses or hits a
+clean line takes no bank, so loads keep their banks beside a stream of such
+snoops. The P4 answer says whether the cache held the line. When it did not,
+the miss unit looks in the write-back buffer in the same cycle. A hit there is answered with that entry's data and marks its PutM
 stale, and a miss is answered with SnoopAck. A snoop for a line that only a
 fill buffer without data holds therefore gets SnoopAck too. The ids of the
 snoops in P1 to P4 follow them in a four-stage delay line, because the pipe

@@ -3,29 +3,20 @@ Saltpan-LSU known issues
 
 This list holds every test that fails, every check that is not built or not
 run, and every weakness shown by a test, a probe, a review or a reading of the
-design, each with its reason. No target of the requirements is missed. Two
-faults are open, each with failing tests below. Under a steady stream of
-snoops to one set, a load can be kept from its bank for as long as the stream
-lasts, and fills can exceed ``D_fill`` of *Saltpan-LSU interface*, section
-Forward progress. The stride prefetcher is
-built and tested, but its closure outside CI is not complete (see Checks not
-built or not run).
+design, each with its reason. No target of the requirements is missed. The
+stride prefetcher is built and tested, but its closure outside CI is not
+complete (see Checks not built or not run).
 
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists these tests, each with its reason:
-
-- The snoop-stream tests ``top_multi_snoop_stream_<build>``,
-  ``top_multi_snoop_stream_aim_<build>``, ``top_multi_snoop_stream_full_<build>``
-  and ``top_multi_snoop_stream_large_s110`` fail, except
-  ``top_multi_snoop_stream_min`` and ``top_multi_snoop_stream_aim_large``.
-  While the L2 keeps snooping lines of the set that the node is filling, fills
-  send CompAck later than ``D_fill`` (up to 166 cycles against 143 on the
-  large build, 87 against 79 on the small build and 44 against 43 on the min
-  build in CI's seeds), and at full rate one load does not write back until
-  the stream stops (see Weaknesses of the design for both causes). No snoop
-  has exceeded ``D_snoop`` in these tests.
+``dv/known_failures.txt`` lists no test. The snoop-stream tests
+(``top_multi_snoop_stream_<build>``, ``top_multi_snoop_stream_aim_<build>``,
+``top_multi_snoop_stream_full_<build>`` and
+``top_multi_snoop_stream_large_s110``), ``top_multi_snoop_flood_<build>`` and
+``top_multi_snoop_set_<build>`` pass on the large, small and min builds. Their
+slowest fills and snoops against ``D_fill`` and ``D_snoop`` of
+*Saltpan-LSU interface*, section Forward progress, are FIGURE.
 
 The crossing-load thrash seeds ``top_thrash_split_min_s2`` and ``_s3`` pass now
 that the same-address search compares the lines of both halves of a split
@@ -48,15 +39,16 @@ Checks not built or not run
 - The ``snoop_starve``, ``snoop_starve_store`` and ``fill_order`` tests run
   with the prefetcher off. In ``snoop_starve`` the snoops come from the L2
   model acting for another node, not from a second running node. On the min
-  build all three also passed on the RTL before the turns of P0 and the kept
-  install register, so there they do not show the faults that they catch on
-  the large and small builds.
+  build all three also passed on the RTL before P0 kept an order between
+  installs and snoops of one set and before the kept install register, so
+  there they do not show the faults that they catch on the large and small
+  builds.
 - No soak and no ``make synth`` run was made on this RTL, and the proofs of
   each unit's own netlist (``make unit-equiv``) were not run again. The last
   soak ran on the RTL before the head load's keeps and the split-load search.
   The layouts, the proofs of the routed netlists and the gate-level runs are
-  of this RTL but for one assertion of the load queue's wait table, changed
-  afterwards, which synthesis does not read.
+  of the RTL before the line pipe read snoop data only for dirty lines and
+  took installs and snoops in groups.
 - The top-level tests of the head load's keeps (``reserve_fill``,
   ``reserve_fill_odd``, ``reserve_walk``) do not cover prefetches, drains or
   atomics that compete for the kept buffer or slot, store halves that wait
@@ -82,7 +74,7 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
-- In the large build's layout of this RTL the load queue stayed undecided at the wall budget of 10,000 s, with four threads, beside a CI run for an hour. The load queue of the layout before, on the RTL before the head load's keeps and the split-load search, was proved in 4,939 s.
+- In the large build's last layout the load queue stayed undecided at the wall budget of 10,000 s, with four threads, beside a CI run for an hour. The load queue of the layout before, on the RTL before the head load's keeps and the split-load search, was proved in 4,939 s.
 - In the large build's whole layout the store queue was not proved this time.
   In the layouts before, without a reset the checker found no relation
   between its registers, and the job stayed undecided. The store queue is
@@ -126,37 +118,19 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
 Weaknesses of the design
 ------------------------
 
-- The snoop path reads the whole line of every way even for a line it does
-  not hold, and such whole-line reads take every bank ahead of loads. Under a
-  steady stream of snoops to one set, a load that replays in the same period
-  as the snoops pass P1 is refused its bank on every replay and does not write
-  back until the stream ends (``top_multi_snoop_stream_full_<build>``, see
-  Failing tests). In the traced large-build case, snoops entered P1 in groups
-  of four every six cycles, the load's replay loop was also six cycles, and
-  its bank request fell on the last cycle of a group each time. The head pin
-  does not help, because it keeps the line from installs, and the line
-  stayed in the L1. The snoop path also refuses a snoop while any install of
-  its set is in the line pipe.
-- ``D_fill`` of *Saltpan-LSU interface*, section Forward progress, counts five
-  cycles for each install ahead of a fill's own. An install and an unheld
-  snoop of one set take turns at P0, so while snoops to that set keep
-  arriving, each of those installs can also wait for a snoop, and a snoop that
-  entered the set while another set's install held the install register
-  delays the next install of the set as well. The bound is missed under a
-  steady snoop stream to the set of the fills: the slowest fills seen were
-  166 cycles against 143 on the large build, 87 against 79 on the small build
-  and 47 against 43 on the min build (``top_multi_snoop_stream_<build>``,
-  ``top_multi_snoop_stream_aim_<build>``, and 120, 40 and 40 further seeds of
-  each run outside CI). Most large-build overruns are in the first burst of
-  fills. Without snoops the same traffic stays within the bound
-  (``top_multi_fill_order_<build>``).
-- The turn of P0 belongs to the snoop that P0 is offered. When the hold of an
-  older snoop ends while a younger snoop of another set waits, the older one
-  is offered first, and installs of the younger one's set can enter meanwhile,
-  about two for each older snoop. ``D_snoop`` counts the older snoops' queue
-  slots but not these installs. This was found by reading the design and was
-  not seen in a test (the slowest snoop of ``top_multi_snoop_starve_large``
-  took 16 cycles against 125).
+- A snoop waits behind up to ``F`` installs before its group enters P0, so
+  snoop answers are slower under heavy fill traffic, though within
+  ``D_snoop`` of *Saltpan-LSU interface*, section Forward progress.
+- ``D_fill`` counts one group of up to ``Q`` snoops besides the ``F``
+  installs, five cycles per snoop (10 cycles on the min build, 20 on the
+  small and large builds and 40 on the max build), because no order of P0
+  keeps both bounds without it.
+- While a split head load waits for two free bank cycles in a row, P0 takes
+  at most one install or atomic in four cycles, where installs of different
+  sets could otherwise enter about every second cycle.
+- Only the head's replays are kept out of whole-line writes. A head whose
+  first trip comes from the core's issue can meet one, which costs it a
+  replay.
 - The line of the load queue's head load is kept from installs only while
   another way of its set is open, so a load can still lose its line again and
   again while Upgrades, holds or atomic pins close every other way of its set,
@@ -167,12 +141,10 @@ Weaknesses of the design
 - The head load keeps the last free fill buffer and walk slot only from the
   second cycle after the refusal that made it wait, so a buffer or slot that
   frees in the cycle right after the refusal can go to a younger load, once
-  per refusal. A head on pipe 1 can also lose its bank to younger loads on
-  pipe 0 again and again. In ``top_reserve_fill_odd_large`` its request came
-  8 to 38 cycles after the buffer freed. Loads other than the head can lose
-  the buffer, walk slot or line they were woken for, and progress for them
-  rests on their becoming the head in turn. Store addresses are not held back
-  by the kept walk slot, which the store queue's size bounds.
+  per refusal. Loads other than the head can lose the buffer, walk slot,
+  line or bank they were woken for, and progress for them rests on their
+  becoming the head in turn. Store addresses are not held back by the kept
+  walk slot, which the store queue's size bounds.
 - With one atomic hold register, an LR or AMO that fetches ownership during an
   LR window on another line ends the window early (the reservation stays). A
   hold whose way the cache cannot tell closes the whole set to victims.
@@ -233,8 +205,9 @@ Weaknesses of the design
   lies on the stage-1 path from the DTLB to the bank grant.
 - Installs count every install in flight against the free write-back entries,
   which serializes installs when entries are few.
-- The cache refuses installs on a whole busy set, serializes drains to one
-  line, and updates pseudo-LRU on a hit one cycle late.
+- The cache refuses installs on a whole busy set, refuses a snoop while any
+  install of its set is in the line pipe, serializes drains to one line, and
+  updates pseudo-LRU on a hit one cycle late.
 - Some output bits have a path from an input within the cycle, through the
   reset gating of ``o_cmpl``, ``o_ptw_req_valid``, ``o_ptw_req_vpn`` and
   ``o_rst_status`` (*Saltpan-LSU interface*, section Port timing).
@@ -295,6 +268,10 @@ Weaknesses of the verification
 - With four and eight ways only directed tests reach the cache's early Upgrade
   refusals. The wait of a refused op is bounded by reasoning in
   *Saltpan-LSU interface*, not measured.
+- No test is known to reach a split head load that waits while installs come
+  every second cycle, or a stream of drains or atomics into the set of an
+  offered install. The rules for both rest on reasoning and on the line
+  pipe's assertions.
 - Elaboration (``make elab``) warns at 19 places on each of the large and min
   builds that a read of a store-queue array, or of the predictor's copy of it,
   can pass its end (any value in a netlist). Each index comes from a position
@@ -391,13 +368,14 @@ Weaknesses of the verification
 Style of the RTL
 ----------------
 
-- ``sp_dcache_line_pipe.sv`` (849 lines), ``sp_load_pipe.sv`` (839),
-  ``sp_miss_unit.sv`` (758), ``sp_store_queue.sv`` (667), ``sp_sta_pipe.sv``
-  (658), the top ``sp_lsu.sv`` (1,036, mostly port connections) and the
-  package (807, types) pass 600 lines with comments and assertions. Most of
-  the growth since release 1.0 is the ``_nxt`` form of every register and the
-  prefetcher's probe path. They split further only with stage types shared
-  across modules.
+- ``sp_dcache_line_pipe.sv`` (903 lines), ``sp_load_pipe.sv`` (869),
+  ``sp_miss_unit.sv`` (774), ``sp_dcache.sv`` (711), ``sp_store_queue.sv``
+  (667), ``sp_sta_pipe.sv`` (658), ``sp_load_queue.sv`` (644),
+  ``sp_dtlb.sv`` (623), the top ``sp_lsu.sv`` (1,109, mostly port
+  connections) and the package (824, types) pass 600 lines with comments and
+  assertions. Most of the growth since release 1.0 is the ``_nxt`` form of
+  every register and the prefetcher's probe path. They split further only
+  with stage types shared across modules.
 - ``sp_prefetch_table.sv`` has about 640 lines of logic, past the 600-line
   guide. Its second training stage could become a module of its own.
 - Every register of release 1.0 now takes its next value from a ``_nxt``

@@ -55,8 +55,8 @@ those of ``make model``, which runs outside CI, and are described in
      - ``top_target_throughput_large``, with mixed store sizes
    * - A fill's P4 tag write meets another op's P1 tag read on the one-port tag copy, and two whole-line ops can both claim every bank in one cycle.
      - not buildable
-     - P0 leaves a P1 slot empty when its access would meet a P4 tag or whole-line write.
-     - Assertions ``a_tag_port``, ``a_line_port`` of ``sp_dcache_line_pipe`` and ``a_data_one_access`` of ``sp_dcache``, on in every test; ``dcache_<build>`` (ops presented in an install's P3 cycle); ``top_fb_exhaust_<build>``; the ``line_pipe_tag_port`` model case
+     - P0 leaves a P1 slot empty when its access would meet a P4 tag or whole-line write. A snoop, whose data read falls in P3, is not taken while P1 holds an op that writes the arrays in P4, and an op that reads in P1 is not taken while P2 holds a snoop.
+     - Assertions ``a_tag_port``, ``a_line_port`` and ``a_one_line_read`` of ``sp_dcache_line_pipe``, ``a_snoop_not_behind_write`` and ``a_read_not_behind_snoop`` of ``sp_dcache_lp_select`` and ``a_data_one_access`` of ``sp_dcache``, on in every test; ``dcache_<build>`` (ops presented in an install's P3 cycle); ``top_fb_exhaust_<build>``; the ``line_pipe_tag_port`` model case
    * - Fill-buffer data in a one-port macro cannot take a beat every cycle and feed installs.
      - not buildable
      - Fill-buffer data stays in flops.
@@ -211,7 +211,7 @@ those of ``make model``, which runs outside CI, and are described in
      - ``top_pf_reset_<build>``
    * - Loads cycle through three times the ways plus two lines of one set, and fills of that set become ready every five cycles. Each install is taken at P0 as soon as the previous one leaves P4, and a snoop to a line of the set, which an install of its set in P1 to P4 keeps out, waits for good. With stores from two nodes in the set, both nodes stop.
      - hang
-     - An install and an unheld snoop of one set take turns at P0, so a waiting snoop is passed by at most one install of its set, and an install by at most one snoop of its set.
+     - Installs go ahead of snoops at P0 until ``F`` installs have passed a waiting snoop. The waiting snoops then enter as one group of at most ``Q`` before the next install, so a snoop waits behind at most ``F`` installs and an install behind at most one group.
      - ``top_multi_snoop_starve_<build>``, ``top_multi_snoop_starve_store_<build>`` (large, small and min; every snoop within ``D_snoop``, retirement watchdog); the data cache bench's snoop among fills
    * - Loads cycle through four times the ways lines of one set. A refused install gives up the install register to the next ready fill buffer even when its set is only busy, so the buffer that installs is whichever holds the register when the set frees, and a fill's CompAck comes 196 cycles after its data against a ``D_fill`` of 143.
      - bound missed
@@ -229,10 +229,10 @@ those of ``make model``, which runs outside CI, and are described in
      - timing sign-off optimistic
      - Every input gets a transition of 30 ps for setup and 15 ps for hold, and every output a load of 6 fF, in both constraint scripts (*Saltpan-LSU interface*, section Port timing).
      - ``make pnr`` on both builds
-   * - The turn of P0 belongs to the snoop that P0 is offered. When an older snoop's hold ends while a younger snoop of another set waits, the older one is offered and installs of the younger one's set can enter meanwhile, about two for each older snoop.
+   * - A turn of P0 that belongs to the snoop P0 is offered lets installs of a younger snoop's set enter while an older snoop, whose hold has ended, is offered instead, about two for each older snoop.
      - minor
-     - None in the RTL. The bound's derivation states the turn per offered snoop, and *Saltpan-LSU known issues* lists the case.
-     - ``top_multi_snoop_starve_<build>`` (large, small and min; no snoop over ``D_snoop`` seen)
+     - The count of installs that pass waiting snoops is kept for the whole snoop queue, so installs that enter while an older snoop is offered count for the younger one too.
+     - ``top_multi_snoop_starve_<build>``, ``top_multi_snoop_set_<build>`` (large, small and min; every snoop within ``D_snoop``). No test is known to reach an older snoop's hold ending in that window.
    * - The head pin gives way when every other way is closed, which puts a 2:1 select in front of the victim pick and lengthens the path to the victim way by five gate levels.
      - timing
      - None. Both builds meet 2.6 ns after route.
@@ -247,7 +247,7 @@ those of ``make model``, which runs outside CI, and are described in
      - ``top_reserve_fill_<build>``, ``top_reserve_walk_<build>`` (min and large; no younger GetS or walk while the oldest waits with one free); the load queue and miss unit benches
    * - The head's replay on pipe 1 loses its bank to a younger load on pipe 0 and reports a sleep with no reason before asking for its buffer. The keep flag drops, and a younger load takes the last buffer.
      - rule missed
-     - Such a report keeps the head's buffer wait and its flag.
+     - Such a report keeps the head's buffer wait and its flag. The head also wins every clash of banks with the other load pipe.
      - ``top_reserve_fill_odd_<build>`` (large and max; oldest load at an odd index, in the younger loads' bank)
    * - The keep flags rise in the second cycle after the head's refusal, so a buffer or slot that frees in the cycle right after it still goes to a younger load.
      - minor
@@ -257,11 +257,35 @@ those of ``make model``, which runs outside CI, and are described in
      - slow progress
      - The writeback carries the line of each half, and each entry compares the lines of its executed halves with both.
      - ``top_thrash_split_min`` (seeds 1 to 3, longest gap 287 cycles); the load queue bench's split cases
-   * - The L2 keeps snooping lines of one set at full rate while the node loads lines of that set. Every snoop reads the whole line of every way in P1 and takes every bank, in groups whose period equals a load's replay loop, so one load is refused its bank on every replay and does not write back while the stream lasts.
+   * - The L2 keeps snooping at full rate while the node loads lines it holds. Every snoop reads the whole line of every way in P1, also for a line the node does not hold, and takes every bank ahead of the loads, in groups whose period equals a load's replay loop, so one load is refused its bank on every replay and does not write back while the stream lasts.
      - hang while the stream lasts
-     - None yet. *Saltpan-LSU known issues* lists it. A bounded guard against whole-line reads for the head's bank, or a snoop data read only for a line held dirty, would mend it.
-     - ``top_multi_snoop_stream_full_<build>`` (large, small and min; fails)
-   * - Under a steady snoop stream to the set of waiting installs, each install ahead of a fill's own can also wait for a snoop of its set, so ``D_fill`` is exceeded (166 cycles against 143 on the large build).
+     - A snoop reads only the tag copy in P1. Only a snoop that hits a line in M reads data, the hit way's line in P3, which the P4 answer takes from the bank outputs, so a snoop that misses or hits a clean line takes no bank. The head load is kept out of whole-line writes, wins clashes with the other load pipe, and meets only a finite number of whole-line reads while it waits (*Saltpan-LSU design*, sections Data cache and the line pipe, and Miss handling).
+     - ``top_multi_snoop_flood_<build>`` (large, small and min; snoops to lines of other sets while every load hits); ``top_multi_snoop_stream_full_<build>`` (large, small and min)
+   * - An install and an unheld snoop of one set take turns at P0. Under a steady snoop stream to the set of waiting installs, each install ahead of a fill's own then also waits for a snoop of its set, so ``D_fill`` is exceeded (166 cycles against 143 on the large build).
      - bound missed
-     - None yet. *Saltpan-LSU known issues* lists it.
-     - ``top_multi_snoop_stream_<build>``, ``top_multi_snoop_stream_aim_<build>`` (large, small and min; fail on fills over ``D_fill``)
+     - P0 lets installs go ahead until ``F`` of them have passed a waiting snoop, then takes the waiting snoops as one group of at most ``Q``. No order of P0 can keep ``D_fill`` without such a group, so ``D_fill`` counts one group, five cycles per snoop (*Saltpan-LSU interface*, section Forward progress).
+     - ``top_multi_snoop_stream_<build>``, ``top_multi_snoop_stream_aim_<build>``, ``top_multi_snoop_set_<build>`` (large, small and min; every fill within ``D_fill`` and every snoop within ``D_snoop``)
+   * - With installs ahead of snoops, an install that waits at P0 for a free write-back entry holds back every snoop, while the PutAck that would free the entry waits for the answer to one of those snoops, so the node deadlocks.
+     - hang
+     - None needed. The miss unit loads the install register only while every install in flight, this one included, has a free write-back entry for its victim, so an offered install never waits for one. *Saltpan-LSU design*, section Miss handling, states it.
+     - Argued, not tested
+   * - A stream of drains to other lines of the offered install's set keeps the set busy, so the install is kept out for good, and with it every snoop that waits behind it.
+     - hang
+     - Drains and atomics stay out of the set of an offered install that has an open way.
+     - Argued. ``top_multi_snoop_starve_store_<build>`` (large, small and min) drains stores into the set of waiting installs under snoops, but no test is known to reach a stream of drains that keeps an install out.
+   * - The head's replay waits for cycles free of whole-line writes, and a split head needs two in a row. Installs that enter every second cycle write in every second cycle and never leave such a pair.
+     - hang while the installs last
+     - While a split head waits, P0 takes no install and no atomic while P1 or P2 holds an op that writes the line, which keeps the writes three cycles apart. Assertion ``a_writes_spaced`` of ``sp_dcache_lp_select`` checks the rule.
+     - Argued. The assertion is on in every test, and ``top_thrash_split_min`` runs crossing loads into thrashed sets, but no test is known to reach installs every second cycle beside a waiting split head.
+   * - The group term of ``D_fill`` counted ``Q + 4`` cycles, as if the snoops of a group entered back to back. They need answer slots, so they can enter further apart and an install behind them waits longer.
+     - bound missed
+     - ``D_fill`` counts five cycles for each snoop of the group.
+     - ``top_multi_snoop_set_<build>``, ``top_multi_snoop_stream_<build>`` and ``top_multi_snoop_stream_aim_<build>`` (every fill within ``D_fill``). The bound itself is argued in *Saltpan-LSU interface*, section Forward progress.
+   * - The argument that whole-line reads cannot refuse the head for good took drains as the only ops that make a line M, but ownership fills and atomics do too.
+     - argument incomplete
+     - The argument counts every op that can make a line M while the head waits, each of which is older than the head (*Saltpan-LSU design*, section Miss handling).
+     - Argued, not tested
+   * - A stage 0 that the head's replay leaves empty is taken by the core's issue, whose load then meets the whole-line write instead.
+     - minor
+     - None needed. The issue ready is registered and low while a replay waits, so the stage stays empty for that cycle.
+     - Assertion ``a_issue_or_replay`` of ``sp_load_pipe``, on in every test

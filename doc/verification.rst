@@ -169,7 +169,7 @@ not.
    * - ``reserve_fill`` (min and large builds)
      - Loads only, with translation and the prefetcher off. One younger load per fill buffer misses first, and the L2 model answers the first of these 300 cycles after its GetS and the others 150 to 210 cycles later. The oldest load then misses, half of the remaining younger loads miss on new lines right after it, and the other half one a cycle from 0 to 15 cycles after the first answer begins, an offset that moves with each of six rounds. A buffer counts as free from the acceptance of its CompAck, which is no later than the design frees it. No younger GetS may be taken while the oldest load waits and fewer than two buffers are free by that count, so the first GetS after the first CompAck must be the oldest load's. Every round must see the oldest load issue with every buffer busy, the first CompAck more than 8 cycles later, and at least one younger load issued before the oldest load's GetS. The retirement watchdog is 1,500 cycles.
    * - ``reserve_fill_odd`` (large and max builds)
-     - As ``reserve_fill``, after one load that runs first, so that the oldest load of every round sits at an odd load queue index and replays on pipe 1, and with the oldest load in bank 0 like the younger loads, so that a younger load on pipe 0 can take its bank during its replay.
+     - As ``reserve_fill``, after one load that runs first, so that the oldest load of every round sits at an odd load queue index and replays on pipe 1, and with the oldest load in bank 0 like the younger loads, so that its replays meet younger loads of pipe 0 in the same bank.
    * - ``reserve_walk`` (min and large builds)
      - Loads only, on 4 KiB pages that are not in the DTLB, with the prefetcher off and the walker's answers held. Four younger loads open every walk, the oldest load then misses on a fifth page, and up to 24 younger loads on new pages issue after it, half at once and half one a cycle around the release of a single walker answer. Over six rounds that answer moves from 8 cycles after the first of these loads is released to 2 cycles before it. A slot counts as free from the acceptance of its answer. No younger walk request may be taken while the oldest load waits and fewer than two slots are free by that count, so the next request after the answer must be the oldest load's page, and it must come within 200 cycles. Every round must see the oldest load issue with four walks open and at least one younger load issued before its walk. The retirement watchdog is 1,500 cycles.
    * - ``thrash_load`` (min, small and large builds, seeds in the test list)
@@ -246,8 +246,8 @@ acknowledge and request readies high and its response beats back to back, so
 time to bring the next op to the retire pointer is not in the specification,
 and the testbench allows 40 cycles for it. For example, with the L2 model's
 largest latencies of 20 cycles for a snoop and 30 for a response, the bound
-between two ops of one node works out at 944 cycles for four min-build nodes
-running AMOs on one word, and at 1,684 for four large-build nodes. Each test
+between two ops of one node works out at 984 cycles for four min-build nodes
+running AMOs on one word, and at 1,764 for four large-build nodes. Each test
 prints the bound it applies on its ``progress`` lines (``make
 run-top_multi_amo_contend_four_min`` and ``make
 run-top_multi_amo_contend_four_large``).
@@ -316,15 +316,19 @@ run-top_multi_amo_contend_four_large``).
    * - ``fill_order`` (large, small and min)
      - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn, 3,000 loads as in ``snoop_starve``, with no snoop and no other node running. Every fill must send CompAck within ``D_fill`` of its response's last beat.
    * - ``snoop_stream`` (large, small and min)
-     - Node A loads the lines of ``fill_order`` in the same way, while the L2 model, acting for other nodes, keeps snooping A. One snoop always waits behind the one on the snoop channel, so the next is presented in the cycle after A takes the previous one and A's snoop queue stays full. The seed draws the share of SnpUnique, the rate (a new snoop in every free cycle, or in 60 or 30 percent of them), and how the snoops divide between the loaded lines, as many lines of the set that A never loads, and lines of the neighbouring set. A line whose fill has not sent CompAck, or that has a snoop open, is not snooped. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both computed from the build's parameters with ``L_A`` zero. If A retires nothing for 10,000 cycles, the stream stops and the test fails after judging the bounds. ``top_multi_snoop_stream_full_<build>`` runs seed 2 at full rate, and ``top_multi_snoop_stream_large_s110`` keeps the slowest fill found on the large build (166 cycles against 143). Each of them except ``top_multi_snoop_stream_min`` and ``top_multi_snoop_stream_aim_large`` fails, on fills over ``D_fill``, on a stalled load or on both (see Known failures).
+     - Node A loads the lines of ``fill_order`` in the same way, while the L2 model, acting for other nodes, keeps snooping A. One snoop always waits behind the one on the snoop channel, so the next is presented in the cycle after A takes the previous one and A's snoop queue stays full. The seed draws the share of SnpUnique, the rate (a new snoop in every free cycle, or in 60 or 30 percent of them), and how the snoops divide between the loaded lines, as many lines of the set that A never loads, and lines of the neighbouring set. A line whose fill has not sent CompAck, or that has a snoop open, is not snooped. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both computed from the build's parameters with ``L_A`` zero. The node sets the pace at which it takes snoops, so the stream is judged by the share of cycles in which a snoop waited on A's snoop channel, which must be at least half the rate in percent. If A retires nothing for 10,000 cycles, the stream stops and the test fails after judging the bounds. ``top_multi_snoop_stream_full_<build>`` runs seed 2 at full rate, and ``top_multi_snoop_stream_large_s110`` adds seed 110 on the large build.
    * - ``snoop_stream_aim`` (large, small and min)
-     - As ``snoop_stream``, but the L2 model sends one snoop 0 to 12 cycles after the last beat of each response, so that the snoops fall at different points of the set's installs. The install's own pass through P0 cannot be seen at the ports, so the snoops are not aimed more closely than this. ``top_multi_snoop_stream_aim_large`` passes, and the small and min runs fail on fills over ``D_fill``.
+     - As ``snoop_stream``, but the L2 model sends one snoop 0 to 12 cycles after the last beat of each response, so that the snoops fall at different points of the set's installs. The install's own pass through P0 cannot be seen at the ports, so the snoops are not aimed more closely than this. At least one snoop must be sent for every two fills.
+   * - ``snoop_flood`` (large, small and min)
+     - Node A brings four lines into its L1, one in each of four sets, and then loads doublewords of them, 3,000 loads dispatched as fast as the credits allow and issued in program order, with the prefetcher off. The L2 model, acting for other nodes that read and write 32 lines of other sets through a coarse directory, keeps a SnpShared or SnpUnique to one of those lines on A's snoop channel whenever one is due, so the next is presented in the cycle after A takes the previous one. A holds none of these lines. Every load must hit and write back the model's value, every snoop must be answered with SnoopAck within ``D_snoop`` of its acceptance, and A must take at least one snoop every three cycles. If A retires nothing for ``4 * (D_snoop + D_fill)`` cycles, the stream stops and the test fails after judging the bounds.
+   * - ``snoop_set`` (large, small and min)
+     - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn (8 on the min build), 3,000 loads dispatched as fast as the credits allow and issued in program order, with the prefetcher off. Other nodes read and write ``8 * L1_WAYS`` lines of that set, A's lines among them, through a coarse directory, so the L2 model snoops A for them (SnpShared for a read, SnpUnique for a write) and presents the next snoop as soon as A takes one. A snoop to the set therefore nearly always waits. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both with ``L_A`` zero.
    * - ``random`` with seeds 202 and 215 (large build, four nodes)
      - Two seeds of the four-node random run, named ``top_multi_random_four_large_s202`` and ``top_multi_random_four_large_s215``, on which an L2 that serves each node's requests in order deadlocks. Two nodes then stop sending CompAck while every write-back entry of each waits for a PutAck that sits behind the node's oldest Get, whose line waits for the other node's CompAck. Under an L2 that answers every PutM at once, even with a snoop of its line to the sender unanswered, ``top_multi_random_four_large_s215`` and ``top_multi_random_four_large`` stop on the LSU's write-back buffer assertion.
    * - ``upgrade_pins_cross`` with seeds 323 and 345 (large build without coverage)
-     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``, that do not reach their case. They run on a large two-node build of their own without coverage (``build/multi_large_soak_n2``) and are known failures (see Known failures).
+     - Two seeds of the cross-pin test, named ``top_multi_upgrade_pins_cross_large_s323`` and ``top_multi_upgrade_pins_cross_large_s345``. They run on a large two-node build of their own without coverage (``build/multi_large_soak_n2``).
    * - ``writeback_passes`` with seeds 554, 568, 715 and 724 (min build)
-     - Four seeds of the write-back test, named ``top_multi_writeback_passes_min_s<seed>``, that do not reach their case. They are known failures (see Known failures).
+     - Four seeds of the write-back test, named ``top_multi_writeback_passes_min_s<seed>``.
    * - ``multi_l2_nodes``, ``multi_l2_nodes_four``
      - The L2 model alone against scripted nodes at three and four nodes. The nodes park up to four snoops, answer them in random order across lines, and are reset beside parked snoops. The run fails unless each of these happens at least once, as well as a PutM that waits for the answer of a snoop of its line and a requester's PutM that is served before its own CompAck. A scripted node fails the run if a PutAck arrives while it holds an unanswered snoop of that line. A run that has not met each case after 20,000 cycles goes on for up to 60,000 more.
 
@@ -345,7 +349,7 @@ memory model*, section Self-test.
      - Page sizes, ASIDs and global pages, permissions with SUM and MXR, miss merging, every invalidation kind including one against a walk in flight, fault entries
    * - ``dcache_<build>``
      - Data cache
-     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * F + 2 * (Q - 1) + 9`` cycles, 31 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken
+     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * (F + Q) + 2 * (Q - 1) + 9`` cycles, 41 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken
    * - ``dcache_refuse_<build>``
      - Data cache
      - The same run with 30% of the ownership requests of drains and atomics refused at random, each refused drain or atomic coming back for a new lookup
@@ -707,14 +711,11 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-``dv/known_failures.txt`` lists the eight snoop-stream tests that fail
-(``snoop_stream`` on the large and small builds and seed 110 of the large
-build, ``snoop_stream_aim`` on the small and min builds, and
-``snoop_stream_full`` on all three), each with its reason. *Saltpan-LSU known
-issues* gives their causes. The directed multi-node tests
+``dv/known_failures.txt`` lists no test. The directed multi-node tests
 ``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the
-order of requests that their case needs (the fresh-line loads start once node A's GetS for Y is queued, and the L2 holds GetM and
-Upgrade back until every GetS has opened), so every seed reaches the case.
+order of requests that their case needs (the fresh-line loads start once node
+A's GetS for Y is queued, and the L2 holds GetM and Upgrade back until every
+GetS has opened), so every seed reaches the case.
 
 Limits
 ------
@@ -729,8 +730,9 @@ CompAck of its fill, so ``install_snoop`` reaches the cycles from the CompAck
 to the write, and not those between the install and the CompAck. The data
 cache's testbench refuses ownership requests at random or for the length of a
 directed case, and not from a count of free fill buffers. Its install bound
-takes ``F`` as the build's fill buffers, although only two installs wait in
-those cases, so it is looser than their own wait by ``5 * (F - 2)`` cycles.
+takes ``F`` as the build's fill buffers and counts a group of ``Q`` snoops,
+although only two installs and no snoop wait in those cases, so it is looser
+than their own wait by ``5 * (F - 2 + Q)`` cycles.
 
 The models in the testbenches of the ordering unit, and of the atomics unit's
 hold, reservation and busy, were written together with those units, so they
@@ -757,7 +759,7 @@ fetch takes at most ``12 + 5 * F + L_Q`` cycles to the request, the L2's
 latency of 14 and ``D_fill``, with ``L_Q`` and ``L_A`` zero because the L2
 model holds every ready high. The oldest op may wait for every fill buffer to
 turn over once and for its own fetch, and the limit is four times that, which
-is 1,780 cycles on the min build and 16,932 on the large one. A run with
+is 1,980 cycles on the min build and 18,292 on the large one. A run with
 ``+thrash_limit=N`` goes on past the limit to ``N`` cycles, and still fails,
 to tell a slow set from one whose oldest load never writes back. The contention
 tests also bound progress only with the L2 model serving requests in arrival
@@ -776,6 +778,14 @@ the last open way from a count that can include ops whose answers are not
 taken. In random traffic such refusals occur on the min build only, and with
 four and eight ways only the directed cases of ``dcache_<build>`` and
 ``top_multi_upgrade_pins_cross_<build>`` reach them.
+
+No test is known to reach a split head load that waits while installs come
+every second cycle, or a stream of drains or atomics into the set of an
+offered install that would keep it out. The line pipe's assertion
+``a_writes_spaced`` checks the spacing of writes in every test, and the rule
+for drains and atomics rests on reasoning. That an offered install never
+waits for a write-back entry is also argued from the miss unit's rule, not
+tested (*Design review*).
 
 Elaboration (``make elab``) warns, at 19 places on each of the large and min
 builds, that a read of a store-queue array (or of the predictor's copy of it)

@@ -113,6 +113,8 @@ module tb_load_mark;
       .o_tlb_head        (),
       .o_dc_req          (dc_req),
       .i_dc_grant        (1'b1),
+      .i_line_wr_soon    (2'b00),
+      .o_head_split_wait (),
       .o_dc_s2_valid     (),
       .o_dc_s2_tag       (),
       .i_dc_rsp          (dc_rsp),

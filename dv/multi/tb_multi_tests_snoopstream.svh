@@ -128,9 +128,11 @@ task automatic test_snoop_stream(int loads, bit aim);
     tb_error($sformatf("only %0d fills for %0d loads, so the set did not thrash", fills_judged[NODE_A], loads));
   // The steady form is judged by how often a snoop waited on the channel,
   // because the node decides how fast it takes them. The aimed form sends
-  // one snoop per response.
+  // one snoop per response, unless the node takes them so slowly that one
+  // nearly always waits, and lines with a snoop open are refused.
   $display("snoop stream: a snoop waited on the channel in %0d of %0d cycles", stream_busy, stream_cycles);
-  if (aim && stream_sent_shared + stream_sent_unique < fills_judged[NODE_A] / 2)
+  if (aim && stream_sent_shared + stream_sent_unique < fills_judged[NODE_A] / 2
+      && stream_busy * 10 < stream_cycles * 9)
     tb_error($sformatf("only %0d snoops sent during %0d fills", stream_sent_shared + stream_sent_unique,
                        fills_judged[NODE_A]));
   if (!aim && stream_busy * 200 < stream_cycles * longint'(stream_rate_percent))

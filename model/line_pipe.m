@@ -22,10 +22,16 @@ const
   RULE_QUEUE_ROOM : true;
   RULE_HELD_FIRST : true;
   RULE_HELD_NOT_VICTIM : true;
+  RULE_SNOOP_READ_PORT : true;
+  RULE_VICTIM_READ_PORT : true;
 
   -- the progress properties; the largest run leaves them out to stay
   -- within its time
   CHECK_PROGRESS : true;
+
+  -- A hold that runs out is an error. With false it ends as in the design,
+  -- for sizes where installs of its set can keep the drain out for good.
+  CHECK_HOLD : true;
 
 type
   Way : scalarset(WAY_COUNT);
@@ -147,6 +153,10 @@ var
   hold_count : 0..HOLD_CYCLES;
   memory : array [Line] of LineData;
 
+  -- installs taken while a snoop waited, and the snoop phase they start
+  install_run : 0..FILL_COUNT;
+  snoop_phase : boolean;
+
 
 -- helpers
 
@@ -235,6 +245,38 @@ begin
   return hold_open & hold_line = l;
 end;
 
+-- The miss unit offers an install only while its victim can have a
+-- write-back entry, so a dirty way is open only while the entry is free.
+-- Otherwise the install would keep the snoops out, and the PutM in the entry
+-- waits for a snoop of its line.
+function WayOpen(w : Way) : boolean;
+begin
+  return state[w] = Invalid
+       | (!Pinned(pipe_tag[w])
+          & !(RULE_HELD_NOT_VICTIM & Held(pipe_tag[w]))
+          & !(state[w] = Modified & writeback.busy));
+end;
+
+function InstallOpen() : boolean;
+begin
+  return exists f : Fill do
+           fill[f].state = FillReady
+           & (fill[f].answer = AnswerUpgradeAck
+              | exists w : Way do WayOpen(w) end)
+         end;
+end;
+
+function LineWrite(s : 1..4) : boolean;
+begin
+  return stage[s].valid & stage[s].kind = OpInstall
+       & fill[stage[s].fill].answer = AnswerData;
+end;
+
+function SnoopIn(s : 1..4) : boolean;
+begin
+  return stage[s].valid & (stage[s].kind = OpSnoop | stage[s].kind = OpOther);
+end;
+
 function LineBusy(l : Line) : boolean;
 begin
   return InFlight(l) | (RULE_REFUSE_QUEUED & Queued(l));
@@ -260,6 +302,15 @@ begin
   undefine pipe_tag[w];
   undefine load_tag[w];
   undefine cache_data[w];
+end;
+
+procedure Stale(var data : LineData);
+begin
+  for b : Bank do
+    for y : Byte do
+      data[b][y] := false;
+    end;
+  end;
 end;
 
 procedure CheckLine(data : LineData; l : Line);
@@ -317,7 +368,7 @@ end;
 -- P0 drain select. A refused drain pushes the queued write or parked read
 -- of its line.
 procedure SelectDrain(var issue : Op; var push_queue : BankFlags;
-                      var push_park : BankFlags);
+                      var push_park : BankFlags; install_open : boolean);
 var l : Line;
     b : Bank;
 begin
@@ -330,6 +381,10 @@ begin
         push_queue[k] := push_queue[k] | (queue[k].valid & queue[k].line = l);
         push_park[k] := push_park[k] | (park[k].valid & park[k].line = l);
       end;
+
+    -- A drain keeps out of the set of an install with an open way, or a
+    -- stream of drains could keep the install out, and every snoop with it.
+    elsif install_open then
 
     -- One partial read per bank between P1 and its read slot, because a
     -- second one that lost the bank would have nowhere to park.
@@ -365,10 +420,18 @@ var issue : Op;
     taken : array [Bank] of boolean;
     load_won : boolean;
     whole_line : boolean;
+    snoop_read : boolean;
+    victim_read : boolean;
     way : Way;
     free_way : boolean;
     install_write : boolean;
-    room : boolean;
+    read_room : boolean;
+    snoop_room : boolean;
+    snoop_port : boolean;
+    victim_port : boolean;
+    install_open : boolean;
+    snoop_waits : boolean;
+    snoop_may : boolean;
     data_write : boolean;
     p1_won : array [Bank] of boolean;
     queue_write : array [Bank] of boolean;
@@ -387,13 +450,26 @@ begin
     taken[k] := false;
   end;
 
-  -- P0 select: install, then snoop, then drain. A refused op pushes the
-  -- queued write or parked read of its line ahead of loads.
+  -- P0 select: a ready held drain, then an install, then a snoop, then a
+  -- drain. A refused op pushes the queued write or parked read of its line
+  -- ahead of loads.
 
   -- A drain in P3 may find its bank write queue full in P4 and must then
-  -- write the queue in that cycle, so no whole-line read may enter P1
-  -- beside it. A snoop counts as one because its state is read in P1.
-  room := !(RULE_QUEUE_ROOM & stage[3].valid & stage[3].kind = OpDrain);
+  -- write the queue in that cycle, so no whole-line read may fall in that
+  -- cycle. A victim read would (P1), and so may a snoop that entered while
+  -- the drain was in P1 (P3), because P0 does not know yet whether it hits
+  -- a dirty line.
+  read_room := !(RULE_QUEUE_ROOM & stage[3].valid & stage[3].kind = OpDrain);
+  snoop_room := !(RULE_QUEUE_ROOM & stage[1].valid & stage[1].kind = OpDrain);
+
+  -- The arrays have one port. A snoop's P3 read falls in the P4 cycle of an
+  -- install now in P1, and a victim read in P1 in the P3 cycle of a snoop
+  -- now in P2.
+  snoop_port := !(RULE_SNOOP_READ_PORT & LineWrite(1));
+  victim_port := !(RULE_VICTIM_READ_PORT & SnoopIn(2));
+
+  install_open := InstallOpen();
+  snoop_waits := (snoop_in.valid & !Held(snoop_in.line)) | other_snoop;
 
   if !(RULE_TAG_BUBBLE & stage[3].valid & stage[3].kind = OpInstall) then
 
@@ -401,12 +477,13 @@ begin
     -- pipe anyway, and snoops to other lines could otherwise take P0 in
     -- every cycle until the hold expires.
     if RULE_HELD_FIRST & combine.valid & Held(combine.line) then
-      SelectDrain(issue, push_queue, push_park);
+      SelectDrain(issue, push_queue, push_park, install_open);
     end;
 
-    -- install
+    -- install, unless a snoop phase lets the waiting snoop go first
     for f : Fill do
-      if !issue.valid & fill[f].state = FillReady then
+      if !issue.valid & fill[f].state = FillReady
+         & !(snoop_phase & snoop_waits) then
         l := fill[f].line;
         if fill[f].answer = AnswerUpgradeAck then
           if LineBusy(l) then
@@ -436,10 +513,9 @@ begin
             end;
           end;
 
-          if state[way] != Invalid
-             & (Pinned(pipe_tag[way])
-                | (RULE_HELD_NOT_VICTIM & Held(pipe_tag[way]))) then
-            -- waits outside the pipe for another victim
+          if !WayOpen(way) then
+            -- every way is pinned or held, or the dirty one waits for the
+            -- write-back entry
           elsif state[way] != Invalid & LineBusy(pipe_tag[way]) then
             for k : Bank do
               push_queue[k] := push_queue[k]
@@ -450,7 +526,7 @@ begin
           elsif LineBusy(l) then
             -- only a snoop for the missing line can be in flight
           elsif state[way] = Modified then
-            if !writeback.busy & !VictimInFlight() & room then
+            if !VictimInFlight() & read_room & victim_port then
               issue.valid := true;
               issue.kind := OpVictim;
               issue.line := pipe_tag[way];
@@ -473,8 +549,14 @@ begin
       end;
     end;
 
+    -- Outside a snoop phase a snoop waits for an install with an open way,
+    -- even one that waits for its set. Snoops could otherwise slip in ahead
+    -- of it every time its set frees.
+    snoop_may := !issue.valid & snoop_room & snoop_port
+                 & (snoop_phase | !install_open);
+
     -- snoop; one to a held line waits outside the pipe
-    if !issue.valid & snoop_in.valid & room & !Held(snoop_in.line) then
+    if snoop_may & snoop_in.valid & !Held(snoop_in.line) then
       l := snoop_in.line;
       if LineBusy(l) then
         for k : Bank do
@@ -493,20 +575,34 @@ begin
     end;
 
     -- snoop to a line outside the model, answered with SnoopAck
-    if !issue.valid & other_snoop & room then
+    if snoop_may & !issue.valid & other_snoop then
       issue.valid := true;
       issue.kind := OpOther;
       issue.evicts := false;
     end;
 
     -- drain
-    SelectDrain(issue, push_queue, push_park);
+    SelectDrain(issue, push_queue, push_park, install_open);
 
+  end;
+
+  -- Snoop phase. After FILL_COUNT installs have passed waiting snoops, the
+  -- waiting snoop goes ahead of installs. The model offers one snoop at a
+  -- time, so the phase ends when one snoop has entered or none waits.
+  if snoop_phase
+     & (!snoop_waits
+        | (issue.valid & (issue.kind = OpSnoop | issue.kind = OpOther))) then
+    snoop_phase := false;
+    install_run := 0;
+  elsif !snoop_phase then
+    if issue.valid & issue.kind = OpInstall & snoop_waits then
+      install_run := install_run + 1;
+    end;
+    snoop_phase := install_run = FILL_COUNT;
   end;
 
   -- P1 lookup, on the state before this edge
 
-  whole_line := false;
   alias op : stage[1] do
     if op.valid then
       switch op.kind
@@ -514,8 +610,6 @@ begin
           if state[op.way] != Modified | pipe_tag[op.way] != op.line then
             error "victim read of a line that is not dirty in its way";
           end;
-          op.whole := cache_data[op.way];
-          whole_line := true;
         case OpSnoop, OpDrain:
           op.hit := false;
           for w : Way do
@@ -524,10 +618,6 @@ begin
               op.way := w;
               op.hit_state := state[w];
             end;
-          end;
-          if op.kind = OpSnoop & op.hit & op.hit_state = Modified then
-            op.whole := cache_data[op.way];
-            whole_line := true;
           end;
           if op.kind = OpDrain & op.hit
              & (op.hit_state = Exclusive | op.hit_state = Modified) then
@@ -548,13 +638,38 @@ begin
   -- one-port arrays
 
   install_write := stage[4].valid & stage[4].kind = OpInstall;
-  data_write := install_write
-                & fill[stage[4].fill].answer = AnswerData;
+  data_write := LineWrite(4);
   if stage[1].valid & install_write then
     error "line-pipe tag copy read and written in one cycle";
   end;
-  if whole_line & data_write then
-    error "two whole-line accesses in one cycle";
+
+  -- Whole-line accesses: a victim read in P1, the read of a snoop that hit
+  -- a dirty line in P3, an install write in P4. The model has one set, so
+  -- two of them always meet in the macros, as two lines of different sets
+  -- in the same way do. The write wins, then the snoop read, and a read that
+  -- loses gets bytes of another line, which hold none of its last stores.
+  snoop_read := stage[3].valid & stage[3].kind = OpSnoop & stage[3].hit
+                & stage[3].hit_state = Modified;
+  victim_read := stage[1].valid & stage[1].kind = OpVictim;
+  whole_line := snoop_read | victim_read;
+
+  if snoop_read then
+    alias op : stage[3] do
+      if data_write then
+        Stale(op.whole);
+      else
+        op.whole := cache_data[op.way];
+      end;
+    end;
+  end;
+  if victim_read then
+    alias op : stage[1] do
+      if data_write | snoop_read then
+        Stale(op.whole);
+      else
+        op.whole := cache_data[op.way];
+      end;
+    end;
   end;
 
   alias op : stage[4] do
@@ -566,7 +681,7 @@ begin
 
   -- bank arbitration: whole-line access, then a queue that must make room
   -- or was pushed, then loads, then the P1 read, then idle queue writes and
-  -- parked reads
+  -- parked reads. A P1 read that loses parks, whoever took its bank.
 
   load_won := false;
   for k : Bank do
@@ -574,11 +689,11 @@ begin
     park_read[k] := false;
     p1_won[k] := false;
 
+    if data_write & p1_read[k] then
+      error "bank read and written in one cycle";
+    end;
     if whole_line | data_write then
       taken[k] := true;
-      if p1_read[k] then
-        error "bank read and written in one cycle";
-      end;
     end;
 
     -- a pushed read slot first needs its queue empty
@@ -800,9 +915,15 @@ begin
   -- model a hold that runs out is a starved drain.
   if hold_open then
     if hold_count <= 1 then
-      error "hold expired before its write performed";
+      if CHECK_HOLD then
+        error "hold expired before its write performed";
+      end;
+      hold_open := false;
+      undefine hold_line;
+      undefine hold_count;
+    else
+      hold_count := hold_count - 1;
     end;
-    hold_count := hold_count - 1;
   end;
 
   -- advance
@@ -814,11 +935,13 @@ begin
 end;
 
 
--- clock, with or without a load reaching its bank in stage 1
+-- clock, with or without a load reaching its bank in stage 1. The victim
+-- is any open way, or any way while none is open.
 
 ruleset victim : Way; other_snoop : boolean do
   rule "clock"
-    SNOOP_STORM | !other_snoop
+    (SNOOP_STORM | !other_snoop)
+    & (WayOpen(victim) | !exists w : Way do WayOpen(w) end)
   ==>
   var l : Line;
   begin
@@ -830,7 +953,8 @@ ruleset victim : Way; other_snoop : boolean do
 
   ruleset l : Line; b : Bank do
     rule "clock with load"
-      SNOOP_STORM | !other_snoop
+      (SNOOP_STORM | !other_snoop)
+      & (WayOpen(victim) | !exists w : Way do WayOpen(w) end)
     ==>
     begin
       Clock(true, l, b, victim, other_snoop);
@@ -945,6 +1069,8 @@ begin
   hold_open := false;
   undefine hold_line;
   undefine hold_count;
+  install_run := 0;
+  snoop_phase := false;
   for l : Line do
     listed[l] := HolderNone;
     for k : Bank do

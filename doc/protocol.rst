@@ -458,7 +458,9 @@ Model checks
 ------------
 
 Two Murphi models are run by ``make model`` with rumur, at several sizes. Each
-run must finish with no error within five minutes, and a time-out fails it.
+run must finish within five minutes, and a time-out fails it. A run must find
+no error, except the few listed in `Results`_ that must stop with a given
+error.
 The message model checks the rules above between two nodes and the L2, with
 the holds, the snoop queue and resets. The line-pipe model checks one node's
 data cache cycle by cycle, against loads in stage 2 and snoops.
@@ -467,10 +469,12 @@ To show that the checks can fail, and that each rule is needed, every rule the
 models depend on has a switch. Each case file in ``dv/tests/cases/protocol``
 names a model, a rule and an error. For every case file, ``make model`` (its
 ``model-cases`` part) builds that model with the rule switched off, at the
-file's constants, and requires that error. Four switches have no case file
-(see `Results`_). A case file has the fields ``model``, ``rule-removed``,
-``constants`` (the size of the counterexample, when not the model's own),
-``model-error``, ``setup``, ``steps`` and ``expect``. The steps give the
+file's constants, and requires that error. Three switches of the message
+model have no case file, and three of the line-pipe model have a removal run
+in ``model/model.mk`` instead (see `Results`_). A case file has the fields
+``model``, ``rule-removed``, ``constants`` (the size of the counterexample,
+when not the model's own), ``model-error``, ``setup``, ``steps`` and
+``expect``. The steps give the
 sequence as a directed test for the RTL, and ``expect`` gives the outcome with
 the rule in place.
 
@@ -594,24 +598,33 @@ per clock cycle. The state is what the design keeps: the MESI state of each
 way, the line-pipe tag copy and a load-pipe tag copy, the data array (each
 bank word has two bytes, enough for a partial store beside a byte it must not
 disturb), the ops in P1 to P4, a write queue and a read slot per bank (depth
-one), fill buffers, one write-back entry, and one committed store waiting in
-the write-combine buffer. Between cycles the environment commits a store,
-sends a snoop (SnpShared to an owner, SnpUnique to any holder, one at a time,
-never for a line whose fill holds data) or answers a fill or a PutM as the
-message model does. In each cycle a load may reach any bank in stage 1.
+one), fill buffers, one write-back entry, one committed store waiting in the
+write-combine buffer, and the count and phase flag that order installs and
+snoops at P0. Between cycles the environment commits a store, sends a snoop
+(SnpShared to an owner, SnpUnique to any holder, one at a time, never for a
+line whose fill holds data) or answers a fill or a PutM as the message model
+does. In each cycle a load may reach any bank in stage 1.
 
 When the install of a fill that the committed store asked for reaches P4,
 the install-to-write hold opens on its line with a counter of HOLD_CYCLES (8
 in the model). The L2's snoop to that line then waits outside the line pipe
 until the drain passes P4 under E or M. The drain needs nothing but P0 at
 that point, so the model treats a counter that runs out as an error, which
-makes every run check that a ready held drain performs within the bound. The
+makes a run check that a ready held drain performs within the bound. The
 storm run (``line_pipe_storm``) also offers a snoop to a line outside the
-model in any cycle, every cycle included. Such a snoop takes P0 and goes down
-the pipe like any other, and is answered with SnoopAck. Because
+model in any cycle, every cycle included. Such a snoop takes P0 like any
+other snoop, goes down the pipe and is answered with SnoopAck. Because
 ``line_pipe_storm`` passes with a counter of 8, a ready held drain passes P4
 at most seven cycles after its install's P4 cycle, whatever the snoops to
 other lines do.
+
+Installs to the held line's own set are another matter. The drain stays out
+of P0 while an install with an open way is offered, and with more lines than
+ways, loads that miss can bring such installs one after another for as long
+as they like. At two ways and three lines the hold then runs out
+(``line_pipe_hold_behind_installs``, a known failure, see `Results`_). The
+run at that size (``line_pipe_victims``) sets ``CHECK_HOLD=false``, and a
+hold that runs out then simply ends, as in the design.
 
 Data are not values. Every copy of a byte carries one bit, set while it holds
 the last store to that byte, and a store that passes P4 clears the bit of
@@ -622,20 +635,48 @@ The model keeps only the stalls and bypasses of the design (*Saltpan-LSU
 design*, section Data cache and the line pipe) and the rules of `Holds and
 the snoop queue`_:
 
-* P0 takes a held drain that is ready first, then a fill install, then a
-  snoop, then a drain. A snoop to a held line is not offered. P0 refuses an op
-  whose line, or whose victim line, matches an op in P1 to P4, a word in a
+* P0 takes at most one op a cycle: a ready held drain, then an install, then
+  a snoop, then a drain. A snoop to a held line is not offered. P0 refuses an
+  op whose line, or whose victim line, matches an op in P1 to P4, a word in a
   bank write queue or a parked read, and a refused op pushes that queue or
   read slot ahead of loads.
-* P0 leaves P1 empty in the cycle before an install reaches P4.
-* The victim is an invalid way if there is one, otherwise any way whose line
-  has no Upgrade in flight and no hold. A dirty victim is read into the
-  write-back buffer by a victim read op first. An install that finds every
-  way pinned waits outside the pipe.
-* Bank priority, highest first: a whole-line access (snoop or victim read in
-  P1, install write in P4), a write queue that must take a new word or was
-  pushed, a pushed read slot, the load, a partial read in P1 (the loser
-  parks), an idle write queue, an idle read slot.
+* An install has an open way when it is an UpgradeAck, or when some way is
+  invalid or holds a line with no Upgrade in flight and no hold (a dirty line
+  only while the write-back entry is free). While such an install is offered,
+  drains stay out of its set, and in the model that means every drain, the
+  held one included.
+* Installs go ahead of snoops. Outside a snoop phase, P0 takes no unheld
+  snoop while an install with an open way is offered, even one that waits for
+  its set. P0 counts the installs it takes while an unheld snoop waits. When
+  the count reaches ``FILL_COUNT`` a snoop phase begins, and P0 takes no
+  install while an unheld snoop waits. The phase ends when one snoop has
+  entered in it, or when no unheld snoop waits, and the count starts again
+  from zero. An install with no open way holds back neither snoops nor
+  drains.
+* The arrays have one port. P0 leaves P1 empty in the cycle before an
+  install reaches P4, for the tag copy. P0 takes no snoop while P1 holds an
+  install with data, because the snoop's read in P3 would fall in the
+  install's P4 write. It takes no victim read while P2 holds a snoop, because
+  the victim read in P1 would fall in that snoop's P3 read.
+* A snoop looks up the line-pipe tag copy in P1. Only a snoop that hits a
+  line in M reads that line, in P3, and its P4 answer carries that read. A
+  snoop that misses or hits a clean line takes no bank.
+* The victim is an invalid way if there is one, otherwise any open way. A
+  dirty victim is read into the write-back buffer by a victim read op first.
+  An install that finds no open way waits outside the pipe.
+* Bank priority, highest first: a whole-line access (a victim read in P1,
+  the P3 read of a snoop that hit a dirty line, an install write in P4), a
+  write queue that must take a new word or was pushed, a pushed read slot,
+  the load, a partial read in P1 (the loser parks), an idle write queue, an
+  idle read slot.
+
+For example, with ``FILL_COUNT`` = 2, take a SnpShared that arrives while the
+fills of two other lines are ready. P0 takes the first install. The second
+waits four cycles for the set, and the snoop waits with it, because that
+install has an open way. The second install enters in the fifth cycle and
+the count reaches two. The snoop cannot follow it at once, because the
+install in P1 will write in P4, so it enters one cycle later, ahead of any
+further install.
 
 Points that *Saltpan-LSU design* leaves open are settled in the model as
 follows:
@@ -653,6 +694,22 @@ follows:
   buffer frees. A store performs when it passes P4 under E or M.
 * A snoop for a line that is not in the cache is answered in P4 from the
   write-back buffer, or with SnoopAck.
+* The model has one open snoop and no answer slots, so a waiting snoop is
+  always offered and a snoop phase takes one snoop (``Q`` = 1). A storm
+  snoop counts as waiting in the cycle it is offered.
+* The read of a dirty victim is an op of its own. Only the install counts
+  towards a snoop phase, and a phase keeps the victim read out as it keeps
+  the install out.
+* The miss unit offers an install only while its victim can have a
+  write-back entry. The model therefore counts a dirty way as open only
+  while the entry is free. Otherwise the install would keep out the snoop
+  that the PutM in the entry waits for.
+* In one set, any two whole-line accesses in one cycle use the same macros,
+  as two lines of different sets in the same way do in the design. The model
+  resolves them as the macros would: the write wins, then the snoop's P3
+  read, and a read that loses gets the bytes of another line. Those bytes
+  are marked stale, so the data check catches any snoop answer or victim
+  that lost the port.
 
 Two further rules keep installs apart and keep a bank write queue from
 overflowing. Their counterexamples are ``line_pipe_install_same_way.txt``
@@ -663,12 +720,14 @@ and ``line_pipe_write_queue_full.txt`` in the table below.
   invalid way, because the second is selected in P0 while the first is in P4
   and the way still reads invalid, and its victim has no line for the refusal
   to compare.
-* P0 issues no snoop or victim read while a drain is in P3, so the write
-  queue can always write in the drain's P4 cycle. Otherwise a drain can reach
-  P4 with its bank write queue full (loads kept the older word out of the
-  bank) in the cycle a snoop or victim read in P1 takes every bank, and the
-  queue can neither write nor take the new word. This needs three lines in
-  three ways of one set.
+* P0 issues no victim read while a drain is in P3, and no snoop while a
+  drain is in P1, so the write queue can always write in the drain's P4
+  cycle. P0 does not know yet whether the snoop will read, so every snoop
+  counts. Otherwise a drain can reach P4 with its bank write queue full
+  (loads kept the older word out of the bank) in the cycle a victim read in
+  P1 or a snoop's read in P3 takes every bank, and the queue can neither
+  write nor take the new word. This needs three lines in three ways of one
+  set.
 
 .. list-table:: Line-pipe checks
    :header-rows: 1
@@ -685,31 +744,32 @@ and ``line_pipe_write_queue_full.txt`` in the table below.
    * - Data
      - Every cached byte holds the last store unless that store is still
        queued or parked. A load that wins its bank reads, at stage 2, only
-       bytes that hold the last drained store. Snoop data (from the cache or
-       the write-back entry), victim data and every fill carry the last store
-       of every byte. The L2 copy is current when the node holds no dirty
-       copy.
+       bytes that hold the last drained store. Snoop data (read in P3, or
+       from the write-back entry), victim data and every fill carry the last
+       store of every byte. The L2 copy is current when the node holds no
+       dirty copy.
    * - Order
-     - The line-pipe tag copy is never read and written in one cycle. No
-       bank is wanted by two accesses that cannot wait (whole-line accesses,
-       a P1 read beside an install write, a write queue that must take a new
-       word). A partial read never loses its bank with its read slot busy,
-       and a drain's parked read is still there at its P4.
+     - The line-pipe tag copy is never read and written in one cycle. A
+       partial read in P1 never meets an install write, and a write queue
+       that must take a new word always gets its bank. A partial read never
+       loses its bank with its read slot busy, and a drain's parked read is
+       still there at its P4. Whole-line accesses that meet are left to the
+       data check, as described above.
    * - Deadlock
-     - A hold never runs out, so a ready held drain passes P4 within
-       HOLD_CYCLES cycles of its install. Liveness properties: the committed
-       store drains, every snoop is
-       answered, every fill buffer, write-back entry, write queue and read
-       slot frees.
+     - A hold never runs out (unless ``CHECK_HOLD=false``), so a ready held
+       drain passes P4 within HOLD_CYCLES cycles of its install. Liveness
+       properties: the committed store drains, every snoop is answered,
+       every fill buffer, write-back entry, write queue and read slot frees.
 
 Results
 ~~~~~~~
 
-Every figure below was measured by one run of ``make model``, whose
-``model-check`` part prints the states and the time of each run. Each run
-used two threads, on an eight-core machine that was also building and running
-simulations. Times include the liveness proofs. ``make model`` was not timed
-end to end.
+Every figure below was measured by one run of ``make model``. Its
+``model-check`` and ``model-failures`` parts print the states, rules fired
+and time of each run. Each run used two threads, on an eight-core machine
+that was also building and running simulations. Times include the liveness
+proofs. The whole ``make model`` took 23 minutes, about half of it in the case
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -718,52 +778,121 @@ end to end.
      - Size
      - Result
      - States
+     - Rules fired
      - Time
    * - coherence
      - 2 nodes, 2 lines, cache of 1 line per node, drains, 0 or 1 reset
      - no error
      - 965,493
-     - 78 s
+     - 4,762,289
+     - 82 s
    * - coherence_holds
      - as above, drains behind an older load, no reset
      - no error
      - 599,404
-     - 39 s
+     - 2,352,921
+     - 44 s
    * - coherence_atomics
      - as coherence_holds, with LR/SC or AMO
      - no error
      - 667,644
+     - 2,636,745
      - 52 s
    * - coherence_resets
      - cache of 2 lines, drains behind an older load, 0 or 1 reset
      - no error
      - 402,211
-     - 24 s
+     - 1,571,121
+     - 29 s
    * - coherence_lone_hold
      - cache of 2 lines, one writer at a time, counters stopped, 0 or 1 reset
      - no error
      - 61,919
+     - 196,693
      - 4 s
    * - line_pipe
      - 2 ways, 2 lines, 1 bank, 2 fill buffers
      - no error
-     - 39,473
-     - 4 s
+     - 79,048
+     - 514,284
+     - 11 s
    * - line_pipe_one_way
      - 1 way, 2 lines, 1 bank, 2 fill buffers
      - no error
-     - 45,444
-     - 2 s
+     - 87,678
+     - 366,412
+     - 7 s
    * - line_pipe_three_ways
      - 3 ways, 3 lines, 1 bank, 1 fill buffer, without liveness
      - no error
-     - 739,763
-     - 86 s
+     - 783,316
+     - 9,804,297
+     - 107 s
    * - line_pipe_storm
      - as line_pipe, a snoop to another line in any cycle, without liveness
      - no error
-     - 303,128
-     - 26 s
+     - 532,156
+     - 6,692,028
+     - 58 s
+   * - line_pipe_victims
+     - 2 ways, 3 lines, 1 bank, 1 fill buffer, holds may run out, without
+       liveness
+     - no error
+     - 1,040,107
+     - 8,726,758
+     - 79 s
+
+The runs below must stop with the error given. Three switch off a line-pipe
+rule whose counterexample has no case file yet, so they show only that the
+model needs the rule, with no directed test for the RTL. The known failure
+has every rule in place. With two ways and three lines, loads that miss bring
+installs of the held line's set one after another, each with an open way, and
+the held drain stays out of P0 behind them until its hold runs out. The
+design allows this, because a hold that runs out simply ends, but it breaks
+the rule of `Holds and the snoop queue`_ that ``HOLD_CYCLES`` must be larger
+than the longest time a ready held op needs to pass P4. No length is enough
+while the misses go on. A run that stops at an error explores a different
+number of states each time, because the two threads race to it.
+
+.. list-table:: Runs that must stop with an error
+   :header-rows: 1
+
+   * - Run
+     - Rule switched off, size
+     - Error
+     - States
+     - Rules fired
+     - Time
+   * - line_pipe_no_snoop_read_port
+     - ``RULE_SNOOP_READ_PORT``, as line_pipe. A snoop enters behind an
+       install, and its P3 read of a dirty line loses the arrays to the
+       install's P4 write.
+     - line leaves the cache without the last store
+     - 11,262
+     - 62,692
+     - 1 s
+   * - line_pipe_no_victim_read_port
+     - ``RULE_VICTIM_READ_PORT``, as line_pipe_victims. A victim read enters
+       behind a snoop, and loses the arrays to the snoop's P3 read of another
+       dirty line.
+     - line leaves the cache without the last store
+     - 332,606
+     - 2,583,854
+     - 20 s
+   * - line_pipe_no_held_victim
+     - ``RULE_HELD_NOT_VICTIM``, as line_pipe_one_way. The held drain waits
+       for the install of a load's fill, which evicts the held line.
+     - invariant "a held line stays owned until its write performs" failed
+     - 13,654
+     - 48,034
+     - 1 s
+   * - line_pipe_hold_behind_installs
+     - none (known failure), as line_pipe_victims with holds that may not
+       run out
+     - hold expired before its write performed
+     - 466,510
+     - 3,638,497
+     - 28 s
 
 .. list-table:: Counterexamples, each found with one rule switched off
    :header-rows: 1
@@ -855,8 +984,8 @@ end to end.
        reaches P4 only after its hold has run out.
      - ``line_pipe_held_first.txt``
 
-Four rules have no case file, so ``make model`` never switches them off. We
-keep them for the reasons given:
+Three rules have no case file and no removal run, so ``make model`` never
+switches them off. We keep them for the reasons given:
 
 * No Get for a line in the write-back buffer (rule 16,
   ``RULE_NO_GET_IN_WRITEBACK``). The request channel is in order, so a node's
@@ -874,11 +1003,6 @@ keep them for the reasons given:
   snoops to one line outstanding. A reset requester's transaction keeps its
   line busy until its snoops are answered, which keeps this true across
   resets.
-* A held line is never a victim, in the line-pipe model
-  (``RULE_HELD_NOT_VICTIM``). The held drain is ready in the cycle after its
-  install and goes first at P0, so no install can choose its line before the
-  hold ends. The message model, where the held write waits for a load, needs
-  the rule.
 
 With two ways and two lines no install ever needs a victim, so the upgrade
 pin and the one-install rule show no error there, and their cases run at one
@@ -921,20 +1045,39 @@ Line-pipe model:
 
 * LR, SC and AMO read-modify-writes and the reservation. The held op is the
   committed store's drain, and the atomic hold window is checked only in the
-  message model.
-* The snoop queue. The model has one open snoop from the L2, which waits
-  outside the pipe while its line is held, and in the storm run snoops to a
-  line outside the model that need no state.
-* Liveness in the three-way and storm runs, which set
+  message model. The port rules for an atomic (it reads in P1 and writes in
+  P4) are modelled only for installs and victim reads.
+* The snoop queue and its answer slots. The model has one open snoop from
+  the L2, which waits outside the pipe while its line is held, and in the
+  storm run snoops to a line outside the model that need no state. A snoop
+  phase therefore takes one snoop, where the design takes up to
+  ``SNOOP_ENTRIES``.
+* The bounds ``D_snoop`` and ``D_fill``. The liveness properties only ask
+  that every snoop and fill can still finish, which would hold without snoop
+  phases too. The order at P0 is modelled, but no check measures how long a
+  snoop or an install waits. Only the held drain's wait is measured, by its
+  hold.
+* Liveness in the three-way, storm and victims runs, which set
   ``CHECK_PROGRESS=false``. The storm run still checks that every hold ends
-  by its drain.
+  by its drain. The victims run does not, because there the hold can run out
+  (see `Results`_).
+* The load side of the design: the load queue's head load, which stays out
+  of stage 1 when its bank access would meet a whole-line write in P4, the
+  spacing of P4 writes while a split head load waits, and the head's
+  priority between the load pipes. A load of the model may reach any bank in
+  any cycle, which includes all the head does. The write spacing only adds
+  idle cycles at P0.
 * The marks that snoops and evictions set on loads, the load queue, the store
   queue and forwarding. A byte whose store is queued or parked counts as
   forwarded from the store queue and is not checked at stage 2.
 * A second load pipe and bank conflicts between loads.
 * Two banks. Every run has one bank, so the banks are one resource here.
+* More than one set. Where the design refuses an op for its whole set (an
+  install behind anything of its set, a snoop behind an install of its set),
+  the model refuses it only for the lines involved, so it allows more orders
+  than the design.
 * More than one committed store at a time, write-combining and release order.
-* Pseudo-LRU order (any way that is not pinned or held may be the victim).
+* Pseudo-LRU order (any open way may be the victim).
 * Queues deeper than one entry. The design keeps four entries per bank, and
   a partial word waits for its read in its own write-queue entry instead of
   a read slot.

@@ -125,6 +125,17 @@ Weaknesses of the design
   installs, five cycles per snoop (10 cycles on the min build, 20 on the
   small and large builds and 40 on the max build), because no order of P0
   keeps both bounds without it.
+- A held drain or atomic goes ahead of snoops and of installs to other sets,
+  but an install of its own set with an open way goes first, so while fills
+  of that set keep coming the held op can wait until its hold counter ends
+  (five cycles for each such install, 75 cycles against ``HOLD_CYCLES`` of
+  64 with 15 fills of the set waiting on the large build). The snoop to its
+  line is then answered and the op fetches the line again, which the
+  progress bound does not count. The line-pipe model shows the case
+  (``line_pipe_hold_behind_installs`` of ``make model``, a run that must end
+  with its error). The design had the same order before the present line-pipe
+  change. Letting the held op go first would instead add five cycles to
+  ``D_fill`` for each install ahead that opens a hold in the fill's set.
 - While a split head load waits for two free bank cycles in a row, P0 takes
   at most one install or atomic in four cycles, where installs of different
   sets could otherwise enter about every second cycle.

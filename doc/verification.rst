@@ -189,7 +189,7 @@ not.
    * - ``meet_std_lookup``, ``meet_sta_lookup``, ``meet_sta_std``, ``meet_issue_flush`` (large, small and min builds)
      - Store data and address swept around a load's store-queue read, and operand transfers taken in the cycle of the flush that removes their op. Each load must forward or be reported, and a removed op must leave no trace.
    * - ``spec_mark_sweep`` (large, small and min builds)
-     - A snoop swept from 4 cycles before to 10 after a load's issue, behind an older acquire load or an older load of the same line. A load that read the line before the snoop took it must be reported.
+     - A snoop swept from 8 cycles before to 10 after a load's issue, behind an older acquire load or an older load of the same line. A load that read the line before the snoop took it must be reported.
    * - ``spec_bad_class`` (large, small and min builds)
      - A load dispatched with a release class. The test passes only when the run stops on the assertion ``a_class_accepted`` first.
    * - ``pf_stream_p8``, ``_p24``, ``_p64``, ``_p192``, ``_m64``, ``pf_stream_4k``, ``pf_sweep2``

@@ -711,7 +711,7 @@ task automatic test_spec_mark_sweep();
   u_l2.ack_ready_percent = 100;
   edge_log = 1;
   for (int variant = 0; variant < 2; variant++) begin
-    for (int offset = -4; offset <= 10; offset++) begin
+    for (int offset = -8; offset <= 10; offset++) begin
       edge_mark_trial(variant, trial, offset);
       trial++;
     end

@@ -137,6 +137,7 @@ module tb_dcache
   tag_t         [LD_PIPES-1:0] ld_s2_tag;
   dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp;
   logic         [         1:0] line_wr_soon;
+  logic                        head_split_wait;
   install_req_t                install;
   logic                        install_ready;
   logic                        install_no_way;
@@ -194,6 +195,7 @@ module tb_dcache
       .i_ld_s2_tag         (ld_s2_tag),
       .o_ld_rsp            (ld_rsp),
       .o_line_wr_soon      (line_wr_soon),
+      .i_head_split_wait   (head_split_wait),
       .i_install           (install),
       .o_install_ready     (install_ready),
       .o_install_no_way    (install_no_way),
@@ -785,11 +787,13 @@ module tb_dcache
       victim_load_sent  = 1'b1;
     end
 
-    // The load queue's oldest load, on either pipe now and then
+    // The load queue's oldest load, on either pipe now and then, and now and
+    // then a split head that waits for two cycles without a line write
     if ($urandom_range(0, 99) < head_percent) begin
       int p = $urandom_range(0, LD_PIPES - 1);
       if (ld_req[p].valid && !ld_req[p].probe) ld_req[p].head = 1'b1;
     end
+    head_split_wait = $urandom_range(0, 99) < 3;
 
     // Loads in stage 2
     for (int p = 0; p < int'(LD_PIPES); p++) begin

@@ -289,3 +289,7 @@ those of ``make model``, which runs outside CI, and are described in
      - minor
      - None needed. The issue ready is registered and low while a replay waits, so the stage stays empty for that cycle.
      - Assertion ``a_issue_or_replay`` of ``sp_load_pipe``, on in every test
+   * - Loads that miss keep bringing fills of one set. Each install with an open way goes ahead of a held drain of that set, and the drain stays out of the set while the install is offered, so the drain waits five cycles per install and its hold can end before it writes (found by the line-pipe model at two ways and three lines).
+     - bound missed
+     - None in this change. Letting held ops go ahead of installs of their own set would add five cycles to ``D_fill`` for each install ahead that opens a hold. *Saltpan-LSU known issues* lists it.
+     - ``line_pipe_hold_behind_installs`` of ``make model`` (a run that must end with its error)

@@ -60,11 +60,12 @@ equiv_status -assert
 YS
 }
 
-# Wires that may differ while no snoop is offered, and are compared through
+# Wires that may differ while no snoop is queued, and are compared through
 # their seen versions instead
 printf '%s\n' o_snoop_ready o_bq_snoop_line snoop_set snoop_tag snoop_drain_held \
   u_select.i_snoop u_select.i_bq_snoop_match u_select.i_snoop_drain_held u_select.snoop_set \
-  u_select.snoop_tag u_select.snoop_held u_select.snoop_can u_select.snoop_line_busy \
+  u_select.snoop_tag u_select.snoop_held u_select.snoop_base u_select.snoop_can \
+  u_select.snoop_line_busy \
   u_select.o_snoop_ready u_hold.i_snoop_line u_hold.o_snoop_held > "$out/line_pipe.blacklist"
 printf '%s\n' o_snoop u_snoop.o_snoop u_snoop.u_queue.o_snoop u_snoop.i_snoop_ready \
   u_snoop.u_queue.i_snoop_ready u_snoop.stage_line_r u_snoop.stage_line_nxt u_snoop.o_wb_lookup_line \

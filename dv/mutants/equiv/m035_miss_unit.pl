@@ -20,11 +20,11 @@ sub spew {
   close $out;
 }
 
-# Request seen only while valid, and a free ready for the gate while none is offered
+# Request seen only while queued, and a free ready for the gate while none is offered
 my $unit = slurp("$dir/sp_miss_unit.sv");
 $unit =~ s/(    input  logic\s+i_snoop_ready,\n)/$1    input  logic i_junk_ready,\n    output snoop_req_t o_snoop_seen,\n/
   or die "sp_miss_unit.sv: no snoop ready\n";
-$unit =~ s/^\);\n/);\n  assign o_snoop_seen = o_snoop.valid ? o_snoop : '0;\n/m
+$unit =~ s/^\);\n/);\n  assign o_snoop_seen = o_snoop.queued ? o_snoop : '0;\n/m
   or die "sp_miss_unit.sv: no port list\n";
 if ($side eq 'gate') {
   $unit =~ s/\.i_snoop_ready    \(i_snoop_ready\)/.i_snoop_ready    (o_snoop.valid ? i_snoop_ready : i_junk_ready)/

@@ -14,9 +14,10 @@ if ($side eq 'gate') {
   $body =~ s/(?<!\.)\bi_bq_snoop_match\b/bq_snoop_match_seen/g;
   $body = "  snoop_req_t snoop_seen;\n"
     . "  logic [BANKS-1:0] bq_snoop_match_seen;\n"
-    . "  assign snoop_seen = i_snoop.queued ? i_snoop\n"
+    . "  assign snoop_seen = i_snoop.queued || i_snoop.valid ? i_snoop\n"
     . "      : '{valid: 1'b0, queued: 1'b0, line: '1, invalidate: 1'b1};\n"
-    . "  assign bq_snoop_match_seen = i_snoop.queued ? i_bq_snoop_match : i_junk_match;\n"
+    . "  assign bq_snoop_match_seen = i_snoop.queued || i_snoop.valid ? i_bq_snoop_match\n"
+    . "      : i_junk_match;\n"
     . $body;
 }
 $head =~ s/(    input  snoop_req_t\s+i_snoop,\n)/$1    input  logic [BANKS-1:0] i_junk_match,\n/

@@ -200,7 +200,7 @@ Outside CI:
 | Store queue of the large build laid out alone, from the same config and constraints (on the previous RTL, whose store queue is the same, see *Saltpan-LSU layout*) | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
 | Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved. Large build: the top's logic and every unit proved except the load queue, undecided at the wall budget of 10,000 s, and the store queue, which is proved part by part on its own layout (see *Saltpan-LSU layout*) | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
-| Protocol model checks | nine runs with no error (the largest 965,493 states, the longest 202 s with two threads on a loaded machine), and each of the 22 counterexamples reproduced with its rule switched off | `make model` |
+| Protocol model checks | ten runs with no error (the largest 1,040,107 states, the longest 107 s with two threads on a loaded machine), each of the 22 counterexamples reproduced with its rule switched off, and four runs that must end with their error: three with a rule switched off, and `line_pipe_hold_behind_installs`, a held drain that installs of its set keep waiting until its hold ends (*Saltpan-LSU known issues*) | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |
 | Soak of 30 single-node and multi-node tests on the large, small and min builds and the two-node large and min builds, seeds 2000 to 2093 | 2,820 runs of 78.9 million cycles, all passed | the same simulator builds, run with other seeds |
@@ -234,10 +234,9 @@ seed equal to the test seed. No soak was run on this RTL.
 
 *Saltpan-LSU known issues* lists the failing tests, the checks not built or
 not run, and the known weaknesses of the design, the layout and the
-verification, each with its reason. Two faults are open, each with failing
-tests: under a steady stream of snoops to one set, a load can be kept from its
-bank for as long as the stream lasts, and fills can exceed the progress
-bound's `D_fill`.
+verification, each with its reason. No test fails. A held drain or atomic
+can still be kept waiting by installs of its own set until its hold ends,
+which the line-pipe model shows.
 
 ## Documents
 

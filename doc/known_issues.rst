@@ -48,9 +48,9 @@ Checks not built or not run
 - No soak and no ``make synth`` run was made on this RTL, and the proofs of
   each unit's own netlist (``make unit-equiv``) were not run again. The last
   soak ran on the RTL before the head load's keeps and the split-load search.
-  The layouts, the proofs of the routed netlists and the gate-level runs are
-  of the RTL before the line pipe read snoop data only for dirty lines and
-  took installs and snoops in groups.
+  The large build's layout and its routed-netlist proofs, and the gate-level
+  runs of both builds, are of this RTL. The small build's layout of this RTL
+  misses timing (see Weaknesses of the layout and timing).
 - The top-level tests of the head load's keeps (``reserve_fill``,
   ``reserve_fill_odd``, ``reserve_walk``) do not cover prefetches, drains or
   atomics that compete for the kept buffer or slot, store halves that wait
@@ -77,9 +77,9 @@ Checks not built or not run
   target and are reported only.
 
 - In the large build's last layout the load queue stayed undecided at the wall budget of 10,000 s, with four threads, beside a CI run for an hour. The load queue of the layout before, on the RTL before the head load's keeps and the split-load search, was proved in 4,939 s.
-- In the large build's whole layout the store queue was not proved this time.
-  In the layouts before, without a reset the checker found no relation
-  between its registers, and the job stayed undecided. The store queue is
+- In the large build's whole layout the store queue stayed undecided, with
+  and without a reset, the checker finding no relation between its
+  registers, as in the layouts before. The store queue is
   proved in parts on its own layout from the same config and constraints,
   which is a netlist of its own, made on the previous RTL, whose store queue
   was proved equal to this one's (*Saltpan-LSU layout*).
@@ -88,8 +88,7 @@ Checks not built or not run
   past the store queue's arrays (x in the RTL).
 - The proofs read ``6_final_joined.v``, not the router's own ``6_final.v``. In it
   a script of ours joins the layout's unread unit inputs to their signals
-  (57 pins on the large build, none on the small build and 67 on the store
-  queue alone).
+  (17 pins on the large build and 67 on the store queue alone).
 - No merged GDS (``make pnr-gds``) is made for these layouts. The platform has
   no GDS of the SRAM macros. No DRC or LVS runs beyond the router's own check.
 - The four-state runs of the formal harnesses use one seed each.
@@ -98,6 +97,18 @@ Weaknesses of the layout and timing
 -----------------------------------
 
 The layout settings behind these are described in *Saltpan-LSU layout*.
+
+- The small build's layout of this RTL misses timing (setup -322.7 ps at WC,
+  hold -138.6 ps at BC, ``make pnr BUILD=small``). The clock-tree builder hung
+  the store queue's registers on a far leaf of the top's tree, about 800 ps
+  behind the rest, and the port budget takes the latest register as the
+  reference of every input. The cause and the settings tried are in
+  *Saltpan-LSU layout*, section Layout results. Its routed netlist was
+  therefore not proved unit by unit. The small build's gate-level runs, which
+  use the synthesized netlist, pass.
+- The large build meets setup at WC with 1.6 ps to spare, on the input port
+  paths, against 69.4 ps on the previous RTL. Its tree spread also grew, to
+  421 to 821 ps at WC.
 
 - The neighbour's registers are taken to be flops at the ends of our tree's
   spread among flops. The SRAM macros, which the clock reaches earlier, are

@@ -131,61 +131,75 @@ Layout results
      - Small build
      - Store queue alone, large build
    * - Setup at WC, worst slack after route
-     - +69.4 ps, no failing endpoint
-     - +100.7 ps, no failing endpoint
+     - +1.6 ps, no failing endpoint
+     - -322.7 ps, 11,154 failing endpoints
      - +65.1 ps, no failing endpoint
    * - Hold at BC, worst slack after route
-     - +24.2 ps, no failing endpoint
-     - +21.7 ps, no failing endpoint
+     - +22.9 ps, no failing endpoint
+     - -138.6 ps, 137 failing endpoints
      - +4.2 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
-     - +50.1 ps and +594.9 ps
-     - +46.8 ps and +564.2 ps
+     - +37.5 ps and +597.8 ps
+     - -74.0 ps and +289.2 ps
      - +23.7 ps and +541.4 ps
    * - Port paths, setup at WC (from inputs, to outputs)
-     - +69.4 ps, +231.0 ps
-     - +100.7 ps, +102.8 ps
+     - +1.6 ps, +150.4 ps
+     - -322.7 ps, -311.0 ps
      - +65.1 ps, +65.1 ps
    * - Port paths, hold at BC (from inputs, to outputs)
-     - +55.4 ps, +24.2 ps
-     - +29.8 ps, +30.7 ps
+     - +40.8 ps, +42.0 ps
+     - -138.6 ps, -138.6 ps
      - +27.9 ps, +4.2 ps
    * - Nets routed, router DRC violations
-     - 665,898, 0
-     - 456,349, 0
+     - 655,940, 0
+     - 518,007, 0
      - 125,155, 0
    * - Standard cells, macros
-     - 676,552, 76 (27,327 um2)
-     - 464,781, 32 (11,557 um2)
+     - 665,599, 76 (27,327 um2)
+     - 525,639, 32 (11,557 um2)
      - 127,881, none
    * - Cells and macros, core
-     - 113,288 um2, 49% of a 231,106 um2 core
-     - 72,165 um2, 50% of a 145,015 um2 core
+     - 111,836 um2, 49% of a 230,069 um2 core
+     - 77,131 um2, 53% of a 144,398 um2 core
      - 16,654 um2, 49% of a 33,669 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
-     - 1,064, 11,872
-     - 14,904, 8,992
+     - 2,670, 8,528
+     - 53,757, 34,563
      - 667, 1,554
    * - Power at WC and BC, the flow's default activity
      - 149.0 mW, 186.0 mW
-     - 86.0 mW, 116.0 mW
+     - 88.0 mW, 119.0 mW
      - 12.3 mW, 19.8 mW
    * - Clock tree latency at WC, at BC
-     - 278.3 to 717.5 ps, 171.3 to 426.6 ps
-     - 231.8 to 800.7 ps, 140.5 to 441.4 ps
+     - 420.7 to 821.2 ps, 257.1 to 494.9 ps
+     - 332.5 to 1,138.1 ps, 205.7 to 700.4 ps
      - 218.9 to 272.6 ps, 128.2 to 167.7 ps
    * - Clock buffers
-     - 3,672
-     - 3,107
+     - 4,174
+     - 3,599
      - 952
    * - Units with the ports of their RTL module, unit outputs without a driver
      - 14 of 14, none
-     - 13 of 13, none
+     - not checked, because the flow stopped on the failed timing
      - 6 of 6 part instances, none
    * - Unread unit inputs joined to their signal after the layout (``6_final_joined.v``)
-     - 57
-     - none
+     - 17
+     - not run, as above
      - 67
+
+The small build's layout of this RTL misses timing. The clock-tree builder
+hung the subtree of the store queue's registers on a leaf buffer of the top's
+tree at the far side of the core, whose net drives 157 loads, so those
+registers see their clock about 800 ps after the rest (1,537 ps against a
+spread of 377 to 702 ps inside the tree builder's own report). The port
+budget takes the register that the clock reaches last as the reference of
+the input setup checks, so every input path fails, and hold repair then
+fills the core with buffers. Buffering that net after the tree
+(``repair_clock_nets``), a skew limit of 400 ps and a placement density of
+0.62 were tried on this layout's placement, and each still left store-queue
+registers 430 to 660 ps behind the rest. The large build's tree reaches every
+register within 821 ps, and the small build of the previous RTL met timing
+with the same settings (+100.7 ps at WC, +21.7 ps at BC).
 
 All figures are printed by ``make pnr BUILD=large``, ``make pnr BUILD=small`` and ``make pnr BUILD=large PNR_UNIT=store_queue``. Hold repair aims 20 ps past zero on every path and 20 ps more on the port paths, whose minimum delays are stricter than the budget (see Port timing). The store queue's ports get the whole design's port budget, not the timing that its neighbours inside the LSU give it, so its timing is a figure of that layout alone.
 
@@ -234,59 +248,43 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the unit jobs add up to 538,124 on the large build (without the store queue, which was not run there), 451,681 on the small build and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The small build's layout of this RTL missed timing (see Layout results), so its routed netlist was not proved. The cells of the unit jobs add up to LQCELLS on the large build (without the store queue, which was left undecided there) and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Large build
-     - Small build
    * - top's own logic (glue)
-     - 11,028 cells, 1 s, 176 MB, proved
-     - 13,238 cells, 1 s, 167 MB, proved
+     - 9,671 cells, 2 s, 162 MB, proved
    * - dispatch
-     - 1,948 cells, 1 s, 139 MB, proved
-     - 1,686 cells, 1 s, 143 MB, proved
+     - 1,563 cells, 2 s, 141 MB, proved
    * - ordering unit
-     - 2,042 cells, 3 s, 167 MB, proved
-     - 2,036 cells, 3 s, 180 MB, proved
+     - 2,045 cells, 8 s, 170 MB, proved
    * - dependence predictor
-     - 77,742 cells, 522 s, 2,115 MB, proved
-     - 72,149 cells, 342 s, 2,008 MB, proved
+     - 71,058 cells, 933 s, 2,033 MB, proved
    * - load queue
      - 171,960 cells, undecided at the wall budget of 10,000 s with four threads and the stages of the layout's own synthesis, beside a CI run for an hour (the load queue of the layout before this one was proved in 4,939 s)
-     - 48,427 cells, 27 s, 663 MB, proved
    * - store queue
-     - not run on this layout (undecided in the layouts before, without a reset); its RTL is unchanged since its own layout, below, whose parts are all proved
-     - 32,654 cells, 49 s, 942 MB, proved
+     - 120,024 cells, undecided with two threads and the stages of the layout's own synthesis: after 1,227 s without a reset, and after 6,028 s (7,306 MB) with the reset held for one cycle, the checker finding no relation between the registers. Its RTL is unchanged since its own layout, below, whose parts are all proved
    * - store-address pipe
-     - 5,038 cells, 5 s, 576 MB, proved
-     - 5,368 cells, 6 s, 449 MB, proved
+     - 5,221 cells, 12 s, 581 MB, proved
    * - load pipe 0
-     - 7,118 cells, 4 s, 628 MB, proved
-     - 6,924 cells, 3 s, 470 MB, proved
+     - 7,123 cells, 11 s, 568 MB, proved
    * - load pipe 1
-     - 7,203 cells, 3 s, 574 MB, proved
-     - no such unit
+     - 7,069 cells, 6 s, 486 MB, proved
    * - DTLB
-     - 35,138 cells, 14 s, 712 MB, proved
-     - 31,702 cells, 12 s, 529 MB, proved
+     - 34,577 cells, 38 s, 639 MB, proved
    * - data cache
-     - 91,282 cells, 46 s, 1,281 MB, proved
-     - 172,509 cells, 114 s, 1,630 MB, proved
+     - 90,172 cells, 224 s, 1,329 MB, proved
    * - miss unit
-     - 68,880 cells, 40 s, 1,011 MB, proved
-     - 37,263 cells, 16 s, 668 MB, proved
+     - 69,721 cells, 129 s, 939 MB, proved
    * - store drain
-     - 34,710 cells, 25 s, 702 MB, proved
-     - 17,477 cells, 8 s, 630 MB, proved
+     - 34,808 cells, 64 s, 682 MB, proved
    * - atomics unit
-     - 1,729 cells, 1 s, 142 MB, proved
-     - 1,696 cells, 0 s, 148 MB, proved
+     - 1,727 cells, 2 s, 148 MB, proved
    * - prefetcher
-     - 22,306 cells, 37 s, 748 MB, proved
-     - 8,552 cells, 5 s, 428 MB, proved
+     - 22,387 cells, 123 s, 639 MB, proved
 
 The store queue was laid out alone on the RTL of commit f5bf499, and its
 store queue is the one of this RTL: ``make rtl-equiv BUILD=large OLD=f5bf499

@@ -9,13 +9,15 @@ large build for the big core and a small build for the efficiency cores.
 
 This is release 1.0 with a stride prefetcher added. Release 1.0 has every
 feature that the requirements ask for and meets every target of the
-requirements in the tests. Both shipped builds of this RTL, with a load and
-an input transition on every port, were laid out at 2.6 ns on ASAP7 with no
-negative slack and no router DRC violation, their routed netlists were proved
-equal to the RTL unit by unit except the large build's load queue, which
-stayed undecided, and its store queue, which is proved in parts on its own
-layout, and the synthesized netlists passed the gate-level runs (*Saltpan-LSU
-layout*). The tests that fail are listed under Known issues.
+requirements in the tests. The large build of this RTL, with a load and an
+input transition on every port, was laid out at 2.6 ns on ASAP7 with no
+negative slack and no router DRC violation, and its routed netlist was proved
+equal to the RTL unit by unit except the load queue and the store queue,
+which stayed undecided (the store queue is proved in parts on its own
+layout). The small build's layout of this RTL misses timing, because the
+clock tree hangs the store queue's registers far behind the rest. The
+synthesized netlists of both builds pass the gate-level runs (*Saltpan-LSU
+layout*). Known issues lists what is open.
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -196,9 +198,10 @@ Outside CI:
 
 | Check | Result | Make target |
 |---|---|---|
-| Layout of the large and small builds at 2.6 ns, with a load and an input transition on every port | setup at WC +69.4 ps and +100.7 ps, hold at BC +24.2 ps and +21.7 ps (hold at WC +50.1 and +46.8 ps, setup at BC +594.9 and +564.2 ps), no failing endpoint, 665,898 and 456,349 nets routed with 0 router DRC violations, 676,552 and 464,781 cells, 149.0 and 86.0 mW at WC, every unit keeping its borders | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Layout of the large build at 2.6 ns, with a load and an input transition on every port | setup at WC +1.6 ps, hold at BC +22.9 ps (hold at WC +37.5 ps, setup at BC +597.8 ps), no failing endpoint, 655,940 nets routed with 0 router DRC violations, 665,599 cells, 149.0 mW at WC, every unit keeping its borders | `make pnr BUILD=large` |
+| Layout of the small build at 2.6 ns | misses timing: setup at WC -322.7 ps on 11,154 endpoints, hold at BC -138.6 ps on 137, 0 router DRC violations. The clock tree puts the store queue's registers about 800 ps behind the rest, and the port budget takes the latest register as its input reference (*Saltpan-LSU layout*, section Layout results) | `make pnr BUILD=small` |
 | Store queue of the large build laid out alone, from the same config and constraints (on the previous RTL, whose store queue is the same, see *Saltpan-LSU layout*) | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
-| Routed netlists against the RTL, unit by unit | small build: every unit and the top's logic proved. Large build: the top's logic and every unit proved except the load queue, undecided at the wall budget of 10,000 s, and the store queue, which is proved part by part on its own layout (see *Saltpan-LSU layout*) | `make pnr-equiv-units` |
+| Routed netlists against the RTL, unit by unit | large build: the top's logic and every unit proved except the load queue, LQSTATUS, and the store queue, undecided with and without a reset, which is proved part by part on its own layout (see *Saltpan-LSU layout*). Small build: not run, its layout missed timing | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | ten runs with no error (the largest 1,040,107 states, the longest 107 s with two threads on a loaded machine), each of the 22 counterexamples reproduced with its rule switched off, and four runs that must end with their error: three with a rule switched off, and `line_pipe_hold_behind_installs`, a held drain that installs of its set keep waiting until its hold ends (*Saltpan-LSU known issues*) | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |

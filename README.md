@@ -162,37 +162,34 @@ the prefetcher enabled.
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings listed in *Saltpan-LSU known issues* | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 685 tests: 677 passed. The eight others are the snoop-stream tests, known failures (*Saltpan-LSU known issues*): fills over `D_fill`, and at full rate a load that waits for as long as the snoops keep coming | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 691 tests, all passed | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.3% of lines and 93.8% of branches, small 97.4% and 92.7%, min 97.3% and 92.7%, max 98.2% and 93.8%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.7% of branches, small 97.4% and 92.6%, min 97.5% and 92.9%, max 98.3% and 93.9%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics, prefetcher) | 185 of 186 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 45 rows: 42 caught in the run, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before and whose proof of equality on the min build, in three parts joined by an argument, was run again on this RTL after the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
-| Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 132 of 133 passed in the run, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low. `top_mdp_pair_min_4state` failed on an assertion of the head load's keeps that read unknown reasons of free entries; the assertion now looks at live entries only, and the whole set passed again after that (`make sim4`) | `make sim4` |
+| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 47 rows: 44 caught in the run, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before and whose proof of equality on the min build, in three parts joined by an argument, was run again on this RTL before the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
+| Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run`, in a clean clone on the eight-core machine,
-took 3,629 s with 17,620 s of CPU in its jobs and a pool peak of 6.2 GB
-(6,339 MiB), with an equivalence proof beside it for all of its time, so its
-wall clock says little about a run alone. It ran on the revision before the
-last two changes, and failed on one four-state run. After it, the assertion
-behind that failure was changed and the core model keeps the reservation on a
-flush of a faulting SC that has not written back. The four-state runs, the
-affected tests and the proof of m035 were run again singly. The stages before
-coverage share one job pool, so their wall clocks overlap.
+The last whole `bash .ci/run`, in a clean clone of this revision's code on the
+eight-core machine, passed in 6,170 s with 29,572 s of CPU in its jobs and a
+pool peak of 6,850 MiB, beside two equivalence proofs, a layout and the
+gate-level runs for all of its time, so its wall clock and CPU time say
+little about a run alone. It ran before the last document changes. The
+stages before coverage share one job pool, so their wall clocks overlap.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 43 | 40 |
-| Elaboration | 1 | 4 | 3 |
-| Proofs | 1 | 148 | 204 |
-| Simulator builds | 42 | 2,585 | 8,963 |
-| Test runs | 685 | 1,547 | 5,467 |
-| Planted-fault rows | 45 | 1,781 | 2,116 |
-| Coverage | 1 | 4 | 14 |
-| Four-state runs | 1 | 122 | 810 |
-| All jobs | 777 | 3,626 | 17,620 |
+| Lint | 1 | 65 | 58 |
+| Elaboration | 1 | 8 | 6 |
+| Proofs | 1 | 222 | 331 |
+| Simulator builds | 42 | 3,797 | 12,373 |
+| Test runs | 691 | 2,918 | 11,331 |
+| Planted-fault rows | 47 | 3,510 | 4,008 |
+| Coverage | 1 | 5 | 16 |
+| Four-state runs | 1 | 227 | 1,447 |
+| All jobs | 785 | 6,169 | 29,572 |
 
 Outside CI:
 
@@ -230,7 +227,7 @@ kind of run, so the proofs can fail.
 *Saltpan-LSU layout* gives every layout and proof figure, and the synthesis,
 gate-level and unit netlist results. The first three soaks ran on the RTL of
 release 1.0, before the prefetcher and the present line-pipe and install
-order, and the last on the RTL just before this one, each with the simulator
+order, and the last on the RTL before the head load's keeps, each with the simulator
 seed equal to the test seed. No soak was run on this RTL.
 
 ## Known issues

@@ -76,7 +76,7 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
-- In the large build's last layout the load queue stayed undecided at the wall budget of 10,000 s, with four threads, beside a CI run for an hour. The load queue of the layout before, on the RTL before the head load's keeps and the split-load search, was proved in 4,939 s.
+- In the large build's layout of this RTL the load queue stayed undecided at the wall budget of 14,400 s, with four threads, beside a CI run, layouts and other proofs. It was last proved, in 4,939 s, on the layout of the RTL before the head load's keeps and the split-load search.
 - In the large build's whole layout the store queue stayed undecided, with
   and without a reset, the checker finding no relation between its
   registers, as in the layouts before. The store queue is

@@ -198,7 +198,7 @@ Outside CI:
 | Layout of the large build at 2.6 ns, with a load and an input transition on every port | setup at WC +1.6 ps, hold at BC +22.9 ps (hold at WC +37.5 ps, setup at BC +597.8 ps), no failing endpoint, 655,940 nets routed with 0 router DRC violations, 665,599 cells, 149.0 mW at WC, every unit keeping its borders | `make pnr BUILD=large` |
 | Layout of the small build at 2.6 ns | misses timing: setup at WC -322.7 ps on 11,154 endpoints, hold at BC -138.6 ps on 137, 0 router DRC violations. The clock tree puts the store queue's registers about 800 ps behind the rest, and the port budget takes the latest register as its input reference (*Saltpan-LSU layout*, section Layout results) | `make pnr BUILD=small` |
 | Store queue of the large build laid out alone, from the same config and constraints (on the previous RTL, whose store queue is the same, see *Saltpan-LSU layout*) | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
-| Routed netlists against the RTL, unit by unit | large build: the top's logic and every unit proved except the load queue, LQSTATUS, and the store queue, undecided with and without a reset, which is proved part by part on its own layout (see *Saltpan-LSU layout*). Small build: not run, its layout missed timing | `make pnr-equiv-units` |
+| Routed netlists against the RTL, unit by unit | large build: the top's logic and every unit proved except the load queue, undecided at the wall budget of 14,400 s, and the store queue, undecided with and without a reset, which is proved part by part on its own layout (see *Saltpan-LSU layout*). Small build: not run, its layout missed timing | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | ten runs with no error (the largest 1,040,107 states, the longest 107 s with two threads on a loaded machine), each of the 22 counterexamples reproduced with its rule switched off, and four runs that must end with their error: three with a rule switched off, and `line_pipe_hold_behind_installs`, a held drain that installs of its set keep waiting until its hold ends (*Saltpan-LSU known issues*) | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |

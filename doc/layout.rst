@@ -248,7 +248,7 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The small build's layout of this RTL missed timing (see Layout results), so its routed netlist was not proved. The cells of the unit jobs add up to 527,338 on the large build (without the store queue, which was left undecided there) and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The small build's layout of this RTL missed timing (see Layout results), so its routed netlist was not proved. The cells of the unit jobs add up to 527,238 on the large build (without the store queue, which was left undecided there) and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1

@@ -349,7 +349,7 @@ memory model*, section Self-test.
      - Page sizes, ASIDs and global pages, permissions with SUM and MXR, miss merging, every invalidation kind including one against a walk in flight, fault entries
    * - ``dcache_<build>``
      - Data cache
-     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * (F + Q) + 2 * (Q - 1) + 9`` cycles, 41 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken
+     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * (F + Q) + 2 * (Q - 1) + 9`` cycles, 41 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken. The bench also drives the snoop queue's queued-without-slot state, the head bit of each load pipe and the split head's wait, and checks that a clean or missing snoop takes no bank, that a dirty snoop's answer carries the model's line, both P0 port rules, the line-write warning exactly every cycle, the head's win of a bank clash, that a waiting snoop is passed by at most F installs, and that at most Q snoops enter between two installs while an install with an open way is offered.
    * - ``dcache_refuse_<build>``
      - Data cache
      - The same run with 30% of the ownership requests of drains and atomics refused at random, each refused drain or atomic coming back for a new lookup

@@ -132,74 +132,72 @@ Layout results
      - Store queue alone, large build
    * - Setup at WC, worst slack after route
      - +1.6 ps, no failing endpoint
-     - -322.7 ps, 11,154 failing endpoints
+     - +179.2 ps, no failing endpoint
      - +65.1 ps, no failing endpoint
    * - Hold at BC, worst slack after route
      - +22.9 ps, no failing endpoint
-     - -138.6 ps, 137 failing endpoints
+     - +18.3 ps, no failing endpoint
      - +4.2 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
      - +37.5 ps and +597.8 ps
-     - -74.0 ps and +289.2 ps
+     - +5.4 ps and +625.6 ps
      - +23.7 ps and +541.4 ps
    * - Port paths, setup at WC (from inputs, to outputs)
      - +1.6 ps, +150.4 ps
-     - -322.7 ps, -311.0 ps
+     - +179.2 ps, +220.8 ps
      - +65.1 ps, +65.1 ps
    * - Port paths, hold at BC (from inputs, to outputs)
      - +40.8 ps, +42.0 ps
-     - -138.6 ps, -138.6 ps
+     - +20.2 ps, +28.6 ps
      - +27.9 ps, +4.2 ps
    * - Nets routed, router DRC violations
      - 655,940, 0
-     - 518,007, 0
+     - 439,693, 0
      - 125,155, 0
    * - Standard cells, macros
      - 665,599, 76 (27,327 um2)
-     - 525,639, 32 (11,557 um2)
+     - 447,364, 32 (11,557 um2)
      - 127,881, none
    * - Cells and macros, core
      - 111,836 um2, 49% of a 230,069 um2 core
-     - 77,131 um2, 53% of a 144,398 um2 core
+     - 70,373 um2, 49% of a 144,398 um2 core
      - 16,654 um2, 49% of a 33,669 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
      - 2,670, 8,528
-     - 53,757, 34,563
+     - 2,863, 6,778
      - 667, 1,554
    * - Power at WC and BC, the flow's default activity
      - 149.0 mW, 186.0 mW
-     - 88.0 mW, 119.0 mW
+     - 85.7 mW, 116.0 mW
      - 12.3 mW, 19.8 mW
    * - Clock tree latency at WC, at BC
      - 420.7 to 821.2 ps, 257.1 to 494.9 ps
-     - 332.5 to 1,138.1 ps, 205.7 to 700.4 ps
+     - 290.7 to 697.9 ps, 176.7 to 406.4 ps
      - 218.9 to 272.6 ps, 128.2 to 167.7 ps
    * - Clock buffers
      - 4,174
-     - 3,599
+     - 3,604
      - 952
    * - Units with the ports of their RTL module, unit outputs without a driver
      - 14 of 14, none
-     - not checked, because the flow stopped on the failed timing
+     - 13 of 13, none
      - 6 of 6 part instances, none
    * - Unread unit inputs joined to their signal after the layout (``6_final_joined.v``)
      - 17
-     - not run, as above
+     - 13
      - 67
 
-The small build's layout of this RTL misses timing. The clock-tree builder
-hung the subtree of the store queue's registers on a leaf buffer of the top's
-tree at the far side of the core, whose net drives 157 loads, so those
-registers see their clock about 800 ps after the rest (1,537 ps against a
-spread of 377 to 702 ps inside the tree builder's own report). The port
-budget takes the register that the clock reaches last as the reference of
-the input setup checks, so every input path fails, and hold repair then
-fills the core with buffers. Buffering that net after the tree
-(``repair_clock_nets``), a skew limit of 400 ps and a placement density of
-0.62 were tried on this layout's placement, and each still left store-queue
-registers 430 to 660 ps behind the rest. The large build's tree reaches every
-register within 821 ps, and the small build of the previous RTL met timing
-with the same settings (+100.7 ps at WC, +21.7 ps at BC).
+The clock-tree builder gives each unit a buffer of its own at the unit's
+clock port, but it skips a unit whose module holds a register marked
+dont_touch. The border list marks a register that drives a unit output which
+nothing reads (in the small build, one bit of the store queue's drain
+output). That unit's registers then join the top's tree, and because the
+module port must stay, the unit's whole subtree hangs on a single leaf net
+of the top's tree, outside the balancing. In an earlier layout of the small
+build this put the store queue's registers about 800 ps behind the rest, and
+every input path failed. The tree step therefore lifts dont_touch from the
+kept registers while the tree is built and sets it again right after
+(``syn/clock_tree.tcl``), and stops the flow if a kept register is gone.
 
 All figures are printed by ``make pnr BUILD=large``, ``make pnr BUILD=small`` and ``make pnr BUILD=large PNR_UNIT=store_queue``. Hold repair aims 20 ps past zero on every path and 20 ps more on the port paths, whose minimum delays are stricter than the budget (see Port timing). The store queue's ports get the whole design's port budget, not the timing that its neighbours inside the LSU give it, so its timing is a figure of that layout alone.
 
@@ -248,7 +246,7 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The small build's layout of this RTL missed timing (see Layout results), so its routed netlist was not proved. The cells of the unit jobs add up to 527,238 on the large build (without the store queue, which was left undecided there) and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the unit jobs add up to 527,238 on the large build (without the store queue, which was left undecided there) and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1

@@ -124,9 +124,10 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
 - The flat layout (``PNR_HIER=0``) is not run on this RTL.
 - At BC the fast library's non-unate arcs of four XOR and XNOR cells are not
   timed, because the slow library that the cells are linked to has none.
-- Nine units have negative endpoint slack after synthesis (``make synth``),
-  which only layout repair closes. The worst include the AMO ALU in line-pipe
-  stage P3 and the unregistered atomic kill to the cache's write enables.
+- Twelve units have negative endpoint slack after synthesis with ideal
+  clocks and fan-out wires (``make synth``), which only layout repair closes.
+  The worst are the prefetcher's table (-370.8 ps), the second load pipe's
+  address add (-262.1 ps) and the store-address pipe's (-253.0 ps).
 
 Weaknesses of the design
 ------------------------

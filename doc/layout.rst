@@ -414,8 +414,8 @@ Synthesis and gate-level runs
    * - Check
      - Result
      - Make target
-   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner, run on the RTL of release 1.0 and not since
-     - 488,340 cells, 81,917 of them registers (93,881 um2). The layout estimate meets the clock with 42 ps to spare. Before any repair the worst endpoints are negative in nine units (-405 ps in the store queue)
+   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner, on this RTL
+     - 540,516 cells, 87,029 of them registers (101,339 um2). The layout estimate meets the clock with 98 ps to spare. Before any repair, with ideal clocks and fan-out wires, the worst endpoints are negative in twelve units (-370.8 ps in the prefetcher)
      - ``make synth``
    * - Gate-level runs of the synthesized netlist from unknown values (``target_lat4``, ``random`` with seed 1, and ``reset_mid`` with every output checked known after reset and the strict value checks), on this RTL
      - large build (525,752 cells) 3 of 3 passed, small build (364,666 cells) 3 of 3 passed

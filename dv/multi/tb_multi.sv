@@ -711,6 +711,7 @@ module tb_multi
   `include "tb_multi_tests_snoopstream.svh"
   `include "tb_multi_tests_flood.svh"
   `include "tb_multi_tests_setfill.svh"
+  `include "tb_multi_tests_held.svh"
 
   task automatic finish(bit normal);
     int verdict = -1;

@@ -2544,6 +2544,7 @@ task automatic run_test(string name);
     "snoop_stream_aim": fork test_snoop_stream(3000, 1); join
     "snoop_flood": fork test_snoop_flood(3000); join
     "snoop_set": fork test_snoop_set(3000); join
+    "hold_behind_installs": fork test_hold_behind_installs(32); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

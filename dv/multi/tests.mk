@@ -14,6 +14,7 @@ MULTI_DEPS += dv/multi/tb_multi_tests_starve.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_snoopstream.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_flood.svh
 MULTI_DEPS += dv/multi/tb_multi_tests_setfill.svh
+MULTI_DEPS += dv/multi/tb_multi_tests_held.svh
 
 # A build whose parameter set names SNOOP_ENTRIES passes it on to each node
 
@@ -176,6 +177,12 @@ $(foreach b,large small min,$(eval $(call multi_test,top_multi_snoop_flood_$(b),
 
 # Fills of one set while a snoop to that set nearly always waits
 $(foreach b,large small min,$(eval $(call multi_test,top_multi_snoop_set_$(b),$(b)_n2,snoop_set,1)))
+
+# Held drains and atomics of one node while installs of their set keep coming
+$(foreach b,large small min,\
+  $(eval $(call multi_test,top_multi_hold_behind_installs_$(b),$(b)_n2,hold_behind_installs,1)))
+# The same with AMOs alone, on the build where the first AMO waits at the retire pointer
+$(eval $(call multi_test,top_multi_hold_behind_installs_amo_min,min_n2,hold_behind_installs,1,+amo_only))
 
 # Soaks on two or four nodes, as in the single-node testbench. SOAK_TEST takes
 # the names of the test list, each with its test and plusargs here.

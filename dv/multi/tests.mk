@@ -162,6 +162,9 @@ $(foreach b,large small min,$(foreach t,snoop_starve snoop_starve_store fill_ord
   $(eval $(call multi_test,top_multi_$(t)_$(b),$(b)_n2,$(t),1))))
 # A seed of the store form that shows the late snoop on the small build
 $(eval $(call multi_test,top_multi_snoop_starve_store_small_s3,small_n2,snoop_starve_store,3))
+# Soak seeds of the store form on which a node left alone after the other
+# has finished stops retiring, with committed stores that never drain
+$(foreach s,6000 6006,$(eval $(call multi_test,top_multi_snoop_starve_store_large_s$(s),large_soak_n2,snoop_starve_store,$(s))))
 
 # Fills and snoops while the L2 keeps snooping the thrashed set
 $(foreach b,large small min,$(foreach t,snoop_stream snoop_stream_aim,\

@@ -10,7 +10,37 @@ complete (see Checks not built or not run).
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists no test. The snoop-stream tests
+``dv/known_failures.txt`` lists five tests, and four of them show one
+fault of the design, a hang:
+
+- ``top_multi_hold_behind_installs_min`` and
+  ``top_multi_hold_behind_installs_amo_min``. Node A runs loads that miss in
+  one set (more lines than ways) and, every so often, a release store or an
+  AMO to a line X of the same set that node B keeps writing with AMOs. The
+  first drain of X (or the first AMO, in the AMO-only form) never sends its
+  request for X, and the node retires nothing more, also after node B stops.
+  The loads younger than the op keep missing in the set, so an install of the
+  set with an open way is offered in nearly every cycle, and P0 keeps drains
+  and atomics out of the set of such an install (*Saltpan-LSU design*, section
+  Data cache). Nothing bounds how long that lasts. In the AMO form the AMO
+  waits at the retire pointer from cycle 679 to the end of the run at 15,681,
+  while the L2 takes about one GetS from node A every five cycles.
+- ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``, two seeds of
+  the store form of the snoop starvation test found by a soak. Once the other
+  node has finished, a node stops retiring: a fence waits at the retire
+  pointer on committed stores that never drain, while the node keeps sending
+  GetS for lines of the set every five cycles. The traffic is that of the
+  first case.
+
+The fifth, ``top_multi_hold_behind_installs_small``, fails because its case
+is not reached. On the small build no hold ran out, and every held drain or
+AMO performed at most 23 cycles after its line's data, so the test cannot
+show what it is for there. On the large build the same test reaches its case
+and passes (two drains lost X to a snoop answered after the hold ended and
+performed 194 and 309 cycles after their first request, against a bound of
+851).
+
+The snoop-stream tests
 (``top_multi_snoop_stream_<build>``, ``top_multi_snoop_stream_aim_<build>``,
 ``top_multi_snoop_stream_full_<build>`` and
 ``top_multi_snoop_stream_large_s110``), ``top_multi_snoop_flood_<build>`` and
@@ -132,6 +162,13 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
 Weaknesses of the design
 ------------------------
 
+- A drain or atomic that is not held can wait without bound, which is a hang.
+  P0 keeps drains and atomics out of the set of an offered install with an
+  open way, and loads that keep missing in that set keep such an install
+  offered, so no request for the op's line is ever sent (see Failing tests).
+  The rule was added so that a stream of drains cannot keep an install, and
+  the snoops behind it, out for good. A mend must bound both waits and keep
+  ``D_fill`` and ``D_snoop``. It is not made in this RTL.
 - A snoop waits behind up to ``F`` installs before its group enters P0, so
   snoop answers are slower under heavy fill traffic, though within
   ``D_snoop`` of *Saltpan-LSU interface*, section Forward progress.
@@ -150,6 +187,9 @@ Weaknesses of the design
   with its error). The design had the same order before the present line-pipe
   change. Letting the held op go first would instead add five cycles to
   ``D_fill`` for each install ahead that opens a hold in the fill's set.
+  ``top_multi_hold_behind_installs_large`` reaches the case in the RTL: two
+  drains lost their line this way and still performed within the bound of
+  *Saltpan-LSU interface*, section Forward progress (309 of 851 cycles).
 - While a split head load waits for two free bank cycles in a row, P0 takes
   at most one install or atomic in four cycles, where installs of different
   sets could otherwise enter about every second cycle.
@@ -294,9 +334,8 @@ Weaknesses of the verification
   refusals. The wait of a refused op is bounded by reasoning in
   *Saltpan-LSU interface*, not measured.
 - No test is known to reach a split head load that waits while installs come
-  every second cycle, or a stream of drains or atomics into the set of an
-  offered install. The rules for both rest on reasoning and on the line
-  pipe's assertions.
+  every second cycle. The rule rests on reasoning and on the line pipe's
+  assertions.
 - Elaboration (``make elab``) warns at 19 places on each of the large and min
   builds that a read of a store-queue array, or of the predictor's copy of it,
   can pass its end (any value in a netlist). Each index comes from a position

@@ -51,6 +51,12 @@ VERILATOR_FLAGS := -Wall --assert --x-assign unique --x-initial unique $(VLT_WAI
 VERILATOR_NO_PCH := VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-E
 VERILATOR_OPT := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 $(VERILATOR_NO_PCH)"
 VERILATOR_SIM_FLAGS := $(VERILATOR_FLAGS) --binary --timing $(VERILATOR_OPT)
+# The predictor bench's test process comes out as one function of about
+# 20 MB, which took one core seven minutes at -O1 and forty seconds at -O0.
+# Its runs take a second or two either way, so both of its builds use -O0.
+build/unit_mdp/Vtb_mdp build/unit_mdp_short/Vtb_mdp: \
+  VERILATOR_SIM_FLAGS := $(VERILATOR_FLAGS) --binary --timing -CFLAGS -O0 \
+                         -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 $(VERILATOR_NO_PCH)"
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Second lint

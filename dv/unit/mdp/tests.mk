@@ -7,8 +7,8 @@ MDP_SHORT_TESTS := clear random
 
 TESTS += $(MDP_UNIT_TESTS:%=unit_mdp_%) $(MDP_SHORT_TESTS:%=unit_mdp_short_%)
 TEST_PREREQS += build/unit_mdp/Vtb_mdp build/unit_mdp_short/Vtb_mdp
-# Each build compiles one generated file of about 20 MB, which takes one core
-# six minutes or more
+# Each build compiles one generated file of about 20 MB, at -O0 (see the
+# Makefile), so the two builds still start first
 TEST_BUILDS_FIRST += build/unit_mdp/Vtb_mdp build/unit_mdp_short/Vtb_mdp
 
 build/unit_mdp/Vtb_mdp: $(MDP_UNIT_SOURCES) $(VLT_WAIVERS)

@@ -90,17 +90,23 @@ def unit_modules(modules, top):
     return [(instance, cell) for cell, instance, _ in modules[top]["cells"] if cell in modules]
 
 
-def classify(module):
+def classify(modules, name):
     """Each output bit of a module with the cell that drives it and a kind:
-    tie, feedthrough (a buffer or inverter fed by a port or a tie), logic, or
-    none. The layout keeps only these drivers of unit outputs: ties and
-    feedthroughs, which tie repair and buffer removal would move or join to
-    the net behind them, and drivers whose output no unit reads, which the
-    layout would remove as dead logic across the units' borders."""
+    tie, feedthrough (a buffer or inverter fed by a port or a tie), logic,
+    part (an output of a module instance inside it), or none. The layout
+    keeps only these drivers of unit outputs: ties and feedthroughs, which tie
+    repair and buffer removal would move or join to the net behind them, and
+    drivers whose output no unit reads, which the layout would remove as dead
+    logic across the units' borders."""
+    module = modules[name]
+    widths = bus_widths(module)
     drivers = {}
     for cell, instance, pins in module["cells"]:
         for pin, net in pins.items():
-            if is_output_pin(pin):
+            if cell in modules and modules[cell]["ports"][pin][0] == "output":
+                for bit in expand(net, widths):
+                    drivers[bit] = (cell, instance, pins)
+            elif cell not in modules and is_output_pin(pin):
                 drivers[net] = (cell, instance, pins)
     assigned = {left: right for left, right in module["assigns"]}
     port_bits = set()
@@ -117,7 +123,9 @@ def classify(module):
                 result.append((bit, None, "assigned" if bit in assigned else "none"))
                 continue
             cell, instance, pins = driver
-            if cell.startswith("TIE"):
+            if cell in modules:
+                kind = "part"
+            elif cell.startswith("TIE"):
                 kind = "tie"
             elif cell.startswith(("BUF", "HB", "INV")):
                 source = pins.get("A", "")
@@ -151,30 +159,44 @@ def bus_widths(module):
     return widths
 
 
-def loaded_inputs(module):
-    """Input bits of a module that a cell inside it reads"""
+def loaded_inputs(modules, name):
+    """Input bits of a module that a cell inside it reads, or a module
+    instance inside it reads in turn"""
+    module = modules[name]
     widths = bus_widths(module)
     loads = set()
-    for _, _, pins in module["cells"]:
+    for cell, _, pins in module["cells"]:
+        inner = modules.get(cell)
+        read = loaded_inputs(modules, cell) if inner else None
         for pin, net in pins.items():
-            if not is_output_pin(pin):
-                loads.update(expand(net, widths))
+            if inner is None:
+                if not is_output_pin(pin):
+                    loads.update(expand(net, widths))
+                continue
+            declaration = inner["ports"][pin]
+            if declaration[0] == "output":
+                continue
+            for bit, net_bit in zip(reversed(bits(pin, declaration)), expand(net, widths)):
+                if bit in read:
+                    loads.add(net_bit)
     for _, right in module["assigns"]:
         loads.update(expand(right, widths))
     return loads
 
 
-def unread_outputs(modules, top, units):
+def unread_outputs(modules, top, units, unread_ports=()):
     """Output bits of each unit instance whose net in the top has no reader,
-    counting an input of a unit that nothing inside the unit reads as none"""
+    counting an input of a unit that nothing inside the unit reads as none,
+    and the top's own outputs in unread_ports as none"""
     module = modules[top]
     widths = bus_widths(module)
-    unit_loads = {cell: loaded_inputs(modules[cell]) for _, cell in units}
+    unit_loads = {cell: loaded_inputs(modules, cell) for _, cell in units}
     readers = set()
     driven_by_unit = {}
     for name, (direction, width, low) in module["ports"].items():
         if direction == "output":
             readers.update(bits(name, (direction, width, low)))
+    readers.difference_update(unread_ports)
     for left, right in module["assigns"]:
         readers.update(expand(right, widths))
     unit_names = {instance: cell for instance, cell in units}
@@ -209,7 +231,7 @@ def unread_gates(modules, top, units):
     module = modules[top]
     widths = bus_widths(module)
     unit_names = {instance: cell for instance, cell in units}
-    unit_loads = {cell: loaded_inputs(modules[cell]) for _, cell in units}
+    unit_loads = {cell: loaded_inputs(modules, cell) for _, cell in units}
     readers = set()
     unused = set()
     for name, (direction, width, low) in module["ports"].items():
@@ -239,6 +261,39 @@ def unread_gates(modules, top, units):
     return gates
 
 
+def check_borders(modules, top, path, unread_ports, keep):
+    """Prints the drivers of the outputs of each module instance in the top,
+    adds the cells to keep to keep, by their path, and goes on into each
+    instance that holds module instances of its own (the parts of a unit).
+    Returns the count of output bits without a driver."""
+    units = unit_modules(modules, top)
+    unread = unread_outputs(modules, top, units, unread_ports)
+    undriven = 0
+    for instance, cell in sorted(units):
+        kinds = classify(modules, cell)
+        counts = Counter(kind for _, _, kind in kinds)
+        missing = [bit for bit, _, kind in kinds if kind in ("none", "assigned")]
+        undriven += len(missing)
+        unread_bits = unread.get(instance, set())
+        keep += [f"{path}{instance}/{driver}" for bit, driver, kind in kinds
+                 if kind in ("tie", "feedthrough") or (driver and bit in unread_bits and kind != "part")]
+        summary = " ".join(f"{kind} {counts[kind]}" for kind in sorted(counts))
+        summary += f", unread in the top {len(unread_bits)}"
+        print(f"{path + instance:<28} {cell:<28} {summary}")
+        for bit in missing[:8]:
+            print(f"  no driver: {bit}")
+
+    gates = unread_gates(modules, top, units)
+    keep += [path + gate for gate in gates]
+    print(f"border_drivers: {len(gates)} cells of {path.rstrip('/') or 'the top'} "
+          "that only unused unit inputs read")
+
+    for instance, cell in sorted(units):
+        if unit_modules(modules, cell):
+            undriven += check_borders(modules, cell, f"{path}{instance}/", unread.get(instance, ()), keep)
+    return undriven
+
+
 def escape(name):
     return name.replace("[", "\\[").replace("]", "\\]")
 
@@ -258,30 +313,10 @@ def main():
     modules = read_netlist(args.netlist)
     if args.top not in modules:
         sys.exit(f"border_drivers: no module {args.top} in {args.netlist}")
-    units = unit_modules(modules, args.top)
-    if not units:
+    if not unit_modules(modules, args.top):
         sys.exit("border_drivers: the top has no instance of a netlist module")
-
-    unread = unread_outputs(modules, args.top, units)
     keep = []
-    undriven = 0
-    for instance, cell in sorted(units):
-        kinds = classify(modules[cell])
-        counts = Counter(kind for _, _, kind in kinds)
-        missing = [bit for bit, _, kind in kinds if kind in ("none", "assigned")]
-        undriven += len(missing)
-        unread_bits = unread.get(instance, set())
-        keep += [f"{instance}/{driver}" for bit, driver, kind in kinds
-                 if kind in ("tie", "feedthrough") or (driver and bit in unread_bits)]
-        summary = " ".join(f"{kind} {counts[kind]}" for kind in sorted(counts))
-        summary += f", unread in the top {len(unread_bits)}"
-        print(f"{instance:<28} {cell:<28} {summary}")
-        for bit in missing[:8]:
-            print(f"  no driver: {bit}")
-
-    gates = unread_gates(modules, args.top, units)
-    keep += gates
-    print(f"border_drivers: {len(gates)} cells of the top that only unused unit inputs read")
+    undriven = check_borders(modules, args.top, "", (), keep)
 
     if args.keep:
         with open(args.keep, "w") as handle:

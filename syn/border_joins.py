@@ -53,8 +53,11 @@ def top_connections(modules, top):
 
 def source(driven, net):
     """Top input, unit output or gate of the top behind a net, through
-    buffers and pairs of inverters"""
+    buffers and pairs of inverters. Behind an odd count of inverters, such as
+    one after a register with an inverted output, it is the inverter nearest
+    that source whose output carries the net's value."""
     inverted = False
+    odd = None
     seen = set()
     while net not in seen:
         seen.add(net)
@@ -62,14 +65,16 @@ def source(driven, net):
         if driver is None or driver[0] == "assign":
             return None
         if driver[0] in ("port", "unit"):
-            return None if inverted else driver
+            return odd if inverted else driver
         cell, instance, connections = driver[1:]
+        pin = next(pin for pin, bit in connections.items() if bit.strip() == net)
         single = "A" in connections and len(connections) == 2
         if single and cell.startswith(INVERTERS):
+            if not inverted:
+                odd = ("gate", function(cell), instance, pin)
             inverted = not inverted
         elif not (single and cell.startswith(BUFFERS)):
-            pin = next(pin for pin, bit in connections.items() if bit.strip() == net)
-            return None if inverted else ("gate", function(cell), instance, pin)
+            return odd if inverted else ("gate", function(cell), instance, pin)
         net = connections["A"].strip()
     return None
 
@@ -111,28 +116,19 @@ def verilog_name(net):
     return "\\" + net + " "
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("routed")
-    parser.add_argument("--synthesized", required=True)
-    parser.add_argument("--top", required=True)
-    parser.add_argument("-o", dest="output", required=True)
-    args = parser.parse_args()
-
-    routed = read_netlist(args.routed)
-    synthesized = read_netlist(args.synthesized)
-    for name, modules in (("routed", routed), ("synthesized", synthesized)):
-        if args.top not in modules:
-            sys.exit(f"border_joins: no module {args.top} in the {name} netlist")
-    pins, driven = top_connections(routed, args.top)
-    synth_pins, synth_driven = top_connections(synthesized, args.top)
-    cells = {instance: cell for cell, instance, _ in routed[args.top]["cells"] if cell in routed}
+def find_joins(routed, synthesized, top, synth_top, path):
+    """Joins, pins read only by the layout's own logic, pins left to the
+    proofs and refusals for the module instances in one module, which is top
+    in the routed netlist and synth_top in the synthesized one"""
+    pins, driven = top_connections(routed, top)
+    synth_pins, synth_driven = top_connections(synthesized, synth_top)
+    cells = {instance: cell for cell, instance, _ in routed[top]["cells"] if cell in routed}
     gates = {instance: (cell, connections) for cell, instance, connections
-             in routed[args.top]["cells"] if cell not in routed}
-    loads = {cell: loaded_inputs(routed[cell]) for cell in set(cells.values())}
-    synth_cells = {instance: cell for cell, instance, _ in synthesized[args.top]["cells"]
+             in routed[top]["cells"] if cell not in routed}
+    loads = {cell: loaded_inputs(routed, cell) for cell in set(cells.values())}
+    synth_cells = {instance: cell for cell, instance, _ in synthesized[synth_top]["cells"]
                    if cell in synthesized}
-    synth_loads = {cell: loaded_inputs(synthesized[cell]) for cell in set(synth_cells.values())}
+    synth_loads = {cell: loaded_inputs(synthesized, cell) for cell in set(synth_cells.values())}
 
     joins = []
     left = []
@@ -147,9 +143,9 @@ def main():
             # the unit's own netlist leaves unread, and the top drives it with
             # another signal. Such a unit is proved together with the top's
             # logic (glue+UNIT).
-            carried.append(f"{instance}/{bit} on {net}")
+            carried.append(f"{path}{instance}/{bit} on {net}")
         if read and net not in driven:
-            refused.append(f"{instance}/{bit} on {net}: read inside the unit")
+            refused.append(f"{path}{instance}/{bit} on {net}: read inside the unit")
             continue
         if read:
             continue
@@ -158,7 +154,7 @@ def main():
         if net in driven and origin is not None and source(driven, net) == origin:
             continue
         if origin is None:
-            refused.append(f"{instance}/{bit} on {net}: no top input, unit output or gate behind it")
+            refused.append(f"{path}{instance}/{bit} on {net}: no top input, unit output or gate behind it")
             continue
         if origin[0] == "port":
             target = origin[1]
@@ -174,37 +170,75 @@ def main():
             # The router replaced the gate under another name (a remap or a
             # restructure) and kept its net. The pin stays on that net, and
             # the proof of the top's logic compares its value.
-            left.append(f"{instance}/{bit} on {net}: {origin[1:]} rebuilt, net kept")
+            left.append(f"{path}{instance}/{bit} on {net}: {origin[1:]} rebuilt, net kept")
             continue
         if target is None or target not in driven:
-            refused.append(f"{instance}/{bit} on {net}: {origin[1:]} has no driven net")
+            refused.append(f"{path}{instance}/{bit} on {net}: {origin[1:]} has no driven net")
             continue
-        joins.append((instance, bit, net, target))
+        joins.append((instance, routed[cells[instance]]["ports"], bit, net, target))
+    return joins, carried, left, refused
+
+
+def join_pins(text, module, joins, path):
+    """Text of the netlist with the joins made in the given module"""
+    start = re.search(r"^\s*module\s+" + re.escape(module) + r"\s*\(", text, re.M).start()
+    end = text.index("\nendmodule", start)
+    module_text = text[start:end]
+    for instance, ports, bit, net, target in joins:
+        pin = bit.split("[")[0]
+        direction, width, low = ports[pin]
+        position = 0 if low is None else width - 1 - (int(bit.split("[")[1].rstrip("]")) - low)
+        written = instance if re.fullmatch(r"[\w$]+", instance) else "\\" + instance + " "
+        module_text = replace_pin_net(module_text, written.rstrip(), pin, position,
+                                      verilog_name(net).rstrip(), verilog_name(target))
+        print(f"border_joins: {path}{instance}/{bit} joined from {net} to {target}")
+    return text[:start] + module_text + text[end:]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("routed")
+    parser.add_argument("--synthesized", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("-o", dest="output", required=True)
+    args = parser.parse_args()
+
+    routed = read_netlist(args.routed)
+    synthesized = read_netlist(args.synthesized)
+    for name, modules in (("routed", routed), ("synthesized", synthesized)):
+        if args.top not in modules:
+            sys.exit(f"border_joins: no module {args.top} in the {name} netlist")
+
+    # The top, then each unit that holds parts of its own, by its instance
+    levels = [(args.top, args.top, "")]
+    synth_units = {instance: cell for cell, instance, _ in synthesized[args.top]["cells"]
+                   if cell in synthesized}
+    for cell, instance, _ in routed[args.top]["cells"]:
+        if cell in routed and any(inner in routed for inner, _, _ in routed[cell]["cells"]):
+            if instance not in synth_units:
+                sys.exit(f"border_joins: no unit {instance} in the synthesized netlist")
+            levels.append((cell, synth_units[instance], instance + "/"))
 
     with open(args.routed) as handle:
         text = handle.read()
-    top_start = re.search(r"^\s*module\s+" + re.escape(args.top) + r"\b", text, re.M).start()
-    top_end = text.index("\nendmodule", top_start)
-    top_text = text[top_start:top_end]
-    for instance, bit, net, target in joins:
-        pin = bit.split("[")[0]
-        direction, width, low = routed[cells[instance]]["ports"][pin]
-        position = 0 if low is None else width - 1 - (int(bit.split("[")[1].rstrip("]")) - low)
-        written = instance if re.fullmatch(r"[\w$]+", instance) else "\\" + instance + " "
-        top_text = replace_pin_net(top_text, written.rstrip(), pin, position,
-                                   verilog_name(net).rstrip(), verilog_name(target))
-        print(f"border_joins: {instance}/{bit} joined from {net} to {target}")
-    for pin in carried:
-        print(f"border_joins: read only by the layout's own logic {pin}")
-    for reason in left:
-        print(f"border_joins: left to the proofs {reason}")
-    for reason in refused:
-        print(f"border_joins: refused {reason}")
-    print(f"border_joins: {len(joins)} unit inputs joined, {len(refused)} refused")
+    joined = refused = 0
+    for module, synth_module, path in levels:
+        joins, carried_pins, left_pins, refusals = find_joins(routed, synthesized, module,
+                                                               synth_module, path)
+        text = join_pins(text, module, joins, path)
+        for pin in carried_pins:
+            print(f"border_joins: read only by the layout's own logic {pin}")
+        for reason in left_pins:
+            print(f"border_joins: left to the proofs {reason}")
+        for reason in refusals:
+            print(f"border_joins: refused {reason}")
+        joined += len(joins)
+        refused += len(refusals)
+    print(f"border_joins: {joined} unit inputs joined, {refused} refused")
     if refused:
         return 1
     with open(args.output, "w") as handle:
-        handle.write(text[:top_start] + top_text + text[top_end:])
+        handle.write(text)
     return 0
 
 

@@ -20,8 +20,10 @@ def plain(name):
 
 
 def rtl_ports(args, units):
-    """Ports of every unit instance of the top, by elaboration with Yosys and
-    the slang front end, with the units as black boxes."""
+    """Ports of every instance of the units in the top, by elaboration with
+    Yosys and the slang front end, with the units as black boxes. Modules
+    that are not boxed are flattened, and an instance inside one is named
+    with its path (u_store_queue.u_data)."""
     boxes = " ".join(f"--blackboxed-module {unit}" for unit in units)
     params = " ".join(f"-G {param}" for param in args.param)
     lists = " ".join(f"-F {name}" for name in args.file_list)
@@ -91,6 +93,8 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("-F", dest="file_list", action="append", required=True)
     parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--parts", action="append", default=[],
+                        help="a unit module and the modules of its parts, which keep their ports too")
     parser.add_argument("--map", help="file for the map of instance to netlist module")
     args = parser.parse_args()
 
@@ -102,6 +106,24 @@ def main():
     if args.top not in modules:
         sys.exit(f"unit_ports: no module {args.top} in {args.netlist}")
     by_instance = {name: module for module, name in instances[args.top]}
+
+    # Parts of the units named in --parts, by their path in the netlist
+    parents = {words.split()[0]: words.split()[1:] for words in args.parts}
+    if parents:
+        others = [unit for unit in units if unit not in parents]
+        parts = sorted({part for names in parents.values() for part in names})
+        for path, (rtl_module, ports) in rtl_ports(args, others + parts).items():
+            if rtl_module not in parts:
+                continue
+            parent = next((name for name, (unit, _) in reference.items()
+                           if unit in parents and path.startswith(name + ".")), None)
+            if parent is None:
+                sys.exit(f"unit_ports: no unit instance holds {path}")
+            name = f"{parent}/{path[len(parent) + 1:]}"
+            reference[name] = (rtl_module, ports)
+            module = by_instance.get(parent)
+            for part_module, part in instances.get(module, []):
+                by_instance[f"{parent}/{part}"] = part_module
 
     failures = 0
     rows = []

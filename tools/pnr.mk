@@ -25,11 +25,22 @@ PNR_PARAMS := $(PARAMS_$(BUILD))
 PNR_UNIT ?=
 PNR_PARTS_store_queue := sp_store_queue_data sp_store_queue_head sp_store_queue_cmpl \
                          sp_store_queue_count sp_store_queue_fwd
+PNR_PARTS_load_queue := sp_load_queue_wait sp_load_queue_replay sp_load_queue_viol \
+                        sp_load_queue_perf
+
+# The units named in PNR_NESTED also keep the borders of their parts in the
+# whole design's layout, so that the routed netlist proves them part by part.
+# The pick of the load queue lies inside the replay and violation parts and
+# is flattened into them.
+PNR_NESTED_large := load_queue store_queue
+PNR_NESTED ?= $(PNR_NESTED_$(BUILD))
+$(foreach unit,$(PNR_NESTED),$(if $(PNR_PARTS_$(unit)),,$(error pnr: no parts of the unit $(unit))))
 ifneq ($(PNR_UNIT),)
 ifeq ($(PNR_PARTS_$(PNR_UNIT)),)
 $(error pnr: no layout of the unit $(PNR_UNIT) alone)
 endif
 PNR_HIER := 1
+PNR_NESTED :=
 PNR_TOP := sp_$(PNR_UNIT)
 PNR_HIER_UNITS := $(PNR_PARTS_$(PNR_UNIT))
 param_name = $(firstword $(subst =, ,$(patsubst -G%,%,$(1))))
@@ -39,9 +50,13 @@ endif
 PNR_SUFFIX := $(if $(PNR_UNIT),_$(PNR_UNIT),$(if $(filter 1,$(PNR_HIER)),_hier))
 PNR_NETLIST := $(PNR_DIR)/synth$(PNR_SUFFIX)/$(BUILD).v
 
-# Each unit instance must be a module of the netlist with the ports of its RTL
-# module, names and widths, checked against an elaboration by Yosys
+PNR_KEPT_MODULES := $(PNR_HIER_UNITS) $(foreach unit,$(PNR_NESTED),$(PNR_PARTS_$(unit)))
+
+# Each unit instance, and each part instance of a unit in PNR_NESTED, must be
+# a module of the netlist with the ports of its RTL module, names and widths,
+# checked against an elaboration by Yosys
 PNR_PORT_CHECK = $(PYTHON) syn/unit_ports.py --top $(PNR_TOP) --units "$(PNR_HIER_UNITS)" \
+  $(foreach unit,$(PNR_NESTED),--parts "sp_$(unit) $(PNR_PARTS_$(unit))") \
   $(patsubst -G%,--param %,$(PNR_PARAMS)) -F $(RTL_F) -F $(MACROS_F)
 
 # Netlist and eqcheck stages from the same script and libraries as make synth
@@ -55,7 +70,7 @@ $(PNR_NETLIST): $(RTL_SOURCES) tools/synth.tcl tools/synth_summary.awk syn/const
 	SYNTH_MACROS="$(SYNTH_MACRO_NAMES)" SYNTH_SDC=syn/constraints.sdc \
 	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PATHS="$(SYNTH_PATHS)" TMPDIR=/tmp \
 	SYNTH_NETLIST=$@.tmp SYNTH_STAGES=$(@D)/$(BUILD)_stages \
-	$(if $(PNR_SUFFIX),SYNTH_UNITS="$(PNR_HIER_UNITS)" SYNTH_UNIT_PORTS=1) SYNTH_TOP=$(PNR_TOP) \
+	$(if $(PNR_SUFFIX),SYNTH_UNITS="$(PNR_KEPT_MODULES)" SYNTH_UNIT_PORTS=1) SYNTH_TOP=$(PNR_TOP) \
 	  $(GATESYN) tools/synth.tcl $(@D) $(RTL_F) $(patsubst -G%,%,$(PNR_PARAMS)) \
 	  > $(@D)/$(BUILD).log 2>&1 || { tail -20 $(@D)/$(BUILD).log; exit 1; }
 	awk -f tools/synth_summary.awk $(@D)/$(BUILD).log > $(@D)/$(BUILD).summary
@@ -195,16 +210,18 @@ pnr-equiv: $(PNR_EQ_INPUT) $(PNR_NETLIST)
 # that they leave undecided runs again with those of UNIT_EQ_HINTS, the
 # output folder of an earlier tools/unit_equiv.sh -S, which synthesizes each
 # unit alone. UNIT_EQ_RESET names the reset, held for one cycle before the
-# comparison.
+# comparison. UNIT_EQ_JOBS proofs run at a time, each with PNR_THREADS
+# threads.
 UNIT_EQ_HINTS ?=
+UNIT_EQ_JOBS ?= 1
 UNIT_EQ_RESET ?=
 .PHONY: pnr-equiv-units
 pnr-equiv-units: $(PNR_EQ_INPUT)
 	@test -n "$(PNR_SUFFIX)" || { echo "pnr-equiv-units: set PNR_HIER=1"; exit 1; }
 	tools/unit_equiv.sh -b $(BUILD) -n $(PNR_EQ_INPUT) -T $(PNR_TOP) \
 	  -o $(PNR_DIR)/eq_units$(if $(filter synth,$(PNR_EQ_NETLIST)),_synth)$(PNR_SUFFIX)_$(BUILD) \
-	  -w $(UNIT_EQ_WALL) -t $(PNR_THREADS) $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) \
-	  -s $(PNR_NETLIST:.v=_stages) $(if $(UNIT_EQ_HINTS),-s $(UNIT_EQ_HINTS)) \
+	  -w $(UNIT_EQ_WALL) -t $(PNR_THREADS) -j $(UNIT_EQ_JOBS) $(if $(UNIT_EQ_RSS),-m $(UNIT_EQ_RSS)) \
+	  $(addprefix -p ,$(PNR_NESTED)) -s $(PNR_NETLIST:.v=_stages) $(if $(UNIT_EQ_HINTS),-s $(UNIT_EQ_HINTS)) \
 	  $(if $(UNIT_EQ_RESET),-r $(UNIT_EQ_RESET)) $(UNITS)
 
 # GDS merge of a finished layout, by KLayout in the flow's own merge stage. The

@@ -4,8 +4,8 @@ set -euo pipefail
 
 usage() {
   cat >&2 << 'EOF'
-usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
-                     [-n NETLIST [-T TOP] [-s DIR] [-u UNIT=MODULE]..] [-r RESET]
+usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-j JOBS] [-S]
+                     [-n NETLIST [-T TOP] [-p UNIT].. [-s DIR].. [-u UNIT=MODULE]..] [-r RESET]
                      [-O REV] [UNIT..]
   Synthesizes each unit that the top instantiates (default: all of them) on
   its own, with the parameters that the top gives it in BUILD (default
@@ -17,13 +17,18 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
   The store queue's parts are run only when named: sq_data, sq_head,
   sq_cmpl, sq_count and sq_fwd, each with the store queue's parameters, and
   sq_rest, the store queue with those five as black boxes in both designs.
+  The load queue's parts are lq_wait, lq_replay, lq_viol and lq_perf, and
+  lq_rest is the load queue with those four as boxes.
   With -n, the candidates are the modules of NETLIST, a netlist that keeps
   the units' borders, and nothing is synthesized. A unit's module is the
   one of its instance in the netlist's top, or the one that -u names. -T
   names the netlist's top: sp_lsu (the default), or sp_store_queue for a
   layout of the store queue alone, whose units are then its parts (sq_fwd0,
   sq_fwd1 and so on for the forwarding select of each load pipe) and
-  sq_rest, the store queue itself with its parts as boxes. The
+  sq_rest, the store queue itself with its parts as boxes. -p UNIT
+  (load_queue or store_queue) says that the netlist keeps the parts of that
+  unit, inside its instance of the top, and the unit is then proved as its
+  parts and UNIT's rest (lq_rest or sq_rest) instead of whole. The
   unit glue, which runs only when named or under -n, is the top with every
   unit as a black box in both designs. A unit named glue+UNIT+UNIT.. is the top with
   every unit but those named as a black box, for a layout that carried a
@@ -39,6 +44,7 @@ usage: unit_equiv.sh [-b BUILD] [-o DIR] [-w SECONDS] [-m GB] [-t THREADS] [-S]
   -O REV compares RTL with RTL: the reference is the unit's RTL at git
   revision REV, and the candidate is the netlist of the working tree's RTL,
   so a pass says that the working tree's unit does what it did at REV.
+  -j runs that many proofs at a time (default 1), each with -t threads.
 Exit: 0 when every unit is proved, else 1 when one differs, else 3 when a
   step could not run for one, else 2 (one or more undecided).
 EOF
@@ -56,14 +62,18 @@ stage_dirs=()
 reset=
 old_rev=
 synth_only=0
+parallel=1
+nested=()
 declare -A unit_netlist_module
-while getopts "b:o:w:m:t:n:T:s:u:r:O:Sh" opt; do
+while getopts "b:o:w:m:t:j:n:T:p:s:u:r:O:Sh" opt; do
   case $opt in
     b) build=$OPTARG ;;
     o) out=$OPTARG ;;
     w) wall=$OPTARG ;;
     m) rss=$OPTARG ;;
     t) threads=$OPTARG ;;
+    j) parallel=$OPTARG ;;
+    p) nested+=("$OPTARG") ;;
     n) netlist=$(realpath "$OPTARG") ;;
     T) netlist_top=$OPTARG ;;
     s) stage_dirs+=("$(realpath "$OPTARG")") ;;
@@ -135,8 +145,9 @@ for ((pipe = 0; pipe < build_params[LD_PIPES]; pipe++)); do
   unit_instance[load_pipe$pipe]="\\g_load_pipe[$pipe].u_load_pipe"
 done
 
-# Parts of the store queue, which take its SQ_ENTRIES alone
-declare -A unit_boxes
+# Parts of the store queue, which take its SQ_ENTRIES alone, and of the load
+# queue, which take its LQ_ENTRIES and LD_PIPES
+declare -A unit_boxes unit_parts
 sq_parts=
 for part in data head cmpl count fwd; do
   unit_module[sq_$part]=sp_store_queue_$part
@@ -145,16 +156,26 @@ done
 unit_module[sq_rest]=sp_store_queue
 unit_boxes[sq_rest]=$sq_parts
 unit_instance[sq_rest]=u_store_queue
-sq_units=(sq_data sq_head sq_cmpl sq_count)
+unit_parts[store_queue]="sq_data sq_head sq_cmpl sq_count"
 for part in data head cmpl count; do
   unit_instance[sq_$part]=u_$part
 done
 for ((pipe = 0; pipe < build_params[LD_PIPES]; pipe++)); do
-  sq_units+=("sq_fwd$pipe")
+  unit_parts[store_queue]+=" sq_fwd$pipe"
   unit_module[sq_fwd$pipe]=sp_store_queue_fwd
   unit_instance[sq_fwd$pipe]="\\g_fwd[$pipe].u_fwd"
 done
-sq_units+=(sq_rest)
+unit_parts[store_queue]+=" sq_rest"
+unit_module[lq_rest]=sp_load_queue
+unit_instance[lq_rest]=u_load_queue
+unit_parts[load_queue]=
+for part in wait replay viol perf; do
+  unit_module[lq_$part]=sp_load_queue_$part
+  unit_instance[lq_$part]=u_$part
+  unit_boxes[lq_rest]+=" sp_load_queue_$part"
+  unit_parts[load_queue]+="lq_$part "
+done
+unit_parts[load_queue]+=lq_rest
 
 # The top's own logic, with every unit as a box
 unit_module[glue]=sp_lsu
@@ -181,9 +202,30 @@ done
 
 case $netlist_top in
   sp_lsu) default_units=("${units_all[@]}" glue) ;;
-  sp_store_queue) default_units=("${sq_units[@]}") ;;
+  sp_store_queue) read -r -a default_units <<< "${unit_parts[store_queue]}" ;;
   *) echo "unit_equiv: no units for a netlist top $netlist_top" >&2; exit 4 ;;
 esac
+
+# A unit whose parts the netlist keeps is proved as its parts and its rest,
+# and its parts lie in its instance
+for unit in "${nested[@]}"; do
+  [[ $netlist_top == sp_lsu && -n ${unit_parts[$unit]:-} ]] ||
+    { echo "unit_equiv: no parts of $unit in a netlist top $netlist_top" >&2; exit 4; }
+  kept=()
+  for other in "${default_units[@]}"; do
+    if [[ $other == "$unit" ]]; then
+      read -r -a parts <<< "${unit_parts[$unit]}"
+      kept+=("${parts[@]}")
+    else
+      kept+=("$other")
+    fi
+  done
+  default_units=("${kept[@]}")
+  for part in ${unit_parts[$unit]}; do
+    [[ ${unit_module[$part]} == "${unit_module[$unit]}" ]] ||
+      unit_instance[$part]="${unit_instance[$unit]}/${unit_instance[$part]}"
+  done
+done
 if [[ ${#units[@]} -eq 0 && -n $netlist ]]; then
   units=("${default_units[@]}")
 elif [[ ${#units[@]} -eq 0 ]]; then
@@ -228,10 +270,17 @@ verdict() {
   esac
 }
 
-# Module of an instance of the netlist's top
+# Module of an instance of the netlist's top, or of a path of instances such
+# as u_store_queue/u_data
 netlist_module() {
-  INSTANCE=$1 TOP=$netlist_top awk '$1 == "module" { sub(/\(.*/, "", $2); current = $2 }
-    current == ENVIRON["TOP"] && $2 == ENVIRON["INSTANCE"] && $3 ~ /^\(/ { print $1; exit }' "$netlist"
+  local module=$netlist_top step steps
+  IFS=/ read -r -a steps <<< "$1"
+  for step in "${steps[@]}"; do
+    module=$(INSTANCE=$step TOP=$module awk '$1 == "module" { sub(/\(.*/, "", $2); current = $2 }
+      current == ENVIRON["TOP"] && $2 == ENVIRON["INSTANCE"] && $3 ~ /^\(/ { print $1; exit }' "$netlist")
+    [[ -n $module ]] || return 0
+  done
+  echo "$module"
 }
 
 # Instances of boxes in a reference, as INSTANCE=BOX
@@ -294,8 +343,9 @@ mkdir -p "$out"
 summary=$out/summary.txt
 printf '%-12s %-14s %-60s %8s %9s %10s\n' unit module parameters cells seconds peak_MB \
   > "$summary"
-worst=0
-for unit in "${units[@]}"; do
+# One job, which leaves its line of the summary and its exit code in its folder
+prove() {
+  unit=$1
   module=${unit_module[$unit]}
   work=$out/$unit
   rm -rf "$work"
@@ -363,10 +413,11 @@ for unit in "${units[@]}"; do
     cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$work/synth.log" | head -n 1)
   fi
   if [[ $synth_only -eq 1 && -z $netlist ]]; then
-    [[ $rc -eq 0 ]] || worst=3
+    [[ $rc -eq 0 ]] || rc=3
+    echo "$rc" > "$work/exit"
     printf '%-12s %-14s %-60s %8s  %s\n' "$unit" "$module" "$shown" "${cells:--}" \
-      "$([[ $rc -eq 0 ]] && echo synthesized || echo "could not run (exit $rc)")" | tee -a "$summary"
-    continue
+      "$([[ $rc -eq 0 ]] && echo synthesized || echo "could not run")" | tee "$work/line"
+    return
   fi
 
   seconds=0
@@ -423,15 +474,29 @@ for unit in "${units[@]}"; do
     [[ ${reported:-0} -le $peak ]] || peak=$reported
   fi
 
+  echo "$rc" > "$work/exit"
   printf '%-12s %-14s %-60s %8s %9s %10s  %s\n' "$unit" "$candidate" "$shown" "${cells:--}" \
-    "$seconds" "$peak" "$(verdict $rc)" | tee -a "$summary"
+    "$seconds" "$peak" "$(verdict $rc)" | tee "$work/line"
+}
 
-  # A difference outranks a failed step, which outranks no answer
+for unit in "${units[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
+    wait -n || true
+  done
+  prove "$unit" &
+done
+wait
+
+# A difference outranks a failed step, which outranks no answer
+worst=0
+for unit in "${units[@]}"; do
+  rc=$(cat "$out/$unit/exit" 2> /dev/null || echo 3)
+  cat "$out/$unit/line" 2> /dev/null || printf '%-12s could not run\n' "$unit"
   case $rc in
     0) ;;
     1) worst=1 ;;
     2) [[ $worst -ne 0 ]] || worst=2 ;;
     *) [[ $worst -eq 1 ]] || worst=3 ;;
   esac
-done
+done >> "$summary"
 exit $worst

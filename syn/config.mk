@@ -41,9 +41,11 @@ export SKIP_REPAIR_TIE_FANOUT = 1
 
 # From clock-tree synthesis on, the port delays count from our own tree's
 # arrival at each corner, chosen again after each new estimate or extraction
-# of the wires (boundary.tcl). The final report adds setup at WC and hold at
-# BC.
-export PRE_CTS_TCL = $(SYN_DIR)boundary.tcl
+# of the wires (boundary.tcl). The tree is built with the kept registers
+# released for it (clock_tree.tcl, which also sources boundary.tcl), because
+# a dont_touch register keeps its unit's tree out of the balancing. The final
+# report adds setup at WC and hold at BC.
+export PRE_CTS_TCL = $(SYN_DIR)clock_tree.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)boundary.tcl
 export PRE_FINAL_REPORT_TCL = $(SYN_DIR)boundary.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl

@@ -14,7 +14,8 @@ import argparse
 import re
 import sys
 
-from border_drivers import bits, bus_widths, expand, is_output_pin, loaded_inputs, read_netlist
+from border_drivers import (bits, bus_widths, classify, expand, is_output_pin, loaded_inputs,
+                            read_netlist, unit_modules, unread_outputs)
 
 BUFFERS = ("BUF", "HB")
 INVERTERS = ("INV",)
@@ -81,7 +82,7 @@ def source(driven, net):
 
 def function(cell):
     """Cell name without its drive strength and library suffix"""
-    return re.sub(r"x\d+(p\d+)?_ASAP7\w*$", "", cell)
+    return re.sub(r"x(\d+|\d*p\d+)f?_ASAP7\w*$", "", cell)
 
 
 def replace_pin_net(text, instance, pin, position, old, new):
@@ -130,7 +131,40 @@ def find_joins(routed, synthesized, top, synth_top, path):
                    if cell in synthesized}
     synth_loads = {cell: loaded_inputs(synthesized, cell) for cell in set(synth_cells.values())}
 
+    synth_gates = {instance: (cell, connections) for cell, instance, connections
+                   in synthesized[synth_top]["cells"] if cell not in synthesized}
+
+    def routed_net(origin):
+        """Net of the routed module that carries the value of a source"""
+        if origin[0] == "port":
+            return origin[1]
+        if origin[0] == "unit":
+            return pins.get((origin[1], origin[2]), (None, None))[1]
+        # The same gate, resized perhaps but of the same function
+        gate = gates.get(origin[2])
+        same = gate is not None and function(gate[0]) == origin[1]
+        return gate[1].get(origin[3], "").strip() if same else None
+
+    def copy_gate(origin):
+        """A copy of a synthesized gate that the layout removed, fed from the
+        routed nets of its inputs' sources, as its output net and its text"""
+        cell, connections = synth_gates[origin[2]]
+        name = "border_join_" + origin[2].replace("\\", "").strip()
+        output = name + "_y"
+        written = []
+        for pin, net in connections.items():
+            if pin == origin[3]:
+                written.append(f".{pin}({output})")
+            elif not is_output_pin(pin):
+                feed = source(synth_driven, net.strip())
+                feed_net = routed_net(feed) if feed else None
+                if feed_net is None or feed_net not in driven:
+                    return None, None
+                written.append(f".{pin}({verilog_name(feed_net)})")
+        return output, f"  wire {output};\n  {cell} {name} ({', '.join(written)});\n"
+
     joins = []
+    copies = {}
     left = []
     carried = []
     refused = []
@@ -156,15 +190,8 @@ def find_joins(routed, synthesized, top, synth_top, path):
         if origin is None:
             refused.append(f"{path}{instance}/{bit} on {net}: no top input, unit output or gate behind it")
             continue
-        if origin[0] == "port":
-            target = origin[1]
-        elif origin[0] == "unit":
-            target = pins.get((origin[1], origin[2]), (None, None))[1]
-        else:
-            # The same gate of the top, resized perhaps but of the same function
-            gate = gates.get(origin[2])
-            same = gate is not None and function(gate[0]) == origin[1]
-            target = gate[1].get(origin[3], "").strip() if same else None
+        target = routed_net(origin)
+        gate = gates.get(origin[2]) if origin[0] == "gate" else None
         if target is None and origin[0] == "gate" and gate is None \
                 and net == synth[1] and net in driven:
             # The router replaced the gate under another name (a remap or a
@@ -172,18 +199,76 @@ def find_joins(routed, synthesized, top, synth_top, path):
             # the proof of the top's logic compares its value.
             left.append(f"{path}{instance}/{bit} on {net}: {origin[1:]} rebuilt, net kept")
             continue
+        if target is None and origin[0] == "gate" and gate is None and path:
+            # The layout removed the gate, whose other readers it rebuilt. In
+            # a unit that holds parts, the part input that its part never
+            # reads gets a copy of the gate, because the rest's proof compares
+            # the value of every part input.
+            if origin[2] not in copies:
+                copies[origin[2]] = copy_gate(origin)
+            target = copies[origin[2]][0]
+            if target is not None:
+                driven[target] = ("copy",)
         if target is None or target not in driven:
             refused.append(f"{path}{instance}/{bit} on {net}: {origin[1:]} has no driven net")
             continue
         joins.append((instance, routed[cells[instance]]["ports"], bit, net, target))
-    return joins, carried, left, refused
+    copied = [text for output, text in copies.values() if output is not None]
+    return joins, copied, carried, left, refused
 
 
-def join_pins(text, module, joins, path):
-    """Text of the netlist with the joins made in the given module"""
+def undriven_outputs(routed, synthesized, top, instance, synth_module):
+    """Outputs of a unit that holds parts, which the routed unit leaves
+    without a driver, as pairs of the output bit and the net of the part
+    output that drove it in the synthesized unit. Such an output is joined
+    only when nothing in the routed top reads it, and refused otherwise."""
+    module = dict((name, cell) for name, cell in unit_modules(routed, top))[instance]
+    missing = [bit for bit, _, kind in classify(routed, module) if kind == "none"]
+    unread = unread_outputs(routed, top, unit_modules(routed, top)).get(instance, set())
+    sources = {}
+    for modules, name in ((synthesized, synth_module), (routed, module)):
+        widths = bus_widths(modules[name])
+        for cell, part, pins in modules[name]["cells"]:
+            for pin, net in pins.items() if cell in modules else ():
+                declaration = modules[cell]["ports"][pin]
+                if declaration[0] == "output":
+                    for bit, net_bit in zip(reversed(bits(pin, declaration)), expand(net, widths)):
+                        sources[modules is routed, part, bit] = net_bit
+    synth_drivers = {net: (part, bit) for (is_routed, part, bit), net in sources.items() if not is_routed}
+    joins, refused = [], []
+    for bit in missing:
+        part_bit = synth_drivers.get(bit)
+        net = sources.get((True, *part_bit)) if part_bit else None
+        if bit not in unread or net is None or not re.fullmatch(r"[A-Za-z_]\w*", net) \
+                or net in routed[module]["ports"]:
+            refused.append(f"{instance}/{bit}: no driver, and read in the top or no part output behind it")
+            continue
+        joins.append((bit, net))
+    return module, joins, refused
+
+
+def join_outputs(text, module, joins, path):
+    """Text of the netlist with each output bit of the module put in the
+    place of the part net that should drive it"""
     start = re.search(r"^\s*module\s+" + re.escape(module) + r"\s*\(", text, re.M).start()
     end = text.index("\nendmodule", start)
     module_text = text[start:end]
+    for bit, net in joins:
+        module_text = re.sub(r"^\s*wire\s+" + re.escape(net) + r"\s*;\n", "", module_text, flags=re.M)
+        module_text = re.sub(r"(?<![\w$\\])" + re.escape(net) + r"(?![\w$])", bit, module_text)
+        print(f"border_joins: {path}{bit} driven from {net}, which nothing in the top reads")
+    return text[:start] + module_text + text[end:]
+
+
+def join_pins(text, module, joins, copied, path):
+    """Text of the netlist with the joins made in the given module, and the
+    copied gates added to it"""
+    start = re.search(r"^\s*module\s+" + re.escape(module) + r"\s*\(", text, re.M).start()
+    end = text.index("\nendmodule", start)
+    module_text = text[start:end] + "".join("\n" + gate.rstrip("\n") for gate in copied)
+    for gate in copied:
+        name = re.search(r"\n\s*\S+\s+(\S+)\s*\(", gate)[1]
+        print(f"border_joins: {path}{name} added as a copy of a removed gate")
     for instance, ports, bit, net, target in joins:
         pin = bit.split("[")[0]
         direction, width, low = ports[pin]
@@ -223,9 +308,15 @@ def main():
         text = handle.read()
     joined = refused = 0
     for module, synth_module, path in levels:
-        joins, carried_pins, left_pins, refusals = find_joins(routed, synthesized, module,
-                                                               synth_module, path)
-        text = join_pins(text, module, joins, path)
+        joins, copied, carried_pins, left_pins, refusals = find_joins(
+            routed, synthesized, module, synth_module, path)
+        text = join_pins(text, module, joins, copied, path)
+        if path:
+            unit, outputs, unread_refusals = undriven_outputs(routed, synthesized, args.top,
+                                                              path.rstrip("/"), synth_module)
+            text = join_outputs(text, unit, outputs, path)
+            joined += len(outputs)
+            refusals += unread_refusals
         for pin in carried_pins:
             print(f"border_joins: read only by the layout's own logic {pin}")
         for reason in left_pins:
@@ -234,7 +325,7 @@ def main():
             print(f"border_joins: refused {reason}")
         joined += len(joins)
         refused += len(refusals)
-    print(f"border_joins: {joined} unit inputs joined, {refused} refused")
+    print(f"border_joins: {joined} unit pins joined, {refused} refused")
     if refused:
         return 1
     with open(args.output, "w") as handle:

@@ -112,17 +112,20 @@ PNR_FLOW_ARGS := -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
 
 # With the borders kept, the routed netlist for the proofs is 6_final_joined.v:
 # unit inputs that their unit never reads, and that the layout left on a net
-# without a driver or with another source, joined to the net of their signal
-# (syn/border_joins.py)
+# without a driver or with another source, joined to the net of their signal,
+# and outputs of a unit with parts that nothing in the top reads, joined to
+# the part output behind them (syn/border_joins.py). Every unit output of the
+# joined netlist must have its driver.
 PNR_ROUTED := $(PNR_RESULTS)/$(if $(PNR_SUFFIX),6_final_joined.v,6_final.v)
 
 .PHONY: pnr pnr-flow
 pnr: pnr-flow
 	$(PYTHON) syn/pnr_report.py $(PNR_FLOW_DIR) $(PNR_TOP)
 	$(if $(PNR_SUFFIX),$(PNR_PORT_CHECK) --map $(PNR_RESULTS)/6_final.units $(PNR_RESULTS)/6_final.v)
-	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_drivers.py --top $(PNR_TOP) --check $(PNR_RESULTS)/6_final.v)
 	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_joins.py --top $(PNR_TOP) --synthesized $(PNR_NETLIST) \
-	  -o $(PNR_ROUTED) $(PNR_RESULTS)/6_final.v)
+	  -o $(PNR_ROUTED).tmp $(PNR_RESULTS)/6_final.v)
+	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_drivers.py --top $(PNR_TOP) --check $(PNR_ROUTED).tmp)
+	$(if $(PNR_SUFFIX),mv $(PNR_ROUTED).tmp $(PNR_ROUTED))
 
 pnr-flow: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP)) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
           tools/keep_modules.tcl tools/keep_unit_outputs.tcl tools/routed_repair.tcl

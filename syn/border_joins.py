@@ -265,7 +265,13 @@ def join_pins(text, module, joins, copied, path):
     copied gates added to it"""
     start = re.search(r"^\s*module\s+" + re.escape(module) + r"\s*\(", text, re.M).start()
     end = text.index("\nendmodule", start)
-    module_text = text[start:end] + "".join("\n" + gate.rstrip("\n") for gate in copied)
+    # Wires go ahead of their first use, right after the module's header
+    header = text.index(";", start) + 1
+    wires = "".join("\n" + gate.split("\n")[0] for gate in copied)
+    cells = "".join("\n" + gate.split("\n")[1] for gate in copied)
+    text = text[:header] + wires + text[header:]
+    end += len(wires)
+    module_text = text[start:end] + cells
     for gate in copied:
         name = re.search(r"\n\s*\S+\s+(\S+)\s*\(", gate)[1]
         print(f"border_joins: {path}{name} added as a copy of a removed gate")

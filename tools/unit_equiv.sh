@@ -304,7 +304,7 @@ extract_netlist() {
     }
     FNR == 1 { pass++ }
     $1 == "module" { name = $2; sub(/\(.*/, "", name); current = name; defined[name] = 1 }
-    { instance = $3 ~ /^\(/ && $1 != "assign"; boxed = current == ENVIRON["TOP"] && ($2 in box) }
+    { instance = $3 ~ /^\(/ && $1 != "assign" && $1 != "module"; boxed = current == ENVIRON["TOP"] && ($2 in box) }
     pass == 1 && instance && !boxed { below[current, $1] = 1 }
 
     # Modules that the top reaches

@@ -186,10 +186,8 @@ def loaded_inputs(modules, name):
 
 def unread_outputs(modules, top, units, unread_ports=()):
     """Output bits of each unit instance whose net in the top has no reader,
-    counting an input of a unit that nothing inside the unit reads as none.
-    A bit that drives one of the top's own outputs in unread_ports counts as
-    unread even where the top reads it too, because the layout can move those
-    readers onto a buffer and leave that output without a driver."""
+    counting an input of a unit that nothing inside the unit reads as none,
+    and the top's own outputs in unread_ports as none"""
     module = modules[top]
     widths = bus_widths(module)
     unit_loads = {cell: loaded_inputs(modules, cell) for _, cell in units}
@@ -221,7 +219,7 @@ def unread_outputs(modules, top, units, unread_ports=()):
                         readers.add(net_bit)
     unread = {}
     for (instance, bit), net in driven_by_unit.items():
-        if net not in readers or net in unread_ports:
+        if net not in readers:
             unread.setdefault(instance, set()).add(bit)
     return unread
 

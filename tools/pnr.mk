@@ -127,7 +127,7 @@ pnr: pnr-flow
 	$(if $(PNR_SUFFIX),$(PYTHON) syn/border_drivers.py --top $(PNR_TOP) --check $(PNR_ROUTED).tmp)
 	$(if $(PNR_SUFFIX),mv $(PNR_ROUTED).tmp $(PNR_ROUTED))
 
-pnr-flow: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP)) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/corner_report.tcl \
+pnr-flow: $(PNR_NETLIST) $(if $(PNR_SUFFIX),$(PNR_BORDER_KEEP)) syn/config.mk syn/constraints.sdc syn/boundary.tcl syn/clock_tree.tcl syn/corner_report.tcl \
           tools/keep_modules.tcl tools/keep_unit_outputs.tcl tools/routed_repair.tcl
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME"; exit 1; }

@@ -5,10 +5,10 @@ Both shipped builds are laid out at 2.6 ns on ASAP7 in the stock OpenROAD
 flow, from one ``syn/config.mk`` and one set of constraints
 (``syn/constraints.sdc``). Each build is laid out whole. Its netlist keeps every
 unit instance as a module with the ports of its RTL, and the layout keeps
-those borders, so that the routed netlist can be proved unit by unit. The
-large build's store queue is also laid out alone from the same config and
-constraints, with its five parts kept as modules, because its module in the
-whole layout is too large to prove in one job. Setup is signed off at the
+those borders, so that the routed netlist can be proved unit by unit. In
+the large build the load queue and the store queue also keep the modules
+they instantiate (their parts) with the ports of their RTL, because each of
+the two units is too large to prove in one job. Setup is signed off at the
 slow corner (WC) and hold at the fast one (BC), after routing and extraction,
 and the two other checks are held to zero as well. Every port delay counts
 from the clock pin of one of our own flops at the conservative end of the
@@ -110,15 +110,14 @@ drift from them after extraction. Setup repair aims 100 ps past zero
 The store queue alone
 ---------------------
 
-The large build's store queue is laid out alone from the same config and
-constraints (``make pnr BUILD=large PNR_UNIT=store_queue``), with its five
-parts (``sp_store_queue_data``, ``_head``, ``_cmpl``, ``_count`` and
-``_fwd``) kept as modules in the way the units are in the whole design.
-
-The store queue's ports get the whole design's port budget, which is not what
-its neighbours inside the LSU give it. The timing of this layout is therefore
-a figure of that layout alone, and its routed netlist is a netlist of its
-own, not the store queue module of the whole design's layout.
+``make pnr BUILD=large PNR_UNIT=store_queue`` lays the store queue out alone
+from the same config and constraints, with its five parts kept, as a smaller
+run for work on that unit. Its ports get the whole design's port budget,
+which is not what its neighbours inside the LSU give it, so its figures hold
+for that layout alone. It was last run on commit f5bf499, whose store queue
+is the one of this RTL, and met timing (setup +65.1 ps at WC, hold +4.2 ps
+at BC) with every part proved. Now that the whole layout keeps the store
+queue's parts, the sign-off no longer uses it.
 
 Layout results
 --------------
@@ -129,63 +128,48 @@ Layout results
    * - Figure
      - Large build
      - Small build
-     - Store queue alone, large build
    * - Setup at WC, worst slack after route
-     - +1.6 ps, no failing endpoint
+     - +60.0 ps, no failing endpoint
      - +179.2 ps, no failing endpoint
-     - +65.1 ps, no failing endpoint
    * - Hold at BC, worst slack after route
-     - +22.9 ps, no failing endpoint
+     - +9.6 ps, no failing endpoint
      - +18.3 ps, no failing endpoint
-     - +4.2 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
-     - +37.5 ps and +597.8 ps
+     - +40.1 ps and +644.1 ps
      - +5.4 ps and +625.6 ps
-     - +23.7 ps and +541.4 ps
    * - Port paths, setup at WC (from inputs, to outputs)
-     - +1.6 ps, +150.4 ps
+     - +60.0 ps, +288.6 ps
      - +179.2 ps, +220.8 ps
-     - +65.1 ps, +65.1 ps
    * - Port paths, hold at BC (from inputs, to outputs)
-     - +40.8 ps, +42.0 ps
+     - +30.1 ps, +9.6 ps
      - +20.2 ps, +28.6 ps
-     - +27.9 ps, +4.2 ps
    * - Nets routed, router DRC violations
-     - 655,940, 0
+     - 659,933, 0
      - 439,693, 0
-     - 125,155, 0
    * - Standard cells, macros
-     - 665,599, 76 (27,327 um2)
+     - 669,383, 76 (27,327 um2)
      - 447,364, 32 (11,557 um2)
-     - 127,881, none
    * - Cells and macros, core
-     - 111,836 um2, 49% of a 230,069 um2 core
+     - 112,714 um2, 49% of a 231,028 um2 core
      - 70,373 um2, 49% of a 144,398 um2 core
-     - 16,654 um2, 49% of a 33,669 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
-     - 2,670, 8,528
+     - 1,003, 6,276
      - 2,863, 6,778
-     - 667, 1,554
    * - Power at WC and BC, the flow's default activity
-     - 149.0 mW, 186.0 mW
+     - 151.0 mW, 190.0 mW
      - 85.7 mW, 116.0 mW
-     - 12.3 mW, 19.8 mW
    * - Clock tree latency at WC, at BC
-     - 420.7 to 821.2 ps, 257.1 to 494.9 ps
+     - 340.2 to 747.2 ps, 212.1 to 429.1 ps
      - 290.7 to 697.9 ps, 176.7 to 406.4 ps
-     - 218.9 to 272.6 ps, 128.2 to 167.7 ps
    * - Clock buffers
-     - 4,174
+     - 3,814
      - 3,604
-     - 952
-   * - Units with the ports of their RTL module, unit outputs without a driver
-     - 14 of 14, none
+   * - Units and parts with the ports of their RTL module, unit outputs without a driver
+     - 24 of 24 (13 units and 11 parts), none after the joins
      - 13 of 13, none
-     - 6 of 6 part instances, none
-   * - Unread unit inputs joined to their signal after the layout (``6_final_joined.v``)
-     - 17
+   * - Unread unit and part inputs joined to their signal after the layout (``6_final_joined.v``)
+     - 202, and one unit output (see Joining unit inputs after the layout)
      - 13
-     - 67
 
 The clock-tree builder gives each unit a buffer of its own at the unit's
 clock port, but it skips a unit whose module holds a register marked
@@ -198,8 +182,20 @@ build this put the store queue's registers about 800 ps behind the rest, and
 every input path failed. The tree step therefore lifts dont_touch from the
 kept registers while the tree is built and sets it again right after
 (``syn/clock_tree.tcl``), and stops the flow if a kept register is gone.
+The large build's layout above ran before this step was added, with the
+tree built by the flow's own step over one kept register (bit 0 of the
+drain position in the store queue's head part). Its tree still reached
+every flop within 665.8 to 747.2 ps at WC and 369.2 to 414.2 ps at BC after
+extraction (``port_reference.log``), so it was not laid out again.
 
-All figures are printed by ``make pnr BUILD=large``, ``make pnr BUILD=small`` and ``make pnr BUILD=large PNR_UNIT=store_queue``. Hold repair aims 20 ps past zero on every path and 20 ps more on the port paths, whose minimum delays are stricter than the budget (see Port timing). The store queue's ports get the whole design's port budget, not the timing that its neighbours inside the LSU give it, so its timing is a figure of that layout alone.
+All figures are printed by ``make pnr BUILD=small`` on commit 69321ce and
+``make pnr BUILD=large`` on commit 9b5d559, whose inputs to the layout are
+those of this revision except the clock-tree step above. On the large build
+the target then stopped at its last check, on one store-queue output that
+the layout had left without a driver and that nothing reads, before the
+joins that now come first. The joins and the checks were run by hand in the
+present order, and all passed. Hold at BC is positive on both builds but
+under the 20 ps that hold repair aims for (see Port timing).
 
 Joining unit inputs after the layout
 ------------------------------------
@@ -220,7 +216,15 @@ input, a unit output or a gate of the top. It then finds the net of that
 source in the routed top (a gate must be the same instance with the same
 function, though it may have been resized). If the pin is not already on a
 net with that source, the pin is joined to it. Only the top module's text
-changes, and each join is printed.
+changes, and each join is printed. Inside a unit that keeps its parts, the
+same is done for part input pins that their part does not read, in the
+unit's module.
+
+A unit output that nothing in the top reads can also be left without a
+driver, when the layout buffers the part's output for the unit's own readers
+and drops the unit port from the net. The script then joins the port to the
+net that carries its value inside the unit. The large build's layout needed
+this once (bit 225 of the store queue's drain output).
 
 The script refuses, and ``make pnr`` fails without writing the file, when:
 
@@ -246,105 +250,108 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout). For the layout of the store queue alone it proves each of the five parts (the forwarding select once per load pipe) and the rest of the store queue with the parts as boxes. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the unit jobs add up to 527,238 on the large build (without the store queue, which was left undecided there) and 124,147 for the store queue alone. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran in groups beside one another, the other layouts, the gate-level runs and a CI run, with two threads each unless a row says otherwise, so the times are those of a heavily loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. In the large build the load queue and the store queue are proved as their parts (the store queue's forwarding select once per load pipe) and the rest of each unit with its parts as boxes (``lq_rest``, ``sq_rest``). Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout), which neither layout below needed. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to 651,371 on the large build and 434,993 on the small build, the leaf instances of each joined netlist with the macros. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran three at a time with two threads each on the large build, and one at a time with four threads on the small build, beside another layout, proofs and simulations, so the times are those of a loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Job
      - Large build
+     - Small build
    * - top's own logic (glue)
-     - 9,671 cells, 2 s, 162 MB, proved
+     - 8,805 cells, 1 s, 171 MB, proved
+     - 7,055 cells, 1 s, 163 MB, proved
    * - dispatch
-     - 1,563 cells, 2 s, 141 MB, proved
+     - 1,637 cells, 1 s, 172 MB, proved
+     - 1,412 cells, 1 s, 141 MB, proved
    * - ordering unit
-     - 2,045 cells, 8 s, 170 MB, proved
+     - 2,007 cells, 4 s, 178 MB, proved
+     - 2,001 cells, 6 s, 229 MB, proved
    * - dependence predictor
-     - 71,058 cells, 933 s, 2,033 MB, proved
-   * - load queue
-     - 170,096 cells, undecided at the wall budget of 14,400 s with four threads and the stages of the layout's own synthesis (5,200 MB), beside a CI run, layouts and other proofs (the load queue of an earlier layout, before the head load's keeps and the split-load search, was proved in 4,939 s)
-   * - store queue
-     - 120,024 cells, undecided with two threads and the stages of the layout's own synthesis: after 1,227 s without a reset, and after 6,028 s (7,306 MB) with the reset held for one cycle, the checker finding no relation between the registers. Its RTL is unchanged since its own layout, below, whose parts are all proved
+     - 77,047 cells, 489 s, 2,306 MB, proved
+     - 71,882 cells, 759 s, 2,812 MB, proved
+   * - load queue, whole
+     - kept as parts, below
+     - 48,336 cells, 21 s, 757 MB, proved
+   * - load queue, wake-up part (``sp_load_queue_wait``)
+     - 28,115 cells, 16 s, 651 MB, proved
+     - in the whole unit
+   * - load queue, violation part (``sp_load_queue_viol``)
+     - 93,946 cells, 37 s, 912 MB, proved
+     - in the whole unit
+   * - load queue, replay part (``sp_load_queue_replay``)
+     - 4,256 cells, 1 s, 209 MB, proved
+     - in the whole unit
+   * - load queue, performance part (``sp_load_queue_perf``)
+     - 1,073 cells, 2 s, 152 MB, proved
+     - in the whole unit
+   * - load queue, the rest with its parts as boxes
+     - 43,248 cells, 30 s, 636 MB, proved
+     - in the whole unit
+   * - store queue, whole
+     - kept as parts, below
+     - 29,457 cells, 37 s, 1,590 MB, proved
+   * - store queue, data part (``sp_store_queue_data``)
+     - 2,674 cells, 7 s, 314 MB, proved with the stages of its own synthesis, after the layout's left it undecided
+     - in the whole unit
+   * - store queue, head part (``sp_store_queue_head``)
+     - 2,219 cells, 4 s, 184 MB, proved
+     - in the whole unit
+   * - store queue, completion part (``sp_store_queue_cmpl``)
+     - 5,231 cells, 8 s, 329 MB, proved
+     - in the whole unit
+   * - store queue, count part (``sp_store_queue_count``)
+     - 709 cells, 1 s, 148 MB, proved
+     - in the whole unit
+   * - store queue, forwarding select of load pipe 0
+     - 16,299 cells, 33 s, 1,545 MB, proved
+     - in the whole unit
+   * - store queue, forwarding select of load pipe 1
+     - 16,066 cells, 26 s, 1,468 MB, proved
+     - no second load pipe
+   * - store queue, the rest with its parts as boxes
+     - 78,507 cells, 285 s, 1,873 MB, proved
+     - in the whole unit
    * - store-address pipe
-     - 5,221 cells, 12 s, 581 MB, proved
+     - 5,211 cells, 5 s, 578 MB, proved
+     - 4,829 cells, 4 s, 452 MB, proved
    * - load pipe 0
-     - 7,123 cells, 11 s, 568 MB, proved
+     - 6,990 cells, 4 s, 574 MB, proved
+     - 6,591 cells, 4 s, 556 MB, proved
    * - load pipe 1
-     - 7,069 cells, 6 s, 486 MB, proved
+     - 7,131 cells, 4 s, 483 MB, proved
+     - no second load pipe
    * - DTLB
-     - 34,577 cells, 38 s, 639 MB, proved
+     - 34,660 cells, 23 s, 627 MB, proved
+     - 30,361 cells, 11 s, 611 MB, proved
    * - data cache
-     - 90,172 cells, 224 s, 1,329 MB, proved
+     - 87,986 cells, 132 s, 1,244 MB, proved
+     - 168,007 cells, 112 s, 1,979 MB, proved
    * - miss unit
-     - 69,721 cells, 129 s, 939 MB, proved
+     - 67,733 cells, 43 s, 954 MB, proved
+     - 37,315 cells, 16 s, 665 MB, proved
    * - store drain
-     - 34,808 cells, 64 s, 682 MB, proved
+     - 35,305 cells, 36 s, 641 MB, proved
+     - 17,302 cells, 15 s, 732 MB, proved
    * - atomics unit
-     - 1,727 cells, 2 s, 148 MB, proved
+     - 1,733 cells, 1 s, 139 MB, proved
+     - 1,692 cells, 2 s, 149 MB, proved
    * - prefetcher
-     - 22,387 cells, 123 s, 639 MB, proved
+     - 22,783 cells, 47 s, 746 MB, proved
+     - 8,753 cells, 6 s, 439 MB, proved
 
-The store queue was laid out alone on the RTL of commit f5bf499, and its
-store queue is the one of this RTL: ``make rtl-equiv BUILD=large OLD=f5bf499
-UNITS=store_queue`` proved the two equal (106,905 cells, 570 s, 5,393 MB).
-
-The store queue laid out alone (``make pnr-equiv-units BUILD=large
-PNR_UNIT=store_queue``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Cells
-     - Time
-     - Peak memory
-     - Verdict
-   * - data (``sp_store_queue_data``)
-     - 2,725
-     - 13 s
-     - 277 MB
-     - proved
-   * - head (``sp_store_queue_head``)
-     - 2,049
-     - 9 s
-     - 399 MB
-     - proved
-   * - completion (``sp_store_queue_cmpl``)
-     - 5,045
-     - 20 s
-     - 596 MB
-     - proved
-   * - counts (``sp_store_queue_count``)
-     - 878
-     - 5 s
-     - 396 MB
-     - proved
-   * - forwarding select, load pipe 0
-     - 16,525
-     - 24 s
-     - 1,386 MB
-     - proved
-   * - forwarding select, load pipe 1
-     - 16,304
-     - 25 s
-     - 1,491 MB
-     - proved
-   * - the rest of the store queue, parts as boxes
-     - 80,621
-     - 347 s
-     - 2,006 MB
-     - proved
-
-The data part was decided with the stages of its own synthesis, after the
-layout's stages left it undecided.
+The load queue's pick logic (``sp_load_queue_pick``) is instantiated inside
+the replay and violation parts, not by the load queue itself, so it is
+proved inside those two parts. Each proof is from any power-up state,
+without a reset.
 
 Joining the unit proofs
 -----------------------
 
 The equivalence checker proves each job on its own and does not join them,
-so we join them by hand. The netlist and the RTL are made of the same parts (the units and
-the glue, or the store queue's parts and ``sq_rest``), wired at the same
-pins. A unit proved with the glue (``glue+UNIT``) forms one part with it, and
+so we join them by hand. The netlist and the RTL are made of the same parts (the units, the
+parts of a unit that keeps them with the rest of that unit, and the glue),
+wired at the same pins. A unit proved with the glue (``glue+UNIT``) forms one part with it, and
 its own pins inside that part are not compared. At power-up, each part's proof matches the netlist's state of that part
 with a state of its RTL from which both give the same outputs for every input
 sequence. No register belongs to two parts, so these states together form a
@@ -368,20 +375,16 @@ value in both. This rests on the following, which the checker does not check:
 - The script copies each module of the netlist line by line and changes
   nothing but the module names of the glue's boxed instances.
 - ``6_final_joined.v`` differs from ``6_final.v`` only in the top's
-  connections of unit input pins that nothing inside their unit reads, as
-  the printed joins and a ``diff`` show. Such a pin cannot change a unit's
-  outputs, so a statement about the joined netlist holds for ``6_final.v``
-  as well.
+  connections of unit and part input pins that nothing inside their unit
+  or part reads, and in the driver of unit outputs that nothing reads, as
+  the printed joins and a ``diff`` show. Neither can change any other pin,
+  so a statement about the joined netlist holds for ``6_final.v`` as well.
 
 A unit is driven from free inputs, so its proof also covers inputs that the
 top never gives. The argument is for proofs without a reset. With
 ``UNIT_EQ_RESET`` set, each proof holds only from the state after its reset,
 and the join then also needs every part to see its reset asserted in the
 same first cycle, which the scripts do not check.
-
-A proof of the store queue's own layout is a statement about that netlist.
-It says nothing of the store queue module inside the whole design's layout,
-which only that layout's own ``store_queue`` job can prove.
 
 To see that these jobs can fail, they were run on three deliberate test
 faults. None of them is in a source or in a switch of the product.

@@ -75,12 +75,9 @@ Checks not built or not run
   installs and snoops of one set and before the kept install register, so
   there they do not show the faults that they catch on the large and small
   builds.
-- No soak and no ``make synth`` run was made on this RTL, and the proofs of
-  each unit's own netlist (``make unit-equiv``) were not run again. The last
-  soak ran on the RTL before the head load's keeps and the split-load search.
-  The large build's layout and its routed-netlist proofs, and the gate-level
-  runs of both builds, are of this RTL. The small build's layout of this RTL
-  misses timing (see Weaknesses of the layout and timing).
+- The proofs of each unit's own netlist (``make unit-equiv``) were not run
+  again on this RTL. The layouts of both builds, their routed-netlist proofs,
+  the gate-level runs and ``make synth`` are of this RTL.
 - The top-level tests of the head load's keeps (``reserve_fill``,
   ``reserve_fill_odd``, ``reserve_walk``) do not cover prefetches, drains or
   atomics that compete for the kept buffer or slot, store halves that wait
@@ -106,19 +103,22 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
-- In the large build's layout of this RTL the load queue stayed undecided at the wall budget of 14,400 s, with four threads, beside a CI run, layouts and other proofs. It was last proved, in 4,939 s, on the layout of the RTL before the head load's keeps and the split-load search.
-- In the large build's whole layout the store queue stayed undecided, with
-  and without a reset, the checker finding no relation between its
-  registers, as in the layouts before. The store queue is
-  proved in parts on its own layout from the same config and constraints,
-  which is a netlist of its own, made on the previous RTL, whose store queue
-  was proved equal to this one's (*Saltpan-LSU layout*).
+- The large build's layout was made before the clock-tree step that lifts
+  dont_touch from kept registers, with one such register in the store
+  queue's head part, and was not laid out again (*Saltpan-LSU layout*,
+  section Layout results). Its make target stopped at its last check, on an
+  unread store-queue output that the layout left without a driver, and the
+  joins and checks were then run by hand in the order that the target now
+  uses.
+- The load queue's pick logic is proved only inside the two load-queue
+  parts that instantiate it, not as a part of its own.
 - No whole routed netlist is proved in one job. The unit proofs are joined by
   an argument that the checker does not check, and say nothing about reads
   past the store queue's arrays (x in the RTL).
 - The proofs read ``6_final_joined.v``, not the router's own ``6_final.v``. In it
   a script of ours joins the layout's unread unit inputs to their signals
-  (17 pins on the large build and 67 on the store queue alone).
+  (202 input pins and one unread unit output on the large build, 13 input
+  pins on the small build).
 - No merged GDS (``make pnr-gds``) is made for these layouts. The platform has
   no GDS of the SRAM macros. No DRC or LVS runs beyond the router's own check.
 - The four-state runs of the formal harnesses use one seed each.
@@ -128,17 +128,11 @@ Weaknesses of the layout and timing
 
 The layout settings behind these are described in *Saltpan-LSU layout*.
 
-- The small build's layout of this RTL misses timing (setup -322.7 ps at WC,
-  hold -138.6 ps at BC, ``make pnr BUILD=small``). The clock-tree builder hung
-  the store queue's registers on a far leaf of the top's tree, about 800 ps
-  behind the rest, and the port budget takes the latest register as the
-  reference of every input. The cause and the settings tried are in
-  *Saltpan-LSU layout*, section Layout results. Its routed netlist was
-  therefore not proved unit by unit. The small build's gate-level runs, which
-  use the synthesized netlist, pass.
-- The large build meets setup at WC with 1.6 ps to spare, on the input port
-  paths, against 69.4 ps on the previous RTL. Its tree spread also grew, to
-  421 to 821 ps at WC.
+- Hold at BC is met with less than the 20 ps that hold repair aims for:
+  +9.6 ps on the large build (an output port path of load pipe 0) and
+  +18.3 ps on the small build. Hold at WC on the small build is +5.4 ps.
+- The large build keeps the load queue's and store queue's parts as modules,
+  so nothing is optimized across their borders either.
 
 - The neighbour's registers are taken to be flops at the ends of our tree's
   spread among flops. The SRAM macros, which the clock reaches earlier, are

@@ -9,15 +9,14 @@ large build for the big core and a small build for the efficiency cores.
 
 This is release 1.0 with a stride prefetcher added. Release 1.0 has every
 feature that the requirements ask for and meets every target of the
-requirements in the tests. The large build of this RTL, with a load and an
-input transition on every port, was laid out at 2.6 ns on ASAP7 with no
-negative slack and no router DRC violation, and its routed netlist was proved
-equal to the RTL unit by unit except the load queue and the store queue,
-which stayed undecided (the store queue is proved in parts on its own
-layout). The small build's layout of this RTL misses timing, because the
-clock tree hangs the store queue's registers far behind the rest. The
-synthesized netlists of both builds pass the gate-level runs (*Saltpan-LSU
-layout*). Known issues lists what is open.
+requirements in the tests. Both builds of this RTL, with a load and an
+input transition on every port, were laid out at 2.6 ns on ASAP7 with no
+negative slack and no router DRC violation, and each routed netlist was
+proved equal to the RTL unit by unit (the large build's load queue and store
+queue part by part). The synthesized netlists of both builds pass the
+gate-level runs (*Saltpan-LSU layout*). A drain or atomic can still be kept
+out of its line's set without bound by a stream of fills into that set, a
+hang that two new tests show. Known issues lists it with what else is open.
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -195,10 +194,9 @@ Outside CI:
 
 | Check | Result | Make target |
 |---|---|---|
-| Layout of the large build at 2.6 ns, with a load and an input transition on every port | setup at WC +1.6 ps, hold at BC +22.9 ps (hold at WC +37.5 ps, setup at BC +597.8 ps), no failing endpoint, 655,940 nets routed with 0 router DRC violations, 665,599 cells, 149.0 mW at WC, every unit keeping its borders | `make pnr BUILD=large` |
-| Layout of the small build at 2.6 ns | misses timing: setup at WC -322.7 ps on 11,154 endpoints, hold at BC -138.6 ps on 137, 0 router DRC violations. The clock tree puts the store queue's registers about 800 ps behind the rest, and the port budget takes the latest register as its input reference (*Saltpan-LSU layout*, section Layout results) | `make pnr BUILD=small` |
-| Store queue of the large build laid out alone, from the same config and constraints (on the previous RTL, whose store queue is the same, see *Saltpan-LSU layout*) | setup at WC +65.1 ps, hold at BC +4.2 ps, 125,155 nets routed with 0 router DRC violations | `make pnr BUILD=large PNR_UNIT=store_queue` |
-| Routed netlists against the RTL, unit by unit | large build: the top's logic and every unit proved except the load queue, undecided at the wall budget of 14,400 s, and the store queue, undecided with and without a reset, which is proved part by part on its own layout (see *Saltpan-LSU layout*). Small build: not run, its layout missed timing | `make pnr-equiv-units` |
+| Layout of the large build at 2.6 ns, with a load and an input transition on every port, the load queue's and store queue's parts kept | setup at WC +60.0 ps, hold at BC +9.6 ps (hold at WC +40.1 ps, setup at BC +644.1 ps), no failing endpoint, 659,933 nets routed with 0 router DRC violations, 669,383 cells, 151.0 mW at WC, every unit and part keeping its borders. Laid out before the clock-tree step that lifts dont_touch from kept registers (*Saltpan-LSU layout*) | `make pnr BUILD=large` on commit 9b5d559, its last checks run by hand |
+| Layout of the small build at 2.6 ns | setup at WC +179.2 ps, hold at BC +18.3 ps (hold at WC +5.4 ps, setup at BC +625.6 ps), no failing endpoint, 439,693 nets routed with 0 router DRC violations, 447,364 cells, 85.7 mW at WC, every unit keeping its borders | `make pnr BUILD=small` on commit 69321ce |
+| Routed netlists against the RTL, unit by unit | large build: all 25 jobs proved (13 units, the load queue's four parts and the store queue's six part instances with the rest of each unit, and the top's logic), 651,371 cells. Small build: all 14 jobs proved (13 units and the top's logic), 434,993 cells | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | ten runs with no error (the largest 1,040,107 states, the longest 107 s with two threads on a loaded machine), each of the 22 counterexamples reproduced with its rule switched off, and four runs that must end with their error: three with a rule switched off, and `line_pipe_hold_behind_installs`, a held drain that installs of its set keep waiting until its hold ends (*Saltpan-LSU known issues*) | `make model` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
@@ -234,9 +232,14 @@ seed equal to the test seed. No soak was run on this RTL.
 
 *Saltpan-LSU known issues* lists the failing tests, the checks not built or
 not run, and the known weaknesses of the design, the layout and the
-verification, each with its reason. No test fails. A held drain or atomic
-can still be kept waiting by installs of its own set until its hold ends,
-which the line-pipe model shows.
+verification, each with its reason. Five tests fail and are listed in
+`dv/known_failures.txt`. Four of them show one hang: P0 keeps drains and
+atomics out of the set of an offered install, and loads that keep missing in
+that set keep such an install offered, so the op never sends its request.
+The fifth does not reach its case on the small build. A held drain or atomic
+can also be kept waiting by installs of its own set until its hold ends,
+which the line-pipe model and the large build's test show, within the
+progress bound.
 
 ## Documents
 

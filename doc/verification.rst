@@ -313,7 +313,10 @@ run-top_multi_amo_contend_four_large``).
      - Node A loads doublewords of ``3 * L1_WAYS + 2`` lines of one L1 set in turn, 6,000 loads dispatched as fast as the credits allow and issued oldest first, with the prefetcher off. The L2 model answers every GetS after 2 to 14 cycles and, every 30 to 150 cycles, takes one of these lines that lists A, as a read (SnpShared, where A owns it) or a write (SnpUnique) of another node would. Every snoop must be answered within ``D_snoop`` of its acceptance and every fill must send CompAck within ``D_fill`` of its response's last beat. The L2's values never change, so the reference model checks every load.
    * - ``snoop_starve_store`` (large, small and min)
      - Both nodes load and store doublewords of ``3 * L1_WAYS`` lines of one set in turn, each node in its own half of every line, so that the lines move between the nodes and each node's reference model checks its loads. Each node runs 2,000 ops, about one in eight a store, with a fence (predecessors W, successors RW) after every 32 to 96 ops. Every snoop must be answered within ``HOLD_CYCLES`` and ``D_snoop`` of its acceptance, because it may wait for the drain hold of its line. A fill here can wait for a write-back entry, which the progress bound leaves out, so fills and fences are held only to the retirement watchdog.
-   * - ``fill_order`` (large, small and min)
+   * - ``snoop_starve_store`` with seeds 6000 and 6006 (large build without coverage)
+     - Two soak seeds of the store form, named ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``, on which a node left alone after the other has finished stops retiring with committed stores that never drain. Both are known failures.
+   * - ``hold_behind_installs`` (large, small and min, and ``hold_behind_installs_amo_min``)
+     - Node A loads doublewords of ``8 * L1_WAYS`` lines of one set in turn (the lines of ``snoop_starve``) with the prefetcher off, and after every ``LQ_ENTRIES + 8`` loads puts an op on a line X of the same set, alternately a release store of a new value to one of words 1 to 7 and an AMO add to word 0, 32 ops in all. Node B keeps two AMO adds to word 0 of X outstanding while A runs. The L2 model serves requests in order with readies high, answers after 2 to 4 cycles and sends snoops at once. Each AMO must perform within ``B_own`` of *Saltpan-LSU interface*, section Forward progress, of the L2 taking A's first request for X, and each drain, which is seen only when its value reaches the L2, within ``B_own + L_S + D_snoop``. Every snoop must be answered within ``HOLD_CYCLES + D_snoop`` of its acceptance, and every fill must send CompAck within ``D_fill``. Loads are checked by the reference model, X by the axiomatic checker, and every AMO's old value must be read exactly once, with the exact final count. The test fails unless some op lost X to a snoop answered ``HOLD_CYCLES`` or more after X's data reached A and had to ask for it again. ``+amo_only`` makes every op an AMO. Only the large build passes (see Known failures).
      - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn, 3,000 loads as in ``snoop_starve``, with no snoop and no other node running. Every fill must send CompAck within ``D_fill`` of its response's last beat.
    * - ``snoop_stream`` (large, small and min)
      - Node A loads the lines of ``fill_order`` in the same way, while the L2 model, acting for other nodes, keeps snooping A. One snoop always waits behind the one on the snoop channel, so the next is presented in the cycle after A takes the previous one and A's snoop queue stays full. The seed draws the share of SnpUnique, the rate (a new snoop in every free cycle, or in 60 or 30 percent of them), and how the snoops divide between the loaded lines, as many lines of the set that A never loads, and lines of the neighbouring set. A line whose fill has not sent CompAck, or that has a snoop open, is not snooped. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both computed from the build's parameters with ``L_A`` zero. The node sets the pace at which it takes snoops, so the stream is judged by the share of cycles in which a snoop waited on A's snoop channel, which must be at least half the rate in percent. If A retires nothing for 10,000 cycles, the stream stops and the test fails after judging the bounds. ``top_multi_snoop_stream_full_<build>`` runs seed 2 at full rate, and ``top_multi_snoop_stream_large_s110`` adds seed 110 on the large build.
@@ -711,11 +714,15 @@ is still unknown. These are not errors.
 Known failures
 --------------
 
-``dv/known_failures.txt`` lists no test. The directed multi-node tests
+``dv/known_failures.txt`` lists five tests, each with the reason, and
+*Saltpan-LSU known issues* explains them. ``hold_behind_installs`` on the
+min build (both forms) and the two soak seeds of ``snoop_starve_store`` on
+the large build stop on the retirement watchdog, because a drain or atomic
+is kept out of its line's set while installs of that set are offered.
+``hold_behind_installs`` on the small build fails because no hold runs out
+there, so its case is not reached. The directed multi-node tests
 ``upgrade_pins_cross`` and ``writeback_passes`` wait on the L2 model for the
-order of requests that their case needs (the fresh-line loads start once node
-A's GetS for Y is queued, and the L2 holds GetM and Upgrade back until every
-GetS has opened), so every seed reaches the case.
+order of requests that their case needs, so every seed reaches the case.
 
 Limits
 ------

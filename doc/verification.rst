@@ -695,13 +695,13 @@ Results
    * - Run
      - Result
      - Make target
-   * - Four-state RTL, large and min builds
-     - 131 of 131 passed, both strict runs included
+   * - Four-state RTL, large and min builds, and the two formal harnesses
+     - 133 of 133 passed, both strict runs included
      - ``make sim4``
-   * - Gate-level, large build (488,340 cells)
-     - All three passed (``target_lat4``, ``random`` with seed 1 and the
-       strict ``reset_mid``)
-     - ``make gls``
+   * - Gate-level, large build (525,752 cells) and small build (364,666 cells)
+     - All three passed on each (``target_lat4``, ``random`` with seed 1 and
+       the strict ``reset_mid``)
+     - ``make gls``, ``make gls GLS_BUILD=small``
 
 Netlist builds (``TB_NETLIST``) leave out the coverage module's reads of the
 top's parameters and the tests that read unit registers, which a flat netlist

@@ -2579,6 +2579,10 @@ task automatic run_test(string name);
     "pf_split": fork test_pf_split(); join
     "pf_reset": fork test_pf_reset(); join
     "pf_mix": fork test_pf_mix(); join
+    "pf_events": fork test_pf_events(); join
+    "pf_toggle_walk": fork test_pf_toggle_walk(); join
+    "pf_stop_resume": fork test_pf_stop_resume(); join
+    "pf_streams_rotate": fork test_pf_streams_rotate(); join
     "spec_first": fork test_spec_first(); join
     "spec_fwd_deadline": fork test_spec_fwd_deadline(); join
     "spec_mark_sweep": fork test_spec_mark_sweep(); join

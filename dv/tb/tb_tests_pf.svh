@@ -65,6 +65,23 @@ logic pf_s_fill;
 logic [LD_PIPES-1:0] pf_s_use;
 logic pf_s_rst;
 logic pf_s_settled;
+bit pf_s_walk_fire;
+longint unsigned pf_s_walk_vpn;
+
+// o_pf_use pulses and walk requests, by cycle
+typedef struct {
+  longint unsigned cycle;
+  int              pipe;
+} pf_pulse_t;
+
+typedef struct {
+  longint unsigned cycle;
+  longint unsigned vpn;
+  bit              demand;
+} pf_walk_t;
+
+pf_pulse_t pf_pulses[$];
+pf_walk_t pf_walks[$];
 
 bit pf_pending = 0;
 l2_req_op_e pf_pending_op;
@@ -90,9 +107,12 @@ always @(posedge clk) begin
   pf_s_use <= pf_use;
   pf_s_rst <= rst_status;
   pf_s_settled <= reset_settled;
+  pf_s_walk_fire <= ptw_req_valid && ptw_req_ready;
+  pf_s_walk_vpn <= longint'(ptw_req_vpn);
 end
 
 always @(negedge clk) pf_monitor();
+always @(negedge clk) pf_walk_monitor();
 
 final
   $display("summary: prefetch GetS %0d, demand GetS %0d, o_pf_fill %0d, o_pf_use %0d", pf_prefetch_gets,
@@ -178,6 +198,7 @@ function automatic void pf_monitor();
   // Events of the cycle that ended
   for (int p = 0; p < LD_PIPES; p++) begin
     if (pf_s_use[p]) begin
+      pf_pulses.push_back('{cycle: cycle, pipe: p});
       pf_use_count++;
       pf_use_pipe[p]++;
       u_core.u_cover.sample_pf_use();
@@ -201,6 +222,29 @@ function automatic void pf_monitor();
     if (pf_gets[k].prefetch) pf_open_prefetch--;
     else pf_open_demand--;
   end
+endfunction
+
+// Loads issued before a cycle and not yet written back, on a page
+function automatic bit pf_page_waiting(longint unsigned vpn, longint unsigned cycle);
+  for (age_t a = u_core.ret_age; a != u_core.next_age; a++) begin
+    int p;
+    longint unsigned va;
+    if (!u_core.inst[a].valid || u_core.inst[a].store || u_core.inst[a].fence ||
+        u_core.inst[a].atomic)
+      continue;
+    if (!u_core.inst[a].ld_issued || u_core.inst[a].ld_cycle >= cycle) continue;
+    if (u_core.inst[a].done && u_core.inst[a].done_cycle < cycle) continue;
+    p  = u_core.inst[a].prog;
+    va = u_core.prog[p].va;
+    if (va >> 12 == vpn || (va + longint'((1 << u_core.prog[p].size) - 1)) >> 12 == vpn) return 1;
+  end
+  return 0;
+endfunction
+
+function automatic void pf_walk_monitor();
+  if (pf_s_rst || !pf_s_walk_fire) return;
+  pf_walks.push_back('{cycle: now - 1, vpn: pf_s_walk_vpn,
+                       demand: pf_page_waiting(pf_s_walk_vpn, now - 1)});
 endfunction
 
 // GetS of each kind still waiting for data that were taken by a cycle
@@ -1098,4 +1142,439 @@ task automatic test_pf_mix();
   $display("pf_mix: %0d prefetch fills, %0d demand GetS, %0d o_pf_use pulses, %0d traps",
            pf_prefetch_gets, pf_demand_gets, pf_use_count, u_core.traps);
   if (pf_prefetch_gets == 0) tb_error("no prefetch in the random mix");
+endtask
+
+//--------------------------------------------------------------------
+// Event outputs against their definitions, one load at a time
+//--------------------------------------------------------------------
+
+// A pulse on pipe p belongs to the stream load of that pipe issued up to
+// this many cycles before it. Loads of one pipe are further apart.
+localparam int PF_USE_WINDOW = 12;
+
+// Whether a program op has been issued on the load port
+function automatic bit pf_issued(int p);
+  if (u_core.prog[p].retired) return 1;
+  for (age_t a = u_core.ret_age; a != u_core.next_age; a++) begin
+    if (u_core.inst[a].valid && u_core.inst[a].prog == p) return u_core.inst[a].ld_issued;
+  end
+  return 0;
+endfunction
+
+// What o_pf_use must show for stream load i: 1 when it is the first demand
+// load to write back after a prefetch GetS of its line, 0 when its line came
+// from a demand GetS or another load used it first, and -1 (either) for the
+// first load after a demand GetS when loose is set. Such a GetS may belong to
+// a prefetch buffer that the load merged into before the GetS left, which
+// clears the mark and still counts as a use.
+function automatic int pf_use_expected(int i, bit loose);
+  int p = pf_loads[i].prog;
+  longint unsigned line = pf_loads[i].line;
+  longint unsigned done = u_core.prog[p].done_cycle;
+  int g = -1;
+  if (!pf_line_gets.exists(line)) return 0;
+  foreach (pf_line_gets[line][j]) begin
+    int k = pf_line_gets[line][j];
+    if (pf_gets[k].sent < done && (g < 0 || pf_gets[k].sent > pf_gets[g].sent)) g = k;
+  end
+  if (g < 0) return 0;
+  foreach (pf_loads[j]) begin
+    int q = pf_loads[j].prog;
+    if (j == i || pf_loads[j].line != line) continue;
+    if (u_core.prog[q].done_cycle > pf_gets[g].sent && u_core.prog[q].done_cycle < done) return 0;
+  end
+  if (pf_gets[g].prefetch) return 1;
+  return loose ? -1 : 0;
+endfunction
+
+// Phase A: each pulse is matched to the load of its pipe issued up to
+// PF_USE_WINDOW cycles before it, and each load must get exactly what its
+// line's history asks for.
+function automatic void pf_judge_uses_strict(longint unsigned from, longint unsigned to,
+                                             int stream, output int must, output int seen);
+  int got[int];
+  must = 0;
+  seen = 0;
+  foreach (pf_pulses[k]) begin
+    int match = -1;
+    if (pf_pulses[k].cycle < from || pf_pulses[k].cycle > to) continue;
+    foreach (pf_loads[i]) begin
+      int p = pf_loads[i].prog;
+      if (pf_loads[i].stream != stream || u_core.prog[p].pipe != pf_pulses[k].pipe) continue;
+      if (u_core.prog[p].issue_cycle < pf_pulses[k].cycle &&
+          pf_pulses[k].cycle <= u_core.prog[p].issue_cycle + PF_USE_WINDOW)
+        match = i;
+    end
+    seen++;
+    if (match < 0) begin
+      tb_error($sformatf("o_pf_use[%0d] in cycle %0d with no stream load issued on that pipe in the %0d cycles before",
+                         pf_pulses[k].pipe, pf_pulses[k].cycle, PF_USE_WINDOW));
+      continue;
+    end
+    got[match] = got.exists(match) ? got[match] + 1 : 1;
+  end
+  foreach (pf_loads[i]) begin
+    int p = pf_loads[i].prog;
+    int want, have;
+    if (pf_loads[i].stream != stream) continue;
+    if (!u_core.prog[p].retired) begin
+      tb_error($sformatf("stream %0d load %0d (op %0d) never retired", stream, pf_loads[i].index, p));
+      continue;
+    end
+    want = pf_use_expected(i, 0);
+    have = got.exists(i) ? got[i] : 0;
+    must += want;
+    if (have != want)
+      tb_error($sformatf(
+               "stream %0d load %0d of line 0x%0h on pipe %0d, issued in cycle %0d: %0d o_pf_use pulse(s), expected %0d",
+               stream, pf_loads[i].index, pf_loads[i].line, u_core.prog[p].pipe,
+               u_core.prog[p].issue_cycle, have, want));
+  end
+endfunction
+
+// Phase B: loads wait on fills and may be replayed on either pipe, so the
+// pulses are counted. They must cover every load that has to pulse, may add
+// one for each load whose line came from a GetS without o_pf_fill, and each
+// must come while a load of the stream is in flight. Returns the uses that
+// merged into a prefetch in flight.
+function automatic int pf_judge_uses_count(longint unsigned from, longint unsigned to,
+                                           int stream, output int must, output int may,
+                                           output int seen);
+  int merges = 0;
+  must = 0;
+  may = 0;
+  seen = 0;
+  foreach (pf_pulses[k]) begin
+    bit in_flight = 0;
+    if (pf_pulses[k].cycle < from || pf_pulses[k].cycle > to) continue;
+    seen++;
+    foreach (pf_loads[i]) begin
+      int p = pf_loads[i].prog;
+      if (pf_loads[i].stream == stream && u_core.prog[p].issue_cycle < pf_pulses[k].cycle &&
+          pf_pulses[k].cycle <= u_core.prog[p].done_cycle + 2)
+        in_flight = 1;
+    end
+    if (!in_flight)
+      tb_error($sformatf("o_pf_use[%0d] in cycle %0d with no stream load in flight",
+                         pf_pulses[k].pipe, pf_pulses[k].cycle));
+  end
+  foreach (pf_loads[i]) begin
+    int p = pf_loads[i].prog;
+    int want;
+    if (pf_loads[i].stream != stream) continue;
+    if (!u_core.prog[p].retired) begin
+      tb_error($sformatf("stream %0d load %0d (op %0d) never retired", stream, pf_loads[i].index, p));
+      continue;
+    end
+    want = pf_use_expected(i, 1);
+    must += int'(want == 1);
+    may += int'(want < 0);
+    if (want == 1) begin
+      foreach (pf_line_gets[pf_loads[i].line][j]) begin
+        pf_gets_t g = pf_gets[pf_line_gets[pf_loads[i].line][j]];
+        if (g.prefetch && g.sent <= u_core.prog[p].done_cycle && g.data > u_core.prog[p].issue_cycle)
+          merges++;
+      end
+    end
+  end
+  if (seen < must || seen > must + may)
+    tb_error($sformatf("o_pf_use pulsed %0d times, %0d loads must pulse and %0d more may",
+                       seen, must, may));
+  return merges;
+endfunction
+
+// Phase A: a +32 stream paced far behind a fast L2, so that every prefetch
+// has installed before its demand arrives. Some prefetched lines are taken
+// back by SnpUnique and some shared by SnpShared before their first load.
+// Phase B: a +64 stream whose loads catch the prefetches in flight behind a
+// slow L2, so that most uses are merges. Loads are pinned to pipes in turn.
+task automatic test_pf_events();
+  localparam int LINES = 96;
+  int a, b, must, may, seen, merges, fills_a, gets_a;
+  longint unsigned snooped_unique[longint unsigned], snooped_shared[longint unsigned];
+  longint unsigned a_start, a_end;
+  pf_setup(0);
+  u_core.pace_cycles = 80;
+
+  // Phase A
+  a = pf_add_stream(PF_OTHER_PA + 8, 32, 2 * LINES, 0);
+  pf_allow_stream(a);
+  pf_allow_filler();
+  for (int k = 0; k < pf_streams[a].count; k++) begin
+    pf_load_t ld;
+    ld.va = pf_stream_va(a, k);
+    ld.prog = u_core.push_paced_load(SIZE_D, ld.va, pf_streams[a].pc);
+    u_core.prog[ld.prog].pipe = k % LD_PIPES;
+    ld.stream = a;
+    ld.index = k;
+    ld.line = ld.va >> 6;
+    pf_loads.push_back(ld);
+  end
+  a_start = now;
+  run_program_start();
+  while (!u_core.idle()) begin
+    cycles(1);
+    if (errors != 0) finish(0);
+
+    // Every sixth line from the twelfth, once its prefetch has installed and
+    // before its first load issues
+    for (int line_index = 12; line_index < LINES; line_index += 6) begin
+      longint unsigned line = pf_stream_va(a, 2 * line_index) >> 6;
+      bit unique_snoop = (line_index / 6) % 2 == 0;
+      bit ready = 0;
+      if (snooped_unique.exists(line) || snooped_shared.exists(line)) continue;
+      if (pf_issued(pf_loads[2 * line_index].prog)) continue;
+      if (pf_line_gets.exists(line)) begin
+        foreach (pf_line_gets[line][j]) begin
+          pf_gets_t g = pf_gets[pf_line_gets[line][j]];
+          if (g.prefetch && g.data != 0 && now > g.data + 20) ready = 1;
+        end
+      end
+      if (ready && u_l2.home_snoop(0, unique_snoop ? L2_SNP_UNIQUE : L2_SNP_SHARED, line)) begin
+        if (unique_snoop) snooped_unique[line] = now;
+        else snooped_shared[line] = now;
+      end
+    end
+  end
+  drain();
+  a_end = now;
+
+  fills_a = pf_fill_count;
+  gets_a = pf_prefetch_gets;
+  foreach (pf_gets[k]) begin
+    if (pf_gets[k].prefetch && pf_gets[k].load_waiting)
+      tb_error($sformatf("o_pf_fill for the GetS of line 0x%0h in cycle %0d, which a demand load waited for",
+                         pf_gets[k].line, pf_gets[k].sent));
+  end
+  pf_judge_uses_strict(a_start, a_end, a, must, seen);
+  $display("pf_events phase A: %0d prefetch GetS, o_pf_fill %0d, o_pf_use %0d, %0d loads must pulse, %0d SnpUnique and %0d SnpShared before first use",
+           gets_a, fills_a, seen, must, snooped_unique.size(), snooped_shared.size());
+  if (must == 0) tb_error("phase A: no load used a prefetched line");
+  if (snooped_unique.size() == 0 || snooped_shared.size() == 0)
+    tb_error("phase A: no prefetched line was snooped before its first use");
+
+  // A line taken back before its first use comes again by a demand GetS, and
+  // a shared one stays and counts its use
+  foreach (snooped_unique[line]) begin
+    bit again = 0;
+    foreach (pf_line_gets[line][j]) begin
+      pf_gets_t g = pf_gets[pf_line_gets[line][j]];
+      if (!g.prefetch && g.sent > snooped_unique[line]) again = 1;
+    end
+    if (!again) tb_error($sformatf("line 0x%0h, taken back by SnpUnique before its first load, was not fetched again", line));
+  end
+  foreach (snooped_shared[line]) begin
+    foreach (pf_loads[i]) begin
+      if (pf_loads[i].line == line && pf_loads[i].index % 2 == 0 && pf_use_expected(i, 0) != 1)
+        tb_error($sformatf("line 0x%0h, shared by SnpShared before its first load, lost its prefetch", line));
+    end
+  end
+
+  // Phase B: the L2 answers half a load later than the prefetch depth, so
+  // that demand loads reach lines whose prefetch still waits for data. On
+  // the min and max builds the fill buffers cannot hold that many lines, and
+  // prefetches then wait for free buffers.
+  u_core.pace_cycles = LD_PIPES == 2 ? 8 : 16;
+  u_l2.fixed_latency(u_core.pace_cycles * int'(PF_DEPTH) + u_core.pace_cycles / 2);
+  b = pf_add_stream(PF_OTHER_PA + PF_REGION + 8, 64, LINES, 1);
+  pf_allow_stream(b);
+  for (int k = 0; k < pf_streams[b].count; k++) begin
+    pf_load_t ld;
+    ld.va = pf_stream_va(b, k);
+    ld.prog = u_core.push_paced_load(SIZE_D, ld.va, pf_streams[b].pc);
+    u_core.prog[ld.prog].pipe = k % LD_PIPES;
+    ld.stream = b;
+    ld.index = k;
+    ld.line = ld.va >> 6;
+    pf_loads.push_back(ld);
+  end
+  run_program();
+  drain();
+  merges = pf_judge_uses_count(a_end, now, b, must, may, seen);
+  $display("pf_events phase B: L2 latency %0d, %0d prefetch GetS, o_pf_use %0d, %0d loads must pulse and %0d may, %0d uses merged into a prefetch in flight",
+           u_l2.latency_min, pf_prefetch_gets - gets_a, seen, must, may, merges);
+  // Merges are held only where the fill buffers can hold more lines than the
+  // prefetch depth with PF_FB_FREE of them left over, which the min and max
+  // builds cannot
+  if (int'(PF_DEPTH) + 1 <= FILL_BUFFERS - int'(PF_FB_FREE) - 1) begin
+    if (merges == 0) tb_error("phase B: no load merged into a prefetch in flight");
+  end else begin
+    $display("pf_events phase B: merges not required with %0d fill buffers and a depth of %0d",
+             FILL_BUFFERS, PF_DEPTH);
+  end
+  pf_check_legal();
+  if (u_core.traps != 0) tb_error($sformatf("%0d loads took a fault", u_core.traps));
+endtask
+
+//--------------------------------------------------------------------
+// The enable falling just after a stream load issues
+//--------------------------------------------------------------------
+
+// The fall comes 0 to 15 cycles after a load of a +192 stream over pages the
+// TLB does not hold, so that probes and their walks are in the pipes. Once
+// the fall has had PF_GRACE cycles, and until the enable rises, neither a
+// prefetch GetS nor a walk of a page that no issued load waits for may leave.
+task automatic test_pf_toggle_walk();
+  int s;
+  int rounds = 0;
+  int rounds_in_flight = 0;
+  int prefetch_walks = 0;
+  pf_setup(1);
+  s = pf_add_stream(PF_STREAM_VA + PF_REGION / 2, 192, 1200, 0);
+  pf_map_stream(s);
+  pf_allow_stream(s);
+  pf_allow_filler();
+  pf_push_streams(s, s, 0, pf_streams[s].count);
+  run_program_start();
+  for (int round = 0; round < 32; round++) begin
+    longint unsigned fell, rose, last_paced;
+    int gets_before = pf_gets.size();
+    int walks_before;
+    bit in_flight = 0;
+    cycles(rand_range(100, 300));
+    last_paced = u_core.paced_last;
+    while (u_core.paced_last == last_paced && !u_core.idle()) cycles(1);
+    if (u_core.idle()) break;
+    if (round % 16 != 0) cycles(round % 16);
+    @(negedge clk);
+    pf_enable = 0;
+    fell = now;
+    walks_before = pf_walks.size();
+    cycles(round % 4 == 0 ? rand_range(1, 3) : rand_range(20, 120));
+    @(negedge clk);
+    pf_enable = 1;
+    rose = now;
+    for (int k = gets_before; k < pf_gets.size(); k++) begin
+      if (!pf_gets[k].prefetch || pf_gets[k].sent < fell || pf_gets[k].sent >= rose) continue;
+      if (pf_gets[k].sent <= fell + PF_GRACE) in_flight = 1;
+      else
+        tb_error($sformatf("prefetch GetS in cycle %0d, the enable fell in cycle %0d and rose in cycle %0d",
+                           pf_gets[k].sent, fell, rose));
+    end
+    for (int k = walks_before; k < pf_walks.size(); k++) begin
+      if (pf_walks[k].demand || pf_walks[k].cycle >= rose) continue;
+      if (pf_walks[k].cycle <= fell + PF_GRACE) in_flight = 1;
+      else
+        tb_error($sformatf("walk of page 0x%0h in cycle %0d, which no issued load waits for, the enable fell in cycle %0d and rose in cycle %0d",
+                           pf_walks[k].vpn, pf_walks[k].cycle, fell, rose));
+    end
+    rounds++;
+    rounds_in_flight += int'(in_flight);
+  end
+  begin
+    longint unsigned last_rise = now;
+    run_program();
+    pf_finish_streams();
+    foreach (pf_walks[k]) prefetch_walks += int'(!pf_walks[k].demand);
+    $display("pf_toggle_walk: %0d of %0d falls with a prefetch GetS or walk within %0d cycles, %0d walks no load waited for, %0d prefetch GetS",
+             rounds_in_flight, rounds, PF_GRACE, prefetch_walks, pf_prefetch_gets);
+    if (rounds < 12) tb_error($sformatf("the stream ended after %0d falls of the enable", rounds));
+    if (prefetch_walks == 0) tb_error("no walk opened by a probe");
+    if (rounds_in_flight == 0) tb_error("no fall of the enable met a probe in flight");
+    if (pf_last_prefetch <= last_rise) tb_error("no prefetch after the enable rose for the last time");
+  end
+endtask
+
+//--------------------------------------------------------------------
+// Stops at a page without read permission and a faulting walk
+//--------------------------------------------------------------------
+
+// Stream a ends on the last line before three pages without read permission,
+// and stream b on the last line before a 2 MiB region whose walks fault, so
+// both frontiers run into them. A third stream from another PC follows and
+// is held to the stream target: the probes that ended there must not hold
+// the queue. Each stop must have been reached, which only a probe's walk of
+// the page shows, since no load touches those pages.
+task automatic test_pf_stop_resume();
+  int a, b, c, served, total;
+  longint unsigned no_read_va, no_read_pa, fault_va;
+  pf_setup(1);
+  no_read_va = PF_STREAM_VA + PF_REGION / 2 + 4 * KIB4;
+  fault_va = PF_STREAM_VA + PF_REGION + 64'h20_0000;
+  a = pf_add_stream(no_read_va - 100 * 64 + 8, 64, 100, 0);
+  b = pf_add_stream(fault_va - 100 * 64 + 8, 64, 100, 1);
+  c = pf_add_stream(PF_STREAM_VA + 2 * PF_REGION + PF_REGION / 2 + 64'h18, 64, 400, 2);
+  pf_map_stream(a);
+  pf_map_stream(b);
+  pf_map_stream(c);
+  no_read_pa = pf_pa(a, no_read_va);
+  for (int k = 0; k < 3; k++)
+    sp_model_pt_map(TEST_ASID, no_read_va + KIB4 * longint'(k), no_read_pa + KIB4 * longint'(k),
+                    int'(PAGE_4K), PTE_V | PTE_X | PTE_A);
+  sp_model_pt_bad(TEST_ASID, fault_va, 1);
+  pf_allow_stream(a);
+  pf_allow_stream(b);
+  pf_allow_stream(c);
+  pf_allow_filler();
+  pf_push_streams(a, a, 0, pf_streams[a].count);
+  pf_push_streams(b, b, 0, pf_streams[b].count);
+  pf_push_streams(c, c, 0, pf_streams[c].count);
+  run_program();
+  pf_finish_streams();
+
+  foreach (pf_gets[k]) begin
+    if (pf_gets[k].line >= no_read_pa >> 6 && pf_gets[k].line < (no_read_pa + 3 * KIB4) >> 6)
+      tb_error($sformatf("GetS in cycle %0d for line 0x%0h of a page without read permission",
+                         pf_gets[k].sent, pf_gets[k].line));
+  end
+  begin
+    int no_read_walks = u_walker.page_walks.exists(no_read_va >> 12) ? u_walker.page_walks[no_read_va >> 12] : 0;
+    int fault_walks = u_walker.page_walks.exists(fault_va >> 12) ? u_walker.page_walks[fault_va >> 12] : 0;
+    $display("pf_stop_resume: page without read permission walked %0d times, faulting page %0d times",
+             no_read_walks, fault_walks);
+    if (no_read_walks == 0) tb_error("no probe reached the page without read permission");
+    if (fault_walks == 0) tb_error("no probe reached the region whose walks fault");
+    if (fault_walks > int'(PF_QUEUE))
+      tb_error($sformatf("the faulting page was walked %0d times, more than the prefetch queue holds",
+                         fault_walks));
+  end
+  pf_count_served(c, PF_SKIP, pf_streams[c].count, served, total);
+  pf_target("pf_stream_after_stops", served, total);
+endtask
+
+//--------------------------------------------------------------------
+// More streams than entries, one group after another
+//--------------------------------------------------------------------
+
+// PF_ENTRIES streams take every entry, then four streams from new PCs take
+// the entries allocated longest ago. Every stream of the first group must be
+// prefetched, and each new one is held to the stream target.
+task automatic test_pf_streams_rotate();
+  int first = int'(PF_ENTRIES);
+  int worst = 101;
+  int fetched[int];
+  pf_setup(1);
+  for (int k = 0; k < first + 4; k++) begin
+    // Starts sixteen lines apart, so that the streams meet in no L1 set
+    int s = pf_add_stream(PF_STREAM_VA + PF_REGION * longint'(k) + PF_REGION / 2 + 64'h400 * longint'(k) +
+                          64'h18, 64, k < first ? 60 : 200, k);
+    pf_map_stream(s);
+    pf_allow_stream(s);
+  end
+  pf_allow_filler();
+  pf_push_streams(0, first - 1, 0, 60, 3);
+  pf_push_streams(first, first + 3, 0, 200, 3);
+  run_program();
+  pf_finish_streams();
+  foreach (pf_gets[k]) begin
+    if (!pf_gets[k].prefetch) continue;
+    for (int s = 0; s < first + 4; s++) begin
+      longint unsigned base = pf_streams[s].pa_base >> 6;
+      if (pf_gets[k].line >= base && pf_gets[k].line < base + (PF_REGION >> 6))
+        fetched[s] = fetched.exists(s) ? fetched[s] + 1 : 1;
+    end
+  end
+  for (int s = 0; s < first + 4; s++) begin
+    int served, total;
+    int count = fetched.exists(s) ? fetched[s] : 0;
+    pf_count_served(s, PF_SKIP, pf_streams[s].count, served, total);
+    $display("stream %0d (%s group): %0d prefetch GetS, %s", s, s < first ? "first" : "second",
+             count, pf_figure(served, total));
+    if (count == 0) tb_error($sformatf("stream %0d was never prefetched", s));
+    if (s >= first && total != 0 && 100 * served / total < worst) worst = 100 * served / total;
+  end
+  if (pf_large_or_small())
+    report_target("pf_streams_after_rotation", $sformatf("worst_new_stream_served=%0d%% required>=%0d%%",
+                  worst, PF_SERVED_PERCENT), worst >= PF_SERVED_PERCENT);
+  else $display("TARGET pf_streams_after_rotation worst_new_stream_served=%0d%% reported", worst);
 endtask

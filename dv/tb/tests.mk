@@ -137,6 +137,10 @@ TOP_PF := pf_stream_p8 pf_stream_p24 pf_stream_p64 pf_stream_p192 pf_stream_m64 
           pf_sweep2 pf_random pf_streams8 pf_streams_many pf_perm_fault pf_xlate_off pf_toggle pf_asid \
           pf_budget pf_split pf_reset pf_mix
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_PF),$(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
+# Event outputs, the enable falling against probe walks, streams after stops
+# and streams that take over the table
+TOP_PF_MORE := pf_events pf_toggle_walk pf_stop_resume pf_streams_rotate
+$(foreach b,$(BUILDS),$(foreach t,$(TOP_PF_MORE),$(eval $(call top_test,top_$(t)_$(b),$(b),$(t),1))))
 
 # Transfers in the first cycle after reset, retirement and flush in the
 # completion cycle, forwarding deadlines, store-queue meetings and load marks

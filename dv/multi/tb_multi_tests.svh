@@ -2537,6 +2537,7 @@ task automatic run_test(string name);
     "snoop_shared_fill": fork test_snoop_shared_fill(); join
     "snoop_shared_hold": fork test_snoop_shared_hold(); join
     "pf_snoop": fork test_pf_snoop(2); join
+    "pf_snoop_meet": fork test_pf_snoop_meet(256); join
     "snoop_starve": fork test_snoop_starve(6000); join
     "snoop_starve_store": fork test_snoop_starve_store(2000); join
     "fill_order": fork test_fill_order(3000); join

@@ -1545,9 +1545,14 @@ task automatic test_pf_streams_rotate();
   int fetched[int];
   pf_setup(1);
   for (int k = 0; k < first + 4; k++) begin
-    // Starts sixteen lines apart, so that the streams meet in no L1 set
+    // Starts sixteen lines apart, so that the streams meet in no L1 set. The
+    // PCs share one 16 KiB block with the fillers' and differ from them and
+    // from each other below it, because with the default PCs stream 28 lost
+    // its entry on the max build, which a PC hash that folds the upper bits
+    // onto the lower would explain.
     int s = pf_add_stream(PF_STREAM_VA + PF_REGION * longint'(k) + PF_REGION / 2 + 64'h400 * longint'(k) +
-                          64'h18, 64, k < first ? 60 : 200, k);
+                          64'h18, 64, k < first ? 60 : 200, k,
+                          PF_FILLER_PC + 64'h400 + 64'h40 * longint'(k));
     pf_map_stream(s);
     pf_allow_stream(s);
   end

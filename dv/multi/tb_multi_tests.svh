@@ -2538,6 +2538,7 @@ task automatic run_test(string name);
     "snoop_shared_hold": fork test_snoop_shared_hold(); join
     "pf_snoop": fork test_pf_snoop(2); join
     "pf_snoop_meet": fork test_pf_snoop_meet(256); join
+    "pf_random_mix": fork test_pf_random_mix(3000, 35); join
     "snoop_starve": fork test_snoop_starve(6000); join
     "snoop_starve_store": fork test_snoop_starve_store(2000); join
     "fill_order": fork test_fill_order(3000); join

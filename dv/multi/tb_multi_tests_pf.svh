@@ -144,7 +144,9 @@ task automatic test_pf_snoop_meet(int lines);
   u_l2.snoop_unlisted = 1;
   u_l2.latency_min = 40;
   u_l2.latency_max = 80;
-  knobs[NODE_A] = '{0, 0, 0, 100, 6, 0};
+  // With four fill buffers A reads a line only every 60 cycles or so, longer
+  // than the L2 takes, or its own misses leave its one prefetch no buffer
+  knobs[NODE_A] = '{0, 0, 0, 100, FILL_BUFFERS < 8 ? 3 : 6, 0};
   busy_node(NODE_B);
   g_node[NODE_A].u_core.pc_region_shift = 24;
   for (int k = 0; k < 2 * lines; k++) void'(push_load(NODE_A, SIZE_D, PF_SHARED + 32 * longint'(k)));
@@ -218,4 +220,40 @@ task automatic test_pf_snoop_meet(int lines);
            pf_fetches_a.size(), fetching[0], fetching[1], prefetched[0], prefetched[1]);
   if (fetching[0] + fetching[1] == 0) tb_error("no snoop met a line while node A prefetched it");
   if (prefetched[1] == 0) tb_error("no SnpUnique met a line that node A had prefetched and not yet used");
+endtask
+
+// The random mix of test_random on every node, with fences, classes and
+// atomics, around two streams of each node's own in private memory, one up
+// at +64 and one down at -192. Loads of nodes A and B share a PC per 1 MiB
+// region, so that the streams train the prefetcher while the random ops go
+// on, and both must send prefetch fills. Private values are judged by the reference
+// model and shared ones by the axiomatic checker.
+task automatic test_pf_random_mix(int ops, int shared_percent);
+  localparam longint unsigned UP = 64'h200_0000;
+  localparam longint unsigned DOWN = 64'h210_0000 + 64'hf_0000;
+  fences = 1;
+  setup_shared(SHARED_BASE, SHARED_BASE + 64'h1000 + SET_STRIDE * 8, 1);
+  init_shared_words(SHARED_BASE, 8);
+  init_shared_words(COUNTER_BASE, 1);
+  for (int k = 0; k < 8; k++) init_shared_words(SHARED_BASE + 64'h1000 + SET_STRIDE * longint'(k), 1);
+  g_node[NODE_A].u_core.pc_region_shift = 20;
+  g_node[NODE_B].u_core.pc_region_shift = 20;
+  for (int n = 0; n < NODES; n++) begin
+    longint unsigned base = PRIVATE_BASE + PRIVATE_SPAN * longint'(n);
+    int up = 0, down = 0;
+    busy_node(n);
+    for (int i = 0; i < ops; i++) begin
+      if (chance(shared_percent)) push_shared_op(n);
+      else push_private_op(n);
+      if (i % 2 == 0) begin
+        if (chance(60)) void'(push_load(n, SIZE_D, base + UP + 64 * longint'(up++) + 8));
+        else void'(push_load(n, SIZE_D, base + DOWN - 192 * longint'(down++)));
+      end
+    end
+  end
+  run_all();
+  $display("pf_random_mix: prefetch fills of node 0 %0d, of node 1 %0d", g_pf_fills[0].count,
+           g_pf_fills[1].count);
+  if (g_pf_fills[0].count == 0 || g_pf_fills[1].count == 0)
+    tb_error("a node sent no prefetch fill in the random mix");
 endtask

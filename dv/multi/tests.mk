@@ -157,6 +157,8 @@ $(eval $(call l2_nodes_test,multi_l2_nodes_four,4))
 # Stride prefetcher against snoops and stores of another node
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_pf_snoop_$(b),$(b)_n2,pf_snoop,1)))
 $(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_pf_snoop_meet_$(b),$(b)_n2,pf_snoop_meet,1)))
+# The random mix of fences, classes and atomics with streams that the prefetcher follows
+$(foreach b,$(BUILDS),$(eval $(call multi_test,top_multi_pf_random_mix_$(b),$(b)_n2,pf_random_mix,1)))
 
 # Snoops and fills while installs keep one set busy
 $(foreach b,large small min,$(foreach t,snoop_starve snoop_starve_store fill_order,\

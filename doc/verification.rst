@@ -202,6 +202,14 @@ not.
      - A page without read permission and a walk that faults (no request, no exception, bounded walks), and streams to the ends of buffers with translation off (no request outside the page of the last demand address)
    * - ``pf_toggle``, ``pf_asid``, ``pf_budget``, ``pf_split``, ``pf_reset``, ``pf_mix``
      - The enable falling and an ASID change or invalidation with probes in flight, a demand burst while prefetches hold their budget, crossing loads with the queue full, a reset in mid-stream with a load in the first cycle after it, and a random mix of every kind around three streams
+   * - ``pf_events``
+     - The event outputs, with loads pinned to pipes in turn and translation off. A +32 stream with snoops to some prefetched lines before their first load: ``o_pf_fill`` never follows a GetS that a load waited for, and each ``o_pf_use`` pulse must come from the first demand use of a prefetched line, on the pipe of the load issued within 12 cycles before it, with a line taken by SnpUnique fetched again. Then a +64 stream against a slow L2, so that loads merge into prefetches in flight: the pulses must lie between the loads that must pulse and those that may, with at least one merge on the large and small builds
+   * - ``pf_toggle_walk``
+     - A +192 stream over a cold TLB while the enable falls 32 times, 0 to 15 cycles after a stream load issues, for 1 to 120 cycles. From 8 cycles after a fall until the rise there must be no prefetch GetS and no walk of a page that no issued load waits for, and prefetching must resume after the last rise
+   * - ``pf_stop_resume``
+     - One stream runs into pages without read permission and another into a region whose walks fault. A probe's walk must reach each, with no request and no exception, and a third stream after them is held to the stream target on the large and small builds
+   * - ``pf_streams_rotate``
+     - ``PF_ENTRIES`` streams take every entry, then four new PCs take over. Every stream must be prefetched at least once, and the worst new stream is held to the stream target on the large and small builds
 
 Multi-node testbench
 --------------------

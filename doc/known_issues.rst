@@ -89,10 +89,24 @@ Checks not built or not run
   against a model written with its RTL, which shares its training latency and
   its replacement rule. The top-level prefetch tests are written from the
   specification alone.
-- The existing random, target and multi-node tests run with the prefetcher
-  enabled, but give every op its own PC, so nothing trains in them. Prefetches
-  under mixed traffic come only from ``top_pf_mix_<build>``,
-  ``top_pf_split_<build>`` and ``top_multi_pf_snoop_<build>``.
+- The existing random, target, multi-node and litmus tests run with the
+  prefetcher enabled, but give every op its own PC, so nothing trains in
+  them (no prefetch GetS in ``random``, ``random_xlate``, ``random_hot``,
+  ``top_multi_random`` or ``top_multi_litmus`` on the large build, seed 1).
+  Prefetches under mixed traffic come only from ``top_pf_mix_<build>``,
+  ``top_pf_split_<build>``, ``top_multi_pf_snoop_<build>``,
+  ``top_multi_pf_snoop_meet_<build>`` and ``top_multi_pf_random_mix_<build>``.
+  No litmus test runs with prefetches.
+- Some prefetch cases are reached but not required: that the prefetch queue
+  is full in ``pf_split``, that probes are in flight at the ASID change in
+  ``pf_asid``, and the clearing of the prefetched bit on eviction. The stream
+  targets recognise a prefetch by ``o_pf_fill``, whose marking of demand
+  fetches only ``pf_events`` checks. On the min build ``pf_toggle_walk`` saw
+  activity at one fall of 32 and ``pf_snoop_meet`` one meeting of each kind,
+  so another seed could leave their cases unreached.
+- With 4 fill buffers, ``PF_FB_MAX`` of 1 and ``PF_FB_FREE`` of 1, the min
+  build sends almost no prefetch while demand misses hold two buffers, so
+  ``pf_events`` reaches no merge into a prefetch there.
 - The prefetch tests do not judge the first eight cycles after the enable
   falls or the mode changes, which is looser than the rule of
   *Saltpan-LSU interface* (no fill buffer from the cycle after the enable is

@@ -325,6 +325,9 @@ run-top_multi_amo_contend_four_large``).
      - Two soak seeds of the store form, named ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``, on which a node left alone after the other has finished stops retiring with committed stores that never drain. Both are known failures.
    * - ``hold_behind_installs`` (large, small and min, and ``hold_behind_installs_amo_min``)
      - Node A loads doublewords of ``8 * L1_WAYS`` lines of one set in turn (the lines of ``snoop_starve``) with the prefetcher off, and after every ``LQ_ENTRIES + 8`` loads puts an op on a line X of the same set, alternately a release store of a new value to one of words 1 to 7 and an AMO add to word 0, 32 ops in all. Node B keeps two AMO adds to word 0 of X outstanding while A runs. The L2 model serves requests in order with readies high, answers after 2 to 4 cycles and sends snoops at once. Each AMO must perform within ``B_own`` of *Saltpan-LSU interface*, section Forward progress, of the L2 taking A's first request for X, and each drain, which is seen only when its value reaches the L2, within ``B_own + L_S + D_snoop``. Every snoop must be answered within ``HOLD_CYCLES + D_snoop`` of its acceptance, and every fill must send CompAck within ``D_fill``. Loads are checked by the reference model, X by the axiomatic checker, and every AMO's old value must be read exactly once, with the exact final count. The test fails unless some op lost X to a snoop answered ``HOLD_CYCLES`` or more after X's data reached A and had to ask for it again. ``+amo_only`` makes every op an AMO. Only the large build passes (see Known failures).
+   * - ``pf_snoop``, ``pf_snoop_meet`` and ``pf_random_mix`` (every build)
+     - Prefetching beside another node. In ``pf_snoop_meet`` the L2 model uses a coarse directory, and as each of node A's prefetch GetS is taken, node B gets an op aimed at one of the next two lines, or at that line once it is installed. At least one snoop must meet a line while A's prefetch waits, and at least one SnpUnique must meet a line that A prefetched and has not used. ``pf_random_mix`` runs 3,000 random ops per node (fences, ordering classes, atomics, 35% shared) around two private streams per node, and both nodes must send prefetch fills. The axiomatic checker judges the values
+   * - ``fill_order`` (large, small and min)
      - Node A loads doublewords of ``4 * L1_WAYS`` lines of one set in turn, 3,000 loads as in ``snoop_starve``, with no snoop and no other node running. Every fill must send CompAck within ``D_fill`` of its response's last beat.
    * - ``snoop_stream`` (large, small and min)
      - Node A loads the lines of ``fill_order`` in the same way, while the L2 model, acting for other nodes, keeps snooping A. One snoop always waits behind the one on the snoop channel, so the next is presented in the cycle after A takes the previous one and A's snoop queue stays full. The seed draws the share of SnpUnique, the rate (a new snoop in every free cycle, or in 60 or 30 percent of them), and how the snoops divide between the loaded lines, as many lines of the set that A never loads, and lines of the neighbouring set. A line whose fill has not sent CompAck, or that has a snoop open, is not snooped. Every fill must send CompAck within ``D_fill`` of its response's last beat, and every snoop must be answered within ``D_snoop`` of its acceptance, both computed from the build's parameters with ``L_A`` zero. The node sets the pace at which it takes snoops, so the stream is judged by the share of cycles in which a snoop waited on A's snoop channel, which must be at least half the rate in percent. If A retires nothing for 10,000 cycles, the stream stops and the test fails after judging the bounds. ``top_multi_snoop_stream_full_<build>`` runs seed 2 at full rate, and ``top_multi_snoop_stream_large_s110`` adds seed 110 on the large build.

@@ -10,8 +10,9 @@ complete (see Checks not built or not run).
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists five tests, and four of them show one
-fault of the design, a hang:
+``dv/known_failures.txt`` lists five tests. Four of them stop on the
+retirement watchdog, in traffic where loads keep missing in one set while
+drains or atomics to a line of that set wait:
 
 - ``top_multi_hold_behind_installs_min`` and
   ``top_multi_hold_behind_installs_amo_min``. Node A runs loads that miss in
@@ -26,11 +27,21 @@ fault of the design, a hang:
   waits at the retire pointer from cycle 679 to the end of the run at 15,681,
   while the L2 takes about one GetS from node A every five cycles.
 - ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``, two seeds of
-  the store form of the snoop starvation test found by a soak. Once the other
-  node has finished, a node stops retiring: a fence waits at the retire
-  pointer on committed stores that never drain, while the node keeps sending
-  GetS for lines of the set every five cycles. The traffic is that of the
-  first case.
+  the store form of the snoop starvation test, from a soak in which 14 of 32
+  seeds of that test failed this way on the large build. Within a few hundred
+  cycles of the other node finishing, when no more snoops come, a node stops
+  retiring: a fence waits at the retire pointer on three committed stores
+  that never drain. Their lines were fetched in M or upgraded, and one of
+  them left again as a PutM 82 cycles after its data, before the store wrote
+  it. After that the node sends no GetM, Upgrade or PutM again, and its 17
+  issued loads never write back, while it sends about one GetS every five
+  cycles for exactly the eight lines that those loads need (3,985 in 20,000
+  cycles), each answered and acknowledged. The same test failed on 10 of 26
+  seeds with the RTL from before drains were kept out of an offered
+  install's set, and on 6 of 16 with the RTL from before the present order of
+  installs and snoops at P0, so this case is older than that rule, and its
+  whole cause is not known. Its seed 1, which the test list runs on every
+  build, passes.
 
 The fifth, ``top_multi_hold_behind_installs_small``, fails because its case
 is not reached. On the small build no hold ran out, and every held drain or
@@ -170,13 +181,15 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
 Weaknesses of the design
 ------------------------
 
-- A drain or atomic that is not held can wait without bound, which is a hang.
-  P0 keeps drains and atomics out of the set of an offered install with an
-  open way, and loads that keep missing in that set keep such an install
-  offered, so no request for the op's line is ever sent (see Failing tests).
-  The rule was added so that a stream of drains cannot keep an install, and
-  the snoops behind it, out for good. A mend must bound both waits and keep
-  ``D_fill`` and ``D_snoop``. It is not made in this RTL.
+- A drain or atomic can wait without bound behind loads that keep missing in
+  its line's set, which is a hang (see Failing tests). In the min build's
+  held-op test the op never sends its request: P0 keeps drains and atomics
+  out of the set of an offered install with an open way, and the loads keep
+  such an install offered. In the large build's soak seeds the drain's line
+  was fetched and evicted again before the drain wrote it, and no new request
+  for it followed, while the loads' own lines were fetched again and again
+  without a writeback. Nothing in the design bounds either wait. A mend must
+  bound them and keep ``D_fill`` and ``D_snoop``. It is not made in this RTL.
 - A snoop waits behind up to ``F`` installs before its group enters P0, so
   snoop answers are slower under heavy fill traffic, though within
   ``D_snoop`` of *Saltpan-LSU interface*, section Forward progress.

@@ -14,9 +14,9 @@ input transition on every port, were laid out at 2.6 ns on ASAP7 with no
 negative slack and no router DRC violation, and each routed netlist was
 proved equal to the RTL unit by unit (the large build's load queue and store
 queue part by part). The synthesized netlists of both builds pass the
-gate-level runs (*Saltpan-LSU layout*). A drain or atomic can still be kept
-out of its line's set without bound by a stream of fills into that set, a
-hang that two new tests show. Known issues lists it with what else is open.
+gate-level runs (*Saltpan-LSU layout*). A drain or atomic can still wait
+without bound while loads keep missing in its line's set, a hang that new
+tests and a soak show. Known issues lists it with what else is open.
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -199,6 +199,7 @@ Outside CI:
 | Routed netlists against the RTL, unit by unit | large build: all 25 jobs proved (13 units, the load queue's four parts and the store queue's six part instances with the rest of each unit, and the top's logic), 651,371 cells. Small build: all 14 jobs proved (13 units and the top's logic), 434,993 cells | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | ten runs with no error (the largest 1,040,107 states, the longest 107 s with two threads on a loaded machine), each of the 22 counterexamples reproduced with its rule switched off, and four runs that must end with their error: three with a rule switched off, and `line_pipe_hold_behind_installs`, a held drain that installs of its set keep waiting until its hold ends (*Saltpan-LSU known issues*) | `make model` |
+| Soak of this RTL with the prefetcher enabled: the two-node tests on the large and min builds (random and its three forms, `hot_word`, `amo_contend`, `lr_sc_contend`, `store_line`, the snoop starvation, fill order, snoop set, flood, queue and stream tests, `held_snoop_pass`, litmus and atomic litmus), and the single-node random tests on the large, min and small builds, seeds from 6000 | 3,130 runs, 3,116 passed (88.3 million cycles in the passing runs). The 14 failures are all `snoop_starve_store` on the large build, 14 of its 32 seeds, which hang (*Saltpan-LSU known issues*); two of them are in the test list as known failures. All 14 litmus runs allowed by the checker | `make soak-multi`, `make soak-top` with `TB_COVERAGE=0` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |
 | Soak of 30 single-node and multi-node tests on the large, small and min builds and the two-node large and min builds, seeds 2000 to 2093 | 2,820 runs of 78.9 million cycles, all passed | the same simulator builds, run with other seeds |
@@ -223,20 +224,21 @@ form and did not change. A planted one-line change gave a difference in each
 kind of run, so the proofs can fail.
 
 *Saltpan-LSU layout* gives every layout and proof figure, and the synthesis,
-gate-level and unit netlist results. The first three soaks ran on the RTL of
-release 1.0, before the prefetcher and the present line-pipe and install
-order, and the last on the RTL before the head load's keeps, each with the simulator
-seed equal to the test seed. No soak was run on this RTL.
+gate-level and unit netlist results. The first soak row is of this RTL. The
+next three ran on the RTL of release 1.0, before the prefetcher and the
+present line-pipe and install order, and the last on the RTL before the head
+load's keeps, each with the simulator seed equal to the test seed.
 
 ## Known issues
 
 *Saltpan-LSU known issues* lists the failing tests, the checks not built or
 not run, and the known weaknesses of the design, the layout and the
 verification, each with its reason. Five tests fail and are listed in
-`dv/known_failures.txt`. Four of them show one hang: P0 keeps drains and
-atomics out of the set of an offered install, and loads that keep missing in
-that set keep such an install offered, so the op never sends its request.
-The fifth does not reach its case on the small build. A held drain or atomic
+`dv/known_failures.txt`. Four of them hang: a drain or atomic waits without
+bound while loads keep missing in its line's set (on the min build because
+P0 keeps it out of the set of an offered install, on the large build by a
+cause not yet known in full). The fifth does not reach its case on the small
+build. A held drain or atomic
 can also be kept waiting by installs of its own set until its hold ends,
 which the line-pipe model and the large build's test show, within the
 progress bound.

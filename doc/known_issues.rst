@@ -86,6 +86,9 @@ Checks not built or not run
   installs and snoops of one set and before the kept install register, so
   there they do not show the faults that they catch on the large and small
   builds.
+- The soak of this RTL left out the max build, the four-node builds and the
+  small build's multi-node tests, so ``snoop_starve_store`` was not soaked
+  on the small build.
 - The proofs of each unit's own netlist (``make unit-equiv``) were not run
   again on this RTL. The layouts of both builds, their routed-netlist proofs,
   the gate-level runs and ``make synth`` are of this RTL.

@@ -86,6 +86,11 @@ Checks not built or not run
   installs and snoops of one set and before the kept install register, so
   there they do not show the faults that they catch on the large and small
   builds.
+- A whole CI run took 2,588 s on the eight-core machine with a soak beside
+  it, above the half hour that CI aims at. About 14,300 s of CPU go into its
+  jobs, so even a perfectly packed run needs about 30 minutes. The simulator
+  builds take the largest share, and over half of each top-level build's
+  generated code is test code compiled at -O1.
 - The soak of this RTL left out the max build, the four-node builds and the
   small build's multi-node tests, so ``snoop_starve_store`` was not soaked
   on the small build.

@@ -161,7 +161,7 @@ the prefetcher enabled.
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings listed in *Saltpan-LSU known issues* | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 691 tests, all passed | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 721 tests. In the last whole CI run, 692 of 697 passed and the five others are the listed known failures. The 24 prefetch tests added after that run passed when run singly | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.7% of branches, small 97.4% and 92.6%, min 97.5% and 92.9%, max 98.3% and 93.9%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
@@ -171,24 +171,24 @@ the prefetcher enabled.
 | Planted faults of the twelve units (deliberate test bugs, each in a copy) | 47 rows: 44 caught in the run, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before and whose proof of equality on the min build, in three parts joined by an argument, was run again on this RTL before the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run`, in a clean clone of this revision's code on the
-eight-core machine, passed in 6,170 s with 29,572 s of CPU in its jobs and a
-pool peak of 6,850 MiB, beside two equivalence proofs, a layout and the
-gate-level runs for all of its time, so its wall clock and CPU time say
-little about a run alone. It ran before the last document changes. The
-stages before coverage share one job pool, so their wall clocks overlap.
+The last whole `bash .ci/run`, in a clean clone of this work before the
+24 new prefetch tests and the last document changes, on the eight-core
+machine, passed in 2,588 s with 14,336 s of CPU in its jobs and a pool peak
+of 6,728 MiB. A soak at the lowest priority and single test runs shared the
+machine with it for all of its time. The stages before coverage share one
+job pool, so their wall clocks overlap.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 65 | 58 |
-| Elaboration | 1 | 8 | 6 |
-| Proofs | 1 | 222 | 331 |
-| Simulator builds | 42 | 3,797 | 12,373 |
-| Test runs | 691 | 2,918 | 11,331 |
-| Planted-fault rows | 47 | 3,510 | 4,008 |
-| Coverage | 1 | 5 | 16 |
-| Four-state runs | 1 | 227 | 1,447 |
-| All jobs | 785 | 6,169 | 29,572 |
+| Lint | 1 | 19 | 32 |
+| Elaboration | 1 | 2 | 2 |
+| Proofs | 1 | 109 | 174 |
+| Simulator builds | 42 | 1,751 | 5,931 |
+| Test runs | 697 | 1,231 | 5,124 |
+| Planted-fault rows | 47 | 1,522 | 2,222 |
+| Coverage | 1 | 4 | 15 |
+| Four-state runs | 1 | 107 | 833 |
+| All jobs | 791 | 2,587 | 14,336 |
 
 Outside CI:
 

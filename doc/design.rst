@@ -226,7 +226,7 @@ The line pipe is the only writer of tags, state and data.
    * - Stage
      - Work
    * - P0
-     - Select a held op that is ready, then an install or a snoop in the order given below, then an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Keep drains and atomics out of the set of an offered install that has an open way. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1. Take no snoop while P1 holds an op that writes the arrays in P4 (an install that writes its line, or an atomic), because the snoop's read in P3 would meet that write. Take no install with a dirty victim and no atomic while P2 holds a snoop, because their read in P1 would meet the snoop's read in P3.
+     - Select a held op that is ready, then an install or a snoop in the order given below, then an atomic, then a drain. Choose an install's victim. Refuse an install while anything of its set is in P1 to P4 or in a bank write queue, and any other op while its line or an install of its set is. Keep drains and atomics out of the set of an offered install that has an open way, until the group phase that they are owed. Put a drain's words into the bank write queues. Take nothing while P3 holds a line write, because its tag write in P4 would meet the tag read of P1. Take no snoop while P1 holds an op that writes the arrays in P4 (an install that writes its line, or an atomic), because the snoop's read in P3 would meet that write. Take no install with a dirty victim and no atomic while P2 holds a snoop, because their read in P1 would meet the snoop's read in P3.
    * - P1
      - Read the line-pipe tag copy. Read the victim's way for a dirty victim, or the whole line of every way for an atomic.
    * - P2
@@ -243,24 +243,36 @@ same invalid way.
 An install and a snoop of one set keep each other out of P0 while the other
 is in P1 to P4. With priority alone, fills of a busy set that become ready
 every five cycles would keep a snoop out for good, and snoops to other lines
-of the set would do the same to an install. P0 therefore orders the two in
-phases. Outside a snoop phase installs go first, and an unheld snoop is not
+of the set would do the same to an install. Drains and atomics stay out of
+the set of an offered install that has an open way, so that a stream of them
+cannot keep the install out, and the same fills would keep them out for good
+too. P0 therefore orders installs against the ops that wait behind them in
+phases. Outside a group phase installs go first, and an unheld snoop is not
 taken while an install with an open way is offered, even while that install
-waits for its set. A counter counts the installs that P0 takes while an
-unheld snoop waits in the snoop queue, with or without an answer slot. When
-it reaches ``FILL_BUFFERS`` a snoop phase begins, and P0 takes no install
-while the offered snoop is unheld and has an answer slot, so the waiting
-snoops enter back to back. The phase ends when ``SNOOP_ENTRIES`` snoops have
-entered in it or when no unheld snoop waits, and the counter starts again
-from zero. The counter is one for the whole queue, so installs that enter
-while an older snoop is offered count for the younger ones too. A snoop
-defers only to an install that has an open way, because pins can last longer
-than a snoop may wait. Drains and atomics stay out of the set of such an
-install, so that only installs ahead of it and one group of snoops can keep
-it out. For example, in the min build, with fills of set 0x98 ready back to
-back and SnpUniques to two lines of that set waiting, P0 takes four installs
+waits for its set. A drain or atomic that such an install keeps out is owed a
+place in the next group. A counter counts the installs that P0 takes while an
+unheld snoop waits in the snoop queue, with or without an answer slot, or
+while a drain or atomic is kept out or owed. When it reaches
+``FILL_BUFFERS`` a group phase begins. In it P0 takes no install while the
+offered snoop is unheld and has an answer slot, or while the owed drain or
+atomic is offered, and the owed ops are no longer kept out of the install's
+set. The ops of the group take P0 in the usual order, so the waiting snoops
+enter back to back, then the atomic and the drain. The phase ends when the
+owed ops have entered and either ``SNOOP_ENTRIES`` snoops have entered in it
+or no unheld snoop waits, and the counter starts again from zero. A drain or
+atomic kept out during a phase is owed a place only in the next group, so
+that a stream of drains cannot hold the phase open. The owed drain also goes
+ahead of a snoop to its own line, which is then a snoop that came after its
+group's snoops and waits for the next group anyway. The counter is one for
+all waiting ops, so installs that enter while an older snoop is offered count
+for the younger ones too. A snoop defers only to an install that has an open
+way, because pins can last longer than a snoop may wait. Only installs ahead
+of it and one group can keep an install out. For example, in the min build,
+with fills of set 0x98 ready back to back, SnpUniques to two lines of that
+set waiting and a drain to a third line of the set, P0 takes four installs
 five cycles apart, then the two snoops back to back five cycles after the
-last install, and the next install five cycles after the second snoop.
+last install, then the drain, and the next install five cycles after the
+drain.
 
 Each bank is arbitrated on its own in every cycle. A whole-line access of the
 line pipe takes all eight banks and wins. These are the reads of P1 (a dirty

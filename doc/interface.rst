@@ -956,8 +956,8 @@ performs within
    T     = L_S + W + D_snoop + L_R + D_fill
    W     = HOLD_CYCLES          when no node runs LR on X
          = 2 * HOLD_CYCLES      otherwise
-   D_snoop = 5 * F + 2 * (Q - 1) + 15 + 3 * (Q + A) * (1 + L_A)
-   D_fill  = 5 * (F + Q) + 2 * (Q - 1) + 9 + 3 * F * (1 + L_A)
+   D_snoop = 5 * (F + 2) + 2 * (Q - 1) + 15 + 3 * (Q + A) * (1 + L_A)
+   D_fill  = 5 * (F + Q + 2) + 2 * (Q - 1) + 9 + 3 * F * (1 + L_A)
 
 cycles of the L2 accepting its request, where the terms are:
 
@@ -993,16 +993,21 @@ cycles of the L2 accepting its request, where the terms are:
        acknowledge and request channels, as above
 
 ``D_snoop`` and ``D_fill`` come from the line pipe, where P0 takes installs
-ahead of snoops. While an unheld snoop waits, P0 counts the installs it
-takes, and once ``F`` of them have passed, the waiting snoops enter as one
-group of at most ``Q`` before the next install. The count then starts again,
-so two groups are at least ``F`` installs apart. A snoop therefore waits
-behind at most ``F`` installs and enters with its group, and an install waits
-behind at most ``F`` installs and one group. No order of P0 could keep
-``D_fill`` without the group. Once ``F`` installs have passed a waiting snoop
-of set X, ``D_snoop`` makes the snoop go ahead of the next install of X, and
-that install, which can itself have ``F`` installs ahead of it, then waits for
-the snoop as well.
+ahead of snoops, and ahead of drains and atomics of their own set. While an
+unheld snoop waits, or a drain or atomic is kept out by an install of its
+set, P0 counts the installs it takes. Once ``F`` of them have passed, the
+waiting ops enter as one group before the next install: at most ``Q``
+snoops, and the drain and the atomic that were kept out before the group
+began. The count then starts again, so two groups are at least ``F``
+installs apart. A snoop therefore waits behind at most ``F`` installs and
+enters with its group, or, when it comes after the group's ``Q`` snoops,
+behind that group's drain and atomic and then ``F`` installs. An install
+waits behind at most ``F`` installs and one group. No order of P0 could keep
+``D_fill`` without the group, and without the drain and atomic of the group
+an install of a busy set could keep a drain or atomic out for good. Once
+``F`` installs have passed a waiting snoop of set X, ``D_snoop`` makes the
+snoop go ahead of the next install of X, and that install, which can itself
+have ``F`` installs ahead of it, then waits for the snoop as well.
 
 .. list-table:: Terms of ``D_snoop`` and ``D_fill``
    :header-rows: 1
@@ -1012,6 +1017,9 @@ the snoop as well.
    * - ``5 * F``
      - The installs ahead, each of which keeps an op of its set out of P0 for
        up to five cycles
+   * - ``5 * 2``
+     - The drain and the atomic of one group, each of which keeps its set out
+       of P0 for up to five cycles, as an install does
    * - ``5 * Q``
      - In ``D_fill`` only, one group of at most ``Q`` snoops, five cycles
        each. A snoop keeps its set busy as long as an install does, and the
@@ -1063,9 +1071,10 @@ The time between two ops of one node that both need X is at most
 the L2 accepting the second op's request. ``E`` depends on the core, because
 the second op must reach the retire pointer (for an atomic) or retire and
 commit (for a store) first. From the cycle an atomic is at the retire pointer
-with its operands known, the LSU adds ``12 + 5 * F + L_Q`` cycles at most:
-two cycles in the atomics unit, the line-pipe pass that finds X missing, the
-fill buffer and the request register.
+with its operands known, the LSU adds ``12 + 5 * (F + Q) + L_Q`` cycles at
+most: two cycles in the atomics unit, the line-pipe pass that finds X
+missing, which waits behind at most ``F`` installs and the snoops of one
+group, the fill buffer and the request register.
 
 An atomic ownership request that finds a fill buffer of its line installed but
 still waiting to send CompAck is refused. This happens when a load's fill

@@ -3,10 +3,10 @@
 // P0 takes at most one op a cycle. A held op that is ready goes first, then
 // an install or a snoop, then an atomic, then a drain. An install is refused
 // while anything of its set is in P1 to P4 or in a bank queue, and every other
-// op while its line is. Installs go ahead of snoops until F installs have
-// passed a waiting snoop, and then the waiting snoops go ahead of installs
-// until Q of them have entered. A refused op pushes the bank queues that hold
-// its line, or that lack room for it.
+// op while its line is. Installs go ahead of waiting snoops, and of drains and
+// atomics of their set, until F installs have passed them. Then a group of at
+// most Q snoops, one drain and one atomic goes ahead of installs. A refused op
+// pushes the bank queues that hold its line, or that lack room for it.
 module sp_dcache_lp_select
   import sp_lsu_pkg::*;
 #(
@@ -80,6 +80,10 @@ module sp_dcache_lp_select
   logic                      drain_line_busy;
   logic                      drain_room;
   logic                      drain_behind_install;
+  logic                      drain_kept;
+  logic                      drain_owed_r;
+  logic                      drain_owed_nxt;
+  logic                      drain_turn;
   logic                      drain_behind_snoop;
   logic                      drain_can;
   logic                      take_drain;
@@ -95,6 +99,11 @@ module sp_dcache_lp_select
   logic       [SET_BITS-1:0] atomic_set;
   logic       [TAG_BITS-1:0] atomic_tag;
   logic                      atomic_line_busy;
+  logic                      atomic_behind_install;
+  logic                      atomic_kept;
+  logic                      atomic_owed_r;
+  logic                      atomic_owed_nxt;
+  logic                      atomic_turn;
   logic                      atomic_can;
   logic                      take_atomic;
 
@@ -112,6 +121,10 @@ module sp_dcache_lp_select
   logic                      snoop_queued;
   logic                      snoop_offered;
   logic                      snoop_base;
+  logic                      snoop_turn;
+  logic                      snoops_done;
+  logic                      group_waits;
+  logic                      run_counts;
   logic       [   RUN_W-1:0] run_r;
   logic       [   RUN_W-1:0] run_nxt;
   logic                      phase_r;
@@ -154,8 +167,10 @@ module sp_dcache_lp_select
   assign atomic_line = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
   assign atomic_set = atomic_line[SET_BITS-1:0];
   assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
+  assign atomic_kept = i_atomic.valid && install_open && install_set == atomic_set;
+  assign atomic_behind_install = atomic_kept && !atomic_turn;
   assign atomic_base = i_rst_n && !i_bubble && !atomic_line_busy && !i_atomic_in_pipe
-      && !i_p2_snoop && !write_spaced && !(install_open && install_set == atomic_set);
+      && !i_p2_snoop && !write_spaced && !atomic_behind_install;
   assign atomic_first = i_atomic.valid && atomic_base && i_snp_hold.valid
       && i_snp_hold.line == atomic_line;
 
@@ -172,8 +187,9 @@ module sp_dcache_lp_select
   // with an open way, so that a stream of them cannot keep the install out,
   // and the snoops that wait for it with it. An install that waits on pins
   // does not hold drains back, because a drain retry can be what releases
-  // the pin.
-  assign drain_behind_install = install_open && install_set == drain_set;
+  // the pin. Once kept out, the op is owed a place in the next group.
+  assign drain_kept = i_drain.valid && install_open && install_set == drain_set;
+  assign drain_behind_install = drain_kept && !drain_turn;
   assign drain_base = i_rst_n && !i_bubble && !drain_line_busy && drain_room && !drain_behind_install;
   assign drain_first = i_drain.valid && drain_base && i_drain_held && !atomic_first;
 
@@ -188,21 +204,34 @@ module sp_dcache_lp_select
   assign snoop_queued = i_snoop.queued && !snoop_held;
   assign snoop_offered = i_snoop.valid && !snoop_held;
 
-  // Snoop phase. Installs go ahead of a waiting snoop F times, which is what
-  // D_snoop allows, and then the snoops that wait go ahead of installs, at
-  // most Q of them, so that an install waits for at most one such group.
-  // Taking turns per install instead made every install of a busy set wait
-  // for a snoop as well.
+  // Group phase. Installs go ahead of a waiting snoop, drain or atomic F
+  // times, which is what D_snoop allows, and then the ops that wait go ahead
+  // of installs as one group: at most Q snoops, and the drain and the atomic
+  // that were kept out before the group began. An install therefore waits
+  // for at most one group. Taking turns per install instead made every
+  // install of a busy set wait for a snoop as well.
+  assign drain_turn = phase_r && drain_owed_r;
+  assign atomic_turn = phase_r && atomic_owed_r;
+  assign snoop_turn = phase_r && phase_count_r != PHASE_W'(SNOOP_ENTRIES);
+  assign run_counts = snoop_queued || drain_kept || atomic_kept || drain_owed_r || atomic_owed_r;
+
+  // An op kept out during a group waits for the next one, so that a stream
+  // of drains cannot hold the group open.
+  assign drain_owed_nxt = i_drain.valid && !take_drain && (drain_owed_r || (!phase_r && drain_kept));
+  assign atomic_owed_nxt = i_atomic.valid && !take_atomic
+      && (atomic_owed_r || (!phase_r && atomic_kept));
+
   always_comb begin
-    phase_end = phase_r && (!snoop_queued
-        || (take_snoop && phase_count_r == PHASE_W'(SNOOP_ENTRIES - 1)));
+    snoops_done = !snoop_queued || !snoop_turn
+        || (take_snoop && phase_count_r == PHASE_W'(SNOOP_ENTRIES - 1));
+    phase_end = phase_r && snoops_done && !drain_owed_nxt && !atomic_owed_nxt;
     run_nxt = run_r;
     phase_count_nxt = phase_count_r;
     if (phase_end) begin
       run_nxt = '0;
       phase_count_nxt = '0;
     end else begin
-      if (take_install && snoop_queued && run_r != RUN_W'(FILL_BUFFERS)) begin
+      if (take_install && run_counts && run_r != RUN_W'(FILL_BUFFERS)) begin
         run_nxt = run_r + 1'b1;
       end
       if (phase_r && take_snoop) begin
@@ -217,10 +246,14 @@ module sp_dcache_lp_select
       run_r         <= '0;
       phase_r       <= 1'b0;
       phase_count_r <= '0;
+      drain_owed_r  <= 1'b0;
+      atomic_owed_r <= 1'b0;
     end else begin
       run_r         <= run_nxt;
       phase_r       <= phase_nxt;
       phase_count_r <= phase_count_nxt;
+      drain_owed_r  <= drain_owed_nxt;
+      atomic_owed_r <= atomic_owed_nxt;
     end
   end
 
@@ -228,7 +261,9 @@ module sp_dcache_lp_select
   // so an install that reads a dirty victim in P1 waits a cycle for it.
   assign install_open = i_install.valid && (i_install.upgrade || i_victim_found);
   assign install_read_waits = i_install_reads && i_p2_snoop;
-  assign install_defers = phase_r && snoop_offered;
+  assign group_waits = (snoop_turn && snoop_offered) || (drain_turn && i_drain.valid)
+      || (atomic_turn && i_atomic.valid);
+  assign install_defers = group_waits;
 
   // While the head load waits for two cycles in a row without a whole-line
   // write, for the two halves of a split access, writes in P4 are kept three
@@ -243,14 +278,14 @@ module sp_dcache_lp_select
   assign o_install_ready = install_can;
 
   // P0 snoop. A snoop to a held line is not taken and blocks nothing, so the
-  // op that holds the line can still pass. Outside a phase a snoop also
+  // op that holds the line can still pass. Outside its group a snoop also
   // waits for an install with an open way, even one that must itself wait
   // for its set, or snoops could slip in ahead of it again and again. A snoop
   // never follows an op that writes the arrays in P4, where its own read in
   // P3 would fall.
   assign snoop_base = i_rst_n && !i_bubble && !snoop_line_busy && !snoop_held && !held_first
       && !i_p1_writes;
-  assign snoop_can = snoop_base && !take_install && (phase_r || !install_open);
+  assign snoop_can = snoop_base && !take_install && (snoop_turn || !install_open);
   assign take_snoop = i_snoop.valid && snoop_can;
   assign o_snoop_ready = snoop_can;
 
@@ -261,8 +296,11 @@ module sp_dcache_lp_select
   assign o_atomic_ready = take_atomic;
 
   // Likewise a drain keeps out of the line of a snoop that waits on it,
-  // unless a hold keeps the snoop out
-  assign drain_behind_snoop = i_snoop.valid && !snoop_held && i_snoop.line == i_drain.line;
+  // unless a hold keeps the snoop out. In its group the drain goes first,
+  // because a snoop that came after the group's Q snoops waits for the next
+  // group and installs wait for the drain.
+  assign drain_behind_snoop = i_snoop.valid && !snoop_held && i_snoop.line == i_drain.line
+      && !drain_turn;
 
   assign drain_can = drain_base && !drain_behind_snoop && !take_install && !take_snoop
       && !take_atomic;
@@ -307,22 +345,27 @@ module sp_dcache_lp_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_install && held_first |-> held_set == install_set);
 
-  // Outside a phase no snoop passes an install with an open way, and in a
-  // phase no install passes a snoop that has its answer slot
+  // Outside its group no snoop passes an install with an open way, and in a
+  // group no install passes a snoop that has its answer slot, or an owed
+  // drain or atomic
   a_snoop_behind_install :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_snoop && install_open |-> phase_r);
 
   a_install_behind_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r && snoop_offered |-> !take_install);
+      phase_r && snoop_offered && phase_count_r != PHASE_W'(SNOOP_ENTRIES) |-> !take_install);
+
+  a_install_behind_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (drain_turn && i_drain.valid) || (atomic_turn && i_atomic.valid) |-> !take_install);
 
   a_run_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r <= RUN_W'(FILL_BUFFERS));
 
   a_phase_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_count_r < PHASE_W'(SNOOP_ENTRIES) && (phase_count_r == '0 || phase_r));
+      phase_count_r <= PHASE_W'(SNOOP_ENTRIES) && (phase_count_r == '0 || phase_r));
 
   a_phase_after_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1466,16 +1466,16 @@ function automatic longint unsigned snoop_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
   longint a = 4;
-  return 5 * f + 2 * (q - 1) + 15 + 3 * (q + a);
+  return 5 * (f + 2) + 2 * (q - 1) + 15 + 3 * (q + a);
 endfunction
 
 // D_fill: the requester's cycles from the response's last beat to its CompAck.
-// Besides F installs, an install waits for one group of up to Q snoops,
-// each of which can keep its set busy for five cycles.
+// Besides F installs, an install waits for one group of up to Q snoops, a
+// drain and an atomic, each of which can keep its set busy for five cycles.
 function automatic longint unsigned fill_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
-  return 5 * (f + q) + 2 * (q - 1) + 9 + 3 * f;
+  return 5 * (f + q + 2) + 2 * (q - 1) + 9 + 3 * f;
 endfunction
 
 // B_own for N nodes with an ownership request for the line, from the L2
@@ -1486,12 +1486,12 @@ function automatic longint unsigned ownership_bound(int nodes, bit lr);
                             fill_cycles());
 endfunction
 
-// E + B_own between two ops of one node. E is the LSU's 12 + 5 * F cycles
+// E + B_own between two ops of one node. E is the LSU's 12 + 5 * (F + Q) cycles
 // from an op at the retire pointer to its request, plus CORE_ALLOWANCE, the
 // testbench's figure for the core model to bring the next op there. Stores
 // are given the same LSU term for the path from commit to the request.
 function automatic longint unsigned progress_bound(int nodes = NODES, bit lr = 0);
-  return 12 + 5 * longint'(FILL_BUFFERS) + CORE_ALLOWANCE + ownership_bound(nodes, lr);
+  return 12 + 5 * longint'(FILL_BUFFERS + SNOOP_QUEUE) + CORE_ALLOWANCE + ownership_bound(nodes, lr);
 endfunction
 
 // The L2 model's readies high and response beats back to back, as the bounds assume

@@ -29,17 +29,17 @@ endfunction
 function automatic longint unsigned cex_transaction_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_ENTRIES);
-  longint snoop = 5 * f + 2 * (q - 1) + 15 + 3 * (q + 4);
-  longint fill = 5 * (f + q) + 2 * (q - 1) + 9 + 3 * f;
+  longint snoop = 5 * (f + 2) + 2 * (q - 1) + 15 + 3 * (q + 4);
+  longint fill = 5 * (f + q + 2) + 2 * (q - 1) + 9 + 3 * f;
   return longint'(u_l2.snoop_latency_max) + 2 + cex_hold() + snoop + longint'(u_l2.latency_max) + 4 +
          fill;
 endfunction
 
-// The LSU's 12 + 5 * F cycles from an atomic at the retire pointer to its
+// The LSU's 12 + 5 * (F + Q) cycles from an atomic at the retire pointer to its
 // request, taken as the most an SC needs from the cycle its older stores have
 // drained to its writeback
 function automatic longint unsigned cex_atomic_cycles();
-  return 12 + 5 * longint'(FILL_BUFFERS);
+  return 12 + 5 * longint'(FILL_BUFFERS + SNOOP_ENTRIES);
 endfunction
 
 // Whether a hold was free when a drain's fill installed between its Data

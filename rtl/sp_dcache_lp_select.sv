@@ -234,7 +234,7 @@ module sp_dcache_lp_select
       if (take_install && run_counts && run_r != RUN_W'(FILL_BUFFERS)) begin
         run_nxt = run_r + 1'b1;
       end
-      if (phase_r && take_snoop) begin
+      if (snoop_turn && take_snoop) begin
         phase_count_nxt = phase_count_r + 1'b1;
       end
     end

@@ -101,6 +101,7 @@ module sp_dcache_lp_select
   logic                      atomic_line_busy;
   logic                      atomic_behind_install;
   logic                      atomic_kept;
+  logic                      atomic_held;
   logic                      atomic_owed_r;
   logic                      atomic_owed_nxt;
   logic                      atomic_turn;
@@ -112,7 +113,6 @@ module sp_dcache_lp_select
   logic                      drain_base;
   logic                      drain_first;
   logic                      held_first;
-  logic       [SET_BITS-1:0] held_set;
 
   logic                      install_open;
   logic                      install_read_waits;
@@ -162,17 +162,19 @@ module sp_dcache_lp_select
   end
 
   // Held ops first. While a hold waits on an op that is ready at P0, the op
-  // goes ahead of snoops and of installs to other sets, because the snoop to
-  // its line waits for it anyway.
+  // goes ahead of snoops and of installs, those of its own set included,
+  // because the snoop to its line waits for it anyway. A hold lets one op
+  // pass, so a held op is never a stream. Behind installs of its set it
+  // could wait out its counter and lose the line.
   assign atomic_line = i_atomic.word_addr[WORD_ADDR_W-1:BANK_W];
   assign atomic_set = atomic_line[SET_BITS-1:0];
   assign atomic_tag = atomic_line[LINE_ADDR_W-1:SET_BITS];
-  assign atomic_kept = i_atomic.valid && install_open && install_set == atomic_set;
+  assign atomic_held = i_snp_hold.valid && i_snp_hold.line == atomic_line;
+  assign atomic_kept = i_atomic.valid && install_open && install_set == atomic_set && !atomic_held;
   assign atomic_behind_install = atomic_kept && !atomic_turn;
   assign atomic_base = i_rst_n && !i_bubble && !atomic_line_busy && !i_atomic_in_pipe
       && !i_p2_snoop && !write_spaced && !atomic_behind_install;
-  assign atomic_first = i_atomic.valid && atomic_base && i_snp_hold.valid
-      && i_snp_hold.line == atomic_line;
+  assign atomic_first = i_atomic.valid && atomic_base && atomic_held;
 
   assign drain_set = i_drain.line[SET_BITS-1:0];
   assign drain_tag = i_drain.line[LINE_ADDR_W-1:SET_BITS];
@@ -188,13 +190,12 @@ module sp_dcache_lp_select
   // and the snoops that wait for it with it. An install that waits on pins
   // does not hold drains back, because a drain retry can be what releases
   // the pin. Once kept out, the op is owed a place in the next group.
-  assign drain_kept = i_drain.valid && install_open && install_set == drain_set;
+  assign drain_kept = i_drain.valid && install_open && install_set == drain_set && !i_drain_held;
   assign drain_behind_install = drain_kept && !drain_turn;
   assign drain_base = i_rst_n && !i_bubble && !drain_line_busy && drain_room && !drain_behind_install;
   assign drain_first = i_drain.valid && drain_base && i_drain_held && !atomic_first;
 
   assign held_first = atomic_first || drain_first;
-  assign held_set = atomic_first ? atomic_set : drain_set;
 
   // Snoop waiting. Queued counts a snoop that still lacks an answer slot,
   // offered one that has it.
@@ -272,7 +273,7 @@ module sp_dcache_lp_select
   assign write_spaced = i_head_split_wait && (i_p1_writes || i_p2_writes);
 
   assign install_can = i_rst_n && !i_bubble && i_slot_free && !install_set_busy
-      && (i_install.upgrade || i_victim_found) && !(held_first && held_set != install_set)
+      && (i_install.upgrade || i_victim_found) && !held_first
       && !install_read_waits && !install_defers && !write_spaced;
   assign take_install = i_install.valid && install_can;
   assign o_install_ready = install_can;
@@ -341,9 +342,8 @@ module sp_dcache_lp_select
   a_snoop_not_past_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_snoop |-> !held_first);
 
-  a_install_past_held_same_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_install && held_first |-> held_set == install_set);
+  a_install_not_past_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_install |-> !held_first);
 
   // Outside its group no snoop passes an install with an open way, and in a
   // group no install passes a snoop that has its answer slot, or an owed

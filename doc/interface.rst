@@ -1119,9 +1119,9 @@ arrive.
 
 For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
 ``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that
-never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 55, ``D_fill`` = 53,
-``T`` = 222 and ``B_own`` = 888 cycles. With LR/SC loops ``T`` is 286 and
-``B_own`` is 1,144.
+never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 65, ``D_fill`` = 63,
+``T`` = 242 and ``B_own`` = 968 cycles. With LR/SC loops ``T`` is 306 and
+``B_own`` is 1,224.
 
 Violations
 ----------

@@ -2473,6 +2473,7 @@ endtask
 `include "tb_tests_pf.svh"
 `include "tb_tests_thrash.svh"
 `include "tb_tests_reserve.svh"
+`include "tb_tests_turn.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2599,6 +2600,8 @@ task automatic run_test(string name);
     "reserve_fill": fork test_reserve_fill(); join
     "reserve_fill_odd": fork test_reserve_fill(1); join
     "reserve_walk": fork test_reserve_walk(); join
+    "turn_atomic": fork test_turn_atomic(); join
+    "turn_drain": fork test_turn_drain(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

@@ -199,6 +199,12 @@ TOP_RESERVE += reserve_fill_odd:large
 TOP_RESERVE += reserve_fill_odd:max
 $(foreach t,$(TOP_RESERVE),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 
+# An atomic and committed stores of a set that loads keep installing into, as
+# test:build
+TOP_TURN := turn_atomic:min turn_atomic:small turn_atomic:large
+TOP_TURN += turn_drain:min turn_drain:small turn_drain:large
+$(foreach t,$(TOP_TURN),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+
 # Soaks: one test under a range of seeds on one build, outside the test list.
 # The seed sets both the test's random choices and the simulator's initial
 # state. A build made with TB_COVERAGE=0 runs faster, but make coverage then

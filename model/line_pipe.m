@@ -24,6 +24,7 @@ const
   RULE_HELD_NOT_VICTIM : true;
   RULE_SNOOP_READ_PORT : true;
   RULE_VICTIM_READ_PORT : true;
+  RULE_DRAIN_TURN : true;
 
   -- the progress properties; the largest run leaves them out to stay
   -- within its time
@@ -153,9 +154,15 @@ var
   hold_count : 0..HOLD_CYCLES;
   memory : array [Line] of LineData;
 
-  -- installs taken while a snoop waited, and the snoop phase they start
+  -- installs taken while a snoop waited or a drain was kept out or owed,
+  -- and the group phase they start
   install_run : 0..FILL_COUNT;
   snoop_phase : boolean;
+  phase_snooped : boolean;
+  drain_owed : boolean;
+
+  -- installs that have passed the offered drain
+  drain_passed : 0..FILL_COUNT;
 
 
 -- helpers
@@ -205,6 +212,12 @@ end;
 function InWriteback(l : Line) : boolean;
 begin
   return writeback.busy & writeback.line = l;
+end;
+
+function DrainOffered() : boolean;
+begin
+  return combine.valid & !combine.issued
+       & !FillFor(combine.line) & !InWriteback(combine.line);
 end;
 
 function InFlight(l : Line) : boolean;
@@ -368,12 +381,11 @@ end;
 -- P0 drain select. A refused drain pushes the queued write or parked read
 -- of its line.
 procedure SelectDrain(var issue : Op; var push_queue : BankFlags;
-                      var push_park : BankFlags; install_open : boolean);
+                      var push_park : BankFlags; kept_out : boolean);
 var l : Line;
     b : Bank;
 begin
-  if !issue.valid & combine.valid & !combine.issued
-     & !FillFor(combine.line) & !InWriteback(combine.line) then
+  if !issue.valid & DrainOffered() then
     l := combine.line;
     b := combine.bank;
     if LineBusy(l) then
@@ -384,7 +396,8 @@ begin
 
     -- A drain keeps out of the set of an install with an open way, or a
     -- stream of drains could keep the install out, and every snoop with it.
-    elsif install_open then
+    -- In its group the owed drain no longer does.
+    elsif kept_out then
 
     -- One partial read per bank between P1 and its read slot, because a
     -- second one that lost the bank would have nowhere to park.
@@ -432,6 +445,17 @@ var issue : Op;
     install_open : boolean;
     snoop_waits : boolean;
     snoop_may : boolean;
+    drain_offered : boolean;
+    drain_kept : boolean;
+    drain_turn : boolean;
+    snoop_turn : boolean;
+    group_waits : boolean;
+    install_taken : boolean;
+    snoop_taken : boolean;
+    drain_taken : boolean;
+    owed_next : boolean;
+    run_counts : boolean;
+    snoops_done : boolean;
     data_write : boolean;
     p1_won : array [Bank] of boolean;
     queue_write : array [Bank] of boolean;
@@ -471,19 +495,25 @@ begin
   install_open := InstallOpen();
   snoop_waits := (snoop_in.valid & !Held(snoop_in.line)) | other_snoop;
 
+  -- group turns
+  drain_offered := DrainOffered();
+  drain_kept := drain_offered & install_open;
+  drain_turn := snoop_phase & drain_owed;
+  snoop_turn := snoop_phase & !phase_snooped;
+  group_waits := (snoop_turn & snoop_waits) | (drain_turn & drain_offered);
+
   if !(RULE_TAG_BUBBLE & stage[3].valid & stage[3].kind = OpInstall) then
 
     -- A ready held drain goes first. Its line's snoop waits outside the
     -- pipe anyway, and snoops to other lines could otherwise take P0 in
     -- every cycle until the hold expires.
     if RULE_HELD_FIRST & combine.valid & Held(combine.line) then
-      SelectDrain(issue, push_queue, push_park, install_open);
+      SelectDrain(issue, push_queue, push_park, install_open & !drain_turn);
     end;
 
-    -- install, unless a snoop phase lets the waiting snoop go first
+    -- install, unless the group of a phase goes first
     for f : Fill do
-      if !issue.valid & fill[f].state = FillReady
-         & !(snoop_phase & snoop_waits) then
+      if !issue.valid & fill[f].state = FillReady & !group_waits then
         l := fill[f].line;
         if fill[f].answer = AnswerUpgradeAck then
           if LineBusy(l) then
@@ -549,11 +579,11 @@ begin
       end;
     end;
 
-    -- Outside a snoop phase a snoop waits for an install with an open way,
+    -- Outside its group a snoop waits for an install with an open way,
     -- even one that waits for its set. Snoops could otherwise slip in ahead
     -- of it every time its set frees.
     snoop_may := !issue.valid & snoop_room & snoop_port
-                 & (snoop_phase | !install_open);
+                 & (snoop_turn | !install_open);
 
     -- snoop; one to a held line waits outside the pipe
     if snoop_may & snoop_in.valid & !Held(snoop_in.line) then
@@ -582,23 +612,50 @@ begin
     end;
 
     -- drain
-    SelectDrain(issue, push_queue, push_park, install_open);
+    SelectDrain(issue, push_queue, push_park, install_open & !drain_turn);
 
   end;
 
-  -- Snoop phase. After FILL_COUNT installs have passed waiting snoops, the
-  -- waiting snoop goes ahead of installs. The model offers one snoop at a
-  -- time, so the phase ends when one snoop has entered or none waits.
-  if snoop_phase
-     & (!snoop_waits
-        | (issue.valid & (issue.kind = OpSnoop | issue.kind = OpOther))) then
+  install_taken := issue.valid & issue.kind = OpInstall;
+  snoop_taken := issue.valid & (issue.kind = OpSnoop | issue.kind = OpOther);
+  drain_taken := issue.valid & issue.kind = OpDrain;
+
+  -- Group phase. After FILL_COUNT installs have passed a waiting snoop or a
+  -- drain kept out of their set, the waiting snoop and the owed drain go
+  -- ahead of installs. The model offers one snoop at a time, so the group
+  -- has one snoop at most. A drain first kept out during a phase is owed a
+  -- place only in the next group.
+  owed_next := RULE_DRAIN_TURN & drain_offered & !drain_taken
+               & (drain_owed | (!snoop_phase & drain_kept));
+  run_counts := snoop_waits | (RULE_DRAIN_TURN & (drain_kept | drain_owed));
+  snoops_done := !snoop_waits | !snoop_turn | snoop_taken;
+  if snoop_phase & snoops_done & !owed_next then
     snoop_phase := false;
+    phase_snooped := false;
     install_run := 0;
-  elsif !snoop_phase then
-    if issue.valid & issue.kind = OpInstall & snoop_waits then
+  else
+    if install_taken & run_counts & install_run != FILL_COUNT then
       install_run := install_run + 1;
     end;
-    snoop_phase := install_run = FILL_COUNT;
+    if snoop_phase & snoop_taken then
+      phase_snooped := true;
+    end;
+    if !snoop_phase then
+      snoop_phase := install_run = FILL_COUNT;
+    end;
+  end;
+  drain_owed := owed_next;
+
+  -- installs that pass a waiting drain
+  if drain_offered & !drain_taken then
+    if install_taken then
+      if drain_passed = FILL_COUNT then
+        error "drain kept out of P0 behind more than FILL_COUNT installs";
+      end;
+      drain_passed := drain_passed + 1;
+    end;
+  else
+    drain_passed := 0;
   end;
 
   -- P1 lookup, on the state before this edge
@@ -1071,6 +1128,9 @@ begin
   undefine hold_count;
   install_run := 0;
   snoop_phase := false;
+  phase_snooped := false;
+  drain_owed := false;
+  drain_passed := 0;
   for l : Line do
     listed[l] := HolderNone;
     for k : Bank do

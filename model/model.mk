@@ -46,7 +46,7 @@ line_pipe_victims_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 CHECK_HOLD=false \
 # place and stands for an open issue of the design. Any other error, or none,
 # fails the run.
 MODEL_REMOVALS := line_pipe_no_snoop_read_port line_pipe_no_victim_read_port \
-                  line_pipe_no_held_victim
+                  line_pipe_no_held_victim line_pipe_no_drain_turn
 MODEL_KNOWN_FAILURES := line_pipe_hold_behind_installs
 
 line_pipe_no_snoop_read_port_SOURCE := model/line_pipe.m
@@ -59,6 +59,10 @@ line_pipe_no_victim_read_port_ERROR := line leaves the cache without the last st
 line_pipe_no_held_victim_SOURCE := model/line_pipe.m
 line_pipe_no_held_victim_CONSTANTS := RULE_HELD_NOT_VICTIM=false WAY_COUNT=1
 line_pipe_no_held_victim_ERROR := a held line stays owned until its write performs
+line_pipe_no_drain_turn_SOURCE := model/line_pipe.m
+line_pipe_no_drain_turn_CONSTANTS := RULE_DRAIN_TURN=false LINE_COUNT=3 \
+  FILL_COUNT=1 CHECK_HOLD=false CHECK_PROGRESS=false
+line_pipe_no_drain_turn_ERROR := drain kept out of P0 behind more than FILL_COUNT installs
 
 line_pipe_hold_behind_installs_SOURCE := model/line_pipe.m
 line_pipe_hold_behind_installs_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 \

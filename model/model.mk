@@ -12,7 +12,7 @@ MODEL_CASES := $(wildcard dv/tests/cases/protocol/*.txt)
 # Each run is a model source and the constants that set its size.
 MODEL_RUNS := coherence coherence_holds coherence_atomics coherence_lone_hold \
               coherence_resets line_pipe line_pipe_one_way line_pipe_three_ways \
-              line_pipe_storm line_pipe_victims
+              line_pipe_storm line_pipe_victims line_pipe_hold_bound
 
 coherence_SOURCE := model/coherence.m
 coherence_CONSTANTS := ANY_EVICTION=false
@@ -40,6 +40,9 @@ line_pipe_storm_CONSTANTS := SNOOP_STORM=true CHECK_PROGRESS=false
 line_pipe_victims_SOURCE := model/line_pipe.m
 line_pipe_victims_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 CHECK_HOLD=false \
                                CHECK_PROGRESS=false
+line_pipe_hold_bound_SOURCE := model/line_pipe.m
+line_pipe_hold_bound_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 HOLD_CYCLES=14 \
+                                  CHECK_PROGRESS=false
 
 # Runs that must stop with a given error. A removal switches off one rule
 # whose counterexample has no case file. A known failure has every rule in

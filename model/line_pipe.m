@@ -637,7 +637,7 @@ begin
     if install_taken & run_counts & install_run != FILL_COUNT then
       install_run := install_run + 1;
     end;
-    if snoop_phase & snoop_taken then
+    if snoop_turn & snoop_taken then
       phase_snooped := true;
     end;
     if !snoop_phase then

@@ -12,7 +12,7 @@ MODEL_CASES := $(wildcard dv/tests/cases/protocol/*.txt)
 # Each run is a model source and the constants that set its size.
 MODEL_RUNS := coherence coherence_holds coherence_atomics coherence_lone_hold \
               coherence_resets line_pipe line_pipe_one_way line_pipe_three_ways \
-              line_pipe_storm line_pipe_victims
+              line_pipe_storm line_pipe_victims line_pipe_hold_bound
 
 coherence_SOURCE := model/coherence.m
 coherence_CONSTANTS := ANY_EVICTION=false
@@ -40,13 +40,16 @@ line_pipe_storm_CONSTANTS := SNOOP_STORM=true CHECK_PROGRESS=false
 line_pipe_victims_SOURCE := model/line_pipe.m
 line_pipe_victims_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 CHECK_HOLD=false \
                                CHECK_PROGRESS=false
+line_pipe_hold_bound_SOURCE := model/line_pipe.m
+line_pipe_hold_bound_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 HOLD_CYCLES=14 \
+                                  CHECK_PROGRESS=false
 
 # Runs that must stop with a given error. A removal switches off one rule
 # whose counterexample has no case file. A known failure has every rule in
 # place and stands for an open issue of the design. Any other error, or none,
 # fails the run.
 MODEL_REMOVALS := line_pipe_no_snoop_read_port line_pipe_no_victim_read_port \
-                  line_pipe_no_held_victim
+                  line_pipe_no_held_victim line_pipe_no_drain_turn
 MODEL_KNOWN_FAILURES := line_pipe_hold_behind_installs
 
 line_pipe_no_snoop_read_port_SOURCE := model/line_pipe.m
@@ -59,6 +62,10 @@ line_pipe_no_victim_read_port_ERROR := line leaves the cache without the last st
 line_pipe_no_held_victim_SOURCE := model/line_pipe.m
 line_pipe_no_held_victim_CONSTANTS := RULE_HELD_NOT_VICTIM=false WAY_COUNT=1
 line_pipe_no_held_victim_ERROR := a held line stays owned until its write performs
+line_pipe_no_drain_turn_SOURCE := model/line_pipe.m
+line_pipe_no_drain_turn_CONSTANTS := RULE_DRAIN_TURN=false LINE_COUNT=3 \
+  FILL_COUNT=1 CHECK_HOLD=false CHECK_PROGRESS=false
+line_pipe_no_drain_turn_ERROR := drain kept out of P0 behind more than FILL_COUNT installs
 
 line_pipe_hold_behind_installs_SOURCE := model/line_pipe.m
 line_pipe_hold_behind_installs_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 \

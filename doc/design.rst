@@ -539,8 +539,11 @@ in the next cycle. The miss unit compares every queue entry with the lines of
 the drain holds and the atomic hold to find the parked ones.
 
 While a hold is open and its op waits at P0, the op goes first, ahead of
-snoops and of installs to other sets, because the snoop to its line waits in
-any case. The counters make every hold end, so two nodes that each hold a line
+snoops and of every install, those of its own set included, because the
+snoop to its line waits in any case. Each hold lets exactly one op go first,
+so installs wait for at most one op per hold. Behind installs of its own set
+a held op could otherwise wait until its counter ends and lose its line to
+the snoop. The counters make every hold end, so two nodes that each hold a line
 the other wants still make progress.
 
 Memory ordering

@@ -956,8 +956,8 @@ performs within
    T     = L_S + W + D_snoop + L_R + D_fill
    W     = HOLD_CYCLES          when no node runs LR on X
          = 2 * HOLD_CYCLES      otherwise
-   D_snoop = 5 * (F + 2) + 2 * (Q - 1) + 15 + 3 * (Q + A) * (1 + L_A)
-   D_fill  = 5 * (F + Q + 2) + 2 * (Q - 1) + 9 + 3 * F * (1 + L_A)
+   D_snoop = 5 * (F + 2) + 2 * (F + Q - 1) + 15 + 3 * (Q + A) * (1 + L_A)
+   D_fill  = 5 * (F + Q + 2) + 5 * (F + Q - 1) + 9 + 3 * F * (1 + L_A)
 
 cycles of the L2 accepting its request, where the terms are:
 
@@ -1025,9 +1025,15 @@ have ``F`` installs ahead of it, then waits for the snoop as well.
        each. A snoop keeps its set busy as long as an install does, and the
        snoops of a group need answer slots, so they need not enter back to
        back.
-   * - ``2 * (Q - 1)``
-     - The held ops of other lines (at most ``Q - 1``, two cycles each),
-       which go first
+   * - ``2 * (F + Q - 1)``
+     - In ``D_snoop``, the held ops, which go first, two cycles each
+       because they keep only their own line busy. At most ``Q - 1`` holds
+       are open when the wait begins, and each install ahead can open one
+       more.
+   * - ``5 * (F + Q - 1)``
+     - In ``D_fill``, the same held ops, five cycles each, because a held op
+       also goes ahead of installs of its own set and keeps that set busy as
+       an install does
    * - ``9``
      - A bubble and at most four queued bank writes of the op's line (two
        cycles each)
@@ -1119,9 +1125,9 @@ arrive.
 
 For example, the min build (``F`` = 4, ``Q`` = 2) with ``N`` = 4,
 ``HOLD_CYCLES`` = 64, AMOs only, ``L_S`` = 20, ``L_R`` = 30 and an L2 that
-never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 65, ``D_fill`` = 63,
-``T`` = 242 and ``B_own`` = 968 cycles. With LR/SC loops ``T`` is 306 and
-``B_own`` is 1,224.
+never holds ready low (``L_A`` = 0) gives ``D_snoop`` = 73, ``D_fill`` = 86,
+``T`` = 273 and ``B_own`` = 1,092 cycles. With LR/SC loops ``T`` is 337 and
+``B_own`` is 1,348.
 
 Violations
 ----------

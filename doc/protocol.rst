@@ -248,8 +248,8 @@ end them:
 * A held line is never a victim, for an install or any other eviction, until
   its hold ends. An install whose only victims are pinned or held waits
   outside the line pipe until a hold ends.
-* At P0 a held op that is ready goes ahead of snoops and of installs to
-  other sets.
+* At P0 a held op that is ready goes ahead of snoops and of every install,
+  those of its own set included.
   ``HOLD_CYCLES`` must be larger than the longest time that a ready held op
   needs to pass P4.
 

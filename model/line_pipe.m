@@ -25,6 +25,7 @@ const
   RULE_SNOOP_READ_PORT : true;
   RULE_VICTIM_READ_PORT : true;
   RULE_DRAIN_TURN : true;
+  RULE_HELD_OVER_INSTALLS : true;
 
   -- the progress properties; the largest run leaves them out to stay
   -- within its time
@@ -497,18 +498,21 @@ begin
 
   -- group turns
   drain_offered := DrainOffered();
-  drain_kept := drain_offered & install_open;
+  drain_kept := drain_offered & install_open
+                & !(RULE_HELD_OVER_INSTALLS & Held(combine.line));
   drain_turn := snoop_phase & drain_owed;
   snoop_turn := snoop_phase & !phase_snooped;
   group_waits := (snoop_turn & snoop_waits) | (drain_turn & drain_offered);
 
   if !(RULE_TAG_BUBBLE & stage[3].valid & stage[3].kind = OpInstall) then
 
-    -- A ready held drain goes first. Its line's snoop waits outside the
-    -- pipe anyway, and snoops to other lines could otherwise take P0 in
-    -- every cycle until the hold expires.
+    -- A ready held drain goes first, ahead of installs of its own set too.
+    -- Its line's snoop waits outside the pipe anyway, and snoops to other
+    -- lines or installs of its set could otherwise take P0 until the hold
+    -- expires.
     if RULE_HELD_FIRST & combine.valid & Held(combine.line) then
-      SelectDrain(issue, push_queue, push_park, install_open & !drain_turn);
+      SelectDrain(issue, push_queue, push_park,
+                  install_open & !drain_turn & !RULE_HELD_OVER_INSTALLS);
     end;
 
     -- install, unless the group of a phase goes first

@@ -12,7 +12,8 @@ MODEL_CASES := $(wildcard dv/tests/cases/protocol/*.txt)
 # Each run is a model source and the constants that set its size.
 MODEL_RUNS := coherence coherence_holds coherence_atomics coherence_lone_hold \
               coherence_resets line_pipe line_pipe_one_way line_pipe_three_ways \
-              line_pipe_storm line_pipe_victims line_pipe_hold_bound
+              line_pipe_storm line_pipe_victims line_pipe_hold_bound \
+              line_pipe_hold_behind_installs
 
 coherence_SOURCE := model/coherence.m
 coherence_CONSTANTS := ANY_EVICTION=false
@@ -49,8 +50,9 @@ line_pipe_hold_bound_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 HOLD_CYCLES=14 \
 # place and stands for an open issue of the design. Any other error, or none,
 # fails the run.
 MODEL_REMOVALS := line_pipe_no_snoop_read_port line_pipe_no_victim_read_port \
-                  line_pipe_no_held_victim line_pipe_no_drain_turn
-MODEL_KNOWN_FAILURES := line_pipe_hold_behind_installs
+                  line_pipe_no_held_victim line_pipe_no_drain_turn \
+                  line_pipe_no_held_over_installs
+MODEL_KNOWN_FAILURES :=
 
 line_pipe_no_snoop_read_port_SOURCE := model/line_pipe.m
 line_pipe_no_snoop_read_port_CONSTANTS := RULE_SNOOP_READ_PORT=false
@@ -67,10 +69,14 @@ line_pipe_no_drain_turn_CONSTANTS := RULE_DRAIN_TURN=false LINE_COUNT=3 \
   FILL_COUNT=1 CHECK_HOLD=false CHECK_PROGRESS=false
 line_pipe_no_drain_turn_ERROR := drain kept out of P0 behind more than FILL_COUNT installs
 
+line_pipe_no_held_over_installs_SOURCE := model/line_pipe.m
+line_pipe_no_held_over_installs_CONSTANTS := RULE_HELD_OVER_INSTALLS=false \
+  LINE_COUNT=3 FILL_COUNT=1 CHECK_PROGRESS=false
+line_pipe_no_held_over_installs_ERROR := hold expired before its write performed
+
 line_pipe_hold_behind_installs_SOURCE := model/line_pipe.m
 line_pipe_hold_behind_installs_CONSTANTS := LINE_COUNT=3 FILL_COUNT=1 \
                                             CHECK_PROGRESS=false
-line_pipe_hold_behind_installs_ERROR := hold expired before its write performed
 
 # Shell helper: copy a model and set constants given as NAME=VALUE. A name
 # the model does not define is an error, so a renamed constant cannot turn

@@ -1466,16 +1466,17 @@ function automatic longint unsigned snoop_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
   longint a = 4;
-  return 5 * (f + 2) + 2 * (q - 1) + 15 + 3 * (q + a);
+  return 5 * (f + 2) + 2 * (f + q - 1) + 15 + 3 * (q + a);
 endfunction
 
 // D_fill: the requester's cycles from the response's last beat to its CompAck.
 // Besides F installs, an install waits for one group of up to Q snoops, a
-// drain and an atomic, each of which can keep its set busy for five cycles.
+// drain and an atomic, and for up to F + Q - 1 held ops, each of which can
+// keep its set busy for five cycles.
 function automatic longint unsigned fill_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_QUEUE);
-  return 5 * (f + q + 2) + 2 * (q - 1) + 9 + 3 * f;
+  return 5 * (f + q + 2) + 5 * (f + q - 1) + 9 + 3 * f;
 endfunction
 
 // B_own for N nodes with an ownership request for the line, from the L2

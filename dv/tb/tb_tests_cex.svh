@@ -29,8 +29,8 @@ endfunction
 function automatic longint unsigned cex_transaction_cycles();
   longint f = longint'(FILL_BUFFERS);
   longint q = longint'(SNOOP_ENTRIES);
-  longint snoop = 5 * (f + 2) + 2 * (q - 1) + 15 + 3 * (q + 4);
-  longint fill = 5 * (f + q + 2) + 2 * (q - 1) + 9 + 3 * f;
+  longint snoop = 5 * (f + 2) + 2 * (f + q - 1) + 15 + 3 * (q + 4);
+  longint fill = 5 * (f + q + 2) + 5 * (f + q - 1) + 9 + 3 * f;
   return longint'(u_l2.snoop_latency_max) + 2 + cex_hold() + snoop + longint'(u_l2.latency_max) + 4 +
          fill;
 endfunction

@@ -17,7 +17,7 @@ function automatic longint unsigned thrash_fetch_cycles();
   longint unsigned f = longint'(FILL_BUFFERS);
   longint unsigned q = longint'(SNOOP_ENTRIES);
   longint unsigned request = 12 + 5 * (f + q);
-  longint unsigned fill = 5 * (f + q + 2) + 2 * (q - 1) + 9 + 3 * f;
+  longint unsigned fill = 5 * (f + q + 2) + 5 * (f + q - 1) + 9 + 3 * f;
   return request + longint'(THRASH_LATENCY_MAX) + fill;
 endfunction
 

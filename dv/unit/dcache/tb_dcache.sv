@@ -3190,7 +3190,7 @@ module tb_dcache
   // Longest wait of an install whose fill has its data, from the line-pipe
   // terms of D_fill (the acknowledge term left out)
   localparam int INSTALL_BOUND =
-      5 * (FILL_BUFFERS + SNOOP_ENTRIES + 2) + 2 * (SNOOP_ENTRIES - 1) + 9;
+      5 * (FILL_BUFFERS + SNOOP_ENTRIES + 2) + 5 * (FILL_BUFFERS + SNOOP_ENTRIES - 1) + 9;
 
   task automatic step_cycle();
     @(posedge clk);

@@ -10,46 +10,32 @@ complete (see Checks not built or not run).
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists five tests. Four of them stop on the
-retirement watchdog, in traffic where loads keep missing in one set while
-drains or atomics to a line of that set wait:
+``dv/known_failures.txt`` lists ten tests. None of them hangs, and in every
+one each load, store and atomic value is right.
 
-- ``top_multi_hold_behind_installs_min`` and
-  ``top_multi_hold_behind_installs_amo_min``. Node A runs loads that miss in
-  one set (more lines than ways) and, every so often, a release store or an
-  AMO to a line X of the same set that node B keeps writing with AMOs. The
-  first drain of X (or the first AMO, in the AMO-only form) never sends its
-  request for X, and the node retires nothing more, also after node B stops.
-  The loads younger than the op keep missing in the set, so an install of the
-  set with an open way is offered in nearly every cycle, and P0 keeps drains
-  and atomics out of the set of such an install (*Saltpan-LSU design*, section
-  Data cache). Nothing bounds how long that lasts. In the AMO form the AMO
-  waits at the retire pointer from cycle 679 to the end of the run at 15,681,
-  while the L2 takes about one GetS from node A every five cycles.
-- ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``, two seeds of
-  the store form of the snoop starvation test, from a soak in which 14 of 32
-  seeds of that test failed this way on the large build. Within a few hundred
-  cycles of the other node finishing, when no more snoops come, a node stops
-  retiring: a fence waits at the retire pointer on three committed stores
-  that never drain. Their lines were fetched in M or upgraded, and one of
-  them left again as a PutM 82 cycles after its data, before the store wrote
-  it. After that the node sends no GetM, Upgrade or PutM again, and its 17
-  issued loads never write back, while it sends about one GetS every five
-  cycles for exactly the eight lines that those loads need (3,985 in 20,000
-  cycles), each answered and acknowledged. The same test failed on 10 of 26
-  seeds with the RTL from before drains were kept out of an offered
-  install's set, and on 6 of 16 with the RTL from before the present order of
-  installs and snoops at P0, so this case is older than that rule, and its
-  whole cause is not known. Its seed 1, which the test list runs on every
-  build, passes.
+- ``top_turn_atomic_min``, ``_small`` and ``_large``. An AMO on line X
+  reaches the retire pointer while younger loads keep missing in X's set.
+  The L2 must take its GetM within ``12 + 5 * (F + Q)`` cycles of the AMO
+  being ready (*Saltpan-LSU interface*, section Forward progress), and takes
+  it later in most rounds (see Weaknesses of the design).
+- ``top_turn_drain_min``, ``_small`` and ``_large``. Committed stores to X
+  in the same traffic must ask for X within one line fetch of the first
+  store's retirement, and the fence behind them must complete within four.
+  Both limits are the testbench's own, and the drains ask later in many
+  rounds. On the RTL before drains and atomics got their place in a group,
+  every one of these six tests took several times longer, up to 4,915
+  cycles for a drain's request on the min build.
+- ``top_multi_hold_behind_installs_large``, ``_small``, ``_min`` and
+  ``_amo_min`` fail because their case is not reached. They look for a held
+  drain or AMO that installs of its own set keep waiting until its hold
+  counter ends, and check that it still performs within ``B_own``. A held op
+  now goes ahead of every install, so no hold ran out in them and every op
+  of node A on X performed within ``B_own``. Before that order, the min
+  forms hung, and on the large build with the group order alone 16 of 16
+  drains lost X this way and 10 performed later than ``B_own``.
 
-The fifth, ``top_multi_hold_behind_installs_small``, fails because its case
-is not reached. On the small build no hold ran out, and every held drain or
-AMO performed at most 23 cycles after its line's data, so the test cannot
-show what it is for there. On the large build the same test reaches its case
-and passes (two drains lost X to a snoop answered after the hold ended and
-performed 194 and 309 cycles after their first request, against a bound of
-851).
+The two seeds of ``snoop_starve_store`` on the large build (6000 and 6006)
+that hung before drains and atomics got their place in a group pass now.
 
 The snoop-stream tests
 (``top_multi_snoop_stream_<build>``, ``top_multi_snoop_stream_aim_<build>``,
@@ -189,36 +175,37 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
 Weaknesses of the design
 ------------------------
 
-- A drain or atomic can wait without bound behind loads that keep missing in
-  its line's set, which is a hang (see Failing tests). In the min build's
-  held-op test the op never sends its request: P0 keeps drains and atomics
-  out of the set of an offered install with an open way, and the loads keep
-  such an install offered. In the large build's soak seeds the drain's line
-  was fetched and evicted again before the drain wrote it, and no new request
-  for it followed, while the loads' own lines were fetched again and again
-  without a writeback. Nothing in the design bounds either wait. A mend must
-  bound them and keep ``D_fill`` and ``D_snoop``. It is not made in this RTL.
-- A snoop waits behind up to ``F`` installs before its group enters P0, so
-  snoop answers are slower under heavy fill traffic, though within
-  ``D_snoop`` of *Saltpan-LSU interface*, section Forward progress.
-- ``D_fill`` counts one group of up to ``Q`` snoops besides the ``F``
-  installs, five cycles per snoop (10 cycles on the min build, 20 on the
-  small and large builds and 40 on the max build), because no order of P0
-  keeps both bounds without it.
-- A held drain or atomic goes ahead of snoops and of installs to other sets,
-  but an install of its own set with an open way goes first, so while fills
-  of that set keep coming the held op can wait until its hold counter ends
-  (five cycles for each such install, 75 cycles against ``HOLD_CYCLES`` of
-  64 with 15 fills of the set waiting on the large build). The snoop to its
-  line is then answered and the op fetches the line again, which the
-  progress bound does not count. The line-pipe model shows the case
-  (``line_pipe_hold_behind_installs`` of ``make model``, a run that must end
-  with its error). The design had the same order before the present line-pipe
-  change. Letting the held op go first would instead add five cycles to
-  ``D_fill`` for each install ahead that opens a hold in the fill's set.
-  ``top_multi_hold_behind_installs_large`` reaches the case in the RTL: two
-  drains lost their line this way and still performed within the bound of
-  *Saltpan-LSU interface*, section Forward progress (309 of 851 cycles).
+- A drain or atomic that installs of its own set keep out of P0 enters in
+  the next group, after at most ``F`` installs, and a held one goes ahead of
+  every install. This bounds the wait that used to hang a node, but it costs
+  the bounds of *Saltpan-LSU interface*, section Forward progress: against
+  the RTL before this order, ``D_snoop`` counts ten more cycles for the
+  drain and atomic of a group and two for each install ahead that can open
+  a hold (``2 * (F + Q - 1)`` in place of ``2 * (Q - 1)``), ``D_fill`` counts
+  the drain and atomic of a group and five cycles for each held op
+  (``5 * (F + Q - 1)`` in place of ``2 * (Q - 1)``), and the atomic's own
+  term is ``12 + 5 * (F + Q) + L_Q`` in place of ``12 + 5 * F + L_Q``. On the
+  large build ``D_fill`` grew from 163 to 262 cycles and ``D_snoop`` from
+  125 to 167.
+- The atomic's term of the progress bound is missed. ``top_turn_atomic_<build>``
+  shows an AMO at the retire pointer whose GetM is taken up to several times
+  ``12 + 5 * (F + Q)`` cycles after it is ready, while younger loads keep
+  installing lines of its set. Where the time goes (a fill buffer that
+  younger misses take first, or more than one pass at P0) is not known.
+  Drains of committed stores in the same traffic ask for their line later
+  than one line fetch after the store retires (``top_turn_drain_<build>``),
+  which no bound of the specification covers. Nothing hangs in these tests.
+- ``D_fill`` counts one group of up to ``Q`` snoops, a drain and an atomic
+  besides the ``F`` installs, five cycles each, because no order of P0 keeps
+  both bounds without it.
+- Two corners of the group order are known only by reasoning, and neither
+  the tests nor the line-pipe model reach them. An install taken in the
+  cycle in which a phase ends without its snoop (the snoop became held, or an
+  owed atomic left) is not counted, so a drain first kept out in that phase
+  can see ``F + 1`` installs. A snoop that waits in its queue without an
+  answer slot keeps a phase open without deferring installs, so a drain
+  first kept out in that phase waits for the next group for as long as the
+  slot takes to free.
 - While a split head load waits for two free bank cycles in a row, P0 takes
   at most one install or atomic in four cycles, where installs of different
   sets could otherwise enter about every second cycle.

@@ -178,6 +178,10 @@ not.
      - The same traffic with one op in six a store of 1 to 8 aligned bytes to a line of the set, so that committed stores drain into the set while the loads keep fetching. Every op must retire within the same limit, and every load and the read-back must give the model's values.
    * - ``thrash_split`` (min build, seeds in the test list)
      - The same loads, three in four of them 2 to 8 bytes that cross from a line of the set into the next line, whose set is thrashed by the same loads. Every load must write back the model's value within the same limit.
+   * - ``turn_atomic`` (large, small and min builds)
+     - An AMO on a line X reaches the retire pointer behind ``LQ_ENTRIES + 8`` doubleword loads of ``8 * L1_WAYS`` other lines of X's set, with as many loads behind it, in 24 rounds. The loads are dispatched as fast as the credits allow and issued oldest first, and the L2 model answers after 2 to 14 cycles in the latency windows of ``thrash_load``. Every AMO that finds X missing must have its GetM or Upgrade taken within ``12 + 5 * (F + Q)`` cycles of the cycle it is at the retire pointer with its address and data issued (*Saltpan-LSU interface*, section Forward progress, with ``L_Q`` zero). The reference model checks every load and AMO, and once X has been evicted its words at the L2 must be the model's. All three builds are known failures.
+   * - ``turn_drain`` (large, small and min builds)
+     - The same loads, with three doubleword stores to X (one of them a release store) in place of each AMO, followed by ``3 * LQ_ENTRIES`` loads and a fence (w,rw). The L2 must take the request for X within one line fetch (``12 + 5 * (F + Q) + 14 + D_fill``) of the retirement of the round's first store, and the fence must complete within four fetches of its dispatch or of its last store's retirement, whichever is later. Both limits are the testbench's own, because the specification gives a drain no time. After X has been evicted every store must be in the L2's copy. All three builds are known failures.
    * - ``replay_<program>``
      - RV64 programs (copy with misaligned ends, sort, linked list, hash table) built with the RISC-V cross compiler and run on an ISA emulator, whose logged load values every replayed load must match (see *RV64 program replays*)
    * - ``spec_first`` (large, small and min builds)
@@ -363,7 +367,7 @@ memory model*, section Self-test.
      - Page sizes, ASIDs and global pages, permissions with SUM and MXR, miss merging, every invalidation kind including one against a walk in flight, fault entries
    * - ``dcache_<build>``
      - Data cache
-     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * (F + Q) + 2 * (Q - 1) + 9`` cycles, 41 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken. The bench also drives the snoop queue's queued-without-slot state, the head bit of each load pipe and the split head's wait, and checks that a clean or missing snoop takes no bank, that a dirty snoop's answer carries the model's line, both P0 port rules, the line-write warning exactly every cycle, the head's win of a bank clash, that a waiting snoop is passed by at most F installs, and that at most Q snoops enter between two installs while an install with an open way is offered.
+     - Hits and data, victims, pins, drain merges, bank conflicts, hot banks, the line-pipe hazards of *Design review*, reset in mid-traffic, and ownership requests that the miss unit refuses. Drains of every line of a shared set, or an atomic and drains, keep coming back refused while two fills of that set wait, and both installs must be done within the line-pipe terms of ``D_fill`` in *Saltpan-LSU interface*, section Forward progress (``5 * (F + Q + 2) + 5 * (F + Q - 1) + 9`` cycles, 74 on the min build). With every other way's Upgrade in flight, the first fill must take the line of the refused request. An ownership answer taken or refused in the cycle an install into its set is presented, or one cycle either side, must keep its line from being the victim exactly when the request was taken. The bench also drives the snoop queue's queued-without-slot state, the head bit of each load pipe and the split head's wait, and checks that a clean or missing snoop takes no bank, that a dirty snoop's answer carries the model's line, both P0 port rules, the line-write warning exactly every cycle, the head's win of a bank clash, that a waiting snoop is passed by at most F installs, and that at most Q snoops enter between two installs while an install with an open way is offered.
    * - ``dcache_refuse_<build>``
      - Data cache
      - The same run with 30% of the ownership requests of drains and atomics refused at random, each refused drain or atomic coming back for a new lookup
@@ -773,11 +777,11 @@ allow the core model to bring the next op to the retire pointer, and the 4 of
 limit of the ``thrash`` tests is also the testbench's own, because the
 specification gives no time for a load. It is built from the terms of the
 progress bound in *Saltpan-LSU interface*, section Forward progress. One line
-fetch takes at most ``12 + 5 * F + L_Q`` cycles to the request, the L2's
+fetch takes at most ``12 + 5 * (F + Q) + L_Q`` cycles to the request, the L2's
 latency of 14 and ``D_fill``, with ``L_Q`` and ``L_A`` zero because the L2
 model holds every ready high. The oldest op may wait for every fill buffer to
 turn over once and for its own fetch, and the limit is four times that, which
-is 1,980 cycles on the min build and 18,292 on the large one. A run with
+is 2,840 cycles on the min build and 26,384 on the large one. A run with
 ``+thrash_limit=N`` goes on past the limit to ``N`` cycles, and still fails,
 to tell a slow set from one whose oldest load never writes back. The contention
 tests also bound progress only with the L2 model serving requests in arrival

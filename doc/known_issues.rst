@@ -190,8 +190,12 @@ Weaknesses of the design
 - The atomic's term of the progress bound is missed. ``top_turn_atomic_<build>``
   shows an AMO at the retire pointer whose GetM is taken up to several times
   ``12 + 5 * (F + Q)`` cycles after it is ready, while younger loads keep
-  installing lines of its set. Where the time goes (a fill buffer that
-  younger misses take first, or more than one pass at P0) is not known.
+  installing lines of its set. A trace of the same kind of wait for a drain
+  shows where the time goes: the op reaches P3, finds no free fill buffer
+  because the loads' misses take every buffer that frees, and tries again
+  only with the next group, ``5 * F`` cycles later (850 cycles from a
+  store's retirement to its first request on the large build). Nothing keeps
+  a fill buffer for a drain or atomic, as one is kept for the head load.
   Drains of committed stores in the same traffic ask for their line later
   than one line fetch after the store retires (``top_turn_drain_<build>``),
   which no bound of the specification covers. Nothing hangs in these tests.
@@ -205,7 +209,9 @@ Weaknesses of the design
   can see ``F + 1`` installs. A snoop that waits in its queue without an
   answer slot keeps a phase open without deferring installs, so a drain
   first kept out in that phase waits for the next group for as long as the
-  slot takes to free.
+  slot takes to free. While a phase waits for its owed drain or atomic and no
+  install with an open way is offered, snoops past the group's ``Q`` still
+  go ahead of the owed op, which keeps installs deferred meanwhile.
 - While a split head load waits for two free bank cycles in a row, P0 takes
   at most one install or atomic in four cycles, where installs of different
   sets could otherwise enter about every second cycle.

@@ -618,13 +618,15 @@ other snoop, goes down the pipe and is answered with SnoopAck. Because
 at most seven cycles after its install's P4 cycle, whatever the snoops to
 other lines do.
 
-Installs to the held line's own set are another matter. The drain stays out
-of P0 while an install with an open way is offered, and with more lines than
-ways, loads that miss can bring such installs one after another for as long
-as they like. At two ways and three lines the hold then runs out
-(``line_pipe_hold_behind_installs``, a known failure, see `Results`_). The
-run at that size (``line_pipe_victims``) sets ``CHECK_HOLD=false``, and a
-hold that runs out then simply ends, as in the design.
+Installs to the held line's own set are another matter. With more lines
+than ways, loads that miss can bring installs with an open way one after
+another for as long as they like. The ready held drain goes ahead of them
+as well, so at two ways and three lines a counter of 8 is still enough
+(``line_pipe_hold_behind_installs``). With that rule switched off, the drain
+stays out of P0 behind them and the hold runs out
+(``line_pipe_no_held_over_installs``). The run ``line_pipe_victims`` sets
+``CHECK_HOLD=false``, and a hold that runs out then simply ends, as in the
+design.
 
 Data are not values. Every copy of a byte carries one bit, set while it holds
 the last store to that byte, and a store that passes P4 clears the bit of
@@ -643,16 +645,20 @@ the snoop queue`_:
 * An install has an open way when it is an UpgradeAck, or when some way is
   invalid or holds a line with no Upgrade in flight and no hold (a dirty line
   only while the write-back entry is free). While such an install is offered,
-  drains stay out of its set, and in the model that means every drain, the
-  held one included.
-* Installs go ahead of snoops. Outside a snoop phase, P0 takes no unheld
-  snoop while an install with an open way is offered, even one that waits for
-  its set. P0 counts the installs it takes while an unheld snoop waits. When
-  the count reaches ``FILL_COUNT`` a snoop phase begins, and P0 takes no
-  install while an unheld snoop waits. The phase ends when one snoop has
-  entered in it, or when no unheld snoop waits, and the count starts again
-  from zero. An install with no open way holds back neither snoops nor
-  drains.
+  drains other than the held one stay out of its set.
+* Installs go ahead of the ops that wait behind them in group phases.
+  Outside a phase, P0 takes no unheld snoop while an install with an open
+  way is offered, and a drain stays out of the set of such an install. A
+  drain kept out outside a phase is owed a place in the next group. P0
+  counts the installs it takes while an unheld snoop waits or a drain is
+  kept out or owed. When the count reaches ``FILL_COUNT`` a phase begins. In
+  it, P0 takes no install while the group's snoop waits or the owed drain is
+  offered, and the owed drain no longer stays out of the install's set. The
+  phase ends when the owed drain has entered and one snoop has entered or
+  none waits, and the count starts again from zero. A drain first kept out
+  during a phase is owed only in the next group. At most ``FILL_COUNT``
+  installs pass a drain that is offered and waits, which the model checks.
+  An install with no open way holds back neither snoops nor drains.
 * The arrays have one port. P0 leaves P1 empty in the cycle before an
   install reaches P4, for the tag copy. P0 takes no snoop while P1 holds an
   install with data, because the snoop's read in P3 would fall in the
@@ -842,17 +848,16 @@ runs.
      - 8,726,758
      - 79 s
 
-The runs below must stop with the error given. Three switch off a line-pipe
-rule whose counterexample has no case file yet, so they show only that the
-model needs the rule, with no directed test for the RTL. The known failure
-has every rule in place. With two ways and three lines, loads that miss bring
-installs of the held line's set one after another, each with an open way, and
-the held drain stays out of P0 behind them until its hold runs out. The
-design allows this, because a hold that runs out simply ends, but it breaks
-the rule of `Holds and the snoop queue`_ that ``HOLD_CYCLES`` must be larger
-than the longest time a ready held op needs to pass P4. No length is enough
-while the misses go on. A run that stops at an error explores a different
-number of states each time, because the two threads race to it.
+The runs below must stop with the error given. Each switches off a
+line-pipe rule whose counterexample has no case file yet, so they show only
+that the model needs the rule, with no directed test for the RTL. Without
+the group order, installs of a set keep a drain out while a snoop to its
+line holds it back, and a second install passes it
+(``line_pipe_no_drain_turn``). Without held drains going ahead of installs
+of their own set, the held drain stays out of P0 behind them until its hold
+runs out (``line_pipe_no_held_over_installs``). A run that stops at an error
+explores a different number of states each time, because the two threads
+race to it.
 
 .. list-table:: Runs that must stop with an error
    :header-rows: 1

@@ -77,12 +77,19 @@ Checks not built or not run
   jobs, so even a perfectly packed run needs about 30 minutes. The simulator
   builds take the largest share, and over half of each top-level build's
   generated code is test code compiled at -O1.
-- The soak of this RTL left out the max build, the four-node builds and the
-  small build's multi-node tests, so ``snoop_starve_store`` was not soaked
-  on the small build.
-- The proofs of each unit's own netlist (``make unit-equiv``) were not run
-  again on this RTL. The layouts of both builds, their routed-netlist proofs,
-  the gate-level runs and ``make synth`` are of this RTL.
+- This RTL, with its group order and held ops ahead of installs, has not
+  been soaked. The soaks in the README ran on earlier RTL. A soak of the
+  step before held ops went ahead of installs (group order alone) ran
+  ``snoop_starve_store`` on 32 seeds each of the large and small builds,
+  ``hold_behind_installs`` on 16 seeds of each of three builds and the min
+  build's ``thrash_load`` and ``thrash_store`` on 16 seeds each. It found the
+  overflow of the group's snoop count that this RTL mends, and the drains
+  that lost their line on the large build, which held ops ahead of installs
+  mend.
+- The proofs of each unit's own netlist (``make unit-equiv``) and ``make
+  synth`` were not run on this RTL, and the synthesis figures below are of
+  the RTL before the group order. The layouts of both builds, their
+  routed-netlist proofs and the gate-level runs are of this RTL.
 - The top-level tests of the head load's keeps (``reserve_fill``,
   ``reserve_fill_odd``, ``reserve_walk``) do not cover prefetches, drains or
   atomics that compete for the kept buffer or slot, store halves that wait
@@ -122,13 +129,6 @@ Checks not built or not run
   and on the max build the +4 KiB stream 71%. These builds carry no prefetch
   target and are reported only.
 
-- The large build's layout was made before the clock-tree step that lifts
-  dont_touch from kept registers, with one such register in the store
-  queue's head part, and was not laid out again (*Saltpan-LSU layout*,
-  section Layout results). Its make target stopped at its last check, on an
-  unread store-queue output that the layout left without a driver, and the
-  joins and checks were then run by hand in the order that the target now
-  uses.
 - The load queue's pick logic is proved only inside the two load-queue
   parts that instantiate it, not as a part of its own.
 - No whole routed netlist is proved in one job. The unit proofs are joined by
@@ -136,8 +136,7 @@ Checks not built or not run
   past the store queue's arrays (x in the RTL).
 - The proofs read ``6_final_joined.v``, not the router's own ``6_final.v``. In it
   a script of ours joins the layout's unread unit inputs to their signals
-  (202 input pins and one unread unit output on the large build, 13 input
-  pins on the small build).
+  (220 input pins on the large build and none on the small build).
 - No merged GDS (``make pnr-gds``) is made for these layouts. The platform has
   no GDS of the SRAM macros. No DRC or LVS runs beyond the router's own check.
 - The four-state runs of the formal harnesses use one seed each.
@@ -147,9 +146,6 @@ Weaknesses of the layout and timing
 
 The layout settings behind these are described in *Saltpan-LSU layout*.
 
-- Hold at BC is met with less than the 20 ps that hold repair aims for:
-  +9.6 ps on the large build (an output port path of load pipe 0) and
-  +18.3 ps on the small build. Hold at WC on the small build is +5.4 ps.
 - The large build keeps the load queue's and store queue's parts as modules,
   so nothing is optimized across their borders either.
 

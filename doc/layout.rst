@@ -82,7 +82,7 @@ match to 0.5 ps. At an output the timer captures with the pin's early arrival
 at WC and its late arrival at BC, corrected by the reconvergence credit, while
 the flops are chosen by the other arrival. The required time may therefore
 differ from the expected one on the pessimistic side, in the large build by
-22.3 ps in setup and 13.8 ps in hold after extraction (``make pnr
+11.6 ps in setup and 11.0 ps in hold after extraction (``make pnr
 BUILD=large``). It must match to 0.5 ps on the optimistic side, where a capture at another flop
 would show, and to 100 ps on the other, which only a capture without a
 reference would miss. Where a check fails, the script stops the flow with an
@@ -93,10 +93,10 @@ We keep the reference pins rather than numbers from the ideal edge because
 a reference pin is timed at each corner. An SDC holds one number per delay,
 so the two checks that are not signed off would be timed against the other
 corner's tree. In the large build after extraction the clock reaches the
-flops from 807.7 to 913.3 ps at WC and from 453.5 to 511.5 ps at BC
+flops from 713.8 to 771.9 ps at WC and from 404.7 to 438.4 ps at BC
 (``port_reference.log`` of ``make pnr BUILD=large``). With numbers taken at
-BC for hold, the input hold check at WC would launch 354 ps before the
-earliest flop at WC, and the output hold check at WC would capture 402 ps
+BC for hold, the input hold check at WC would launch 309 ps before the
+earliest flop at WC, and the output hold check at WC would capture 334 ps
 before the latest.
 
 Hold repair aims 20 ps past zero on every path (``HOLD_SLACK_MARGIN``), for
@@ -129,47 +129,47 @@ Layout results
      - Large build
      - Small build
    * - Setup at WC, worst slack after route
-     - +60.0 ps, no failing endpoint
-     - +179.2 ps, no failing endpoint
+     - +94.1 ps, no failing endpoint
+     - +208.5 ps, no failing endpoint
    * - Hold at BC, worst slack after route
-     - +9.6 ps, no failing endpoint
-     - +18.3 ps, no failing endpoint
+     - +24.6 ps, no failing endpoint
+     - +22.3 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
-     - +40.1 ps and +644.1 ps
-     - +5.4 ps and +625.6 ps
+     - +53.3 ps and +632.1 ps
+     - +42.3 ps and +659.3 ps
    * - Port paths, setup at WC (from inputs, to outputs)
-     - +60.0 ps, +288.6 ps
-     - +179.2 ps, +220.8 ps
+     - +94.1 ps, +262.3 ps
+     - +208.5 ps, +323.3 ps
    * - Port paths, hold at BC (from inputs, to outputs)
-     - +30.1 ps, +9.6 ps
-     - +20.2 ps, +28.6 ps
+     - +53.9 ps, +37.1 ps
+     - +34.7 ps, +26.7 ps
    * - Nets routed, router DRC violations
-     - 659,933, 0
-     - 439,693, 0
+     - 666,170, 0
+     - 436,967, 0
    * - Standard cells, macros
-     - 669,383, 76 (27,327 um2)
-     - 447,364, 32 (11,557 um2)
+     - 679,020, 76 (27,327 um2)
+     - 444,586, 32 (11,557 um2)
    * - Cells and macros, core
-     - 112,714 um2, 49% of a 231,028 um2 core
-     - 70,373 um2, 49% of a 144,398 um2 core
+     - 113,191 um2, 49% of a 231,054 um2 core
+     - 69,895 um2, 48% of a 144,439 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
-     - 1,003, 6,276
-     - 2,863, 6,778
+     - 1,186, 8,187
+     - 2,035, 5,961
    * - Power at WC and BC, the flow's default activity
-     - 151.0 mW, 190.0 mW
-     - 85.7 mW, 116.0 mW
+     - 150.0 mW, 188.0 mW
+     - 84.5 mW, 114.0 mW
    * - Clock tree latency at WC, at BC
-     - 340.2 to 747.2 ps, 212.1 to 429.1 ps
-     - 290.7 to 697.9 ps, 176.7 to 406.4 ps
+     - 418.9 to 771.9 ps, 263.8 to 459.3 ps
+     - 289.2 to 680.8 ps, 173.1 to 390.6 ps
    * - Clock buffers
-     - 3,814
-     - 3,604
+     - 4,444
+     - 3,117
    * - Units and parts with the ports of their RTL module, unit outputs without a driver
-     - 24 of 24 (13 units and 11 parts), none after the joins
+     - 24 of 24 (13 units and 11 parts), none
      - 13 of 13, none
    * - Unread unit and part inputs joined to their signal after the layout (``6_final_joined.v``)
-     - 202, and one unit output (see Joining unit inputs after the layout)
-     - 13
+     - 220
+     - none
 
 The clock-tree builder gives each unit a buffer of its own at the unit's
 clock port, but it skips a unit whose module holds a register marked
@@ -181,21 +181,13 @@ of the top's tree, outside the balancing. In an earlier layout of the small
 build this put the store queue's registers about 800 ps behind the rest, and
 every input path failed. The tree step therefore lifts dont_touch from the
 kept registers while the tree is built and sets it again right after
-(``syn/clock_tree.tcl``), and stops the flow if a kept register is gone.
-The large build's layout above ran before this step was added, with the
-tree built by the flow's own step over one kept register (bit 0 of the
-drain position in the store queue's head part). Its tree still reached
-every flop within 665.8 to 747.2 ps at WC and 369.2 to 414.2 ps at BC after
-extraction (``port_reference.log``), so it was not laid out again.
+(``syn/clock_tree.tcl``), and stops the flow if a kept register is gone. In
+the layouts above it released one register in the small build and none in
+the large one.
 
-All figures are printed by ``make pnr BUILD=small`` on commit 69321ce and
-``make pnr BUILD=large`` on commit 9b5d559, whose inputs to the layout are
-those of this revision except the clock-tree step above. On the large build
-the target then stopped at its last check, on one store-queue output that
-the layout had left without a driver and that nothing reads, before the
-joins that now come first. The joins and the checks were run by hand in the
-present order, and all passed. Hold at BC is positive on both builds but
-under the 20 ps that hold repair aims for (see Port timing).
+All figures are printed by ``make pnr BUILD=large`` and ``make pnr
+BUILD=small`` on commit 4c1b322, whose inputs to the layout are those of
+this revision. Both targets ran to their end, joins and checks included.
 
 Joining unit inputs after the layout
 ------------------------------------

@@ -291,5 +291,9 @@ those of ``make model``, which runs outside CI, and are described in
      - Assertion ``a_issue_or_replay`` of ``sp_load_pipe``, on in every test
    * - Loads that miss keep bringing fills of one set. Each install with an open way goes ahead of a held drain of that set, and the drain stays out of the set while the install is offered, so the drain waits five cycles per install and its hold can end before it writes (found by the line-pipe model at two ways and three lines).
      - bound missed
-     - None in this change. Letting held ops go ahead of installs of their own set would add five cycles to ``D_fill`` for each install ahead that opens a hold. *Saltpan-LSU known issues* lists it.
-     - ``line_pipe_hold_behind_installs`` of ``make model`` (a run that must end with its error)
+     - A ready held op goes ahead of every install, those of its own set included. Each hold lets one op pass, so ``D_fill`` counts five cycles for each held op, at most one per install ahead that opens a hold and ``Q - 1`` already open (*Saltpan-LSU interface*, section Forward progress).
+     - ``line_pipe_hold_behind_installs`` of ``make model`` (no error), ``line_pipe_no_held_over_installs`` (the rule switched off, which must end with its error); ``top_multi_hold_behind_installs_<build>`` (large, small and min), which no longer reach a hold that runs out and are listed as known failures for that
+   * - Loads that keep missing in one set keep an install of that set offered with an open way in nearly every cycle. Drains and atomics stay out of such an install's set, so a drain or an AMO to a line of the set never enters the line pipe and the node hangs (min build with an AMO or a release store at the retire pointer, large build with committed stores behind a fence).
+     - hang
+     - A drain or atomic that such an install keeps out is owed a place in the next group, which P0 takes after at most ``F`` installs, with at most ``Q`` snoops. ``D_snoop`` and ``D_fill`` count the group's drain and atomic, and the atomic's own term counts the group's snoops.
+     - ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``; ``top_turn_atomic_<build>`` and ``top_turn_drain_<build>`` (large, small and min; no hang, the atomic's term still missed and listed); ``line_pipe_no_drain_turn`` of ``make model``; mutant rows m056 and m057

@@ -327,6 +327,12 @@ Weaknesses of the verification
 
 *Verification*, section Limits, gives the details of these.
 
+- The gate-level runs do not start every register unknown. Synthesis of the
+  gate-level netlist turns registers that no reset sets and that it finds
+  constant into constants, taken to power up with that value (409 register
+  bits on the small build, from the synthesis log of ``make gls
+  GLS_BUILD=small``), so those bits start known in the runs from unknown
+  values.
 - A flush of an LR at the retire pointer makes the core model's reservation
   unsure, never cleared, until the next LR or SC, so the rule that such a
   flush clears the reservation is not checked and later SCs are judged

@@ -163,18 +163,19 @@ the prefetcher enabled.
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings listed in *Saltpan-LSU known issues* | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 721 tests. In the last whole CI run, 692 of 697 passed and the five others are the listed known failures. The 24 prefetch tests added after that run passed when run singly | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 727 tests, ten of them listed known failures. The last whole CI run is of the RTL before the present line-pipe order (below). On this RTL the data-cache benches and the held-op tests were run singly. The other tests of the line-pipe change (the hang's seeds, the snoop and fill bound tests, the thrash tests and the `turn` tests) were run singly on the step before it, the group order without held ops ahead of installs | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
 | Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.7% of branches, small 97.4% and 92.6%, min 97.5% and 92.9%, max 98.3% and 93.9%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics, prefetcher) | 185 of 186 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 47 rows: 44 caught in the run, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035, which survived as before and whose proof of equality on the min build, in three parts joined by an argument, was run again on this RTL before the CI run (`make mutant-proof-m035`, *Mutants*, section Recording a proof) | `make mutants` |
+| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 48 rows. In the last whole CI run, of the RTL before the present line-pipe order, 44 were caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 survived as before with its proof of equality on the min build, in three parts joined by an argument (*Mutants*, section Recording a proof). On this RTL the line pipe's row m054 lost its line, the new rows m056 and m057 and the rows m036 and m037 of the same file were caught by `dcache_min`, and the proof of m035 was run again (`make mutant-proof-m035`) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
 The last whole `bash .ci/run`, in a clean clone of this work before the
-24 new prefetch tests and the last document changes, on the eight-core
+present line-pipe order, the 24 new prefetch tests and the six `turn`
+tests, on the eight-core
 machine, passed in 2,588 s with 14,336 s of CPU in its jobs and a pool peak
 of 6,728 MiB. A soak at the lowest priority and single test runs shared the
 machine with it for all of its time. The stages before coverage share one
@@ -201,7 +202,7 @@ Outside CI:
 | Routed netlists against the RTL, unit by unit | PROOFS_PENDING | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | ten runs with no error (the largest 1,040,107 states, the longest 107 s with two threads on a loaded machine), each of the 22 counterexamples reproduced with its rule switched off, and four runs that must end with their error: three with a rule switched off, and `line_pipe_hold_behind_installs`, a held drain that installs of its set keep waiting until its hold ends (*Saltpan-LSU known issues*) | `make model` |
-| Soak of this RTL with the prefetcher enabled: the two-node tests on the large and min builds (random and its three forms, `hot_word`, `amo_contend`, `lr_sc_contend`, `store_line`, the snoop starvation, fill order, snoop set, flood, queue and stream tests, `held_snoop_pass`, litmus and atomic litmus), and the single-node random tests on the large, min and small builds, seeds from 6000 | 3,130 runs, 3,116 passed (88.3 million cycles in the passing runs). The 14 failures are all `snoop_starve_store` on the large build, 14 of its 32 seeds, which hang (*Saltpan-LSU known issues*); two of them are in the test list as known failures. All 14 litmus runs allowed by the checker | `make soak-multi`, `make soak-top` with `TB_COVERAGE=0` |
+| Soak of the RTL before the present line-pipe order, with the prefetcher enabled: the two-node tests on the large and min builds (random and its three forms, `hot_word`, `amo_contend`, `lr_sc_contend`, `store_line`, the snoop starvation, fill order, snoop set, flood, queue and stream tests, `held_snoop_pass`, litmus and atomic litmus), and the single-node random tests on the large, min and small builds, seeds from 6000 | 3,130 runs, 3,116 passed (88.3 million cycles in the passing runs). The 14 failures are all `snoop_starve_store` on the large build, 14 of its 32 seeds, which hang (*Saltpan-LSU known issues*); two of them are in the test list as known failures. All 14 litmus runs allowed by the checker | `make soak-multi`, `make soak-top` with `TB_COVERAGE=0` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |
 | Soak of 30 single-node and multi-node tests on the large, small and min builds and the two-node large and min builds, seeds 2000 to 2093 | 2,820 runs of 78.9 million cycles, all passed | the same simulator builds, run with other seeds |
@@ -226,8 +227,9 @@ form and did not change. A planted one-line change gave a difference in each
 kind of run, so the proofs can fail.
 
 *Saltpan-LSU layout* gives every layout and proof figure, and the synthesis,
-gate-level and unit netlist results. The first soak row is of this RTL. The
-next three ran on the RTL of release 1.0, before the prefetcher and the
+gate-level and unit netlist results. This RTL has not been soaked. The
+first soak row is of the RTL before the present line-pipe order. The next
+three ran on the RTL of release 1.0, before the prefetcher and the
 present line-pipe and install order, and the last on the RTL before the head
 load's keeps, each with the simulator seed equal to the test seed.
 
@@ -235,15 +237,13 @@ load's keeps, each with the simulator seed equal to the test seed.
 
 *Saltpan-LSU known issues* lists the failing tests, the checks not built or
 not run, and the known weaknesses of the design, the layout and the
-verification, each with its reason. Five tests fail and are listed in
-`dv/known_failures.txt`. Four of them hang: a drain or atomic waits without
-bound while loads keep missing in its line's set (on the min build because
-P0 keeps it out of the set of an offered install, on the large build by a
-cause not yet known in full). The fifth does not reach its case on the small
-build. A held drain or atomic
-can also be kept waiting by installs of its own set until its hold ends,
-which the line-pipe model and the large build's test show, within the
-progress bound.
+verification, each with its reason. Ten tests fail and are listed in
+`dv/known_failures.txt`, none of them by a hang or a wrong value. Six show
+that an atomic's request, and a drain's, can come later than the progress
+bound's own term (and a testbench limit) while loads keep missing in their
+set, because the misses take the fill buffers first. Four look for a held
+op that installs of its set keep waiting until its hold ends, which the
+present order no longer lets happen, so they do not reach their case.
 
 ## Documents
 

@@ -242,7 +242,7 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. In the large build the load queue and the store queue are proved as their parts (the store queue's forwarding select once per load pipe) and the rest of each unit with its parts as boxes (``lq_rest``, ``sq_rest``). Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout), which neither layout below needed. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to 651,371 on the large build and 434,993 on the small build, the leaf instances of each joined netlist with the macros. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran three at a time with two threads each on the large build, and one at a time with four threads on the small build, beside another layout, proofs and simulations, so the times are those of a loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. In the large build the load queue and the store queue are proved as their parts (the store queue's forwarding select once per load pipe) and the rest of each unit with its parts as boxes (``lq_rest``, ``sq_rest``). Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout), which neither layout below needed. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to 657,505 on the large build and 432,275 on the small build, on commit 4c1b322. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran three at a time with two threads each on the large build, and one at a time with three threads on the small build, beside another layout, proofs and simulations, so the times are those of a loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -251,86 +251,86 @@ Equivalence of the routed netlists
      - Large build
      - Small build
    * - top's own logic (glue)
-     - 8,805 cells, 1 s, 171 MB, proved
-     - 7,055 cells, 1 s, 163 MB, proved
+     - 11,239 cells, 1 s, 161 MB, proved
+     - 6,364 cells, 1 s, 162 MB, proved
    * - dispatch
-     - 1,637 cells, 1 s, 172 MB, proved
-     - 1,412 cells, 1 s, 141 MB, proved
+     - 1,850 cells, 1 s, 144 MB, proved
+     - 1,416 cells, 0 s, 141 MB, proved
    * - ordering unit
-     - 2,007 cells, 4 s, 178 MB, proved
-     - 2,001 cells, 6 s, 229 MB, proved
+     - 2,081 cells, 6 s, 177 MB, proved
+     - 1,999 cells, 4 s, 241 MB, proved
    * - dependence predictor
-     - 77,047 cells, 489 s, 2,306 MB, proved
-     - 71,882 cells, 759 s, 2,812 MB, proved
+     - 75,081 cells, 284 s, 1,983 MB, proved
+     - 71,951 cells, 1,331 s, 3,273 MB, proved
    * - load queue, whole
      - kept as parts, below
-     - 48,336 cells, 21 s, 757 MB, proved
+     - 48,306 cells, 24 s, 678 MB, proved
    * - load queue, wake-up part (``sp_load_queue_wait``)
-     - 28,115 cells, 16 s, 651 MB, proved
+     - 28,812 cells, 19 s, 615 MB, proved
      - in the whole unit
    * - load queue, violation part (``sp_load_queue_viol``)
-     - 93,946 cells, 37 s, 912 MB, proved
+     - 95,266 cells, 46 s, 910 MB, proved
      - in the whole unit
    * - load queue, replay part (``sp_load_queue_replay``)
-     - 4,256 cells, 1 s, 209 MB, proved
+     - 4,281 cells, 2 s, 179 MB, proved
      - in the whole unit
    * - load queue, performance part (``sp_load_queue_perf``)
-     - 1,073 cells, 2 s, 152 MB, proved
+     - 1,162 cells, 1 s, 148 MB, proved
      - in the whole unit
    * - load queue, the rest with its parts as boxes
-     - 43,248 cells, 30 s, 636 MB, proved
+     - 44,323 cells, 35 s, 681 MB, proved
      - in the whole unit
    * - store queue, whole
      - kept as parts, below
-     - 29,457 cells, 37 s, 1,590 MB, proved
+     - 29,658 cells, 34 s, 1,099 MB, proved
    * - store queue, data part (``sp_store_queue_data``)
-     - 2,674 cells, 7 s, 314 MB, proved with the stages of its own synthesis, after the layout's left it undecided
+     - 2,637 cells, 10 s, 286 MB, proved, with the stages of its own synthesis, after the layout's left it undecided
      - in the whole unit
    * - store queue, head part (``sp_store_queue_head``)
-     - 2,219 cells, 4 s, 184 MB, proved
+     - 2,145 cells, 4 s, 165 MB, proved
      - in the whole unit
    * - store queue, completion part (``sp_store_queue_cmpl``)
-     - 5,231 cells, 8 s, 329 MB, proved
+     - 5,106 cells, 15 s, 298 MB, proved
      - in the whole unit
    * - store queue, count part (``sp_store_queue_count``)
-     - 709 cells, 1 s, 148 MB, proved
+     - 803 cells, 2 s, 140 MB, proved
      - in the whole unit
    * - store queue, forwarding select of load pipe 0
-     - 16,299 cells, 33 s, 1,545 MB, proved
+     - 16,232 cells, 55 s, 1,501 MB, proved
      - in the whole unit
    * - store queue, forwarding select of load pipe 1
-     - 16,066 cells, 26 s, 1,468 MB, proved
+     - 16,396 cells, 56 s, 1,601 MB, proved
      - no second load pipe
    * - store queue, the rest with its parts as boxes
-     - 78,507 cells, 285 s, 1,873 MB, proved
+     - 79,007 cells, 386 s, 1,892 MB, proved
      - in the whole unit
    * - store-address pipe
-     - 5,211 cells, 5 s, 578 MB, proved
-     - 4,829 cells, 4 s, 452 MB, proved
+     - 5,420 cells, 10 s, 558 MB, proved
+     - 4,982 cells, 5 s, 469 MB, proved
    * - load pipe 0
-     - 6,990 cells, 4 s, 574 MB, proved
-     - 6,591 cells, 4 s, 556 MB, proved
+     - 7,312 cells, 7 s, 559 MB, proved
+     - 6,677 cells, 5 s, 470 MB, proved
    * - load pipe 1
-     - 7,131 cells, 4 s, 483 MB, proved
+     - 7,286 cells, 6 s, 563 MB, proved
      - no second load pipe
    * - DTLB
-     - 34,660 cells, 23 s, 627 MB, proved
-     - 30,361 cells, 11 s, 611 MB, proved
+     - 35,575 cells, 22 s, 659 MB, proved
+     - 30,343 cells, 10 s, 653 MB, proved
    * - data cache
-     - 87,986 cells, 132 s, 1,244 MB, proved
-     - 168,007 cells, 112 s, 1,979 MB, proved
+     - 87,982 cells, 161 s, 1,303 MB, proved
+     - 165,581 cells, 104 s, 1,837 MB, proved
    * - miss unit
-     - 67,733 cells, 43 s, 954 MB, proved
-     - 37,315 cells, 16 s, 665 MB, proved
+     - 67,457 cells, 70 s, 970 MB, proved
+     - 37,045 cells, 17 s, 678 MB, proved
    * - store drain
-     - 35,305 cells, 36 s, 641 MB, proved
-     - 17,302 cells, 15 s, 732 MB, proved
+     - 35,503 cells, 43 s, 640 MB, proved
+     - 17,806 cells, 8 s, 621 MB, proved
    * - atomics unit
-     - 1,733 cells, 1 s, 139 MB, proved
-     - 1,692 cells, 2 s, 149 MB, proved
+     - 1,738 cells, 1 s, 147 MB, proved
+     - 1,686 cells, 1 s, 144 MB, proved
    * - prefetcher
-     - 22,783 cells, 47 s, 746 MB, proved
-     - 8,753 cells, 6 s, 439 MB, proved
+     - 22,811 cells, 86 s, 687 MB, proved
+     - 8,461 cells, 5 s, 459 MB, proved
 
 The load queue's pick logic (``sp_load_queue_pick``) is instantiated inside
 the replay and violation parts, not by the load queue itself, so it is

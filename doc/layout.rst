@@ -409,11 +409,11 @@ Synthesis and gate-level runs
    * - Check
      - Result
      - Make target
-   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner, on this RTL
+   * - Synthesis of the large build, flat, at 2.6 ns against the slow corner, on the RTL before the present line-pipe order
      - 540,516 cells, 87,029 of them registers (101,339 um2). The layout estimate meets the clock with 98 ps to spare. Before any repair, with ideal clocks and fan-out wires, the worst endpoints are negative in twelve units (-370.8 ps in the prefetcher)
      - ``make synth``
    * - Gate-level runs of the synthesized netlist from unknown values (``target_lat4``, ``random`` with seed 1, and ``reset_mid`` with every output checked known after reset and the strict value checks), on this RTL
-     - large build (525,752 cells) 3 of 3 passed, small build (364,666 cells) 3 of 3 passed
+     - large build (543,456 cells) 3 of 3 passed, small build (364,757 cells) 3 of 3 passed
      - ``make gls``, ``make gls GLS_BUILD=small``
    * - Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run on the RTL of release 1.0 and not since
      - all 13 units proved. The predictor needed a wall budget of 2,400 s and the store queue 7 GB

@@ -713,7 +713,7 @@ Results
    * - Four-state RTL, large and min builds, and the two formal harnesses
      - 133 of 133 passed, both strict runs included
      - ``make sim4``
-   * - Gate-level, large build (525,752 cells) and small build (364,666 cells)
+   * - Gate-level, large build (543,456 cells) and small build (364,757 cells)
      - All three passed on each (``target_lat4``, ``random`` with seed 1 and
        the strict ``reset_mid``)
      - ``make gls``, ``make gls GLS_BUILD=small``

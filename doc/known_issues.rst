@@ -43,9 +43,10 @@ The snoop-stream tests
 ``top_multi_snoop_stream_large_s110``), ``top_multi_snoop_flood_<build>`` and
 ``top_multi_snoop_set_<build>`` pass on the large, small and min builds. Their
 slowest fills and snoops against ``D_fill`` and ``D_snoop`` of
-*Saltpan-LSU interface*, section Forward progress, were 86 of 163 and 100 of
-125 cycles on the large build, 55 of 99 and 60 of 85 on the small build and
-32 of 53 and 34 of 55 on the min build (``make test``).
+*Saltpan-LSU interface*, section Forward progress, were 84 of 262 and 100 of
+167 cycles on the large build, 55 of 158 and 60 of 111 on the small build and
+32 of 86 and 34 of 73 on the min build (a run of ``make test`` in a clean
+clone of this RTL).
 
 The crossing-load thrash seeds ``top_thrash_split_min_s2`` and ``_s3`` pass now
 that the same-address search compares the lines of both halves of a split

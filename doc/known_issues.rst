@@ -21,10 +21,13 @@ one each load, store and atomic value is right.
 - ``top_turn_drain_min``, ``_small`` and ``_large``. Committed stores to X
   in the same traffic must ask for X within one line fetch of the first
   store's retirement, and the fence behind them must complete within four.
-  Both limits are the testbench's own, and the drains ask later in many
-  rounds. On the RTL before drains and atomics got their place in a group,
-  every one of these six tests took several times longer, up to 4,915
-  cycles for a drain's request on the min build.
+  Both limits are the testbench's own. The drains ask later than the first
+  in about half the rounds (up to 1,111 cycles against 388 on the large
+  build), and every fence completes within the second. The AMOs' requests
+  are late in 15 or 16 of 24 rounds (up to 346 cycles against 112 on the
+  large build). On the RTL before drains and atomics got their place in a
+  group, these six tests took several times longer, up to 4,915 cycles for a
+  drain's request on the min build.
 - ``top_multi_hold_behind_installs_large``, ``_small``, ``_min`` and
   ``_amo_min`` fail because their case is not reached. They look for a held
   drain or AMO that installs of its own set keep waiting until its hold

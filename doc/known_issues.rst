@@ -81,6 +81,10 @@ Checks not built or not run
   jobs, so even a perfectly packed run needs about 30 minutes. The simulator
   builds take the largest share, and over half of each top-level build's
   generated code is test code compiled at -O1.
+- In ``make model`` on the present line-pipe model, ``line_pipe_three_ways``
+  stopped at its five-minute time-out with no error found, on a machine busy
+  with layouts and a CI run. It finished in 79 s on the model before held
+  drains went ahead of installs of their set. Its size is not yet cut down.
 - This RTL, with its group order and held ops ahead of installs, has not
   been soaked. The soaks in the README ran on earlier RTL. A soak of the
   step before held ops went ahead of installs (group order alone) ran

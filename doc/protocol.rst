@@ -819,34 +819,46 @@ runs.
    * - line_pipe
      - 2 ways, 2 lines, 1 bank, 2 fill buffers
      - no error
-     - 79,048
-     - 514,284
-     - 11 s
+     - 81,538
+     - 530,656
+     - 106 s
    * - line_pipe_one_way
      - 1 way, 2 lines, 1 bank, 2 fill buffers
      - no error
-     - 87,678
-     - 366,412
-     - 7 s
+     - 90,819
+     - 377,440
+     - 23 s
    * - line_pipe_three_ways
      - 3 ways, 3 lines, 1 bank, 1 fill buffer, without liveness
-     - no error
-     - 783,316
-     - 9,804,297
-     - 107 s
+     - stopped at its time-out of 300 s, with no error found until then, on a loaded machine
+     - not finished
+     - not finished
+     - 300 s
    * - line_pipe_storm
      - as line_pipe, a snoop to another line in any cycle, without liveness
      - no error
-     - 532,156
-     - 6,692,028
-     - 58 s
+     - 570,154
+     - 7,172,382
+     - 106 s
    * - line_pipe_victims
      - 2 ways, 3 lines, 1 bank, 1 fill buffer, holds may run out, without
        liveness
      - no error
-     - 1,040,107
-     - 8,726,758
-     - 79 s
+     - 1,105,925
+     - 9,277,049
+     - 171 s
+   * - line_pipe_hold_behind_installs
+     - as line_pipe_victims, holds that may not run out
+     - no error
+     - 1,105,925
+     - 9,277,049
+     - 288 s
+   * - line_pipe_hold_bound
+     - as line_pipe_hold_behind_installs with holds of 14 cycles
+     - no error
+     - 1,105,925
+     - 9,277,049
+     - 151 s
 
 The runs below must stop with the error given. Each switches off a
 line-pipe rule whose counterexample has no case file yet, so they show only
@@ -891,13 +903,22 @@ race to it.
      - 13,654
      - 48,034
      - 1 s
-   * - line_pipe_hold_behind_installs
-     - none (known failure), as line_pipe_victims with holds that may not
-       run out
+   * - line_pipe_no_drain_turn
+     - ``RULE_DRAIN_TURN``, as line_pipe_victims. Installs of a set keep a
+       drain out while snoops to its line hold it back, and a second install
+       passes it.
+     - drain kept out of P0 behind more than FILL_COUNT installs
+     - 63,198 (before held drains went ahead of installs of their set)
+     - 409,639
+     - 2 s
+   * - line_pipe_no_held_over_installs
+     - ``RULE_HELD_OVER_INSTALLS``, as line_pipe_hold_behind_installs. The
+       held drain stays out of P0 behind installs of its set until its hold
+       runs out.
      - hold expired before its write performed
-     - 466,510
-     - 3,638,497
-     - 28 s
+     - 495,935
+     - 3,824,266
+     - 221 s
 
 .. list-table:: Counterexamples, each found with one rule switched off
    :header-rows: 1

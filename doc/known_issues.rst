@@ -85,6 +85,12 @@ Checks not built or not run
   stopped at its five-minute time-out with no error found, on a machine busy
   with layouts and a CI run. It finished in 79 s on the model before held
   drains went ahead of installs of their set. Its size is not yet cut down.
+- ``make model`` fails on the removal run ``line_pipe_no_held_victim``, which
+  must stop with a held line evicted before its write. With held drains
+  ahead of installs of their own set, the held drain at one way writes
+  before any install can take its line, so the run finds no error (90,819
+  states). The rule is still in the design, but the model no longer shows
+  at that size that it is needed. A larger size for the run is not tried.
 - This RTL, with its group order and held ops ahead of installs, has not
   been soaked. The soaks in the README ran on earlier RTL. A soak of the
   step before held ops went ahead of installs (group order alone) ran

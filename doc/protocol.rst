@@ -899,10 +899,10 @@ race to it.
    * - line_pipe_no_held_victim
      - ``RULE_HELD_NOT_VICTIM``, as line_pipe_one_way. The held drain waits
        for the install of a load's fill, which evicts the held line.
-     - invariant "a held line stays owned until its write performs" failed
-     - 13,654
-     - 48,034
-     - 1 s
+     - no error found, which fails the run, because the held drain now writes before any install can take its line
+     - 90,819
+     - 377,440
+     - 6 s
    * - line_pipe_no_drain_turn
      - ``RULE_DRAIN_TURN``, as line_pipe_victims. Installs of a set keep a
        drain out while snoops to its line hold it back, and a second install

@@ -179,7 +179,11 @@ tests, on the eight-core
 machine, passed in 2,588 s with 14,336 s of CPU in its jobs and a pool peak
 of 6,728 MiB. A soak at the lowest priority and single test runs shared the
 machine with it for all of its time. The stages before coverage share one
-job pool, so their wall clocks overlap.
+job pool, so their wall clocks overlap. A whole `bash .ci/run` of this RTL in a clean
+clone, beside the last layout proofs and model runs, took 2,834 s and failed
+only on planted-fault row m035, whose proof for these sources was recorded
+after it (`make mutant-proof-m035`): 717 tests passed with the ten listed
+known failures, 45 rows were caught and two waived.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|

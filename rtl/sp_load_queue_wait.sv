@@ -278,8 +278,9 @@ module sp_load_queue_wait
   assign o_head_fb_wait   = head_fb_wait_r;
   assign o_head_walk_wait = head_walk_wait_r;
 
-  // Room for an entry. The head may take the last free slot or buffer, the
-  // others only while the head does not wait for one or two are free.
+  // Room for an entry. The head may take the last walk slot or the last
+  // buffer free for loads, the others only while the head does not wait for
+  // one or a spare one is free.
   logic         walk_spare;
   logic         walk_any;
   logic [N-1:0] walk_open;

@@ -101,6 +101,7 @@ module sp_miss_unit
   localparam int unsigned WB_COUNT_W = $clog2(WB_MAX + 1);
   localparam int unsigned FB_COUNT_W = $clog2(FILL_BUFFERS + 1);
   localparam int unsigned REQUESTERS = LD_PIPES + 2;
+  localparam int unsigned ATOMIC = LD_PIPES + 1;
 
   // PutM ids sit above the fill buffer ids
   localparam logic [L2_ID_W-1:0] WB_ID_BASE = L2_ID_W'(FB_MAX);
@@ -249,11 +250,41 @@ module sp_miss_unit
   logic [      WB_W-1:0] req_wb;
   logic                  req_high;
 
+  // The atomics unit's request goes ahead of the others, because the
+  // retire pointer waits for it and its progress bound has no term for a
+  // queue of younger loads' requests
+  logic [FILL_BUFFERS-1:0] atomic_first_r;
+  logic [FILL_BUFFERS-1:0] atomic_first_nxt;
+  logic [FILL_BUFFERS-1:0] atomic_first_cand;
+
+  always_comb begin
+    atomic_first_nxt = atomic_first_r;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (alloc[r]) begin
+        atomic_first_nxt[alloc_id[r]] = r == ATOMIC;
+      end
+    end
+    if (req_load) begin
+      atomic_first_nxt = atomic_first_nxt & ~req_grant[FILL_BUFFERS-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atomic_first_r <= '0;
+    end else begin
+      atomic_first_r <= atomic_first_nxt;
+    end
+  end
+
   always_comb begin
     for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-      req_cand[f] = state_r[f] == FB_REQ;
+      atomic_first_cand[f] = atomic_first_r[f] && state_r[f] == FB_REQ;
     end
-    req_cand[FILL_BUFFERS] = wb_put_valid;
+    for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
+      req_cand[f] = (atomic_first_cand != '0) ? atomic_first_cand[f] : state_r[f] == FB_REQ;
+    end
+    req_cand[FILL_BUFFERS] = wb_put_valid && atomic_first_cand == '0;
   end
 
   sp_miss_unit_req #(
@@ -611,17 +642,21 @@ module sp_miss_unit
     end
   end
 
-  assign o_fb_full = &fb_live;
-
-  // At least two buffers free
+  // Buffers for loads: none while fewer than two are free, because loads
+  // leave the last one to the drain and the atomics unit, and a spare one
+  // for loads other than the head while three or more are free
   always_comb begin
-    logic any_free;
-    any_free   = 1'b0;
+    logic one_free;
+    logic two_free;
+    one_free   = 1'b0;
+    two_free   = 1'b0;
     o_fb_spare = 1'b0;
     for (int unsigned f = 0; f < FILL_BUFFERS; f++) begin
-      o_fb_spare = o_fb_spare || (any_free && fb_free[f]);
-      any_free   = any_free || fb_free[f];
+      o_fb_spare = o_fb_spare || (two_free && fb_free[f]);
+      two_free   = two_free || (one_free && fb_free[f]);
+      one_free   = one_free || fb_free[f];
     end
+    o_fb_full = !two_free;
   end
 
 `ifndef SYNTHESIS
@@ -746,6 +781,11 @@ module sp_miss_unit
       pf_alloc = pf_alloc || (alloc[r] && alloc_prefetch[r]);
     end
   end
+
+  // The atomics unit's request is loaded first
+  a_atomic_request_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_load && atomic_first_cand != '0 |-> (req_grant[FILL_BUFFERS-1:0] & atomic_first_cand) != '0);
 
   a_pf_marked_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) marked_count <= PF_FB_MAX);

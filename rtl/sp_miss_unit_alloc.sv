@@ -8,8 +8,10 @@
 // already installed is refused, because it would wait for an install that
 // has passed. A prefetch from a load pipe merges into nothing: it ends on
 // any buffer of its line, stops on the write-back buffer, and takes a free
-// buffer last of all and only within its budget. While the head load waits
-// for a buffer, the other loads leave the last free one to it.
+// buffer last of all and only within its budget. Demand loads leave the last
+// free buffer to the drain and the atomics unit, which the retire pointer can
+// wait for, and while the head load waits for a buffer the other loads leave
+// it one more.
 module sp_miss_unit_alloc
   import sp_lsu_pkg::*;
 #(
@@ -90,6 +92,7 @@ module sp_miss_unit_alloc
   logic       [REQUESTERS-1:0]                   rq_pf_merge;
   logic       [REQUESTERS-1:0]                   pf_budget;
   logic       [  BUDGET_W-1:0]                   pf_allocs;
+  logic       [  BUDGET_W-1:0]                   pf_keep;
   logic       [FB_COUNT_W-1:0]                   free_count;
   logic       [FB_COUNT_W-1:0]                   mark_count;
   logic                                          atomic_first_r;
@@ -207,14 +210,15 @@ module sp_miss_unit_alloc
           (rq_match[r] & i_fb_pf_open) != '0;
     end
 
-    // While the head load waits for a buffer, another demand load takes one
-    // only if two stay free for it and the loads ahead of it. A load on the
-    // line of the head's request in this cycle goes ahead, because the head
-    // shares its answer.
+    // A demand load takes a buffer only if one stays free after it and the
+    // loads ahead of it, and two while the head load waits for one. A load on
+    // the line of the head's request in this cycle counts as the head,
+    // because the head shares its answer.
     rq_kept = '0;
     for (int unsigned r = 0; r < LD_PIPES; r++) begin
       logic [BUDGET_W-1:0] loads_ahead;
       logic                head_line;
+      logic [BUDGET_W-1:0] keep;
       loads_ahead = '0;
       head_line   = 1'b0;
       for (int unsigned j = 0; j < LD_PIPES; j++) begin
@@ -225,14 +229,16 @@ module sp_miss_unit_alloc
           head_line = 1'b1;
         end
       end
-      rq_kept[r] = i_head_fb_wait && rq_want[r] && !rq_pf[r] && !rq_head[r] && !head_line &&
-          BUDGET_W'(free_count) < BUDGET_W'(2) + loads_ahead;
+      keep = (i_head_fb_wait && !rq_head[r] && !head_line) ? BUDGET_W'(3) : BUDGET_W'(2);
+      rq_kept[r] = rq_want[r] && !rq_pf[r] && BUDGET_W'(free_count) < keep + loads_ahead;
     end
     rq_need   = rq_want & ~rq_kept;
 
     // A prefetch takes a buffer only while fewer than PF_FB_MAX are marked
-    // and PF_FB_FREE stay free after every allocation of this cycle. Every
-    // demand ranks ahead of it, so the rank counts them all.
+    // and PF_FB_FREE stay free after every allocation of this cycle, and two
+    // while the head load waits. Every demand ranks ahead of it, so the rank
+    // counts them all.
+    pf_keep   = (i_head_fb_wait && PF_FB_FREE < 2) ? BUDGET_W'(2) : BUDGET_W'(PF_FB_FREE);
     pf_allocs = '0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       rq_rank[r] = '0;
@@ -240,7 +246,7 @@ module sp_miss_unit_alloc
         rq_rank[r] = rq_rank[r] + 2'(rq_need[j] && rq_ahead[r][j]);
       end
       pf_budget[r] = BUDGET_W'(mark_count) + pf_allocs < BUDGET_W'(PF_FB_MAX) &&
-          BUDGET_W'(free_count) >= BUDGET_W'(PF_FB_FREE) + BUDGET_W'(rq_rank[r]) + 1'b1;
+          BUDGET_W'(free_count) >= pf_keep + BUDGET_W'(rq_rank[r]) + 1'b1;
       rq_alloc[r] = rq_need[r] && (!rq_pf[r] || pf_budget[r]) &&
           ((rq_rank[r] == 2'd0) ? alloc_avail[0] : (rq_rank[r] == 2'd1) ? alloc_avail[1] : 1'b0);
       pf_allocs = pf_allocs + BUDGET_W'(rq_alloc[r] && rq_pf[r]);
@@ -376,8 +382,9 @@ module sp_miss_unit_alloc
         o_ld_miss_rsp[r].wb_match |-> rq_pf[r]);
   end
 
-  // While the head load waits for a buffer, the loads and prefetches that
-  // take one leave one free, unless the head is served in the same cycle
+  // The loads and prefetches that take a buffer leave one free, and two
+  // while the head load waits for one, unless the head is served in the
+  // same cycle
   int unsigned load_allocs;
   logic        other_alloc;
   logic        head_served;
@@ -393,9 +400,13 @@ module sp_miss_unit_alloc
     end
   end
 
+  a_last_buffer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_allocs != 0 |-> int'(free_count) > load_allocs);
+
   a_head_buffer_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_fb_wait && other_alloc && !head_served |-> int'(free_count) > load_allocs);
+      i_head_fb_wait && other_alloc && !head_served |-> int'(free_count) > load_allocs + 1);
 
   // A load held back is answered full
   for (genvar r = 0; r < LD_PIPES; r++) begin : g_kept

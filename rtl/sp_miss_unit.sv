@@ -244,11 +244,11 @@ module sp_miss_unit
   );
 
   // Request channel: one Get or one two-beat PutM at a time
-  logic                  req_load;
-  logic [FILL_BUFFERS:0] req_cand;
-  logic [FILL_BUFFERS:0] req_grant;
-  logic [      WB_W-1:0] req_wb;
-  logic                  req_high;
+  logic                    req_load;
+  logic [  FILL_BUFFERS:0] req_cand;
+  logic [  FILL_BUFFERS:0] req_grant;
+  logic [        WB_W-1:0] req_wb;
+  logic                    req_high;
 
   // The atomics unit's request goes ahead of the others, because the
   // retire pointer waits for it and its progress bound has no term for a

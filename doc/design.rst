@@ -127,7 +127,7 @@ load's trip down the pipe cannot be missed.
    * - Cache miss
      - The fill buffer it waits on has installed its line
    * - Fill buffers full
-     - A fill buffer is free, or two while the head load keeps one
+     - Two fill buffers are free, or three while the head load keeps one
    * - Store data missing for a needed byte
      - That store's data is written
    * - Predicted dependence
@@ -321,6 +321,16 @@ merges into that buffer and sleeps on its id. The drain sends GetM for an
 absent line and Upgrade for a line in S. The fill buffer collects two 256-bit
 beats in flops, asks the line pipe to install the line, and sends CompAck once
 the line is installed. The ready buffers take turns in one install register.
+
+Loads and prefetches never take the last free fill buffer, which is left to
+the drain and the atomics unit. The retire pointer can wait for either of
+them, while younger loads keep missing and reach the miss unit up to twice a
+cycle. The atomics unit asks for a buffer only in the cycle of its line-pipe
+answer, so without a buffer of its own it could find every buffer taken at
+each pass. The cost is one buffer fewer for loads, 15 of 16 on the large
+build. The atomics unit's buffer also sends its request ahead of the others,
+so GetS requests of younger loads that wait for the channel do not hold it
+back.
 A refused install keeps its place in the register unless the line pipe
 reports that no way of its set is open (every way pinned by an Upgrade or
 held). The miss unit then offers the next ready buffer, because the install
@@ -399,23 +409,24 @@ second cycle after the refusal. Each
 load pipe compares the index of its load in stage 1 and in stage 3 with the
 registered head index and sends the result with its lookup and its miss
 request. While the buffer flag is up, the miss unit lets another load take a
-buffer only if two are free for it and for the loads ranked ahead of it in the
-same cycle. A load on the line that the head asks for in the same cycle is
-not held back, because the head shares its answer. Prefetches already leave
-``PF_FB_FREE`` buffers, and drains and atomics, which are older than every
-load, may still take the last one. While the walk flag is up, a load port that
+buffer only if three are free for it and for the loads ranked ahead of it in
+the same cycle, one for the head and the one that loads leave to the drain
+and the atomics unit. A load on the line that the head asks for in the same
+cycle is not held back, because the head shares its answer. Prefetches leave
+``PF_FB_FREE`` buffers, and two while the flag is up, and drains and atomics,
+which are older than every load, may still take the head's buffer. While the walk flag is up, a load port that
 carries another load or a probe leaves one more free walk slot than the
 waiting store halves need.
 
-Take the large build with all 16 fill buffers busy and the head asleep for
-want of one. A buffer frees, and the head wakes. A younger load that reaches
-stage 3 before the head's replay finds that one buffer free, is refused and
-sleeps as if every buffer were busy, and the head takes the buffer when its
-replay gets there.
+Take the large build with loads in the 15 fill buffers they may use and the
+head asleep for want of one. A buffer frees, and the head wakes. A younger
+load that reaches stage 3 before the head's replay finds two buffers free, is
+refused and sleeps as if none were free for it, and the head takes the buffer
+when its replay gets there.
 Without the flag the younger load would take it, and this could repeat for as
 long as younger loads kept missing, until the load queue was full. For the
 other loads, the rows Walk slots full and Fill buffers full of the replay
-table ask for two free while the flag is up, so a refused load sleeps until then
+table ask for one more free while the flag is up, so a refused load sleeps until then
 or until the flag drops, and does not replay against the kept one.
 
 The head needs no such help to keep its DTLB entry between the install of its

@@ -1082,6 +1082,17 @@ most: two cycles in the atomics unit, the line-pipe pass that finds X
 missing, which waits behind at most ``F`` installs and the snoops of one
 group, the fill buffer and the request register.
 
+The atomic finds a free fill buffer in the cycle of that pass's answer,
+however many younger loads miss, because loads and prefetches never take the
+last free buffer (see Where requests meet). The drain asks for none then,
+since every store older than the atomic has drained and no younger one has
+retired. The buffer's request goes to the request register ahead of any other
+waiting request. The term holds once the node's earlier drains and atomics
+have had their CompAcks taken. A buffer that one of them took stays busy
+until then, and an atomic that starts while no other buffer is free waits
+for that CompAck, at most ``3 * F * (1 + L_A)`` cycles (the acknowledge term
+of ``D_fill``), and then for one more pass of the line pipe.
+
 An atomic ownership request that finds a fill buffer of its line installed but
 still waiting to send CompAck is refused. This happens when a load's fill
 brought the line in S, or when another install evicted the line again before
@@ -1548,8 +1559,10 @@ Where requests meet
      - Each half stops forwarding once its own bytes are readable from the cache. A younger store to the same bytes that has drained is seen through the cache, not hidden by the older half.
    * - A TLB invalidation is accepted while a walk that the walker has taken is in flight
      - The walk's response is discarded, and the accesses that waited for it walk again. So is a response that the walker port accepts in the cycle of the invalidation or the cycle before it. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
-   * - The oldest load that has not retired (the head of the load queue) misses while every fill buffer is busy, and then a buffer frees
-     - From the second cycle after the cycle in which its miss finds every buffer busy, and until it takes a buffer or waits for something else, no other load and no prefetch takes a fill buffer unless at least two are free, so the last free buffer is kept for it. A buffer that frees in the cycle right after that refusal can still go to another load. A drain or an atomic, which are older than every load, may still take it first.
+   * - A load or a prefetch misses while only one fill buffer is free
+     - It takes no buffer and waits as when every buffer is busy. Loads and prefetches never take the last free fill buffer, which is kept for the drain and the atomics unit, so loads hold at most ``FILL_BUFFERS - 1`` buffers and an atomic at the retire pointer always finds one that younger loads have not taken (see Forward progress).
+   * - The oldest load that has not retired (the head of the load queue) misses while no fill buffer is free for loads, and then a buffer frees
+     - From the second cycle after the cycle in which its miss is refused, and until it takes a buffer or waits for something else, no other load and no prefetch takes a fill buffer unless at least three are free, so the last buffer free for loads is kept for it. A buffer that frees in the cycle right after that refusal can still go to another load. A drain or an atomic, which are older than every load, may still take it first.
    * - The oldest load that has not retired misses the DTLB while no walk slot is free for it, and then a slot frees
      - From the second cycle after the lookup that finds no slot for it, and until it opens its walk or waits for something else, no other load and no prefetch probe opens a walk unless at least two more slots are free than store halves wait for one, so the last slot that the waiting halves leave free is kept for it. With no half waiting, another load needs two free slots. Waiting store halves keep their turn ahead of it.
    * - Accesses miss the DTLB on a page whose walk is in flight, or several pipes miss one page in one cycle
@@ -1599,7 +1612,7 @@ Where requests meet
    * - Several fill buffers are ready to send CompAck
      - They take turns, so each waits for at most ``FILL_BUFFERS - 1`` other CompAcks and one snoop answer before each of them (see Forward progress).
    * - Requests of several fill buffers and write-back entries are ready in one cycle
-     - Order free. A PutM's two beats leave back to back, and the per-line rules of *L2 protocol* hold.
+     - Order free, except that the request of the atomics unit goes ahead of every other waiting request. A PutM's two beats leave back to back, and the per-line rules of *L2 protocol* hold.
    * - Two committed stores to the same line
      - They become visible in program order, at once when they merged into one entry. A store merges only into the youngest open write-combine entry of its line, and a new entry of a line drains after every older entry of that line. Stores to different lines can become visible out of program order, as far as *Saltpan-LSU memory model* allows. A release store, or a fence with W in its predecessor set, placed between them keeps them in order.
    * - Reset is asserted while transfers, walks and L2 transactions are in progress

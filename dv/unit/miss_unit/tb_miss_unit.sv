@@ -80,7 +80,6 @@ module tb_miss_unit
   logic                        fb_full;
   logic                        fb_spare;
   logic                        head_fb_wait;
-  bit                          model_head;
   pin_t         [  FB_MAX-1:0] pin;
   logic                        req_valid;
   logic                        req_ready;
@@ -192,15 +191,21 @@ module tb_miss_unit
   int unsigned     cases_run;
   int              seed;
 
-  // Fill-buffer model of the prefetch cases: the buffer of each live line,
-  // its prefetch mark, whether a merge can still clear it (no install yet),
-  // the lines in the write-back buffer, and the mark each install carried
+  // Fill-buffer model of the allocation cases: the buffer of each live
+  // line, its prefetch mark, whether a merge can still clear it (no install
+  // yet), the lines in the write-back buffer, the mark each install carried,
+  // the buffers of the drain and the atomics unit, and the live buffers whose
+  // request has not been seen
   int              model_buffer       [line_addr_t];
   bit              model_mark         [int];
   bit              model_open         [int];
   line_addr_t      model_wb           [          $];
   bit              install_pf         [line_addr_t];
   int unsigned     pf_fill_count;
+  line_addr_t      model_own          [int];
+  int              model_unsent;
+  bit              model_quiet;
+  bit              model_mismatch;
 
   initial begin
     clk = 1'b0;
@@ -408,6 +413,8 @@ module tb_miss_unit
     model_mark.delete();
     model_open.delete();
     model_wb.delete();
+    model_own.delete();
+    model_unsent = 0;
     install_pf.delete();
     pf_fill_count = 0;
     repeat (3) step();
@@ -579,11 +586,11 @@ module tb_miss_unit
 
 
   //--------------------------------------------------------------------
-  // Prefetch model
+  // Fill-buffer model
   //--------------------------------------------------------------------
 
   function automatic int model_free();
-    return int'(FILL_BUFFERS) - model_buffer.num();
+    return int'(FILL_BUFFERS) - model_buffer.num() - model_own.num();
   endfunction
 
   function automatic int model_marks();
@@ -597,33 +604,49 @@ module tb_miss_unit
     return 1'b0;
   endfunction
 
-  // The model's answer to one request, given the buffers that requests
-  // ranked ahead of it take in the same cycle, checked against the answer
-  // seen; the model then takes the request. A prefetch ranks after every
-  // demand. While the head load waits for a buffer, a demand other than the
-  // head (model_head) needs two free.
-  function automatic void model_answer(line_addr_t line, bit prefetch, int ahead, int pf_ahead,
-                                       ld_miss_rsp_t rsp, string what);
+  function automatic bit model_live(int fb);
+    foreach (model_buffer[l]) if (model_buffer[l] == fb) return 1'b1;
+    return model_own.exists(fb);
+  endfunction
+
+  function automatic void model_fail(string message);
+    if (model_quiet) model_mismatch = 1'b1;
+    else fail(message);
+  endfunction
+
+  // Buffers that a new load or prefetch must leave free. The last one is the
+  // drain's and the atomics unit's, and while the head load waits for a
+  // buffer, every other load and every prefetch leaves one more for it.
+  function automatic int model_keep(bit prefetch, bit head);
+    int keep = (head_fb_wait && !head) ? 2 : 1;
+    if (prefetch && int'(PF_FB_FREE) > keep) keep = int'(PF_FB_FREE);
+    return keep;
+  endfunction
+
+  // The model's answer to one request, checked against the answer seen; the
+  // model then takes the request. Requests of one cycle go through in rank
+  // order, so each one sees the buffers and marks that those ahead of it
+  // took.
+  function automatic void model_answer(line_addr_t line, bit prefetch, bit head, ld_miss_rsp_t rsp,
+                                       string what);
     bit exp_ack = 1'b0;
     bit exp_full = 1'b0;
     bit exp_wb = 1'b0;
     bit exp_merge = 1'b0;
     bit exp_alloc = 1'b0;
-    checks++;
+    if (!model_quiet) checks++;
     if (model_buffer.exists(line)) begin
       int fb = model_buffer[line];
       exp_ack = 1'b1;
       exp_merge = !prefetch && model_mark[fb] && model_open[fb];
       if (int'(rsp.fb_id) != fb) begin
-        fail($sformatf("%s: buffer %0d, the line's is %0d", what, rsp.fb_id, fb));
+        model_fail($sformatf("%s: buffer %0d, the line's is %0d", what, rsp.fb_id, fb));
       end
       if (exp_merge) model_mark[fb] = 1'b0;
     end else if (prefetch && model_in_wb(line)) begin
       exp_wb = 1'b1;
-    end else if (model_free() - ahead > 0 &&
-                 (!prefetch || (model_marks() + pf_ahead < int'(PF_FB_MAX) &&
-                                model_free() - ahead - 1 >= int'(PF_FB_FREE))) &&
-                 (prefetch || !head_fb_wait || model_head || model_free() - ahead >= 2)) begin
+    end else if (model_free() - 1 >= model_keep(prefetch, head) &&
+                 (!prefetch || model_marks() < int'(PF_FB_MAX))) begin
       exp_ack = 1'b1;
       exp_alloc = 1'b1;
     end else begin
@@ -631,52 +654,147 @@ module tb_miss_unit
     end
     if (rsp.ack != exp_ack || rsp.full != exp_full || rsp.wb_match != exp_wb ||
         rsp.pf_merge != exp_merge) begin
-      fail($sformatf("%s: ack %0d full %0d wb_match %0d pf_merge %0d, model %0d %0d %0d %0d", what,
-                     rsp.ack, rsp.full, rsp.wb_match, rsp.pf_merge, exp_ack, exp_full, exp_wb,
-                     exp_merge));
+      model_fail($sformatf("%s: ack %0d full %0d wb_match %0d pf_merge %0d, model %0d %0d %0d %0d",
+                           what, rsp.ack, rsp.full, rsp.wb_match, rsp.pf_merge, exp_ack, exp_full,
+                           exp_wb, exp_merge));
     end
     if (exp_alloc && rsp.ack) begin
       int fb = int'(rsp.fb_id);
-      foreach (model_buffer[l]) begin
-        if (model_buffer[l] == fb) fail($sformatf("%s: buffer %0d is still live", what, fb));
-      end
+      if (model_live(fb)) model_fail($sformatf("%s: buffer %0d is still live", what, fb));
       model_buffer[line] = fb;
       model_mark[fb] = prefetch;
       model_open[fb] = 1'b1;
+      model_unsent++;
+    end
+  endfunction
+
+  // Two requests of one cycle, on pipe 0 and pipe 1. Demands rank ahead of
+  // a prefetch. Between two of one kind the order is left to the design, so
+  // the model takes whichever order explains both answers, and pipe 0 first
+  // when neither does.
+  function automatic void model_answer_pair(line_addr_t line0, bit prefetch0, bit head0,
+                                            ld_miss_rsp_t rsp0, line_addr_t line1, bit prefetch1,
+                                            bit head1, ld_miss_rsp_t rsp1, string what);
+    int buffer_copy[line_addr_t] = model_buffer;
+    bit mark_copy[int] = model_mark;
+    bit open_copy[int] = model_open;
+    int unsent_copy = model_unsent;
+    bit pipe1_first = prefetch0 && !prefetch1;
+    if (prefetch0 == prefetch1) begin
+      model_quiet = 1'b1;
+      model_mismatch = 1'b0;
+      model_answer(line0, prefetch0, head0, rsp0, what);
+      model_answer(line1, prefetch1, head1, rsp1, what);
+      if (model_mismatch) begin
+        model_buffer = buffer_copy;
+        model_mark = mark_copy;
+        model_open = open_copy;
+        model_mismatch = 1'b0;
+        model_answer(line1, prefetch1, head1, rsp1, what);
+        model_answer(line0, prefetch0, head0, rsp0, what);
+        pipe1_first = !model_mismatch;
+      end
+      model_quiet = 1'b0;
+      model_buffer = buffer_copy;
+      model_mark = mark_copy;
+      model_open = open_copy;
+      model_unsent = unsent_copy;
+    end
+    if (pipe1_first) begin
+      model_answer(line1, prefetch1, head1, rsp1, {what, ", pipe 1"});
+      model_answer(line0, prefetch0, head0, rsp0, {what, ", pipe 0"});
+    end else begin
+      model_answer(line0, prefetch0, head0, rsp0, {what, ", pipe 0"});
+      model_answer(line1, prefetch1, head1, rsp1, {what, ", pipe 1"});
     end
   endfunction
 
   // One miss request on one pipe, answered in its cycle
-  task automatic miss_request(int pipe, line_addr_t line, bit prefetch, output ld_miss_rsp_t rsp);
+  task automatic miss_request(int pipe, line_addr_t line, bit prefetch, bit head,
+                              output ld_miss_rsp_t rsp);
     ld_miss[pipe].valid    = 1'b1;
     ld_miss[pipe].line     = line;
     ld_miss[pipe].prefetch = prefetch;
+    ld_miss[pipe].head     = head;
     #1;
     rsp = ld_miss_rsp[pipe];
     step();
     ld_miss = '0;
   endtask
 
-  task automatic pf_request(int pipe, line_addr_t line, bit prefetch, string what);
-    ld_miss_rsp_t rsp;
-    miss_request(pipe, line, prefetch, rsp);
-    model_answer(line, prefetch, 0, 0, rsp, what);
+  // Requests on both pipes in one cycle
+  task automatic pair_request(line_addr_t line0, bit prefetch0, bit head0, line_addr_t line1,
+                              bit prefetch1, bit head1, output ld_miss_rsp_t rsp0,
+                              output ld_miss_rsp_t rsp1);
+    ld_miss[0] = '{valid: 1'b1, line: line0, prefetch: prefetch0, head: head0};
+    ld_miss[PIPE1] = '{valid: 1'b1, line: line1, prefetch: prefetch1, head: head1};
+    #1;
+    rsp0 = ld_miss_rsp[0];
+    rsp1 = ld_miss_rsp[PIPE1];
+    step();
+    ld_miss = '0;
   endtask
 
-  // Every live buffer whose Get has not gone sends it, marked as the model
-  // says
-  task automatic model_expect_gets(int count);
+  task automatic pf_request(int pipe, line_addr_t line, bit prefetch, string what);
+    ld_miss_rsp_t rsp;
+    miss_request(pipe, line, prefetch, 1'b0, rsp);
+    model_answer(line, prefetch, 1'b0, rsp, what);
+  endtask
+
+  task automatic head_request(line_addr_t line, string what);
+    ld_miss_rsp_t rsp;
+    miss_request(0, line, 1'b0, 1'b1, rsp);
+    model_answer(line, 1'b0, 1'b1, rsp, what);
+  endtask
+
+  // One ownership request of the drain or the atomics unit, held for one
+  // cycle. It takes any free buffer, the last one too.
+  task automatic model_own_request(bit atomic, line_addr_t line, string what);
+    bit ack;
+    bit exp_ack = model_free() > 0;
+    int fb;
+    if (atomic) atomic_own_req = '{valid: 1'b1, line: line, upgrade: 1'b0, way: '0};
+    else own_req = '{valid: 1'b1, line: line, upgrade: 1'b0, way: '0};
+    #1;
+    ack = atomic ? atomic_own_ack : own_ack;
+    fb  = atomic ? int'(atomic_own_fb_id) : int'(own_fb_id);
+    step();
+    own_req = '0;
+    atomic_own_req = '0;
+    checks++;
+    if (ack != exp_ack) begin
+      fail($sformatf("%s: ack %0d with %0d free, model %0d", what, ack, model_free(), exp_ack));
+    end
+    if (ack && exp_ack) begin
+      if (model_live(fb)) fail($sformatf("%s: buffer %0d is still live", what, fb));
+      model_own[fb] = line;
+      model_unsent++;
+    end
+  endtask
+
+  // Every live buffer whose request has not gone sends it: a GetS marked as
+  // the model says, or the GetM of an ownership request
+  task automatic model_expect_requests(int count);
     for (int k = 0; k < count; k++) begin
       int unsigned start = cycle;
       req_msg_t msg;
+      bit own_line = 1'b0;
       while (req_log.size() == 0 && cycle - start < TIMEOUT) step();
       checks++;
       if (req_log.size() == 0) begin
-        fail($sformatf("%0d of %0d GetS arrived", k, count));
+        fail($sformatf("%0d of %0d requests arrived", k, count));
         return;
       end
       msg = req_log.pop_front();
-      if (msg.op != L2_GETS || !model_buffer.exists(msg.line)) begin
+      model_unsent--;
+      foreach (model_own[fb]) if (model_own[fb] == msg.line) own_line = 1'b1;
+      if (msg.op == L2_GETM && own_line) begin
+        if (!model_own.exists(int'(msg.id)) || model_own[int'(msg.id)] != msg.line) begin
+          fail($sformatf("GetM %0h with id %0d of no ownership buffer of the line", msg.line,
+                         msg.id));
+        end
+        if (msg.pf) fail($sformatf("GetM %0h counted as a prefetch fill", msg.line));
+      end else if (msg.op != L2_GETS || !model_buffer.exists(msg.line)) begin
         fail($sformatf("request %s %0h, expected a GetS of a live buffer", msg.op.name(),
                        msg.line));
       end else begin
@@ -688,6 +806,10 @@ module tb_miss_unit
         end
       end
     end
+  endtask
+
+  task automatic model_expect_unsent();
+    model_expect_requests(model_unsent);
   endtask
 
   // Fill one live buffer to its CompAck and check the mark its install
@@ -714,10 +836,49 @@ module tb_miss_unit
     model_open.delete(fb);
   endfunction
 
+  // Grant an ownership buffer M and take its CompAck
+  task automatic model_complete_own(int fb);
+    line_addr_t line = model_own[fb];
+    ack_msg_t ack;
+    respond(L2_DATA, fb, MESI_M, random_line());
+    expect_ack(L2_COMP_ACK, fb, ack);
+    checks++;
+    if (!cache.exists(line) || cache[line].state != MESI_M) begin
+      fail($sformatf("GetM of %0h not installed in M", line));
+    end
+    model_own.delete(fb);
+  endtask
+
   task automatic model_complete_all();
     line_addr_t lines[$];
+    int owners[$];
     foreach (model_buffer[l]) lines.push_back(l);
+    foreach (model_own[fb]) owners.push_back(fb);
     foreach (lines[i]) model_complete(lines[i]);
+    foreach (owners[i]) model_complete_own(owners[i]);
+  endtask
+
+  // Buffer levels against the model's free count: full below two free,
+  // spare from three, whether or not the head waits
+  task automatic check_levels(string what);
+    int free = model_free();
+    int busy = 0;
+    for (int fb = 0; fb < int'(FILL_BUFFERS); fb++) busy += int'(fb_busy[fb]);
+    for (int wait_flag = 0; wait_flag < 2; wait_flag++) begin
+      logic saved = head_fb_wait;
+      head_fb_wait = wait_flag[0];
+      #1;
+      checks++;
+      if (fb_full != (free < 2) || fb_spare != (free >= 3)) begin
+        fail($sformatf("%s: full %0d spare %0d with %0d free and head wait %0d", what, fb_full,
+                       fb_spare, free, wait_flag));
+      end
+      head_fb_wait = saved;
+    end
+    checks++;
+    if (busy != int'(FILL_BUFFERS) - free) begin
+      fail($sformatf("%s: %0d buffers busy, model %0d", what, busy, int'(FILL_BUFFERS) - free));
+    end
   endtask
 
   function automatic line_addr_t pf_line(int k);
@@ -938,12 +1099,14 @@ module tb_miss_unit
     cases_run++;
   endtask
 
-  // Snoop answers and CompAcks share the channel under back-pressure
+  // Snoop answers and CompAcks share the channel under back-pressure. The
+  // fills are load misses, so the smallest build has room for three.
   task automatic case_ack_mix();
     line_addr_t lines[4];
     line_data_t data[4];
     ack_msg_t ack;
     int fbs[4];
+    int loads = min_int(4, int'(FILL_BUFFERS) - 1);
     req_msg_t req;
     int snoop_seen;
     int comp_seen;
@@ -955,18 +1118,18 @@ module tb_miss_unit
       cache[lines[i]].state = MESI_M;
     end
     ack_stall_percent = 50;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < loads; i++) begin
       line_addr_t other = some_line(10 + i);
       load_miss(other, fbs[i]);
       expect_req(L2_GETS, other, req);
     end
     fork
-      for (int i = 0; i < 4; i++) respond(L2_DATA, fbs[i], MESI_S, random_line());
+      for (int i = 0; i < loads; i++) respond(L2_DATA, fbs[i], MESI_S, random_line());
       for (int i = 0; i < 4; i++) send_snoop(L2_SNP_UNIQUE, lines[i], i);
     join
     snoop_seen = 0;
     comp_seen  = 0;
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 4 + loads; k++) begin
       int unsigned start = cycle;
       while (ack_log.size() == 0 && cycle - start < TIMEOUT) step();
       if (ack_log.size() == 0) begin
@@ -979,7 +1142,7 @@ module tb_miss_unit
       else fail($sformatf("%s id %0d unexpected or with other data", ack.op.name(), ack.id));
     end
     checks++;
-    if (snoop_seen != 4 || comp_seen != 4) fail("back-pressure lost acknowledges");
+    if (snoop_seen != 4 || comp_seen != loads) fail("back-pressure lost acknowledges");
     ack_stall_percent = 0;
     cases_run++;
   endtask
@@ -1430,29 +1593,28 @@ module tb_miss_unit
 
 
   // Prefetches take buffers until PF_FB_MAX are marked or PF_FB_FREE would
-  // be left, demand loads then take the rest, and every prefetch's GetS is
-  // a prefetch fill
+  // be left, demand loads then take all but the last, and every prefetch's
+  // GetS is a prefetch fill
   task automatic case_pf_budget();
     int allowed = min_int(int'(PF_FB_MAX), int'(FILL_BUFFERS) - int'(PF_FB_FREE));
     int fills;
     ld_miss_rsp_t rsp;
     do_reset();
     for (int k = 0; k <= allowed; k++) begin
-      miss_request(0, pf_line(k), 1'b1, rsp);
-      model_answer(pf_line(k), 1'b1, 0, 0, rsp, $sformatf("prefetch %0d", k));
+      miss_request(0, pf_line(k), 1'b1, 1'b0, rsp);
+      model_answer(pf_line(k), 1'b1, 1'b0, rsp, $sformatf("prefetch %0d", k));
       checks++;
       if (rsp.ack != (k < allowed)) begin
         fail($sformatf("prefetch %0d of a budget of %0d: ack %0d", k, allowed, rsp.ack));
       end
     end
-    model_expect_gets(allowed);
+    model_expect_requests(allowed);
     fills = int'(pf_fill_count);
     for (int k = 0; k <= int'(FILL_BUFFERS) - allowed; k++) begin
       pf_request(0, pf_line(k + 32), 1'b0, $sformatf("demand %0d after the prefetches", k));
     end
-    checks++;
-    if (!fb_full) fail("buffers not full after the demand loads");
-    model_expect_gets(int'(FILL_BUFFERS) - allowed);
+    check_levels("one free after the demand loads");
+    model_expect_requests(int'(FILL_BUFFERS) - allowed - 1);
     checks++;
     if (fills != allowed || int'(pf_fill_count) != allowed) begin
       fail($sformatf("%0d then %0d prefetch fills for %0d prefetches", fills, pf_fill_count,
@@ -1460,31 +1622,32 @@ module tb_miss_unit
     end
     model_complete_all();
     pf_request(0, pf_line(60), 1'b1, "prefetch after the buffers freed");
-    model_expect_gets(1);
+    model_expect_requests(1);
     model_complete_all();
     expect_quiet(10);
     cases_run++;
   endtask
 
   // A prefetch takes a buffer only if PF_FB_FREE others stay free, and the
-  // demand loads still find them
+  // demand loads still find all of them but the last
   task automatic case_pf_free();
     int demands = int'(FILL_BUFFERS) - int'(PF_FB_FREE) - 1;
     ld_miss_rsp_t rsp;
     do_reset();
     for (int k = 0; k < demands; k++) pf_request(0, pf_line(k), 1'b0, $sformatf("demand %0d", k));
-    miss_request(0, pf_line(20), 1'b1, rsp);
-    model_answer(pf_line(20), 1'b1, 0, 0, rsp, "prefetch leaving PF_FB_FREE free");
+    miss_request(0, pf_line(20), 1'b1, 1'b0, rsp);
+    model_answer(pf_line(20), 1'b1, 1'b0, rsp, "prefetch leaving PF_FB_FREE free");
     checks++;
     if (!rsp.ack) fail("prefetch refused with PF_FB_FREE + 1 buffers free");
-    miss_request(0, pf_line(21), 1'b1, rsp);
-    model_answer(pf_line(21), 1'b1, 0, 0, rsp, "prefetch leaving fewer than PF_FB_FREE");
+    miss_request(0, pf_line(21), 1'b1, 1'b0, rsp);
+    model_answer(pf_line(21), 1'b1, 1'b0, rsp, "prefetch leaving fewer than PF_FB_FREE");
     checks++;
     if (!rsp.full) fail("prefetch took one of the last PF_FB_FREE buffers");
     for (int k = 0; k <= int'(PF_FB_FREE); k++) begin
       pf_request(0, pf_line(k + 24), 1'b0, $sformatf("demand %0d into the last buffers", k));
     end
-    model_expect_gets(demands + 1 + int'(PF_FB_FREE));
+    check_levels("one free after the demand loads");
+    model_expect_requests(demands + int'(PF_FB_FREE));
     model_complete_all();
     expect_quiet(10);
     cases_run++;
@@ -1509,17 +1672,17 @@ module tb_miss_unit
     for (int k = 1; k < int'(PF_FB_MAX); k++) begin
       pf_request(0, pf_line(8 + k), 1'b1, $sformatf("prefetch %0d to the budget", k));
     end
-    model_expect_gets(int'(PF_FB_MAX));
+    model_expect_requests(int'(PF_FB_MAX));
     pf_request(0, z, 1'b1, "prefetch z over the budget");
     pf_request(0, x, 1'b0, "demand merging into prefetch x");
     pf_request(0, x, 1'b0, "second demand on x");
     pf_request(0, z, 1'b1, "prefetch z after the merge");
-    model_expect_gets(1);
+    model_expect_requests(1);
     model_complete_all();
 
     // The install holds its mark against a late merge
     pf_request(0, y, 1'b1, "prefetch y");
-    model_expect_gets(1);
+    model_expect_requests(1);
     install_block = 1'b1;
     respond(L2_DATA, model_buffer[y], MESI_E, random_line());
     stalled = 0;
@@ -1544,7 +1707,7 @@ module tb_miss_unit
     checks++;
     if (int'(pf_fill_count) != fills) fail("prefetch fill before the L2 took the GetS");
     req_ready = 1'b1;
-    model_expect_gets(1);
+    model_expect_requests(1);
     checks++;
     if (int'(pf_fill_count) != fills + 1) fail("not one prefetch fill for the GetS taken");
 
@@ -1553,7 +1716,7 @@ module tb_miss_unit
     pf_request(0, x, 1'b1, "prefetch x again");
     pf_request(0, x, 1'b0, "demand on x before its GetS");
     req_ready = 1'b1;
-    model_expect_gets(1);
+    model_expect_requests(1);
     model_complete_all();
     expect_quiet(10);
     cases_run++;
@@ -1590,7 +1753,7 @@ module tb_miss_unit
     step();
     evict   = '0;
     ld_miss = '0;
-    model_answer(y, 1'b1, 0, 0, rsp, "prefetch in the victim's cycle");
+    model_answer(y, 1'b1, 1'b0, rsp, "prefetch in the victim's cycle");
     req_ready = 1'b1;
     expect_req(L2_PUTM, x, req);
     expect_req(L2_PUTM, y, req2);
@@ -1601,7 +1764,7 @@ module tb_miss_unit
     respond(L2_PUT_ACK, int'(req2.id), MESI_I, '0);
     model_wb.delete();
     pf_request(0, x, 1'b1, "prefetch after PutAck");
-    model_expect_gets(1);
+    model_expect_requests(1);
     model_complete_all();
     expect_quiet(10);
     cases_run++;
@@ -1619,30 +1782,19 @@ module tb_miss_unit
     int demands;
     do_reset();
 
-    ld_miss[0] = '{valid: 1'b1, line: x, prefetch: 1'b1, head: 1'b0};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: x, prefetch: 1'b0, head: 1'b0};
-    #1;
-    rsp0 = ld_miss_rsp[0];
-    rsp1 = ld_miss_rsp[PIPE1];
-    step();
-    ld_miss = '0;
-    model_answer(x, 1'b0, 0, 0, rsp1, "demand beside a prefetch of its line");
+    pair_request(x, 1'b1, 1'b0, x, 1'b0, 1'b0, rsp0, rsp1);
+    model_answer(x, 1'b0, 1'b0, rsp1, "demand beside a prefetch of its line");
     checks++;
     if (!rsp0.ack || rsp0.fb_id != rsp1.fb_id || rsp0.pf_merge || rsp0.full || rsp0.wb_match) begin
       fail("prefetch beside a demand of its line did not end on the demand's buffer");
     end
 
     pf_request(0, y, 1'b1, "prefetch y");
-    ld_miss[0] = '{valid: 1'b1, line: y, prefetch: 1'b0, head: 1'b0};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: y, prefetch: 1'b0, head: 1'b0};
-    #1;
-    rsp0 = ld_miss_rsp[0];
-    rsp1 = ld_miss_rsp[PIPE1];
-    step();
-    ld_miss = '0;
-    model_answer(y, 1'b0, 0, 0, rsp0, "first of two demands on prefetch y");
-    model_answer(y, 1'b0, 0, 0, rsp1, "second of two demands on prefetch y");
-    model_expect_gets(2);
+    pair_request(y, 1'b0, 1'b0, y, 1'b0, 1'b0, rsp0, rsp1);
+    model_answer_pair(y, 1'b0, 1'b0, rsp0, y, 1'b0, 1'b0, rsp1, "two demands on prefetch y");
+    checks++;
+    if (rsp0.pf_merge == rsp1.pf_merge) fail("two demands on prefetch y did not report one use");
+    model_expect_requests(2);
     model_complete_all();
 
     // Demand on pipe 1 and prefetch on pipe 0 for the last buffers
@@ -1650,121 +1802,99 @@ module tb_miss_unit
     for (int k = 0; k < demands; k++) begin
       pf_request(0, pf_line(k + 8), 1'b0, $sformatf("demand %0d", k));
     end
-    ld_miss[0] = '{valid: 1'b1, line: pf_line(40), prefetch: 1'b1, head: 1'b0};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(41), prefetch: 1'b0, head: 1'b0};
-    #1;
-    rsp0 = ld_miss_rsp[0];
-    rsp1 = ld_miss_rsp[PIPE1];
-    step();
-    ld_miss = '0;
-    model_answer(pf_line(41), 1'b0, 0, 0, rsp1, "demand on pipe 1 beside a prefetch");
-    model_answer(pf_line(40), 1'b1, 1, 0, rsp0, "prefetch on pipe 0 behind a demand");
+    pair_request(pf_line(40), 1'b1, 1'b0, pf_line(41), 1'b0, 1'b0, rsp0, rsp1);
+    model_answer_pair(pf_line(40), 1'b1, 1'b0, rsp0, pf_line(41), 1'b0, 1'b0, rsp1,
+                      "prefetch beside a demand");
     checks++;
     if (!rsp0.full || !rsp1.ack) fail("the prefetch took a buffer ahead of the demand");
-    model_expect_gets(demands + 1);
+    model_expect_requests(demands + 1);
     model_complete_all();
 
     // Two prefetches with room for one more mark
     for (int k = 0; k < int'(PF_FB_MAX) - 1; k++) begin
       pf_request(0, pf_line(k + 8), 1'b1, $sformatf("prefetch %0d", k));
     end
-    ld_miss[0] = '{valid: 1'b1, line: pf_line(42), prefetch: 1'b1, head: 1'b0};
-    ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(43), prefetch: 1'b1, head: 1'b0};
-    #1;
-    rsp0 = ld_miss_rsp[0];
-    rsp1 = ld_miss_rsp[PIPE1];
-    step();
-    ld_miss = '0;
-    model_answer(pf_line(42), 1'b1, 0, 0, rsp0, "first of two prefetches at the budget");
-    model_answer(pf_line(43), 1'b1, 1, 1, rsp1, "second of two prefetches at the budget");
+    pair_request(pf_line(42), 1'b1, 1'b0, pf_line(43), 1'b1, 1'b0, rsp0, rsp1);
+    model_answer_pair(pf_line(42), 1'b1, 1'b0, rsp0, pf_line(43), 1'b1, 1'b0, rsp1,
+                      "two prefetches at the budget");
     checks++;
-    if (!rsp0.ack || !rsp1.full) fail("two prefetches at the budget edge not answered one and one");
-    model_expect_gets(int'(PF_FB_MAX));
+    if (rsp0.ack == rsp1.ack) fail("two prefetches at the budget edge not answered one and one");
+    model_expect_requests(int'(PF_FB_MAX));
     model_complete_all();
     expect_quiet(10);
     cases_run++;
   endtask
 
-  // While the head load waits for a buffer, the other loads and the
-  // prefetches leave it the last free one, and merges go on as before. Two
-  // loads beside each other count the first one's buffer.
+  task automatic model_complete_own_all();
+    int owners[$];
+    foreach (model_own[fb]) owners.push_back(fb);
+    foreach (owners[i]) model_complete_own(owners[i]);
+  endtask
+
+  // While the head load waits for a buffer, another load or a prefetch takes
+  // one only with three free, which leaves one for the head and the last one
+  // for the drain and the atomics unit. Merges go on, and a load on the
+  // head's line in the head's cycle shares the head's buffer. The drain may
+  // take the head's buffer, and the head never takes the last one.
   task automatic case_head_reserve();
     ld_miss_rsp_t rsp0;
     ld_miss_rsp_t rsp1;
-    int taken;
     do_reset();
-    checks++;
-    if (!fb_spare || fb_full) fail("free buffers after reset not seen as spare");
     head_fb_wait = 1'b1;
-    for (taken = 0; taken < int'(FILL_BUFFERS) - 2; taken++) begin
-      pf_request(0, pf_line(taken), 1'b0, $sformatf("load %0d while the head waits", taken));
+    for (int k = 0; k < int'(FILL_BUFFERS) - 3; k++) begin
+      pf_request(0, pf_line(k), 1'b0, $sformatf("load %0d while the head waits", k));
     end
-    checks++;
-    if (!fb_spare) fail("two free buffers not seen as spare");
+    check_levels("three free while the head waits");
 
     if (LD_PIPES > 1) begin
-      ld_miss[0] = '{valid: 1'b1, line: pf_line(20), prefetch: 1'b0, head: 1'b0};
-      ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(21), prefetch: 1'b0, head: 1'b0};
-      #1;
-      rsp0 = ld_miss_rsp[0];
-      rsp1 = ld_miss_rsp[PIPE1];
-      step();
-      ld_miss = '0;
-      model_answer(pf_line(20), 1'b0, 0, 0, rsp0, "first of two loads at two free");
-      model_answer(pf_line(21), 1'b0, 1, 0, rsp1, "second of two loads at two free");
+      pair_request(pf_line(20), 1'b0, 1'b0, pf_line(21), 1'b0, 1'b0, rsp0, rsp1);
+      model_answer_pair(pf_line(20), 1'b0, 1'b0, rsp0, pf_line(21), 1'b0, 1'b0, rsp1,
+                        "two loads at three free while the head waits");
       checks++;
-      if (!rsp0.ack || !rsp1.full) fail("two loads at two free buffers left none to the head");
+      if (rsp0.ack == rsp1.ack) fail("two loads at three free did not take exactly one buffer");
     end else begin
-      pf_request(0, pf_line(20), 1'b0, "load at two free");
+      pf_request(0, pf_line(20), 1'b0, "load at three free while the head waits");
     end
-    taken++;
-    checks++;
-    if (fb_spare || fb_full) fail("one free buffer not seen as the last");
+    check_levels("two free while the head waits");
 
-    pf_request(0, pf_line(22), 1'b0, "load for the last buffer");
-    pf_request(0, pf_line(23), 1'b1, "prefetch for the last buffer");
+    pf_request(0, pf_line(22), 1'b0, "load at two free while the head waits");
+    pf_request(0, pf_line(23), 1'b1, "prefetch at two free while the head waits");
     pf_request(0, pf_line(0), 1'b0, "load merging while the head waits");
 
-    model_head = 1'b1;
+    // The drain takes the head's buffer, and the head is left the last one
+    model_own_request(1'b0, pf_line(30), "drain at two free while the head waits");
+    head_request(pf_line(24), "head load at one free");
+    check_levels("one free after the drain");
+    model_expect_unsent();
+    model_complete_own_all();
+    step();
+    check_levels("two free after the drain's CompAck");
+
     if (LD_PIPES > 1) begin
-      ld_miss[0] = '{valid: 1'b1, line: pf_line(24), prefetch: 1'b0, head: 1'b0};
-      ld_miss[PIPE1] = '{valid: 1'b1, line: pf_line(25), prefetch: 1'b0, head: 1'b1};
-      #1;
-      rsp0 = ld_miss_rsp[0];
-      rsp1 = ld_miss_rsp[PIPE1];
-      step();
-      ld_miss = '0;
-      model_head = 1'b0;
-      model_answer(pf_line(24), 1'b0, 0, 0, rsp0, "load on pipe 0 beside the head");
-      model_head = 1'b1;
-      model_answer(pf_line(25), 1'b0, 0, 0, rsp1, "head load on pipe 1");
+      pair_request(pf_line(25), 1'b0, 1'b0, pf_line(25), 1'b0, 1'b1, rsp0, rsp1);
+      model_answer(pf_line(25), 1'b0, 1'b1, rsp1, "head load on pipe 1");
+      model_answer(pf_line(25), 1'b0, 1'b0, rsp0, "load on the head's line on pipe 0");
       checks++;
-      if (!rsp1.ack || !rsp0.full) fail("the head did not get the last buffer ahead of pipe 0");
+      if (!rsp0.ack || !rsp1.ack || rsp0.fb_id != rsp1.fb_id) begin
+        fail("a load on the head's line did not share the head's new buffer");
+      end
     end else begin
-      ld_miss[0] = '{valid: 1'b1, line: pf_line(25), prefetch: 1'b0, head: 1'b1};
-      #1;
-      rsp0 = ld_miss_rsp[0];
-      step();
-      ld_miss = '0;
-      model_answer(pf_line(25), 1'b0, 0, 0, rsp0, "head load");
-      checks++;
-      if (!rsp0.ack) fail("the head did not get the last buffer");
+      head_request(pf_line(25), "head load at two free");
     end
-    model_head = 1'b0;
-    taken++;
-    checks++;
-    if (!fb_full) fail("buffers not full after the head's miss");
-    model_expect_gets(taken);
+    check_levels("one free after the head's miss");
+    head_request(pf_line(26), "second head load at one free");
+    model_own_request(1'b1, pf_line(31), "atomic at one free while the head waits");
+    check_levels("none free");
+    model_expect_unsent();
     model_complete_all();
 
-    // Once the head's wait is over, another load takes the last buffer
+    // Once the head's wait is over, a load needs two free
     head_fb_wait = 1'b0;
     for (int k = 0; k < int'(FILL_BUFFERS); k++) begin
       pf_request(0, pf_line(k + 32), 1'b0, $sformatf("load %0d after the head's wait", k));
     end
-    checks++;
-    if (!fb_full) fail("the last buffer kept after the head's wait");
-    model_expect_gets(int'(FILL_BUFFERS));
+    check_levels("one free after the head's wait");
+    model_expect_unsent();
     model_complete_all();
     expect_quiet(10);
     cases_run++;
@@ -1800,7 +1930,9 @@ module tb_miss_unit
     req_ready = 1'b1;
     pf_fill_count = 0;
     head_fb_wait = 1'b0;
-    model_head = 1'b0;
+    model_quiet = 1'b0;
+    model_mismatch = 1'b0;
+    model_unsent = 0;
 
     for (int round = 0; round < 2; round++) begin
       // The second round adds acknowledge back-pressure throughout

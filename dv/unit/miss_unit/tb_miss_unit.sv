@@ -1831,6 +1831,82 @@ module tb_miss_unit
     foreach (owners[i]) model_complete_own(owners[i]);
   endtask
 
+  // With one buffer free, a load, the head load and a prefetch are refused
+  // as full, and the drain and then the atomics unit take it
+  task automatic case_last_buffer();
+    ld_miss_rsp_t rsp;
+    int loads = 0;
+    do_reset();
+    for (int k = 0; k < int'(FILL_BUFFERS); k++) begin
+      miss_request(0, pf_line(k), 1'b0, 1'b0, rsp);
+      model_answer(pf_line(k), 1'b0, 1'b0, rsp, $sformatf("load %0d", k));
+      loads += int'(rsp.ack);
+    end
+    checks++;
+    if (loads != int'(FILL_BUFFERS) - 1) begin
+      fail($sformatf("loads took %0d buffers of %0d", loads, FILL_BUFFERS));
+    end
+    check_levels("one free after the loads");
+
+    miss_request(0, pf_line(20), 1'b0, 1'b0, rsp);
+    model_answer(pf_line(20), 1'b0, 1'b0, rsp, "load at one free");
+    checks++;
+    if (rsp.ack || !rsp.full) fail("a load took the last free buffer");
+    miss_request(0, pf_line(21), 1'b0, 1'b1, rsp);
+    model_answer(pf_line(21), 1'b0, 1'b1, rsp, "head load at one free");
+    checks++;
+    if (rsp.ack || !rsp.full) fail("the head load took the last free buffer");
+    miss_request(0, pf_line(22), 1'b1, 1'b0, rsp);
+    model_answer(pf_line(22), 1'b1, 1'b0, rsp, "prefetch at one free");
+    checks++;
+    if (rsp.ack || !rsp.full) fail("a prefetch took the last free buffer");
+    model_expect_unsent();
+
+    model_own_request(1'b0, pf_line(23), "drain at one free");
+    check_levels("none free after the drain");
+    model_own_request(1'b1, pf_line(24), "atomic at none free");
+    model_expect_unsent();
+    model_complete_own_all();
+    step();
+    check_levels("one free after the drain's CompAck");
+    model_own_request(1'b1, pf_line(24), "atomic at one free");
+    model_expect_unsent();
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // Two loads in one cycle with two buffers free: one of them takes a buffer
+  // and the other is refused, which leaves the last one to the atomics unit.
+  // With one load pipe the two loads come in turn.
+  task automatic case_two_loads_two_free();
+    ld_miss_rsp_t rsp0;
+    ld_miss_rsp_t rsp1;
+    do_reset();
+    for (int k = 0; k < int'(FILL_BUFFERS) - 2; k++) begin
+      pf_request(0, pf_line(k), 1'b0, $sformatf("load %0d", k));
+    end
+    check_levels("two free");
+    if (LD_PIPES > 1) begin
+      pair_request(pf_line(20), 1'b0, 1'b0, pf_line(21), 1'b0, 1'b0, rsp0, rsp1);
+      model_answer_pair(pf_line(20), 1'b0, 1'b0, rsp0, pf_line(21), 1'b0, 1'b0, rsp1,
+                        "two loads at two free");
+      checks++;
+      if (rsp0.ack == rsp1.ack || rsp0.full == rsp1.full) begin
+        fail("two loads at two free did not take exactly one buffer");
+      end
+    end else begin
+      pf_request(0, pf_line(20), 1'b0, "load at two free");
+      pf_request(0, pf_line(21), 1'b0, "load at one free");
+    end
+    check_levels("one free after two loads");
+    model_own_request(1'b1, pf_line(22), "atomic for the buffer the loads left");
+    model_expect_unsent();
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
   // While the head load waits for a buffer, another load or a prefetch takes
   // one only with three free, which leaves one for the head and the last one
   // for the drain and the atomics unit. Merges go on, and a load on the
@@ -1900,6 +1976,120 @@ module tb_miss_unit
     cases_run++;
   endtask
 
+  // The buffer levels at three, two, one and no free buffers, on the way
+  // down and on the way back
+  task automatic case_fb_levels();
+    line_addr_t lines[$];
+    do_reset();
+    check_levels("every buffer free");
+    for (int k = 0; k < int'(FILL_BUFFERS) - 3; k++) begin
+      pf_request(0, pf_line(k), 1'b0, $sformatf("load %0d", k));
+    end
+    check_levels("three free");
+    pf_request(0, pf_line(20), 1'b0, "load at three free");
+    check_levels("two free");
+    pf_request(0, pf_line(21), 1'b0, "load at two free");
+    check_levels("one free");
+    model_own_request(1'b0, pf_line(22), "drain at one free");
+    check_levels("none free");
+    model_expect_unsent();
+
+    model_complete_own_all();
+    step();
+    check_levels("one free after the drain's CompAck");
+    foreach (model_buffer[l]) lines.push_back(l);
+    for (int i = 0; i < 2; i++) begin
+      model_complete(lines[i]);
+      step();
+      check_levels($sformatf("%0d free after CompAcks", i + 2));
+    end
+    model_complete_all();
+    step();
+    check_levels("every buffer free again");
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
+  // GetS requests of loads, the drain's GetM and a PutM wait for the channel
+  // when the atomics unit takes a buffer. The request already on the channel
+  // leaves first, because the channel keeps its payload until it is taken,
+  // and the atomic's GetM goes next. The PutM comes first or last, so that
+  // either it or a GetS is on the channel.
+  task automatic case_atomic_request_first(bit victim_first);
+    line_addr_t victim = some_line(9);
+    line_addr_t drain_line = pf_line(40);
+    line_addr_t atomic_line = pf_line(41);
+    int loads = min_int(6, int'(FILL_BUFFERS) - 2);
+    bit offered;
+    l2_req_op_e offered_op;
+    line_addr_t offered_line;
+    req_msg_t msgs[$];
+    req_msg_t putm;
+    int position = -1;
+    int putms = 0;
+    do_reset();
+    fill_dirty(victim, random_line());
+    req_ready = 1'b0;
+    if (victim_first) evict_line(victim);
+    for (int k = 0; k < loads; k++) begin
+      pf_request(0, pf_line(k), 1'b0, $sformatf("load %0d behind the held channel", k));
+    end
+    model_own_request(1'b0, drain_line, "drain behind the held channel");
+    if (!victim_first) evict_line(victim);
+    repeat (4) step();
+    offered = req_valid;
+    offered_op = req_op;
+    offered_line = req_line;
+    model_own_request(1'b1, atomic_line, "atomic behind the waiting requests");
+    repeat (4) begin
+      checks++;
+      if (offered && (!req_valid || req_op != offered_op || req_line != offered_line)) begin
+        fail("the request on the channel changed before it was taken");
+      end
+      step();
+    end
+
+    req_ready = 1'b1;
+    for (int k = 0; k < loads + 3; k++) begin
+      int unsigned start = cycle;
+      while (req_log.size() == 0 && cycle - start < TIMEOUT) step();
+      if (req_log.size() == 0) begin
+        fail($sformatf("%0d of %0d requests arrived", k, loads + 3));
+        break;
+      end
+      msgs.push_back(req_log.pop_front());
+      if (msgs[$].op == L2_GETM && msgs[$].line == atomic_line && position < 0) position = k;
+    end
+    checks++;
+    if (offered && msgs.size() > 0 && (msgs[0].op != offered_op || msgs[0].line != offered_line))
+    begin
+      fail($sformatf("first request %s %0h, the channel offered %s %0h", msgs[0].op.name(),
+                     msgs[0].line, offered_op.name(), offered_line));
+    end
+    checks++;
+    if (position != int'(offered)) begin
+      fail($sformatf("the atomic's GetM left as request %0d, expected %0d", position,
+                     int'(offered)));
+    end
+
+    // The rest as the model has them, the PutM apart
+    foreach (msgs[i]) begin
+      if (msgs[i].op == L2_PUTM && msgs[i].line == victim) begin
+        putm = msgs[i];
+        putms++;
+      end else begin
+        req_log.push_back(msgs[i]);
+      end
+    end
+    checks++;
+    if (putms != 1) fail($sformatf("%0d PutM for the victim", putms));
+    model_expect_requests(loads + 2);
+    if (putms == 1) respond(L2_PUT_ACK, int'(putm.id), MESI_I, '0);
+    model_complete_all();
+    expect_quiet(10);
+    cases_run++;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1960,12 +2150,17 @@ module tb_miss_unit
     case_pf_merge();
     case_pf_writeback();
     if (LD_PIPES > 1) case_pf_two_pipes();
+    case_last_buffer();
+    case_two_loads_two_free();
     case_head_reserve();
+    case_fb_levels();
+    case_atomic_request_first(1'b1);
+    case_atomic_request_first(1'b0);
 
     $display("tb_miss_unit: %0d fill buffers, %0d write-back entries, seed %0d", FILL_BUFFERS,
              WB_ENTRIES, seed);
     $display("  cases %0d, checks %0d", cases_run, checks);
-    if (cases_run != 29 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
+    if (cases_run != 34 + int'(LD_PIPES > 1) || checks < 75) fail("the run missed a case");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

@@ -3,8 +3,8 @@
 // The load pipes, the drain and the atomics unit ask for a fill buffer by
 // line. A request on a line that already has a buffer, or that an earlier
 // requester asks for in the same cycle, merges into it; the others take one
-// of the two free buffers a cycle, loads first, then the drain and the
-// atomics unit in turns. An atomic request that finds its line's buffer
+// of the two free buffers a cycle, the drain and the atomics unit first, in
+// turns, then loads. An atomic request that finds its line's buffer
 // already installed is refused, because it would wait for an install that
 // has passed. A prefetch from a load pipe merges into nothing: it ends on
 // any buffer of its line, stops on the write-back buffer, and takes a free
@@ -145,11 +145,12 @@ module sp_miss_unit_alloc
     end
   end
 
-  // Order for free buffers: demand loads, then the drain and the atomics
-  // unit in the order of the turn bit, then prefetches
+  // Order for free buffers: the drain and the atomics unit in the order of
+  // the turn bit, which are older than every load, then demand loads, then
+  // prefetches
   always_comb begin
     rq_ahead = '0;
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+    for (int unsigned r = 0; r < LD_PIPES; r++) begin
       for (int unsigned j = 0; j < LD_PIPES; j++) begin
         if (rq_pf[j]) begin
           rq_ahead[r][j] = rq_pf[r] && j < r;
@@ -157,10 +158,8 @@ module sp_miss_unit_alloc
           rq_ahead[r][j] = rq_pf[r] || j < r;
         end
       end
-      if (rq_pf[r]) begin
-        rq_ahead[r][OWN]    = 1'b1;
-        rq_ahead[r][ATOMIC] = 1'b1;
-      end
+      rq_ahead[r][OWN]    = 1'b1;
+      rq_ahead[r][ATOMIC] = 1'b1;
     end
     rq_ahead[OWN][ATOMIC] = atomic_first_r;
     rq_ahead[ATOMIC][OWN] = !atomic_first_r;
@@ -211,26 +210,27 @@ module sp_miss_unit_alloc
     end
 
     // A demand load takes a buffer only if one stays free after it and the
-    // loads ahead of it, and two while the head load waits for one. A load on
-    // the line of the head's request in this cycle counts as the head,
-    // because the head shares its answer.
+    // requests ahead of it, and two while the head load waits for one. A
+    // load held back takes nothing, so it does not count for the next pipe.
+    // A load on the line of the head's request in this cycle counts as the
+    // head, because the head shares its answer.
     rq_kept = '0;
     for (int unsigned r = 0; r < LD_PIPES; r++) begin
-      logic [BUDGET_W-1:0] loads_ahead;
+      logic [BUDGET_W-1:0] ahead;
       logic                head_line;
       logic [BUDGET_W-1:0] keep;
-      loads_ahead = '0;
-      head_line   = 1'b0;
+      ahead = BUDGET_W'(rq_want[OWN]) + BUDGET_W'(rq_want[ATOMIC]);
+      head_line = 1'b0;
       for (int unsigned j = 0; j < LD_PIPES; j++) begin
         if (j < r) begin
-          loads_ahead = loads_ahead + BUDGET_W'(rq_want[j] && !rq_pf[j]);
+          ahead = ahead + BUDGET_W'(rq_want[j] && !rq_pf[j] && !rq_kept[j]);
         end
         if (j != r && rq_head[j] && rq_line[j] == rq_line[r]) begin
           head_line = 1'b1;
         end
       end
       keep = (i_head_fb_wait && !rq_head[r] && !head_line) ? BUDGET_W'(3) : BUDGET_W'(2);
-      rq_kept[r] = rq_want[r] && !rq_pf[r] && BUDGET_W'(free_count) < keep + loads_ahead;
+      rq_kept[r] = rq_want[r] && !rq_pf[r] && BUDGET_W'(free_count) < keep + ahead;
     end
     rq_need   = rq_want & ~rq_kept;
 
@@ -386,6 +386,7 @@ module sp_miss_unit_alloc
   // while the head load waits for one, unless the head is served in the
   // same cycle
   int unsigned load_allocs;
+  int unsigned own_allocs;
   logic        other_alloc;
   logic        head_served;
 
@@ -398,15 +399,24 @@ module sp_miss_unit_alloc
       other_alloc = other_alloc || (rq_alloc[r] && !rq_head[r]);
       head_served = head_served || (rq_head[r] && rq_ok[r]);
     end
+    own_allocs = int'(rq_alloc[OWN]) + int'(rq_alloc[ATOMIC]);
   end
 
   a_last_buffer_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_allocs != 0 |-> int'(free_count) > load_allocs);
+      load_allocs != 0 |-> int'(free_count) > load_allocs + own_allocs);
 
   a_head_buffer_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_fb_wait && other_alloc && !head_served |-> int'(free_count) > load_allocs + 1);
+      i_head_fb_wait && other_alloc && !head_served |->
+      int'(free_count) > load_allocs + own_allocs + 1);
+
+  // No load takes a buffer in a cycle in which the drain or the atomics unit
+  // is refused one
+  a_own_not_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rq_want[OWN] && !rq_alloc[OWN]) || (rq_want[ATOMIC] && !rq_alloc[ATOMIC]) |->
+      load_allocs == 0);
 
   // A load held back is answered full
   for (genvar r = 0; r < LD_PIPES; r++) begin : g_kept

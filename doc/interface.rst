@@ -1077,21 +1077,31 @@ The time between two ops of one node that both need X is at most
 the L2 accepting the second op's request. ``E`` depends on the core, because
 the second op must reach the retire pointer (for an atomic) or retire and
 commit (for a store) first. From the cycle an atomic is at the retire pointer
-with its operands known, the LSU adds ``12 + 5 * (F + Q) + L_Q`` cycles at
-most: two cycles in the atomics unit, the line-pipe pass that finds X
+with its operands known, the LSU adds ``12 + 5 * (F + Q) + 3 * L_Q`` cycles
+at most: two cycles in the atomics unit, the line-pipe pass that finds X
 missing, which waits behind at most ``F`` installs and the snoops of one
-group, the fill buffer and the request register.
+group, the fill buffer and the request register. The request register must
+hold what it carries until the L2 takes it, so the atomic's request can wait
+there for a Get, or the two beats of a PutM, loaded just before it.
 
 The atomic finds a free fill buffer in the cycle of that pass's answer,
-however many younger loads miss, because loads and prefetches never take the
-last free buffer (see Where requests meet). The drain asks for none then,
-since every store older than the atomic has drained and no younger one has
-retired. The buffer's request goes to the request register ahead of any other
-waiting request. The term holds once the node's earlier drains and atomics
-have had their CompAcks taken. A buffer that one of them took stays busy
-until then, and an atomic that starts while no other buffer is free waits
-for that CompAck, at most ``3 * F * (1 + L_A)`` cycles (the acknowledge term
-of ``D_fill``), and then for one more pass of the line pipe.
+however many younger loads miss. Loads and prefetches never take the last
+free buffer (see Where requests meet), the drain and the atomics unit go
+ahead of loads for free buffers, and the drain asks for none while the atomic
+waits, since every store older than the atomic has drained and no younger one
+has retired. The buffer's request then goes to the request register ahead of
+any other waiting request.
+
+The term holds once the fill buffers that the node's earlier drains and
+atomics took have freed. A drain's or a performed atomic's buffer frees when
+its CompAck is taken, at most ``3 * F * (1 + L_A)`` cycles after its install
+(the acknowledge term of ``D_fill``). The buffer of an atomic that a flush
+cancelled stays busy for its whole transaction and its install. An atomic
+that starts while no other buffer is free waits for such a buffer to free,
+and then for one more pass of the line pipe. The term also leaves out an
+atomic whose line already has a fill buffer of a load. The atomic shares
+that buffer and its GetS, and then asks for ownership with Upgrade if the
+line came in S.
 
 An atomic ownership request that finds a fill buffer of its line installed but
 still waiting to send CompAck is refused. This happens when a load's fill

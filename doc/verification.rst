@@ -777,7 +777,7 @@ allow the core model to bring the next op to the retire pointer, and the 4 of
 limit of the ``thrash`` tests is also the testbench's own, because the
 specification gives no time for a load. It is built from the terms of the
 progress bound in *Saltpan-LSU interface*, section Forward progress. One line
-fetch takes at most ``12 + 5 * (F + Q) + L_Q`` cycles to the request, the L2's
+fetch takes at most ``12 + 5 * (F + Q) + 3 * L_Q`` cycles to the request, the L2's
 latency of 14 and ``D_fill``, with ``L_Q`` and ``L_A`` zero because the L2
 model holds every ready high. The oldest op may wait for every fill buffer to
 turn over once and for its own fetch, and the limit is four times that, which

@@ -10,9 +10,9 @@ function automatic longint unsigned thrash_way_bytes();
 endfunction
 
 // Most cycles one fetch of a line takes with this test's L2, from the terms of
-// the progress bound: the LSU's own cycles to the request (12 + 5 * (F + Q) + L_Q),
-// the L2's response latency and D_fill, with L_Q and L_A zero because the L2
-// holds every ready high
+// the progress bound: the LSU's own cycles to the request
+// (12 + 5 * (F + Q) + 3 * L_Q), the L2's response latency and D_fill, with L_Q
+// and L_A zero because the L2 holds every ready high
 function automatic longint unsigned thrash_fetch_cycles();
   longint unsigned f = longint'(FILL_BUFFERS);
   longint unsigned q = longint'(SNOOP_ENTRIES);

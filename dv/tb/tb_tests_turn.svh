@@ -18,8 +18,8 @@ always @(negedge clk) begin
 end
 
 // The LSU's cycles from an atomic at the retire pointer with its operands
-// known to the L2 taking its ownership request, 12 + 5 * (F + Q) + L_Q, with
-// L_Q zero because the L2 model holds its request ready high
+// known to the L2 taking its ownership request, 12 + 5 * (F + Q) + 3 * L_Q,
+// with L_Q zero because the L2 model holds its request ready high
 function automatic longint unsigned turn_request_bound();
   return 12 + 5 * longint'(FILL_BUFFERS + SNOOP_ENTRIES);
 endfunction

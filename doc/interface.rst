@@ -1570,7 +1570,7 @@ Where requests meet
    * - A TLB invalidation is accepted while a walk that the walker has taken is in flight
      - The walk's response is discarded, and the accesses that waited for it walk again. So is a response that the walker port accepts in the cycle of the invalidation or the cycle before it. A parked store leaves its slot when the discarded response frees the walk slot, misses and parks on a new walk.
    * - A load or a prefetch misses while only one fill buffer is free
-     - It takes no buffer and waits as when every buffer is busy. Loads and prefetches never take the last free fill buffer, which is kept for the drain and the atomics unit, so loads hold at most ``FILL_BUFFERS - 1`` buffers and an atomic at the retire pointer always finds one that younger loads have not taken (see Forward progress).
+     - It takes no buffer and waits as when every buffer is busy. Loads and prefetches never take the last free fill buffer, which is kept for the drain and the atomics unit, so loads hold at most ``FILL_BUFFERS - 1`` buffers. The drain and the atomics unit also go ahead of loads for free buffers in any cycle, so a load never takes a buffer in a cycle in which one of them is refused (see Forward progress).
    * - The oldest load that has not retired (the head of the load queue) misses while no fill buffer is free for loads, and then a buffer frees
      - From the second cycle after the cycle in which its miss is refused, and until it takes a buffer or waits for something else, no other load and no prefetch takes a fill buffer unless at least three are free, so the last buffer free for loads is kept for it. A buffer that frees in the cycle right after that refusal can still go to another load. A drain or an atomic, which are older than every load, may still take it first.
    * - The oldest load that has not retired misses the DTLB while no walk slot is free for it, and then a slot frees

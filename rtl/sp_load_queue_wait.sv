@@ -155,18 +155,26 @@ module sp_load_queue_wait
 
   // Hold for a load the core issues. A wait only ever clears after
   // dispatch, so a hold read at stage 0 is at worst one cycle stale, and a
-  // stale hold costs one sleep that wakes at once.
+  // stale hold costs one sleep that wakes at once. The index comes late from
+  // the core, so the waits are read by a plain index into vectors padded to
+  // every index value, which synthesizes as a mux tree and not as a chain of
+  // compares.
+  localparam int unsigned IDX_SPAN = 1 << LQ_IDX_W;
+
+  logic [IDX_SPAN-1:0] rel_wait_span;
+  logic [IDX_SPAN-1:0] dep_wait_span;
+
+  assign rel_wait_span = IDX_SPAN'(rel_wait_r);
+  assign dep_wait_span = IDX_SPAN'(dep_wait_r);
+
   always_comb begin
     for (int unsigned p = 0; p < LD_PIPES; p++) begin
-      o_rd_hold[p] = WAIT_NONE;
-      for (int unsigned i = 0; i < N; i++) begin
-        if (32'(i_rd_idx[p]) == i) begin
-          if (rel_wait_r[i]) begin
-            o_rd_hold[p] = WAIT_RELEASE;
-          end else if (dep_wait_r[i]) begin
-            o_rd_hold[p] = WAIT_ST_ADDR;
-          end
-        end
+      if (rel_wait_span[i_rd_idx[p]]) begin
+        o_rd_hold[p] = WAIT_RELEASE;
+      end else if (dep_wait_span[i_rd_idx[p]]) begin
+        o_rd_hold[p] = WAIT_ST_ADDR;
+      end else begin
+        o_rd_hold[p] = WAIT_NONE;
       end
     end
   end

@@ -297,3 +297,19 @@ those of ``make model``, which runs outside CI, and are described in
      - hang
      - A drain or atomic that such an install keeps out is owed a place in the next group, which P0 takes after at most ``F`` installs, with at most ``Q`` snoops. ``D_snoop`` and ``D_fill`` count the group's drain and atomic, and the atomic's own term counts the group's snoops.
      - ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``; ``top_turn_atomic_<build>`` and ``top_turn_drain_<build>`` (large, small and min; no hang, the atomic's term still missed and listed); ``line_pipe_no_drain_turn`` of ``make model``; mutant rows m056 and m057
+   * - Younger loads' misses reach the miss unit up to twice a cycle and take each fill buffer as it frees. The atomics unit asks for a buffer only in the cycle of its line-pipe answer, so an AMO at the retire pointer finds none again and again and misses the atomic's term of the progress bound, and a drain that a fence waits for asks late the same way.
+     - bound missed
+     - Loads and prefetches never take the last free fill buffer, which is kept for the drain and the atomics unit, and the atomics unit's request goes to the request register ahead of the others (*Saltpan-LSU interface*, sections Where requests meet and Forward progress).
+     - ``top_turn_atomic_<build>`` and ``top_turn_drain_<build>`` (large, small and min); the miss unit's own cases of the kept buffer, the buffer levels and the request order; assertions ``a_last_buffer_kept`` and ``a_atomic_request_first``
+   * - With three or more buffers free, two loads in one cycle take both allocation slots ahead of the atomic that asks in the same cycle, which goes round the line pipe again.
+     - bound missed
+     - The drain and the atomics unit rank ahead of loads for free buffers, and the loads' keep check counts their requests.
+     - Assertion ``a_own_not_passed`` of ``sp_miss_unit_alloc``, on in every test
+   * - A load of pipe 0 that the head's keep held back still counted against the head in pipe 1, so the head was refused with two buffers free.
+     - minor
+     - Only loads that are not held back count against the next pipe.
+     - Argued. The head is woken again at two free buffers, so the refusal costs a replay.
+   * - The atomic's term counted the request register's wait once, while the register must hold a Get or a PutM loaded just before the atomic's request, and it did not say that an earlier drain's or a cancelled atomic's buffer, or a load's buffer of the atomic's line, adds waits.
+     - bound missed
+     - The term counts ``3 * L_Q``, and the specification states the waits it leaves out (*Saltpan-LSU interface*, section Forward progress).
+     - Argued, not tested. The tests run with ``L_Q`` zero.

@@ -10,24 +10,9 @@ complete (see Checks not built or not run).
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists ten tests. None of them hangs, and in every
+``dv/known_failures.txt`` lists four tests. None of them hangs, and in every
 one each load, store and atomic value is right.
 
-- ``top_turn_atomic_min``, ``_small`` and ``_large``. An AMO on line X
-  reaches the retire pointer while younger loads keep missing in X's set.
-  The L2 must take its GetM within ``12 + 5 * (F + Q)`` cycles of the AMO
-  being ready (*Saltpan-LSU interface*, section Forward progress), and takes
-  it later in most rounds (see Weaknesses of the design).
-- ``top_turn_drain_min``, ``_small`` and ``_large``. Committed stores to X
-  in the same traffic must ask for X within one line fetch of the first
-  store's retirement, and the fence behind them must complete within four.
-  Both limits are the testbench's own. The drains ask later than the first
-  in about half the rounds (up to 1,111 cycles against 388 on the large
-  build), and every fence completes within the second. The AMOs' requests
-  are late in 15 or 16 of 24 rounds (up to 346 cycles against 112 on the
-  large build). On the RTL before drains and atomics got their place in a
-  group, these six tests took several times longer, up to 4,915 cycles for a
-  drain's request on the min build.
 - ``top_multi_hold_behind_installs_large``, ``_small``, ``_min`` and
   ``_amo_min`` fail because their case is not reached. They look for a held
   drain or AMO that installs of its own set keep waiting until its hold
@@ -194,21 +179,32 @@ Weaknesses of the design
   a hold (``2 * (F + Q - 1)`` in place of ``2 * (Q - 1)``), ``D_fill`` counts
   the drain and atomic of a group and five cycles for each held op
   (``5 * (F + Q - 1)`` in place of ``2 * (Q - 1)``), and the atomic's own
-  term is ``12 + 5 * (F + Q) + L_Q`` in place of ``12 + 5 * F + L_Q``. On the
+  term counts ``5 * (F + Q)`` cycles at P0 in place of ``5 * F``. On the
   large build ``D_fill`` grew from 163 to 262 cycles and ``D_snoop`` from
   125 to 167.
-- The atomic's term of the progress bound is missed. ``top_turn_atomic_<build>``
-  shows an AMO at the retire pointer whose GetM is taken up to several times
-  ``12 + 5 * (F + Q)`` cycles after it is ready, while younger loads keep
-  installing lines of its set. A trace of the same kind of wait for a drain
-  shows where the time goes: the op reaches P3, finds no free fill buffer
-  because the loads' misses take every buffer that frees, and tries again
-  only with the next group, ``5 * F`` cycles later (850 cycles from a
-  store's retirement to its first request on the large build). Nothing keeps
-  a fill buffer for a drain or atomic, as one is kept for the head load.
-  Drains of committed stores in the same traffic ask for their line later
-  than one line fetch after the store retires (``top_turn_drain_<build>``),
-  which no bound of the specification covers. Nothing hangs in these tests.
+- Loads and prefetches leave the last free fill buffer to the drain and the
+  atomics unit, so loads hold at most ``FILL_BUFFERS - 1`` buffers (15 of 16
+  on the large build, 3 of 4 at the smallest corner).
+- The atomic's term ``12 + 5 * (F + Q) + 3 * L_Q`` of *Saltpan-LSU
+  interface*, section Forward progress, counts the request register's wait
+  three times, because the register holds a Get, or the two beats of a
+  PutM, that was loaded just before the atomic's request, and it cannot drop
+  them. The tests run with ``L_Q`` zero, so no test measures this part.
+- The atomic's term holds only once the fill buffers of the node's earlier
+  drains and atomics have freed. A drain's buffer stays busy until its
+  CompAck is taken, and the buffer of an atomic that a flush cancelled for
+  its whole transaction. An atomic that starts while loads hold every other
+  buffer waits for such a buffer and then for one more line-pipe pass. No
+  test reaches this case.
+- An atomic whose line already has a fill buffer of a younger load shares
+  that buffer and its GetS, and asks for ownership with Upgrade after the
+  install if the line came in S. The atomic's term leaves this out, and no
+  test measures it.
+- The specification gives a drain no time of its own. The limits of
+  ``top_turn_drain_<build>`` (one line fetch from a store's retirement to its
+  request) are the testbench's. Write-combine entries that drain one after
+  another can take the last free fill buffer each time and keep loads out of
+  the buffers for as long as committed stores keep coming.
 - ``D_fill`` counts one group of up to ``Q`` snoops, a drain and an atomic
   besides the ``F`` installs, five cycles each, because no order of P0 keeps
   both bounds without it.
@@ -235,10 +231,10 @@ Weaknesses of the design
   load became the head, or that was installed in the two cycles between the
   load's stage 2 and its pin, is kept only from its next install. Each such
   case costs one more fill.
-- The head load keeps the last free fill buffer and walk slot only from the
-  second cycle after the refusal that made it wait, so a buffer or slot that
-  frees in the cycle right after the refusal can go to a younger load, once
-  per refusal. Loads other than the head can lose the buffer, walk slot,
+- The head load keeps the last buffer free for loads and the last walk slot
+  only from the second cycle after the refusal that made it wait, so a
+  buffer or slot that frees in the cycle right after the refusal can go to a
+  younger load, once per refusal. Loads other than the head can lose the buffer, walk slot,
   line or bank they were woken for, and progress for them rests on their
   becoming the head in turn. Store addresses are not held back by the kept
   walk slot, which the store queue's size bounds.

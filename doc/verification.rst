@@ -89,9 +89,9 @@ not.
    * - ``split_fault``
      - Page faults on either half of a split access
    * - ``cold_miss``, ``merge_miss``, ``evict_wb``, ``upgrade``, ``fb_exhaust``
-     - Cold misses, secondary-miss merges, evictions with write-back, upgrades from S while misses fill the same set, fill-buffer exhaustion and back-to-back fills
+     - Cold misses, secondary-miss merges, evictions with write-back, upgrades from S while misses fill the same set, fill-buffer exhaustion and back-to-back fills. In ``fb_exhaust`` the most fills open at once must be exactly ``FILL_BUFFERS - 1``, because loads leave the last buffer to the drain and the atomics unit.
    * - ``fb_full_issue``
-     - A hit, a new miss and a load of a line being filled issue while every fill buffer has its GetS open. The hit writes back 4 cycles after its issue before any fill arrives, the new miss asks only once a buffer frees, and the third load merges into the open fill.
+     - A hit, a new miss and a load of a line being filled issue while every fill buffer that loads may take (all but one) has its GetS open. The hit writes back 4 cycles after its issue before any fill arrives, the new miss leaves the last buffer free and asks only once a buffer frees, and the third load merges into the open fill.
    * - ``wb_full_fill``
      - One set more than there are write-back entries has only dirty lines, and a miss goes into each. The last fill arrives while every entry has its PutM open, and its CompAck comes only after a PutAck has freed an entry for its dirty victim.
    * - ``split_tlb_forward``
@@ -167,7 +167,7 @@ not.
    * - ``drain_refused_fill`` (min and large builds)
      - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
    * - ``reserve_fill`` (min and large builds)
-     - Loads only, with translation and the prefetcher off. One younger load per fill buffer misses first, and the L2 model answers the first of these 300 cycles after its GetS and the others 150 to 210 cycles later. The oldest load then misses, half of the remaining younger loads miss on new lines right after it, and the other half one a cycle from 0 to 15 cycles after the first answer begins, an offset that moves with each of six rounds. A buffer counts as free from the acceptance of its CompAck, which is no later than the design frees it. No younger GetS may be taken while the oldest load waits and fewer than two buffers are free by that count, so the first GetS after the first CompAck must be the oldest load's. Every round must see the oldest load issue with every buffer busy, the first CompAck more than 8 cycles later, and at least one younger load issued before the oldest load's GetS. The retirement watchdog is 1,500 cycles.
+     - Loads only, with translation and the prefetcher off. One younger load per fill buffer that loads may take (``FILL_BUFFERS - 1``) misses first, and the L2 model answers the first of these 300 cycles after its GetS and the others 150 to 210 cycles later. The oldest load then misses, half of the remaining younger loads miss on new lines right after it, and the other half one a cycle from 0 to 15 cycles after the first answer begins, an offset that moves with each of six rounds. A buffer counts as free from the acceptance of its CompAck, which is no later than the design frees it. No GetS may be taken with fewer than two buffers free by that count, and no younger GetS while the oldest load waits and fewer than three are free, so the first GetS after the first CompAck must be the oldest load's. Every round must see the oldest load issue with ``FILL_BUFFERS - 1`` buffers busy, the first CompAck more than 8 cycles later, and at least one younger load issued before the oldest load's GetS. The retirement watchdog is 1,500 cycles.
    * - ``reserve_fill_odd`` (large and max builds)
      - As ``reserve_fill``, after one load that runs first, so that the oldest load of every round sits at an odd load queue index and replays on pipe 1, and with the oldest load in bank 0 like the younger loads, so that its replays meet younger loads of pipe 0 in the same bank.
    * - ``reserve_walk`` (min and large builds)

@@ -697,8 +697,11 @@ task automatic test_fb_exhaust();
     u_l2.hold_all = 0;
     run_program();
   end
-  $display("fill buffers: most in flight %0d of %0d", u_l2.max_fills, FILL_BUFFERS);
-  if (u_l2.max_fills != FILL_BUFFERS) tb_error("the fill buffers were never all in use");
+  // Loads leave the last buffer to the drain and the atomics unit
+  $display("fill buffers: most in flight %0d of %0d, loads may take %0d", u_l2.max_fills, FILL_BUFFERS,
+           FILL_BUFFERS - 1);
+  if (u_l2.max_fills > int'(FILL_BUFFERS) - 1) tb_error("loads took the fill buffer kept for the drain and the atomics unit");
+  if (u_l2.max_fills < int'(FILL_BUFFERS) - 1) tb_error("the fill buffers that loads may take were never all in use");
   u_l2.beat_gap_percent = 20;
   u_l2.latency_min = 4;
   u_l2.latency_max = 30;

@@ -1,6 +1,7 @@
 // Full miss tables, and split loads that forward after a walk
 
-// Every fill buffer holds an open GetS, because the L2 model holds all
+// Every fill buffer that loads may take, all but the one kept for the drain
+// and the atomics unit, holds an open GetS, because the L2 model holds all
 // responses, and then three loads issue: a hit, a miss to a new line and a
 // load of a line whose fill is open. The hit writes back four cycles after
 // its issue, like any aligned hit, while every fill is still held. The new
@@ -9,6 +10,7 @@
 // of its own. The model checks every value.
 task automatic test_fb_full_issue();
   longint unsigned warm_line = 64'h8_1000_0000 + 64'h40 * 100;
+  int usable = int'(FILL_BUFFERS) - 1;
   calm_core();
   u_l2.keep_events = 1;
   u_l2.beat_gap_percent = 0;
@@ -25,15 +27,15 @@ task automatic test_fb_full_issue();
 
     mark = u_l2.events.size();
     u_l2.hold_all = 1;
-    for (int i = 0; i < int'(FILL_BUFFERS); i++) misses.push_back(u_core.push_load(SIZE_D, 0, base + 64 * longint'(i)));
+    for (int i = 0; i < usable; i++) misses.push_back(u_core.push_load(SIZE_D, 0, base + 64 * longint'(i)));
     run_program_start();
     waited = 0;
-    while (u_l2.fills_in_flight(0) < int'(FILL_BUFFERS)) begin
+    while (u_l2.fills_in_flight(0) < usable) begin
       cycles(1);
       if (errors != 0) finish(0);
       if (++waited > 2000) begin
-        tb_error($sformatf("round %0d: only %0d of %0d fill buffers took a request", round,
-                           u_l2.fills_in_flight(0), FILL_BUFFERS));
+        tb_error($sformatf("round %0d: only %0d of the %0d fill buffers that loads may take took a request",
+                           round, u_l2.fills_in_flight(0), usable));
         finish(0);
       end
     end
@@ -51,7 +53,7 @@ task automatic test_fb_full_issue();
     miss = u_core.push_load(SIZE_D, 0, fresh);
     merge = u_core.push_load(SIZE_W, 1, base + 64 * longint'(round) + 12);
     cycles(100);
-    if (u_l2.fills_in_flight(0) != int'(FILL_BUFFERS))
+    if (u_l2.fills_in_flight(0) != usable)
       tb_error($sformatf("round %0d: %0d fills open while the L2 held every response", round,
                          u_l2.fills_in_flight(0)));
     if (u_core.op_done(miss) || u_core.op_done(merge))

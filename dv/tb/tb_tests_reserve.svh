@@ -65,10 +65,14 @@ typedef struct {
 
 // Walks the round's handshakes with a count of busy buffers or slots. The
 // count frees at the CompAck or walker response, which is no later than the
-// design frees them, so a request it finds with fewer than two free was
-// certainly taken while at most one was free.
+// design frees them, so a request it finds with fewer than needed free was
+// certainly taken with fewer free. While the oldest load waits, a younger
+// request needs rival_free free. Any request, the oldest load's included,
+// needs least_free free, which for fill buffers leaves the one kept for the
+// drain and the atomics unit.
 function automatic reserve_view_t reserve_review(reserve_kind_e take, reserve_kind_e give,
-                                                 int entries, longint unsigned own_key,
+                                                 int entries, int rival_free, int least_free,
+                                                 longint unsigned own_key,
                                                  longint unsigned issued, string what);
   reserve_view_t view;
   int busy = 0;
@@ -87,22 +91,23 @@ function automatic reserve_view_t reserve_review(reserve_kind_e take, reserve_ki
       if (e.cycle > issued && view.first_free == 0) view.first_free = e.cycle;
     end else if (e.kind == take) begin
       bit own = e.key == own_key;
+      bit waiting = e.cycle > issued && view.own_request == 0 && !own;
       if (e.cycle > issued && view.first_free != 0 && view.first_after_free == 0) begin
         view.first_after_free = e.cycle;
         view.first_after_free_own = own;
       end
-      if (own && e.cycle >= issued) begin
-        view.own_request = e.cycle;
-        break;
-      end
-      if (e.cycle > issued) begin
-        if (entries - busy < 2) begin
-          view.passed++;
-          tb_error($sformatf("%s 0x%0h was requested in cycle %0d with %0d of %0d free while the oldest load waited",
-                             what, e.key, e.cycle, entries - busy, entries));
-        end else begin
-          view.allowed++;
-        end
+      if (own && e.cycle >= issued && view.own_request == 0) view.own_request = e.cycle;
+      if (entries - busy < least_free) begin
+        view.passed++;
+        tb_error($sformatf("%s 0x%0h (%s) was requested in cycle %0d with %0d of %0d free, fewer than the %0d a load needs",
+                           what, e.key, own ? "the oldest load" : "a younger load", e.cycle, entries - busy,
+                           entries, least_free));
+      end else if (waiting && entries - busy < rival_free) begin
+        view.passed++;
+        tb_error($sformatf("%s 0x%0h was requested in cycle %0d with %0d of %0d free while the oldest load waited",
+                           what, e.key, e.cycle, entries - busy, entries));
+      end else if (waiting) begin
+        view.allowed++;
       end
       busy++;
     end
@@ -149,19 +154,22 @@ task automatic reserve_walker_one();
     tb_error($sformatf("the walker gave %0d answers for one release", u_walker.responses - answered));
 endtask
 
-// Loads only, translation and prefetcher off. Every fill buffer takes a
+// Loads only, translation and prefetcher off. Every fill buffer that loads
+// may take (all but the one kept for the drain and the atomics unit) takes a
 // younger load's GetS, whose answers the L2 model holds for 300 cycles and
 // the next ones 150 cycles longer. The oldest load then misses, and younger
 // loads to new lines issue right after it and again one a cycle around the
 // first fill's arrival, at offsets that each round moves. No younger GetS
-// may leave while the oldest waits and at most one buffer is free. With
+// may leave while the oldest waits and fewer than three buffers are free,
+// and no GetS at all with fewer than two. With
 // odd set, one load runs first so that the oldest load of every round sits at
 // an odd load queue index, which replays on pipe 1 with two pipes, and it reads
 // bank 0 like the younger loads, so a younger load on pipe 0 can take its
 // bank during its replay.
 task automatic test_reserve_fill(bit odd = 0);
   localparam int ROUNDS = 6;
-  int younger = int'(LQ_ENTRIES) - 1 - int'(FILL_BUFFERS);
+  int usable = int'(FILL_BUFFERS) - 1;
+  int younger = int'(LQ_ENTRIES) - 1 - usable;
   int reached = 0;
   int rivals_total = 0;
   calm_core();
@@ -187,30 +195,30 @@ task automatic test_reserve_fill(bit odd = 0);
 
     oldest = u_core.push_load(SIZE_D, 0, base + (odd ? 0 : 8 * longint'(round % 8)));
     u_core.prog[oldest].hold_ld = 1;
-    for (int i = 0; i < int'(FILL_BUFFERS); i++) begin
+    for (int i = 0; i < usable; i++) begin
       longint unsigned va = base + 64 * longint'(1 + i);
       fillers.push_back(u_core.push_load(SIZE_D, 0, va));
       u_l2.line_delay[va>>6] = i == 0 ? 280 : 430 + 4 * i;
     end
     for (int j = 0; j < younger; j++) begin
-      int p = u_core.push_load(mem_size_e'(j % 4), j % 2, base + 64 * longint'(1 + int'(FILL_BUFFERS) + j));
+      int p = u_core.push_load(mem_size_e'(j % 4), j % 2, base + 64 * longint'(1 + usable + j));
       u_core.prog[p].hold_ld = 1;
       if (j < younger / 2) early.push_back(p);
       else late.push_back(p);
     end
 
-    // Every buffer busy, then the oldest load
+    // Every buffer that loads may take busy, then the oldest load
     reserve_events.delete();
     reserve_watch = 1;
     run_program_start();
     waited = 0;
-    while (u_l2.fills_in_flight(0) < int'(FILL_BUFFERS) && waited < 400) begin
+    while (u_l2.fills_in_flight(0) < usable && waited < 400) begin
       cycles(1);
       waited++;
     end
     if (waited == 400)
-      tb_error($sformatf("round %0d: only %0d of %0d fill buffers took a younger load's GetS", round,
-                         u_l2.fills_in_flight(0), FILL_BUFFERS));
+      tb_error($sformatf("round %0d: only %0d of the %0d fill buffers that loads may take took a younger load's GetS",
+                         round, u_l2.fills_in_flight(0), usable));
     u_core.prog[oldest].hold_ld = 0;
     wait_issued(oldest);
     cycles(2);
@@ -232,23 +240,23 @@ task automatic test_reserve_fill(bit odd = 0);
     reserve_watch = 0;
 
     issued = u_core.prog[oldest].issue_cycle;
-    view = reserve_review(RESERVE_GET, RESERVE_ACK, int'(FILL_BUFFERS), own_line, issued,
-                          $sformatf("round %0d: a younger load's line", round));
+    view = reserve_review(RESERVE_GET, RESERVE_ACK, int'(FILL_BUFFERS), 3, 2, own_line, issued,
+                          $sformatf("round %0d: line", round));
     rivals = 0;
     foreach (early[k]) rivals += int'(view.own_request != 0 && u_core.prog[early[k]].issue_cycle < view.own_request);
     foreach (late[k]) rivals += int'(view.own_request != 0 && u_core.prog[late[k]].issue_cycle < view.own_request);
     rivals_total += rivals;
-    $display("reserve_fill round %0d: oldest issued in cycle %0d with %0d of %0d buffers busy, first free %0d, its GetS %0d, first GetS after the free %0d (%s), %0d younger loads issued before its GetS, %0d younger GetS with two free, %0d with fewer",
+    $display("reserve_fill round %0d: oldest issued in cycle %0d with %0d of %0d buffers busy, first free %0d, its GetS %0d, first GetS after the free %0d (%s), %0d younger loads issued before its GetS, %0d younger GetS with three free, %0d GetS with fewer than needed",
              round, issued, view.busy_at_issue, FILL_BUFFERS, view.first_free, view.own_request,
              view.first_after_free, reserve_whose(view), rivals,
              view.allowed, view.passed);
     if (view.passed != 0) reserve_dump(issued, view.own_request);
     if (view.own_request == 0) tb_error($sformatf("round %0d: the oldest load's GetS was never seen", round));
-    if (view.busy_at_issue == int'(FILL_BUFFERS) && view.first_free > issued + 8 &&
+    if (view.busy_at_issue == usable && view.first_free > issued + 8 &&
         view.own_request > view.first_free && rivals > 0)
       reached++;
   end
-  $display("reserve_fill: %0d of %0d rounds had the oldest load find every fill buffer busy with younger misses waiting, %0d younger loads issued while it waited",
+  $display("reserve_fill: %0d of %0d rounds had the oldest load find every fill buffer that loads may take busy with younger misses waiting, %0d younger loads issued while it waited",
            reached, ROUNDS, rivals_total);
   if (reached != ROUNDS)
     tb_error($sformatf("only %0d of %0d rounds reached the case of an oldest load waiting for a fill buffer against younger misses",
@@ -346,13 +354,13 @@ task automatic test_reserve_walk();
     reserve_watch = 0;
 
     issued = u_core.prog[oldest].issue_cycle;
-    view = reserve_review(RESERVE_WALK, RESERVE_WALK_END, int'(PTW_SLOTS), own_vpn, issued,
-                          $sformatf("round %0d: a younger load's page", round));
+    view = reserve_review(RESERVE_WALK, RESERVE_WALK_END, int'(PTW_SLOTS), 2, 1, own_vpn, issued,
+                          $sformatf("round %0d: page", round));
     rivals = 0;
     foreach (early[k]) rivals += int'(view.own_request != 0 && u_core.prog[early[k]].issue_cycle < view.own_request);
     foreach (late[k]) rivals += int'(view.own_request != 0 && u_core.prog[late[k]].issue_cycle < view.own_request);
     rivals_total += rivals;
-    $display("reserve_walk round %0d: oldest issued in cycle %0d with %0d of %0d walks open, first answer %0d, its walk %0d, first walk after the answer %0d (%s), %0d younger loads issued before its walk, %0d younger walks with two free, %0d with fewer",
+    $display("reserve_walk round %0d: oldest issued in cycle %0d with %0d of %0d walks open, first answer %0d, its walk %0d, first walk after the answer %0d (%s), %0d younger loads issued before its walk, %0d younger walks with two free, %0d walks with fewer than needed",
              round, issued, view.busy_at_issue, PTW_SLOTS, view.first_free, view.own_request,
              view.first_after_free, reserve_whose(view), rivals,
              view.allowed, view.passed);

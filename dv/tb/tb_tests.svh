@@ -2477,6 +2477,7 @@ endtask
 `include "tb_tests_thrash.svh"
 `include "tb_tests_reserve.svh"
 `include "tb_tests_turn.svh"
+`include "tb_tests_keep.svh"
 
 task automatic run_program_start();
   u_core.run = 1;
@@ -2605,6 +2606,7 @@ task automatic run_test(string name);
     "reserve_walk": fork test_reserve_walk(); join
     "turn_atomic": fork test_turn_atomic(); join
     "turn_drain": fork test_turn_drain(); join
+    "keep_fill": fork test_keep_fill(); join
     default: begin
       tb_error({"unknown test ", name});
       finish(0);

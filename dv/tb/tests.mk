@@ -205,6 +205,11 @@ TOP_TURN := turn_atomic:min turn_atomic:small turn_atomic:large
 TOP_TURN += turn_drain:min turn_drain:small turn_drain:large
 $(foreach t,$(TOP_TURN),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
 
+# Loads in every fill buffer they may take, against a drain and an atomic, as
+# test:build
+TOP_KEEP := keep_fill:min keep_fill:small keep_fill:large
+$(foreach t,$(TOP_KEEP),$(eval $(call top_test,top_$(subst :,_,$(t)),$(word 2,$(subst :, ,$(t))),$(word 1,$(subst :, ,$(t))),1)))
+
 # Soaks: one test under a range of seeds on one build, outside the test list.
 # The seed sets both the test's random choices and the simulator's initial
 # state. A build made with TB_COVERAGE=0 runs faster, but make coverage then

@@ -233,7 +233,7 @@ task automatic test_keep_fill();
     end
     if (wait_cycles > bound)
       tb_error($sformatf("%s: GetM taken %0d cycles after the %s, over the bound of %0d", what, wait_cycles,
-                         kind == 0 ? "store retired" : "AMO was ready", bound));
+                         kind == 0 ? string'("store retired") : string'("AMO was ready"), bound));
     bound = keep_bound();
 
     // Order on the released channel: only the GetS that was already on it

@@ -100,7 +100,7 @@ function automatic reserve_view_t reserve_review(reserve_kind_e take, reserve_ki
       if (entries - busy < least_free) begin
         view.passed++;
         tb_error($sformatf("%s 0x%0h (%s) was requested in cycle %0d with %0d of %0d free, fewer than the %0d a load needs",
-                           what, e.key, own ? "the oldest load" : "a younger load", e.cycle, entries - busy,
+                           what, e.key, own ? string'("the oldest load") : string'("a younger load"), e.cycle, entries - busy,
                            entries, least_free));
       end else if (waiting && entries - busy < rival_free) begin
         view.passed++;

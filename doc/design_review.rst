@@ -296,7 +296,7 @@ those of ``make model``, which runs outside CI, and are described in
    * - Loads that keep missing in one set keep an install of that set offered with an open way in nearly every cycle. Drains and atomics stay out of such an install's set, so a drain or an AMO to a line of the set never enters the line pipe and the node hangs (min build with an AMO or a release store at the retire pointer, large build with committed stores behind a fence).
      - hang
      - A drain or atomic that such an install keeps out is owed a place in the next group, which P0 takes after at most ``F`` installs, with at most ``Q`` snoops. ``D_snoop`` and ``D_fill`` count the group's drain and atomic, and the atomic's own term counts the group's snoops.
-     - ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``; ``top_turn_atomic_<build>`` and ``top_turn_drain_<build>`` (large, small and min; no hang, the atomic's term still missed and listed); ``line_pipe_no_drain_turn`` of ``make model``; mutant rows m056 and m057
+     - ``top_multi_snoop_starve_store_large_s6000`` and ``_s6006``; ``top_turn_atomic_<build>`` and ``top_turn_drain_<build>`` (large, small and min); ``line_pipe_no_drain_turn`` of ``make model``; mutant rows m056 and m057
    * - Younger loads' misses reach the miss unit up to twice a cycle and take each fill buffer as it frees. The atomics unit asks for a buffer only in the cycle of its line-pipe answer, so an AMO at the retire pointer finds none again and again and misses the atomic's term of the progress bound, and a drain that a fence waits for asks late the same way.
      - bound missed
      - Loads and prefetches never take the last free fill buffer, which is kept for the drain and the atomics unit, and the atomics unit's request goes to the request register ahead of the others (*Saltpan-LSU interface*, sections Where requests meet and Forward progress).

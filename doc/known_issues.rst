@@ -96,6 +96,9 @@ Checks not built or not run
   other top-level tests were seen, with a probe, to reach the keeps rarely
   (the walk keep for three cycles in ``random_xlate``, the buffer keep never).
   The unit benches of the load queue and the miss unit cover them directly.
+  ``keep_fill`` and the reserve tests run with the prefetcher off, so only
+  the miss unit's bench checks prefetches against the buffer that loads
+  leave to the drain and the atomics unit.
 - The prefetcher's own testbench (``unit_prefetch_<set>``) checks the unit
   against a model written with its RTL, which shares its training latency and
   its replacement rule. The top-level prefetch tests are written from the

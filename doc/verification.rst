@@ -179,9 +179,9 @@ not.
    * - ``thrash_split`` (min build, seeds in the test list)
      - The same loads, three in four of them 2 to 8 bytes that cross from a line of the set into the next line, whose set is thrashed by the same loads. Every load must write back the model's value within the same limit.
    * - ``turn_atomic`` (large, small and min builds)
-     - An AMO on a line X reaches the retire pointer behind ``LQ_ENTRIES + 8`` doubleword loads of ``8 * L1_WAYS`` other lines of X's set, with as many loads behind it, in 24 rounds. The loads are dispatched as fast as the credits allow and issued oldest first, and the L2 model answers after 2 to 14 cycles in the latency windows of ``thrash_load``. Every AMO that finds X missing must have its GetM or Upgrade taken within ``12 + 5 * (F + Q)`` cycles of the cycle it is at the retire pointer with its address and data issued (*Saltpan-LSU interface*, section Forward progress, with ``L_Q`` zero). The reference model checks every load and AMO, and once X has been evicted its words at the L2 must be the model's. All three builds are known failures.
+     - An AMO on a line X reaches the retire pointer behind ``LQ_ENTRIES + 8`` doubleword loads of ``8 * L1_WAYS`` other lines of X's set, with as many loads behind it, in 24 rounds. The loads are dispatched as fast as the credits allow and issued oldest first, and the L2 model answers after 2 to 14 cycles in the latency windows of ``thrash_load``. Every AMO that finds X missing must have its GetM or Upgrade taken within ``12 + 5 * (F + Q)`` cycles of the cycle it is at the retire pointer with its address and data issued (*Saltpan-LSU interface*, section Forward progress, with ``L_Q`` zero). The reference model checks every load and AMO, and once X has been evicted its words at the L2 must be the model's.
    * - ``turn_drain`` (large, small and min builds)
-     - The same loads, with three doubleword stores to X (one of them a release store) in place of each AMO, followed by ``3 * LQ_ENTRIES`` loads and a fence (w,rw). The L2 must take the request for X within one line fetch (``12 + 5 * (F + Q) + 14 + D_fill``) of the retirement of the round's first store, and the fence must complete within four fetches of its dispatch or of its last store's retirement, whichever is later. Both limits are the testbench's own, because the specification gives a drain no time. After X has been evicted every store must be in the L2's copy. All three builds are known failures.
+     - The same loads, with three doubleword stores to X (one of them a release store) in place of each AMO, followed by ``3 * LQ_ENTRIES`` loads and a fence (w,rw). The L2 must take the request for X within one line fetch (``12 + 5 * (F + Q) + 14 + D_fill``) of the retirement of the round's first store, and the fence must complete within four fetches of its dispatch or of its last store's retirement, whichever is later. Both limits are the testbench's own, because the specification gives a drain no time. After X has been evicted every store must be in the L2's copy.
    * - ``keep_fill`` (min, small and large builds)
      - Loads only, the prefetcher off, with ``min(LQ_ENTRIES - 2, 4 * F)`` loads to new lines behind one older store or AMO to another new line X, whose data is held until the loads have issued. The L2 model holds the loads' answers for 300 cycles, so they fill every buffer they may take, and it must never hold more than ``F - 1`` GetS of the node. In three rounds the store then retires and drains, and its GetM must be taken within ``12 + 5 * (F + Q)`` cycles of its retirement while ``F - 1`` GetS are open. That limit is the atomic's term of *Saltpan-LSU interface* (section Forward progress, ``L_Q`` zero), which we apply to the drain because it takes the same path (a line-pipe pass that finds X missing, the buffer that loads leave, the request register) and the specification gives it no term of its own. In three rounds an AMO takes the store's place, and its GetM must be taken within ``12 + 5 * (F + Q)`` cycles of the cycle it is at the retire pointer with its operands issued, also while ``F - 1`` GetS are open. In three more the L2 holds its request ready low from the start until ``12 + 5 * (F + Q)`` cycles after the AMO is ready, so that ``F - 1`` GetS wait beside the GetM. Only the GetS already on the channel may then be taken ahead of the GetM, which must come within the same term plus that hold (``L_Q``). Every round must reach its case, and the reference model checks every value.
    * - ``replay_<program>``

@@ -14,11 +14,10 @@ input transition on every port, were laid out at 2.6 ns on ASAP7 with no
 negative slack and no router DRC violation, and each routed netlist was
 proved equal to the RTL unit by unit (the large build's load queue and store
 queue part by part). The synthesized netlists of both builds pass the
-gate-level runs (*Saltpan-LSU layout*). Drains and atomics that loads
-missing in their set used to keep out of the line pipe for good now enter
-after at most ``F`` installs, so those hangs are gone, but atomics still
-miss the progress bound's own term in that traffic and this RTL is not yet
-soaked. *Saltpan-LSU known issues* lists these with what else is open.
+gate-level runs (*Saltpan-LSU layout*). Loads leave the last free fill
+buffer to the drain and the atomics unit, so an atomic at the retire pointer
+meets the progress bound's own term however many younger loads miss.
+*Saltpan-LSU known issues* lists what is open.
 
 The repository holds the RTL with its file lists (`rtl/`), the testbenches,
 models and test inputs (`dv/`, `model/`), the documents (`doc/`), the timing
@@ -241,13 +240,11 @@ load's keeps, each with the simulator seed equal to the test seed.
 
 *Saltpan-LSU known issues* lists the failing tests, the checks not built or
 not run, and the known weaknesses of the design, the layout and the
-verification, each with its reason. Ten tests fail and are listed in
-`dv/known_failures.txt`, none of them by a hang or a wrong value. Six show
-that an atomic's request, and a drain's, can come later than the progress
-bound's own term (and a testbench limit) while loads keep missing in their
-set, because the misses take the fill buffers first. Four look for a held
-op that installs of its set keep waiting until its hold ends, which the
-present order no longer lets happen, so they do not reach their case.
+verification, each with its reason. Four tests fail and are listed in
+`dv/known_failures.txt`, none of them by a hang or a wrong value. They look
+for a held op that installs of its set keep waiting until its hold ends,
+which the present order no longer lets happen, so they do not reach their
+case.
 
 ## Documents
 

@@ -435,14 +435,6 @@ Weaknesses of the verification
 - Two planted faults survive and are waived by argument (a reset value that
   lasts only while every ready is low, and a default index that the miss unit
   never uses), since an equivalence check against the unit proves neither.
-- Planted fault m058 survives its test and is neither waived nor proved
-  equal. It makes a prefetch leave two fill buffers free even while the head
-  load does not wait for one. On the large and max builds, whose
-  ``PF_FB_FREE`` is 2, that changes nothing. On the min and small builds it
-  holds back a prefetch that the rules allow, and its test,
-  ``top_turn_atomic_min``, sends no prefetch. It needs a case in which
-  a prefetch must take a buffer while exactly two are free and the head load
-  does not wait. Only its own test was run against it.
 - The drain hold's own module (``sp_dcache_lp_hold.sv``) has no planted-fault
   row (*Mutants*, section Rows m034 to m041, gives what those rows cover).
 - The proof of planted fault m035 covers the min build only and joins its

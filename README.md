@@ -169,7 +169,7 @@ the prefetcher enabled.
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics, prefetcher) | 185 of 186 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 49 rows. In the last whole CI run, of the RTL before the present line-pipe order, 44 were caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 survived as before with its proof of equality on the min build, in three parts joined by an argument (*Mutants*, section Recording a proof). With the present line-pipe order the line pipe's row m054 lost its line, and the new rows m056 and m057 and the rows m036 and m037 of the same file were caught by `dcache_min`. On this RTL, where loads leave the last free fill buffer to the drain and the atomics unit, the miss unit's row m021 lost its line. Rows m020 and m052 were run against `miss_unit_min`, which fails without the fault on this RTL, so they show nothing. Tried against top-level tests that pass without it (`run.sh -T`), m020 was caught by the cycle watchdog of `top_random_min_s1` and m052 by a check of `top_pf_mix_min`, which saw `o_pf_fill` after a PutM. Of the new rows, m059 was caught by the cycle watchdog of `top_turn_atomic_min` and m058 survived it (*Saltpan-LSU known issues*). The proof of m035 was run again on this RTL and passed (`make mutant-proof-m035`) | `make mutants` |
+| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 49 rows. In the last whole CI run, of the RTL before the present line-pipe order, 44 were caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 survived as before with its proof of equality on the min build, in three parts joined by an argument (*Mutants*, section Recording a proof). With the present line-pipe order the line pipe's row m054 lost its line, and the new rows m056 and m057 and the rows m036 and m037 of the same file were caught by `dcache_min`. On this RTL, where loads leave the last free fill buffer to the drain and the atomics unit, the miss unit's row m021 lost its line. Rows m020 and m052 were caught by `miss_unit_min` with its cases of the kept buffer. Of the new rows, m059 was caught by the cycle watchdog of `top_turn_atomic_min`, and m058, which survived that test, by `miss_unit_min`, now its test | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
 The last whole `bash .ci/run`, in a clean clone of this work before the

@@ -91,7 +91,7 @@ not.
    * - ``cold_miss``, ``merge_miss``, ``evict_wb``, ``upgrade``, ``fb_exhaust``
      - Cold misses, secondary-miss merges, evictions with write-back, upgrades from S while misses fill the same set, fill-buffer exhaustion and back-to-back fills
    * - ``fb_full_issue``
-     - A hit, a new miss and a load of a line being filled issue while every fill buffer has its GetS open. The hit writes back 4 cycles after its issue before any fill arrives, the new miss asks only once a buffer frees, and the third load merges into the open fill.
+     - Loads open a GetS in every fill buffer they may take, all but one, and in the last two of four rounds a committed store's drain then takes the last buffer. A hit, a new miss and a load of a line being filled issue next. The hit writes back 4 cycles after its issue before any fill arrives, the new miss asks only once a buffer frees and never takes the one that loads leave free, and the third load merges into the open fill.
    * - ``wb_full_fill``
      - One set more than there are write-back entries has only dirty lines, and a miss goes into each. The last fill arrives while every entry has its PutM open, and its CompAck comes only after a PutAck has freed an entry for its dirty victim.
    * - ``split_tlb_forward``

@@ -1,42 +1,70 @@
 // Full miss tables, and split loads that forward after a walk
 
-// Every fill buffer holds an open GetS, because the L2 model holds all
-// responses, and then three loads issue: a hit, a miss to a new line and a
-// load of a line whose fill is open. The hit writes back four cycles after
-// its issue, like any aligned hit, while every fill is still held. The new
-// miss sends its GetS only once a fill buffer has freed (the L2 model checks
-// the ids), and the third load merges into the open fill without a request
-// of its own. The model checks every value.
+// Loads hold every fill buffer that they may take with an open GetS, because
+// the L2 model holds all responses, and then three loads issue: a hit, a miss
+// to a new line and a load of a line whose fill is open. Loads leave the last
+// buffer free. In the first two rounds it stays free, and in the last two a
+// committed store's drain takes it, so that every buffer is busy. The hit
+// writes back four cycles after its issue, like any aligned hit, while every
+// fill is still held. The new miss sends its GetS only once a fill buffer
+// has freed (the L2 model checks the ids), and the third load merges into
+// the open fill without a request of its own. The model checks every value.
 task automatic test_fb_full_issue();
   longint unsigned warm_line = 64'h8_1000_0000 + 64'h40 * 100;
+  int load_buffers = int'(FILL_BUFFERS) - 1;
   calm_core();
   u_l2.keep_events = 1;
   u_l2.beat_gap_percent = 0;
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 4; round++) begin
     longint unsigned base = 64'h8_2000_0000 + 64'h10000 * longint'(round);
     longint unsigned fresh = base + 64'h8000;
+    longint unsigned drained = base + 64'hc000;
     longint unsigned start, released;
+    bit with_drain = round >= 2;
+    int busy = with_drain ? int'(FILL_BUFFERS) : load_buffers;
     int misses[$];
-    int hit, miss, merge, mark, waited;
+    int hit, miss, merge, mark, waited, store;
     void'(u_core.push_store(SIZE_D, warm_line + 8 * longint'(round), random_data()));
     void'(u_core.push_load(SIZE_D, 0, warm_line));
     run_program();
     drain();
 
+    // The store is older than the loads, so that it can retire while they
+    // wait, and is held at retirement until the loads have their buffers
     mark = u_l2.events.size();
     u_l2.hold_all = 1;
-    for (int i = 0; i < int'(FILL_BUFFERS); i++) misses.push_back(u_core.push_load(SIZE_D, 0, base + 64 * longint'(i)));
+    if (with_drain) begin
+      store = u_core.push_store(SIZE_D, drained, random_data());
+      u_core.prog[store].hold_retire = 1;
+    end
+    for (int i = 0; i < load_buffers; i++) misses.push_back(u_core.push_load(SIZE_D, 0, base + 64 * longint'(i)));
     run_program_start();
     waited = 0;
-    while (u_l2.fills_in_flight(0) < int'(FILL_BUFFERS)) begin
+    while (u_l2.fills_in_flight(0) < load_buffers) begin
       cycles(1);
       if (errors != 0) finish(0);
       if (++waited > 2000) begin
-        tb_error($sformatf("round %0d: only %0d of %0d fill buffers took a request", round,
-                           u_l2.fills_in_flight(0), FILL_BUFFERS));
+        tb_error($sformatf("round %0d: only %0d of %0d fill buffers took a load's request", round,
+                           u_l2.fills_in_flight(0), load_buffers));
         finish(0);
       end
     end
+    if (with_drain) begin
+      u_core.prog[store].hold_retire = 0;
+      waited = 0;
+      while (u_l2.find_event(0, "GetM", drained >> 6, mark) < 0) begin
+        cycles(1);
+        if (errors != 0) finish(0);
+        if (++waited > 2000) begin
+          tb_error($sformatf("round %0d: the drain took no fill buffer with one left free by the loads", round));
+          finish(0);
+        end
+      end
+    end
+    cycles(1);
+    if (u_l2.fills_in_flight(0) != busy)
+      tb_error($sformatf("round %0d: %0d fills open before the hit, not %0d", round, u_l2.fills_in_flight(0),
+                         busy));
 
     // One op at a time, so that the hit meets no other load at issue
     hit = u_core.push_load(mem_size_e'(round % 4), round % 2, warm_line + 8 * longint'(round));
@@ -51,9 +79,9 @@ task automatic test_fb_full_issue();
     miss = u_core.push_load(SIZE_D, 0, fresh);
     merge = u_core.push_load(SIZE_W, 1, base + 64 * longint'(round) + 12);
     cycles(100);
-    if (u_l2.fills_in_flight(0) != int'(FILL_BUFFERS))
-      tb_error($sformatf("round %0d: %0d fills open while the L2 held every response", round,
-                         u_l2.fills_in_flight(0)));
+    if (u_l2.fills_in_flight(0) != busy)
+      tb_error($sformatf("round %0d: %0d fills open while the L2 held every response, not %0d", round,
+                         u_l2.fills_in_flight(0), busy));
     if (u_core.op_done(miss) || u_core.op_done(merge))
       tb_error($sformatf("round %0d: a load of a line with no data yet wrote back while every response was held",
                          round));
@@ -61,8 +89,8 @@ task automatic test_fb_full_issue();
     u_l2.hold_all = 0;
     run_program();
 
-    $display("fill buffers full: round %0d, hit issued in cycle %0d and written back %0d, fills let go in cycle %0d",
-             round, u_core.prog[hit].issue_cycle, u_core.prog[hit].done_cycle, released);
+    $display("fill buffers full: round %0d, %0d busy, hit issued in cycle %0d and written back %0d, fills let go in cycle %0d",
+             round, busy, u_core.prog[hit].issue_cycle, u_core.prog[hit].done_cycle, released);
     if (u_core.prog[hit].done_cycle != u_core.prog[hit].issue_cycle + 4)
       tb_error($sformatf("round %0d: the hit wrote back %0d cycles after its issue, not 4", round,
                          u_core.prog[hit].done_cycle - u_core.prog[hit].issue_cycle));

@@ -165,7 +165,7 @@ not.
    * - ``atomic_refused`` (min and large builds)
      - A load's fill granted S and then an AMO or LR to the line, with the fill's CompAck held back until 0 to 69 cycles after the refusal. The op's Upgrade must be refused, and its ownership request taken within the CompAck's acknowledge term plus 6 cycles and its P0 waits.
    * - ``drain_refused_fill`` (min and large builds)
-     - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
+     - Every way of a set holds a shared line. Loads take every fill buffer but one for other lines of the set, and a store's drain takes the last one for a further line of the set. Stores to the shared lines then drain, as many at once as the write-combine entries left allow (every way on the large build, one on the min build), while the L2 keeps all these fills back for 200 cycles of refused Upgrade requests. Every buffer must stay busy and no Upgrade or GetM of a shared line may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
    * - ``reserve_fill`` (min and large builds)
      - Loads only, with translation and the prefetcher off. One younger load per fill buffer misses first, and the L2 model answers the first of these 300 cycles after its GetS and the others 150 to 210 cycles later. The oldest load then misses, half of the remaining younger loads miss on new lines right after it, and the other half one a cycle from 0 to 15 cycles after the first answer begins, an offset that moves with each of six rounds. A buffer counts as free from the acceptance of its CompAck, which is no later than the design frees it. No younger GetS may be taken while the oldest load waits and fewer than two buffers are free by that count, so the first GetS after the first CompAck must be the oldest load's. Every round must see the oldest load issue with every buffer busy, the first CompAck more than 8 cycles later, and at least one younger load issued before the oldest load's GetS. The retirement watchdog is 1,500 cycles.
    * - ``reserve_fill_odd`` (large and max builds)

@@ -205,7 +205,7 @@ not.
    * - ``pf_perm_fault``, ``pf_xlate_off``
      - A page without read permission and a walk that faults (no request, no exception, bounded walks), and streams to the ends of buffers with translation off (no request outside the page of the last demand address)
    * - ``pf_toggle``, ``pf_asid``, ``pf_budget``, ``pf_split``, ``pf_reset``, ``pf_mix``
-     - The enable falling and an ASID change or invalidation with probes in flight, a demand burst while prefetches hold their budget, crossing loads with the queue full, a reset in mid-stream with a load in the first cycle after it, and a random mix of every kind around three streams
+     - The enable falling and an ASID change or invalidation with probes in flight, a demand burst while prefetches hold their budget, which must leave exactly one buffer free, a stream behind a burst that leaves it ``PF_FB_FREE`` buffers, where no prefetch may take one, or one more, where exactly one must (one of the last two on the min build), crossing loads with the queue full, a reset in mid-stream with a load in the first cycle after it, and a random mix of every kind around three streams
    * - ``pf_events``
      - The event outputs, with loads pinned to pipes in turn and translation off. A +32 stream with snoops to some prefetched lines before their first load: ``o_pf_fill`` never follows a GetS that a load waited for, and each ``o_pf_use`` pulse must come from the first demand use of a prefetched line, on the pipe of the load issued within 12 cycles before it, with a line taken by SnpUnique fetched again. Then a +64 stream against a slow L2, so that loads merge into prefetches in flight: the pulses must lie between the loads that must pulse and those that may, with at least one merge on the large and small builds
    * - ``pf_toggle_walk``

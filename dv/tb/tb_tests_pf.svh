@@ -952,10 +952,12 @@ function automatic void pf_check_legal_all(int a, int b, int c);
 endfunction
 
 // Prefetches hold their budget while a demand burst comes: the burst gets
-// every other fill buffer, and no prefetch allocates past the budget or
-// below PF_FB_FREE free buffers
+// every other fill buffer but the last, which loads leave to the drain and
+// the atomics unit, and no prefetch allocates past the budget or below
+// PF_FB_FREE free buffers
 task automatic test_pf_budget();
   int expected_prefetch = int'(PF_FB_MAX);
+  int expected_demand = int'(FILL_BUFFERS) - 1 - expected_prefetch;
   pf_setup(0);
   pf_check_demand = 1;
   for (int phase = 0; phase < 3; phase++) begin
@@ -990,9 +992,12 @@ task automatic test_pf_budget();
       1: if (pf_prefetch_gets != prefetches0)
         tb_error($sformatf("%0d prefetch fills with only %0d buffers free", pf_prefetch_gets - prefetches0,
                            FILL_BUFFERS - pf_open_demand - pf_open_prefetch + pf_prefetch_gets - prefetches0));
-      default: if (pf_prefetch_gets - prefetches0 != 1)
-        tb_error($sformatf("%0d prefetch fills with %0d buffers free before them, one was allowed",
-                           pf_prefetch_gets - prefetches0, int'(PF_FB_FREE) + 1));
+      default: begin
+        if (pf_prefetch_gets - prefetches0 != 1)
+          tb_error($sformatf("%0d prefetch fills with %0d buffers free before them, one was allowed",
+                             pf_prefetch_gets - prefetches0, int'(PF_FB_FREE) + 1));
+        else pf_budget_last_free(burst);
+      end
     endcase
     if (phase == 0) begin
       prefetches0 = pf_prefetch_gets;
@@ -1001,9 +1006,9 @@ task automatic test_pf_budget();
         void'(u_core.push_load(SIZE_D, 0, burst_pa + 64'h1040 * longint'(i)));
       cycles(400);
       $display("pf_budget burst: %0d demand GetS open, %0d prefetch", pf_open_demand, pf_open_prefetch);
-      if (pf_open_demand != FILL_BUFFERS - expected_prefetch)
-        tb_error($sformatf("the demand burst got %0d fill buffers with %0d held by prefetches of %0d",
-                           pf_open_demand, pf_open_prefetch, FILL_BUFFERS));
+      if (pf_open_demand != expected_demand)
+        tb_error($sformatf("demand loads hold %0d fill buffers with %0d held by prefetches of %0d, not %0d with one left free",
+                           pf_open_demand, pf_open_prefetch, FILL_BUFFERS, expected_demand));
       if (pf_prefetch_gets != prefetches0)
         tb_error("a prefetch allocated during the demand burst with its budget spent");
       u_core.u_cover.sample_pf_burst();
@@ -1016,6 +1021,30 @@ task automatic test_pf_budget();
     tb_error($sformatf("%0d prefetch fills open at once, the budget is %0d", pf_max_open_prefetch,
                        PF_FB_MAX));
 endtask
+
+// The one prefetch of phase 2 must have found exactly PF_FB_FREE + 1 buffers
+// free, with the burst and the stream's own line holding the others. Every
+// demand load then had its buffer, so the head load was not waiting for one
+// and only PF_FB_FREE must stay free. On the min build that is a prefetch
+// taking one of the last two buffers.
+function automatic void pf_budget_last_free(int burst);
+  int taken = -1;
+  int demand, prefetch;
+  for (int i = 0; i < FB_MAX; i++) begin
+    if (pf_gets_open[i] >= 0 && pf_gets[pf_gets_open[i]].prefetch) taken = pf_gets_open[i];
+  end
+  if (taken < 0) begin
+    tb_error("the prefetch of phase 2 has no open GetS");
+    return;
+  end
+  demand = pf_open_before(0, pf_gets[taken].sent);
+  prefetch = pf_open_before(1, pf_gets[taken].sent) - 1;
+  $display("pf_budget phase 2: prefetch GetS in cycle %0d with %0d demand and %0d prefetch fills open before it",
+           pf_gets[taken].sent, demand, prefetch);
+  if (demand != burst + 1 || int'(FILL_BUFFERS) - demand - prefetch != int'(PF_FB_FREE) + 1)
+    tb_error($sformatf("the prefetch of phase 2 found %0d buffers free and %0d demand fills open, not %0d and %0d, so the case was not reached",
+                       int'(FILL_BUFFERS) - demand - prefetch, demand, int'(PF_FB_FREE) + 1, burst + 1));
+endfunction
 
 // Line-crossing loads, some across pages, among streams that keep the
 // prefetch queue full behind a slow L2

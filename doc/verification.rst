@@ -91,7 +91,7 @@ not.
    * - ``cold_miss``, ``merge_miss``, ``evict_wb``, ``upgrade``, ``fb_exhaust``
      - Cold misses, secondary-miss merges, evictions with write-back, upgrades from S while misses fill the same set, fill-buffer exhaustion and back-to-back fills. In ``fb_exhaust`` the most fills open at once must be exactly ``FILL_BUFFERS - 1``, because loads leave the last buffer to the drain and the atomics unit.
    * - ``fb_full_issue``
-     - A hit, a new miss and a load of a line being filled issue while every fill buffer that loads may take (all but one) has its GetS open. The hit writes back 4 cycles after its issue before any fill arrives, the new miss leaves the last buffer free and asks only once a buffer frees, and the third load merges into the open fill.
+     - Loads open a GetS in every fill buffer they may take, all but one, and in the last two of four rounds a committed store's drain then takes the last buffer. A hit, a new miss and a load of a line being filled issue next. The hit writes back 4 cycles after its issue before any fill arrives, the new miss asks only once a buffer frees and never takes the one that loads leave free, and the third load merges into the open fill.
    * - ``wb_full_fill``
      - One set more than there are write-back entries has only dirty lines, and a miss goes into each. The last fill arrives while every entry has its PutM open, and its CompAck comes only after a PutAck has freed an entry for its dirty victim.
    * - ``split_tlb_forward``
@@ -165,7 +165,7 @@ not.
    * - ``atomic_refused`` (min and large builds)
      - A load's fill granted S and then an AMO or LR to the line, with the fill's CompAck held back until 0 to 69 cycles after the refusal. The op's Upgrade must be refused, and its ownership request taken within the CompAck's acknowledge term plus 6 cycles and its P0 waits.
    * - ``drain_refused_fill`` (min and large builds)
-     - Every way of a set holds a shared line, a store to each drains while every fill buffer waits for a load's fill of another line of the set, and the L2 keeps those fills back for 200 cycles of refused Upgrade requests. No Upgrade or GetM may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
+     - Every way of a set holds a shared line. Loads take every fill buffer but one for other lines of the set, and a store's drain takes the last one for a further line of the set. Stores to the shared lines then drain, as many at once as the write-combine entries left allow (every way on the large build, one on the min build), while the L2 keeps all these fills back for 200 cycles of refused Upgrade requests. Every buffer must stay busy and no Upgrade or GetM of a shared line may go out before the fills, the loads must then retire within ``40 * D_fill`` of the fills' release, and the loads and stores must give their values.
    * - ``reserve_fill`` (min and large builds)
      - Loads only, with translation and the prefetcher off. One younger load per fill buffer that loads may take (``FILL_BUFFERS - 1``) misses first, and the L2 model answers the first of these 300 cycles after its GetS and the others 150 to 210 cycles later. The oldest load then misses, half of the remaining younger loads miss on new lines right after it, and the other half one a cycle from 0 to 15 cycles after the first answer begins, an offset that moves with each of six rounds. A buffer counts as free from the acceptance of its CompAck, which is no later than the design frees it. No GetS may be taken with fewer than two buffers free by that count, and no younger GetS while the oldest load waits and fewer than three are free, so the first GetS after the first CompAck must be the oldest load's. Every round must see the oldest load issue with ``FILL_BUFFERS - 1`` buffers busy, the first CompAck more than 8 cycles later, and at least one younger load issued before the oldest load's GetS. The retirement watchdog is 1,500 cycles.
    * - ``reserve_fill_odd`` (large and max builds)
@@ -207,7 +207,7 @@ not.
    * - ``pf_perm_fault``, ``pf_xlate_off``
      - A page without read permission and a walk that faults (no request, no exception, bounded walks), and streams to the ends of buffers with translation off (no request outside the page of the last demand address)
    * - ``pf_toggle``, ``pf_asid``, ``pf_budget``, ``pf_split``, ``pf_reset``, ``pf_mix``
-     - The enable falling and an ASID change or invalidation with probes in flight, a demand burst while prefetches hold their budget, crossing loads with the queue full, a reset in mid-stream with a load in the first cycle after it, and a random mix of every kind around three streams
+     - The enable falling and an ASID change or invalidation with probes in flight, a demand burst while prefetches hold their budget, which must leave exactly one buffer free, a stream behind a burst that leaves it ``PF_FB_FREE`` buffers, where no prefetch may take one, or one more, where exactly one must (one of the last two on the min build), crossing loads with the queue full, a reset in mid-stream with a load in the first cycle after it, and a random mix of every kind around three streams
    * - ``pf_events``
      - The event outputs, with loads pinned to pipes in turn and translation off. A +32 stream with snoops to some prefetched lines before their first load: ``o_pf_fill`` never follows a GetS that a load waited for, and each ``o_pf_use`` pulse must come from the first demand use of a prefetched line, on the pipe of the load issued within 12 cycles before it, with a line taken by SnpUnique fetched again. Then a +64 stream against a slow L2, so that loads merge into prefetches in flight: the pulses must lie between the loads that must pulse and those that may, with at least one merge on the large and small builds
    * - ``pf_toggle_walk``

@@ -159,6 +159,14 @@ The layout settings behind these are described in *Saltpan-LSU layout*.
   after detailed routing keeps the choice made on global routes.
 - Setup repair aims 100 ps past zero on every path. A smaller margin might
   save area and power but is untried.
+- Hold at BC on the large build ends at +7.4 ps on an output path, below
+  the 20 ps past zero that hold repair aims for, so that port keeps less
+  margin for the drift of the neighbour's tree and wires than intended.
+- The setup repair after clock-tree synthesis can move logic across a unit's
+  border and give the unit ports of its own, which the border check of
+  ``make pnr`` refuses. It happened once, in load pipe 0 of the large
+  build, in a layout of an earlier revision, so a layout that breaks a
+  border must be run again.
 - Nothing is optimized across a unit's border and unread logic stays in the
   layout. Cells that drive unit outputs as ties, feedthroughs or unread
   outputs (listed per unit by ``make pnr``) may not be resized.

@@ -129,47 +129,47 @@ Layout results
      - Large build
      - Small build
    * - Setup at WC, worst slack after route
-     - +94.1 ps, no failing endpoint
-     - +208.5 ps, no failing endpoint
+     - +78.9 ps, no failing endpoint
+     - +157.0 ps, no failing endpoint
    * - Hold at BC, worst slack after route
-     - +24.6 ps, no failing endpoint
-     - +22.3 ps, no failing endpoint
+     - +7.4 ps, no failing endpoint
+     - +22.6 ps, no failing endpoint
    * - Hold at WC and setup at BC, worst slack
-     - +53.3 ps and +632.1 ps
-     - +42.3 ps and +659.3 ps
+     - +42.5 ps and +632.8 ps
+     - +35.2 ps and +622.1 ps
    * - Port paths, setup at WC (from inputs, to outputs)
-     - +94.1 ps, +262.3 ps
-     - +208.5 ps, +323.3 ps
+     - +78.9 ps, +245.0 ps
+     - +157.0 ps, +202.5 ps
    * - Port paths, hold at BC (from inputs, to outputs)
-     - +53.9 ps, +37.1 ps
-     - +34.7 ps, +26.7 ps
+     - +63.5 ps, +7.4 ps
+     - +40.4 ps, +33.0 ps
    * - Nets routed, router DRC violations
-     - 666,170, 0
-     - 436,967, 0
+     - 663,791, 0
+     - 441,262, 0
    * - Standard cells, macros
-     - 679,020, 76 (27,327 um2)
-     - 444,586, 32 (11,557 um2)
+     - 675,371, 76 (27,327 um2)
+     - 448,741, 32 (11,557 um2)
    * - Cells and macros, core
-     - 113,191 um2, 49% of a 231,054 um2 core
-     - 69,895 um2, 48% of a 144,439 um2 core
+     - 112,858 um2, 49% of a 230,613 um2 core
+     - 70,747 um2, 49% of a 144,234 um2 core
    * - Hold buffers after clock-tree synthesis, after global routing
-     - 1,186, 8,187
-     - 2,035, 5,961
+     - 1,777, 9,940
+     - 2,602, 5,676
    * - Power at WC and BC, the flow's default activity
-     - 150.0 mW, 188.0 mW
-     - 84.5 mW, 114.0 mW
+     - 151.0 mW, 188.0 mW
+     - 84.6 mW, 114.0 mW
    * - Clock tree latency at WC, at BC
-     - 418.9 to 771.9 ps, 263.8 to 459.3 ps
-     - 289.2 to 680.8 ps, 173.1 to 390.6 ps
+     - 320.0 to 745.2 ps, 202.7 to 434.2 ps
+     - 262.4 to 585.0 ps, 154.0 to 340.7 ps
    * - Clock buffers
-     - 4,444
-     - 3,117
+     - 4,002
+     - 2,416
    * - Units and parts with the ports of their RTL module, unit outputs without a driver
      - 24 of 24 (13 units and 11 parts), none
      - 13 of 13, none
    * - Unread unit and part inputs joined to their signal after the layout (``6_final_joined.v``)
-     - 220
-     - none
+     - 225
+     - 2
 
 The clock-tree builder gives each unit a buffer of its own at the unit's
 clock port, but it skips a unit whose module holds a register marked
@@ -186,7 +186,7 @@ the layouts above it released one register in the small build and none in
 the large one.
 
 All figures are printed by ``make pnr BUILD=large`` and ``make pnr
-BUILD=small`` on commit 4c1b322, whose inputs to the layout are those of
+BUILD=small`` on commit 62a2dd3, whose inputs to the layout are those of
 this revision. Both targets ran to their end, joins and checks included.
 
 Joining unit inputs after the layout
@@ -242,7 +242,7 @@ netlists).
 Equivalence of the routed netlists
 ----------------------------------
 
-``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. In the large build the load queue and the store queue are proved as their parts (the store queue's forwarding select once per load pipe) and the rest of each unit with its parts as boxes (``lq_rest``, ``sq_rest``). Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout), which neither layout below needed. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to 657,505 on the large build and 432,275 on the small build, on commit 4c1b322. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran three at a time with two threads each on the large build, and one at a time with three threads on the small build, beside another layout, proofs and simulations, so the times are those of a loaded eight-core machine.
+``make pnr-equiv-units`` proves each unit module of a routed netlist equal to its unit's RTL, and the top's own logic (``glue``) equal to the top's RTL with every unit as a box, each for every input sequence from any power-up state of the netlist. It reads ``6_final_joined.v``. In the large build the load queue and the store queue are proved as their parts (the store queue's forwarding select once per load pipe) and the rest of each unit with its parts as boxes (``lq_rest``, ``sq_rest``). Where the layout's own logic inside a unit reads an input that the unit's RTL does not read, that unit is proved together with the top's logic (``glue+UNIT``, see Joining unit inputs after the layout), which neither layout below needed. The equivalence checker proves each job on its own, and the jobs are joined by the argument of Joining the unit proofs, below. The cells of the jobs add up to 654,902 on the large build and 436,560 on the small build, on commit 62a2dd3. The search takes the stages of the layout's own synthesis as hints first, and those of each unit synthesized alone (``UNIT_EQ_HINTS``, from ``tools/unit_equiv.sh -S``) where the first set leaves a job undecided. The jobs ran three at a time with two threads each on the large build, and one at a time with three threads on the small build, beside another layout, proofs and simulations, so the times are those of a loaded eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -251,86 +251,86 @@ Equivalence of the routed netlists
      - Large build
      - Small build
    * - top's own logic (glue)
-     - 11,239 cells, 1 s, 161 MB, proved
-     - 6,364 cells, 1 s, 162 MB, proved
+     - 10,064 cells, 1 s, 160 MB, proved
+     - 6,139 cells, 1 s, 185 MB, proved
    * - dispatch
-     - 1,850 cells, 1 s, 144 MB, proved
-     - 1,416 cells, 0 s, 141 MB, proved
+     - 1,756 cells, 1 s, 145 MB, proved
+     - 1,476 cells, 1 s, 147 MB, proved
    * - ordering unit
-     - 2,081 cells, 6 s, 177 MB, proved
-     - 1,999 cells, 4 s, 241 MB, proved
+     - 2,033 cells, 6 s, 171 MB, proved
+     - 2,025 cells, 3 s, 232 MB, proved
    * - dependence predictor
-     - 75,081 cells, 284 s, 1,983 MB, proved
-     - 71,951 cells, 1,331 s, 3,273 MB, proved
+     - 74,561 cells, 657 s, 2,135 MB, proved
+     - 76,612 cells, 497 s, 2,299 MB, proved
    * - load queue, whole
      - kept as parts, below
-     - 48,306 cells, 24 s, 678 MB, proved
+     - 48,830 cells, 15 s, 685 MB, proved
    * - load queue, wake-up part (``sp_load_queue_wait``)
-     - 28,812 cells, 19 s, 615 MB, proved
+     - 27,482 cells, 24 s, 640 MB, proved
      - in the whole unit
    * - load queue, violation part (``sp_load_queue_viol``)
-     - 95,266 cells, 46 s, 910 MB, proved
+     - 95,098 cells, 75 s, 944 MB, proved
      - in the whole unit
    * - load queue, replay part (``sp_load_queue_replay``)
-     - 4,281 cells, 2 s, 179 MB, proved
+     - 4,229 cells, 3 s, 179 MB, proved
      - in the whole unit
    * - load queue, performance part (``sp_load_queue_perf``)
-     - 1,162 cells, 1 s, 148 MB, proved
+     - 1,134 cells, 5 s, 150 MB, proved
      - in the whole unit
    * - load queue, the rest with its parts as boxes
-     - 44,323 cells, 35 s, 681 MB, proved
+     - 43,517 cells, 51 s, 675 MB, proved
      - in the whole unit
    * - store queue, whole
      - kept as parts, below
-     - 29,658 cells, 34 s, 1,099 MB, proved
+     - 29,495 cells, 29 s, 1,210 MB, proved
    * - store queue, data part (``sp_store_queue_data``)
-     - 2,637 cells, 10 s, 286 MB, proved, with the stages of its own synthesis, after the layout's left it undecided
+     - 2,714 cells, 8 s, 294 MB, proved, with the stages of its own synthesis, after the layout's left it undecided
      - in the whole unit
    * - store queue, head part (``sp_store_queue_head``)
-     - 2,145 cells, 4 s, 165 MB, proved
+     - 2,170 cells, 6 s, 155 MB, proved
      - in the whole unit
    * - store queue, completion part (``sp_store_queue_cmpl``)
-     - 5,106 cells, 15 s, 298 MB, proved
+     - 5,051 cells, 34 s, 424 MB, proved
      - in the whole unit
    * - store queue, count part (``sp_store_queue_count``)
-     - 803 cells, 2 s, 140 MB, proved
+     - 666 cells, 1 s, 146 MB, proved
      - in the whole unit
    * - store queue, forwarding select of load pipe 0
-     - 16,232 cells, 55 s, 1,501 MB, proved
+     - 16,598 cells, 60 s, 1,534 MB, proved
      - in the whole unit
    * - store queue, forwarding select of load pipe 1
-     - 16,396 cells, 56 s, 1,601 MB, proved
+     - 16,263 cells, 50 s, 1,501 MB, proved
      - no second load pipe
    * - store queue, the rest with its parts as boxes
-     - 79,007 cells, 386 s, 1,892 MB, proved
+     - 79,924 cells, 386 s, 1,757 MB, proved
      - in the whole unit
    * - store-address pipe
-     - 5,420 cells, 10 s, 558 MB, proved
-     - 4,982 cells, 5 s, 469 MB, proved
+     - 5,398 cells, 6 s, 558 MB, proved
+     - 4,771 cells, 4 s, 453 MB, proved
    * - load pipe 0
-     - 7,312 cells, 7 s, 559 MB, proved
-     - 6,677 cells, 5 s, 470 MB, proved
+     - 6,961 cells, 5 s, 585 MB, proved
+     - 6,804 cells, 4 s, 487 MB, proved
    * - load pipe 1
-     - 7,286 cells, 6 s, 563 MB, proved
+     - 6,929 cells, 3 s, 598 MB, proved
      - no second load pipe
    * - DTLB
-     - 35,575 cells, 22 s, 659 MB, proved
-     - 30,343 cells, 10 s, 653 MB, proved
+     - 35,810 cells, 18 s, 622 MB, proved
+     - 30,113 cells, 8 s, 582 MB, proved
    * - data cache
-     - 87,982 cells, 161 s, 1,303 MB, proved
-     - 165,581 cells, 104 s, 1,837 MB, proved
+     - 87,383 cells, 183 s, 1,365 MB, proved
+     - 164,976 cells, 70 s, 1,893 MB, proved
    * - miss unit
-     - 67,457 cells, 70 s, 970 MB, proved
-     - 37,045 cells, 17 s, 678 MB, proved
+     - 68,946 cells, 61 s, 988 MB, proved
+     - 37,326 cells, 15 s, 651 MB, proved
    * - store drain
-     - 35,503 cells, 43 s, 640 MB, proved
-     - 17,806 cells, 8 s, 621 MB, proved
+     - 35,726 cells, 30 s, 669 MB, proved
+     - 17,818 cells, 8 s, 611 MB, proved
    * - atomics unit
-     - 1,738 cells, 1 s, 147 MB, proved
-     - 1,686 cells, 1 s, 144 MB, proved
+     - 1,750 cells, 1 s, 148 MB, proved
+     - 1,678 cells, 1 s, 145 MB, proved
    * - prefetcher
-     - 22,811 cells, 86 s, 687 MB, proved
-     - 8,461 cells, 5 s, 459 MB, proved
+     - 22,739 cells, 42 s, 690 MB, proved
+     - 8,497 cells, 4 s, 455 MB, proved
 
 The load queue's pick logic (``sp_load_queue_pick``) is instantiated inside
 the replay and violation parts, not by the load queue itself, so it is
@@ -413,7 +413,7 @@ Synthesis and gate-level runs
      - 540,516 cells, 87,029 of them registers (101,339 um2). The layout estimate meets the clock with 98 ps to spare. Before any repair, with ideal clocks and fan-out wires, the worst endpoints are negative in twelve units (-370.8 ps in the prefetcher)
      - ``make synth``
    * - Gate-level runs of the synthesized netlist from unknown values (``target_lat4``, ``random`` with seed 1, and ``reset_mid`` with every output checked known after reset and the strict value checks), on this RTL
-     - large build (543,456 cells) 3 of 3 passed, small build (364,757 cells) 3 of 3 passed
+     - large build (543,690 cells) 3 of 3 passed, small build (365,305 cells) 3 of 3 passed
      - ``make gls``, ``make gls GLS_BUILD=small``
    * - Equivalence of each unit's own netlist, synthesized alone, with its RTL, large build, run on the RTL of release 1.0 and not since
      - all 13 units proved. The predictor needed a wall budget of 2,400 s and the store queue 7 GB

@@ -200,10 +200,10 @@ Outside CI:
 
 | Check | Result | Make target |
 |---|---|---|
-| Layout of the large build at 2.6 ns, with a load and an input transition on every port, the load queue's and store queue's parts kept | setup at WC +94.1 ps, hold at BC +24.6 ps (hold at WC +53.3 ps, setup at BC +632.1 ps), no failing endpoint, 666,170 nets routed with 0 router DRC violations, 679,020 cells, 150.0 mW at WC, every unit and part keeping its borders | `make pnr BUILD=large` on commit 4c1b322 |
-| Layout of the small build at 2.6 ns | setup at WC +208.5 ps, hold at BC +22.3 ps (hold at WC +42.3 ps, setup at BC +659.3 ps), no failing endpoint, 436,967 nets routed with 0 router DRC violations, 444,586 cells, 84.5 mW at WC, every unit keeping its borders | `make pnr BUILD=small` on commit 4c1b322 |
-| Routed netlists against the RTL, unit by unit | large build: all 25 jobs proved (13 units, the load queue's four parts and the store queue's six part instances with the rest of each unit, and the top's logic), 657,505 cells, the store queue's data part with the stages of its own synthesis after the layout's left it undecided. Small build: all 14 jobs proved (13 units and the top's logic), 432,275 cells. Both on commit 4c1b322 | `make pnr-equiv-units` |
-| Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed | `make gls`, `make gls GLS_BUILD=small` |
+| Layout of the large build at 2.6 ns, with a load and an input transition on every port, the load queue's and store queue's parts kept | setup at WC +78.9 ps, hold at BC +7.4 ps (hold at WC +42.5 ps, setup at BC +632.8 ps), no failing endpoint, 663,791 nets routed with 0 router DRC violations, 675,371 cells, 151.0 mW at WC, every unit and part keeping its borders | `make pnr BUILD=large` on commit 62a2dd3 |
+| Layout of the small build at 2.6 ns | setup at WC +157.0 ps, hold at BC +22.6 ps (hold at WC +35.2 ps, setup at BC +622.1 ps), no failing endpoint, 441,262 nets routed with 0 router DRC violations, 448,741 cells, 84.6 mW at WC, every unit keeping its borders | `make pnr BUILD=small` on commit 62a2dd3 |
+| Routed netlists against the RTL, unit by unit | large build: all 25 jobs proved (13 units, the load queue's four parts and the store queue's six part instances with the rest of each unit, and the top's logic), 654,902 cells, the store queue's data part with the stages of its own synthesis after the layout's left it undecided. Small build: all 14 jobs proved (13 units and the top's logic), 436,560 cells. Both on commit 62a2dd3 | `make pnr-equiv-units` |
+| Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed, on commit 62a2dd3 | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | on the present line-pipe model: eleven runs with no error (the largest 1,105,925 states), `line_pipe_three_ways` stopped at its 300 s time-out on a loaded machine, the removal runs of the group order and of held drains ahead of installs end with their error, and `line_pipe_no_held_victim` no longer finds its error, which fails `make model` (*Saltpan-LSU known issues*) | `make model` |
 | Soak of the RTL before the present line-pipe order, with the prefetcher enabled: the two-node tests on the large and min builds (random and its three forms, `hot_word`, `amo_contend`, `lr_sc_contend`, `store_line`, the snoop starvation, fill order, snoop set, flood, queue and stream tests, `held_snoop_pass`, litmus and atomic litmus), and the single-node random tests on the large, min and small builds, seeds from 6000 | 3,130 runs, 3,116 passed (88.3 million cycles in the passing runs). The 14 failures are all `snoop_starve_store` on the large build, 14 of its 32 seeds, which hang (*Saltpan-LSU known issues*); two of them are in the test list as known failures. All 14 litmus runs allowed by the checker | `make soak-multi`, `make soak-top` with `TB_COVERAGE=0` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |

@@ -22,6 +22,13 @@ one each load, store and atomic value is right.
   forms hung, and on the large build with the group order alone 16 of 16
   drains lost X this way and 10 performed later than ``B_own``.
 
+The ``turn`` tests pass. An AMO at the retire pointer, with younger loads
+missing in its set, has its GetM taken at most 91 cycles after it is ready
+against the term of 112 on the large build, 51 of 72 on the small build and
+23 of 42 on the min build (``make run-top_turn_atomic_<build>``), and a
+drain asks for its line at most 90, 50 and 22 cycles after its store
+retires (``make run-top_turn_drain_<build>``).
+
 The two seeds of ``snoop_starve_store`` on the large build (6000 and 6006)
 that hung before drains and atomics got their place in a group pass now.
 

@@ -83,15 +83,12 @@ Checks not built or not run
   before any install can take its line, so the run finds no error (90,819
   states). The rule is still in the design, but the model no longer shows
   at that size that it is needed. A larger size for the run is not tried.
-- This RTL, with its group order and held ops ahead of installs, has not
-  been soaked. The soaks in the README ran on earlier RTL. A soak of the
-  step before held ops went ahead of installs (group order alone) ran
-  ``snoop_starve_store`` on 32 seeds each of the large and small builds,
-  ``hold_behind_installs`` on 16 seeds of each of three builds and the min
-  build's ``thrash_load`` and ``thrash_store`` on 16 seeds each. It found the
-  overflow of the group's snoop count that this RTL mends, and the drains
-  that lost their line on the large build, which held ops ahead of installs
-  mend.
+- The soak of this RTL (320 seeds, README) is short against the earlier
+  soaks. It ran the random single-node tests and four two-node tests, not
+  ``snoop_starve_store``, ``hold_behind_installs`` or the thrash tests.
+- The line-pipe model has no fill buffers, so the buffer that loads leave
+  to the drain and the atomics unit is checked only by the tests and the
+  assertions of the miss unit.
 - The proofs of each unit's own netlist (``make unit-equiv``) and ``make
   synth`` were not run on this RTL, and the synthesis figures below are of
   the RTL before the group order. The layouts of both builds, their

@@ -83,9 +83,8 @@ Checks not built or not run
   before any install can take its line, so the run finds no error (90,819
   states). The rule is still in the design, but the model no longer shows
   at that size that it is needed. A larger size for the run is not tried.
-- The soak of this RTL (320 seeds, README) is short against the earlier
-  soaks. It ran the random single-node tests and four two-node tests, not
-  ``snoop_starve_store``, ``hold_behind_installs`` or the thrash tests.
+- The soak of this RTL (384 seeds, README) is short against the earlier
+  soaks, with 16 to 48 seeds a test and most tests on the min build only.
 - The line-pipe model has no fill buffers, so the buffer that loads leave
   to the drain and the atomics unit is checked only by the tests and the
   assertions of the miss unit.

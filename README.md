@@ -205,7 +205,7 @@ Outside CI:
 | Routed netlists against the RTL, unit by unit | large build: all 25 jobs proved (13 units, the load queue's four parts and the store queue's six part instances with the rest of each unit, and the top's logic), 654,902 cells, the store queue's data part with the stages of its own synthesis after the layout's left it undecided. Small build: all 14 jobs proved (13 units and the top's logic), 436,560 cells. Both on commit 62a2dd3 | `make pnr-equiv-units` |
 | Gate-level runs of the synthesized netlists from unknown values (`target_lat4`, `random`, `reset_mid` with every output checked known) | large 3 of 3 passed, small 3 of 3 passed, on commit 62a2dd3 | `make gls`, `make gls GLS_BUILD=small` |
 | Protocol model checks | on the present line-pipe model: eleven runs with no error (the largest 1,105,925 states), `line_pipe_three_ways` stopped at its 300 s time-out on a loaded machine, the removal runs of the group order and of held drains ahead of installs end with their error, and `line_pipe_no_held_victim` no longer finds its error, which fails `make model` (*Saltpan-LSU known issues*) | `make model` |
-| Soak of this RTL (commit 62a2dd3): single-node `random` on the min, large and small builds, `random_atomic` on the min and large builds, `random_ord` on the min build, and the two-node `random`, `amo_contend`, `store_line` and `lr_sc_contend` on the min build and `amo_contend` on the large build, seeds from 7000 | 320 runs of 9.7 million cycles, all passed | `make soak-top`, `make soak-multi` with `TB_COVERAGE=0` |
+| Soak of this RTL (commit 62a2dd3): single-node `random` on the min, large and small builds, `random_atomic` on the min and large builds, `random_ord`, `thrash_load` and `thrash_store` on the min build, and the two-node `random`, `amo_contend`, `store_line` and `lr_sc_contend` on the min build, `amo_contend` on the large build and `snoop_starve_store` on both, seeds from 7000 | 384 runs of 11.3 million cycles, all passed | `make soak-top`, `make soak-multi` with `TB_COVERAGE=0` |
 | Soak of the RTL before the present line-pipe order, with the prefetcher enabled: the two-node tests on the large and min builds (random and its three forms, `hot_word`, `amo_contend`, `lr_sc_contend`, `store_line`, the snoop starvation, fill order, snoop set, flood, queue and stream tests, `held_snoop_pass`, litmus and atomic litmus), and the single-node random tests on the large, min and small builds, seeds from 6000 | 3,130 runs, 3,116 passed (88.3 million cycles in the passing runs). The 14 failures are all `snoop_starve_store` on the large build, 14 of its 32 seeds, which hang (*Saltpan-LSU known issues*); two of them are in the test list as known failures. All 14 litmus runs allowed by the checker | `make soak-multi`, `make soak-top` with `TB_COVERAGE=0` |
 | Soak of the single-node random tests (`random`, `random_xlate`, `random_hot`, `random_atomic`, `random_ord`, `mdp_flush_storm`) on the large, small and min builds, seeds 300 to 689 each | 7,020 runs of 239.4 million cycles, all passed | the simulator builds of `make test` (`TB_COVERAGE=0`), run as `Vtb_top +test=<test> +seed=<N> +verilator+rand+reset+2 +verilator+seed+<N>` |
 | Soak of the multi-node tests on the large and min builds with two and four nodes and the small build with two (random, `hot_word`, the contention and progress-bound tests, the directed tests, and the litmus and atomic litmus files), seeds from 300 upward | 25,797 runs of 89.0 million cycles, 25,791 passed. The six that failed are the known failures. No watchdog, timeout, assertion, reference-model or checker failure, and all 83 litmus runs allowed by the checker | the same simulator builds, run with other seeds |

@@ -162,39 +162,37 @@ the prefetcher enabled.
 |---|---|---|
 | Lint, Verilator `-Wall` and slang, four builds and the shared modules | clean | `make lint` |
 | Elaboration by the synthesis tool's lint, four builds | no latch, loop, undriven or multiply driven net, with the warnings listed in *Saltpan-LSU known issues* | `make elab` |
-| Unit, top-level, multi-node, litmus and replay tests, four builds | 727 tests, ten of them listed known failures. The last whole CI run is of the RTL before the present line-pipe order (below). On this RTL the data-cache benches and the held-op tests were run singly. The other tests of the line-pipe change (the hang's seeds, the snoop and fill bound tests, the thrash tests and the `turn` tests) were run singly on the step before it, the group order without held ops ahead of installs | `make test` |
+| Unit, top-level, multi-node, litmus and replay tests, four builds | 730 tests, four of them listed known failures, in the last whole CI run of this RTL (below) | `make test` |
 | Axiomatic checker against labelled executions, every litmus outcome and a brute-force model | all answers as labelled | `make test` (`axiom_selftest`) |
-| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.2% of lines and 93.7% of branches, small 97.4% and 92.6%, min 97.5% and 92.9%, max 98.3% and 93.9%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
+| Line and branch coverage of the RTL, four builds, top-level and two-node tests | large 98.3% of lines and 93.8% of branches, small 97.4% and 92.6%, min 97.4% and 92.9%, max 98.3% and 93.8%, after the exclusions of `dv/coverage/exclusions.txt`, each with its reason (target 90% of each) | `make coverage` |
 | Cover points of the test plan (seven, for the requirements' corner cases and the hold window) | every point hit | `make coverage` (`coverage_points`) |
 | Covergroup bins of the interface rules (ordering class, fence sets, snoops, full tables, split halves, merged stores, atomics, prefetcher) | 185 of 186 hit on the four builds together. The one left (`lr_x_refused`) is listed with its reason in *Coverage* | `make coverage` (`coverage_bins`) |
 | Forwarding selection, 4-entry store queue | proved by k-induction at depth 3 | `make formal` |
 | Same-line drain order, release order, nothing lost or duplicated, 2 write-combine entries | proved by k-induction at depth 3 | `make formal` |
-| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 49 rows. In the last whole CI run, of the RTL before the present line-pipe order, 44 were caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 survived as before with its proof of equality on the min build, in three parts joined by an argument (*Mutants*, section Recording a proof). With the present line-pipe order the line pipe's row m054 lost its line, and the new rows m056 and m057 and the rows m036 and m037 of the same file were caught by `dcache_min`. On this RTL, where loads leave the last free fill buffer to the drain and the atomics unit, the miss unit's row m021 lost its line. Rows m020 and m052 were caught by `miss_unit_min` with its cases of the kept buffer. Of the new rows, m059 was caught by the cycle watchdog of `top_turn_atomic_min`, and m058, which survived that test, by `miss_unit_min`, now its test | `make mutants` |
+| Planted faults of the twelve units (deliberate test bugs, each in a copy) | 49 rows. In the last whole CI run of this RTL, 46 were caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 survived with its proof of equality on the min build for these sources, in three parts joined by an argument (*Mutants*, section Recording a proof) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run`, in a clean clone of this work before the
-present line-pipe order, the 24 new prefetch tests and the six `turn`
-tests, on the eight-core
-machine, passed in 2,588 s with 14,336 s of CPU in its jobs and a pool peak
-of 6,728 MiB. A soak at the lowest priority and single test runs shared the
-machine with it for all of its time. The stages before coverage share one
-job pool, so their wall clocks overlap. A whole `bash .ci/run` of this RTL in a clean
-clone, beside the last layout proofs and model runs, took 2,834 s and failed
-only on planted-fault row m035, whose proof for these sources was recorded
-after it (`make mutant-proof-m035`): 717 tests passed with the ten listed
-known failures, 45 rows were caught and two waived.
+The last whole `bash .ci/run` of this RTL, on the eight-core machine,
+passed in 1,924 s with 13,327 s of CPU in its jobs and a pool peak of
+6,528 MiB: 726 tests passed and the four listed known failures failed as
+listed, 46 planted-fault rows were caught, two waived and one proved equal,
+and the coverage and four-state stages passed. It ran in a clone whose
+compiler cache still held the objects of an earlier run that was stopped,
+so its simulator builds took less than in a fresh clone, and layout proofs
+and soaks shared the machine with it. The stages before coverage share one
+job pool, so their wall clocks overlap.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 19 | 32 |
-| Elaboration | 1 | 2 | 2 |
-| Proofs | 1 | 109 | 174 |
-| Simulator builds | 42 | 1,751 | 5,931 |
-| Test runs | 697 | 1,231 | 5,124 |
-| Planted-fault rows | 47 | 1,522 | 2,222 |
-| Coverage | 1 | 4 | 15 |
-| Four-state runs | 1 | 107 | 833 |
-| All jobs | 791 | 2,587 | 14,336 |
+| Lint | 1 | 18 | 31 |
+| Elaboration | 1 | 2 | 1 |
+| Proofs | 1 | 122 | 184 |
+| Simulator builds | 42 | 1,150 | 5,004 |
+| Test runs | 730 | 1,053 | 5,046 |
+| Planted-fault rows | 49 | 1,214 | 2,214 |
+| Coverage | 1 | 3 | 13 |
+| Four-state runs | 1 | 107 | 831 |
+| All jobs | 826 | 1,923 | 13,327 |
 
 Outside CI:
 

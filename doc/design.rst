@@ -393,9 +393,9 @@ Upgrades, holds or atomics close every other way of its set. A line that was
 already present when its load became the head, or that was installed in the
 two cycles before the pin, is kept only from its next install.
 
-The head load also keeps the last free fill buffer and the last free walk
-slot. When it goes to sleep because every fill buffer was busy, or because no
-walk slot was free for it, the load queue raises a registered flag for that
+The head load also keeps the last fill buffer free for loads and the last
+free walk slot. When it goes to sleep because no fill buffer was free for
+loads, or because no walk slot was free for it, the load queue raises a registered flag for that
 resource in the cycle after the report and holds it until the load's next
 report, so the flag covers the wake-up and the replay up to the request it
 protects. A replay of the head that loses its bank reports a sleep with no

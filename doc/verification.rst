@@ -394,9 +394,9 @@ memory model*, section Self-test.
    * - ``unit_mdp_<test>``, ``unit_mdp_short_<test>``
      - Dependence predictor
      - Training, dispatch groups, address resolve, flushes (a trained store's queue position reused after its flush, and a flush in about every other cycle), reset and clearing against a store-set model
-   * - ``miss_unit_large``, ``miss_unit_min``
+   * - ``miss_unit_large``, ``miss_unit_small``, ``miss_unit_min``
      - Miss unit
-     - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before and after CompAck and reset during a snoop, each also under acknowledge back-pressure, then snoop answers and CompAcks sharing the channel, the atomics unit's ownership requests with their merges, refusals and turns with the drain, a snoop burst, snoops passing a parked one, same-line order, a full snoop queue and reset with parked snoops
+     - Snoops in every state, write-back hits, stale PutM, upgrades that lost their copy, snoops before and after CompAck and reset during a snoop, each also under acknowledge back-pressure, then snoop answers and CompAcks sharing the channel, the atomics unit's ownership requests with their merges, refusals and turns with the drain, a snoop burst, snoops passing a parked one, same-line order, a full snoop queue and reset with parked snoops. Fill-buffer allocation against a model of its rules: the last free buffer refused to loads and prefetches and taken by the drain or the atomics unit, one buffer left free when two loads ask at two free, three needed by other loads while the head load waits, the prefetch budget, the room signals for loads at zero to three free buffers, and the atomics unit's request sent next on the request channel ahead of waiting GetS, GetM and PutM requests
    * - ``ram_<shape>``, ``ram_<shape>_4state``
      - RAM wrapper
      - Random reads and writes at every shape the builds use and at the legal extremes, two-state and four-state

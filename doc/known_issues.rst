@@ -68,11 +68,9 @@ Checks not built or not run
   installs and snoops of one set and before the kept install register, so
   there they do not show the faults that they catch on the large and small
   builds.
-- The last whole CI run took 1,924 s on the eight-core machine, with a
-  compiler cache warm from a stopped run and layout proofs beside it. A run
-  in a fresh clone takes longer (2,834 s for the previous RTL on a loaded
-  machine), above the half hour that CI aims at. About 13,300 s of CPU go
-  into its jobs, so even a perfectly packed run needs about 28 minutes. The simulator
+- The last whole CI run, in a fresh clone, took 1,975 s on the eight-core
+  machine, above the half hour that CI aims at. About 15,000 s of CPU go
+  into its jobs, so even a perfectly packed run needs about 31 minutes. The simulator
   builds take the largest share, and over half of each top-level build's
   generated code is test code compiled at -O1.
 - In ``make model`` on the present line-pipe model, ``line_pipe_three_ways``

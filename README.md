@@ -172,27 +172,25 @@ the prefetcher enabled.
 | Planted faults of the twelve units (deliberate test bugs, each in a copy) | 49 rows. In the last whole CI run of this RTL, 46 were caught, two survivors waived with their reasons (`dv/mutants/waived.txt`), and m035 survived with its proof of equality on the min build for these sources, in three parts joined by an argument (*Mutants*, section Recording a proof) | `make mutants` |
 | Four-state runs of the top-level testbench on the large and min builds, and of the two formal harnesses | 133 of 133 passed, with every output known after reset, zero cause and tval on results without a fault, and zero payloads while their valid is low | `make sim4` |
 
-The last whole `bash .ci/run` of this RTL, on the eight-core machine,
-passed in 1,924 s with 13,327 s of CPU in its jobs and a pool peak of
-6,528 MiB: 726 tests passed and the four listed known failures failed as
-listed, 46 planted-fault rows were caught, two waived and one proved equal,
-and the coverage and four-state stages passed. It ran in a clone whose
-compiler cache still held the objects of an earlier run that was stopped,
-so its simulator builds took less than in a fresh clone, and layout proofs
-and soaks shared the machine with it. The stages before coverage share one
-job pool, so their wall clocks overlap.
+The last whole `bash .ci/run`, in a fresh clone of this work on the
+eight-core machine, passed in 1,975 s with 14,995 s of CPU in its jobs and a
+pool peak of 6,836 MiB: 726 tests passed and the four listed known failures
+failed as listed, 46 planted-fault rows were caught, two waived and one
+proved equal, and the coverage and four-state stages passed. Nothing else
+ran on the machine for most of its time. The stages before coverage share
+one job pool, so their wall clocks overlap.
 
 | Stage | Jobs | Wall clock (s) | CPU (s) |
 |---|---|---|---|
-| Lint | 1 | 18 | 31 |
-| Elaboration | 1 | 2 | 1 |
-| Proofs | 1 | 122 | 184 |
-| Simulator builds | 42 | 1,150 | 5,004 |
-| Test runs | 730 | 1,053 | 5,046 |
-| Planted-fault rows | 49 | 1,214 | 2,214 |
-| Coverage | 1 | 3 | 13 |
-| Four-state runs | 1 | 107 | 831 |
-| All jobs | 826 | 1,923 | 13,327 |
+| Lint | 1 | 14 | 33 |
+| Elaboration | 1 | 2 | 2 |
+| Proofs | 1 | 127 | 198 |
+| Simulator builds | 42 | 1,210 | 6,506 |
+| Test runs | 730 | 956 | 4,991 |
+| Planted-fault rows | 49 | 1,140 | 2,415 |
+| Coverage | 1 | 4 | 17 |
+| Four-state runs | 1 | 110 | 829 |
+| All jobs | 826 | 1,972 | 14,995 |
 
 Outside CI:
 
